@@ -57,7 +57,7 @@ package rh_pkg;
   endfunction
 
   function automatic int unsigned rh_beat_log2(rh_cfg_t cfg);
-    return $clog2(cfg.lanes * 16);
+    return unsigned'($clog2(cfg.lanes * 16));
   endfunction
 
   function automatic int unsigned rh_nodes(rh_cfg_t cfg);
@@ -65,7 +65,7 @@ package rh_pkg;
   endfunction
 
   function automatic int unsigned rh_levels(rh_cfg_t cfg);
-    return $clog2(cfg.fan_in);
+    return unsigned'($clog2(cfg.fan_in));
   endfunction
 
   function automatic int unsigned rh_buf_rows(rh_cfg_t cfg);
@@ -102,7 +102,7 @@ package rh_pkg;
   } rh_rec_e;
 
   function automatic int unsigned rh_rec_bytes(rh_rec_e code);
-    return 16 * (int'(code) + 1);
+    return 16 * (32'(code) + 1);
   endfunction
 
   // key field types

@@ -1,0 +1,7 @@
+`verilator_config
+
+// the package holds constants for every unit and for software, and no single build uses all of them
+lint_off -rule UNUSEDPARAM -file "*/rh_pkg.sv"
+
+// the width functions take the whole configuration struct and read one field each
+lint_off -rule UNUSEDSIGNAL -file "*/rh_pkg.sv"
