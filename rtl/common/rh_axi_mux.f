@@ -1,0 +1,3 @@
+rtl/common/rh_axi_guard.sv
+rtl/common/rh_axi_rd_mux.sv
+rtl/common/rh_axi_wr_mux.sv

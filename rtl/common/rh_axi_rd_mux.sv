@@ -1,0 +1,358 @@
+module rh_axi_rd_mux
+  import rh_pkg::*;
+#(
+    parameter rh_cfg_t Cfg = RhCfgDefault,
+    parameter type axi_req_t = logic,
+    parameter type axi_rsp_t = logic,
+    localparam int unsigned BeatBits = rh_beat_bits(Cfg)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic        [3:0] req_valid_i,
+    output logic        [3:0] req_ready_o,
+    input  rh_mem_req_t [3:0] req_i,
+
+    output logic       [         3:0] rsp_valid_o,
+    output rh_rd_rsp_t                rsp_o,
+    output logic       [BeatBits-1:0] rsp_data_o,
+
+    input rh_slot_windows_t [RhSlots-1:0] windows_i,
+
+    output logic               fault_valid_o,
+    output logic [RhSlotW-1:0] fault_slot_o,
+    output logic [        3:0] fault_unit_o,
+
+    output axi_req_t axi_req_o,
+    // the response struct also carries the write channels, which this master ignores
+    // verilator lint_off UNUSEDSIGNAL
+    input  axi_rsp_t axi_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic idle_o
+);
+
+  localparam int unsigned BeatLog2 = rh_beat_log2(Cfg);
+  localparam int unsigned Clients = 4;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned ReservedW = $clog2(QueueDepth + 1);
+  localparam int unsigned OutstandingW = 9;
+  localparam logic [1:0] BurstIncr = 2'b01;
+
+  typedef struct packed {
+    logic [RhClientW-1:0] client;
+    rh_mem_req_t          req;
+    logic                 allow;
+  } entry_t;
+
+  typedef struct packed {
+    logic [RhAxiIdW-1:0] id;
+    logic [RhAddrW-1:0]  addr;
+    logic [7:0]          len;
+  } ar_t;
+
+  // detail unit numbers of the read clients
+  function automatic logic [3:0] unit_of(logic [RhClientW-1:0] client);
+    case (client)
+      RdClientExtract: return 4'd1;
+      RdClientFetch:   return 4'd3;
+      RdClientGather:  return 4'd5;
+      default:         return 4'd0;
+    endcase
+  endfunction
+
+  logic                                                     room_q;
+  logic        [           ReservedW-1:0]                   reserved_q;
+  logic        [           ReservedW-1:0]                   reserved_d;
+  logic        [             Clients-1:0]                   arb_req;
+  logic        [             Clients-1:0]                   arb_gnt;
+  logic        [           RhClientW-1:0]                   arb_idx;
+  logic                                                     arb_valid;
+
+  logic                                                     grant_valid_q;
+  logic        [           RhClientW-1:0]                   grant_client_q;
+  rh_mem_req_t                                              grant_req_q;
+
+  logic                                                     guard_valid;
+  entry_t                                                   guard_entry;
+
+  logic                                                     queue_ready;
+  logic                                                     head_valid;
+  logic                                                     head_pop;
+  entry_t                                                   head;
+  logic        [$clog2(QueueDepth+1)-1:0]                   queue_count;
+
+  logic                                                     ar_push;
+  logic                                                     ar_ready;
+  ar_t                                                      ar_in;
+  logic                                                     ar_valid;
+  ar_t                                                      ar_out;
+
+  logic                                                     r_ready_q;
+  logic                                                     r_fire;
+  logic        [           RhClientW-1:0]                   r_client;
+  logic        [             Clients-1:0][OutstandingW-1:0] outstanding_q;
+  logic        [             Clients-1:0]                   issue;
+  logic        [             Clients-1:0]                   retire;
+  logic                                                     local_open;
+  logic                                                     local_beat;
+  logic                                                     local_last;
+  logic        [                     7:0]                   local_count_q;
+
+  // arbitration, only while the queue has room for every granted request
+  assign arb_req     = room_q ? req_valid_i : '0;
+  assign req_ready_o = arb_gnt;
+
+  rh_rr_arb #(
+      .N(Clients)
+  ) i_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (arb_req),
+      .take_i (arb_valid),
+      .gnt_o  (arb_gnt),
+      .idx_o  (arb_idx),
+      .valid_o(arb_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_valid_q <= 1'b0;
+    end else begin
+      grant_valid_q <= arb_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arb_valid) begin
+      grant_client_q <= arb_idx;
+      grant_req_q    <= req_i[arb_idx];
+    end
+  end
+
+  // window check
+  rh_axi_guard #(
+      .Cfg  (Cfg),
+      .Write(1'b0)
+  ) i_guard (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (grant_valid_q),
+      .in_client_i (grant_client_q),
+      .in_req_i    (grant_req_q),
+      .windows_i   (windows_i),
+      .out_valid_o (guard_valid),
+      .out_client_o(guard_entry.client),
+      .out_req_o   (guard_entry.req),
+      .out_allow_o (guard_entry.allow)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_o <= 1'b0;
+      fault_slot_o  <= '0;
+      fault_unit_o  <= '0;
+    end else begin
+      fault_valid_o <= guard_valid && !guard_entry.allow;
+      if (guard_valid && !guard_entry.allow) begin
+        fault_slot_o <= guard_entry.req.slot;
+        fault_unit_o <= unit_of(guard_entry.client);
+      end
+    end
+  end
+
+  // grant order queue, rejected requests included
+  rh_fifo #(
+      .T    (entry_t),
+      .Depth(QueueDepth)
+  ) i_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (guard_valid),
+      .in_ready_o (queue_ready),
+      .in_data_i  (guard_entry),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
+      .count_o    (queue_count)
+  );
+
+  always_comb begin
+    reserved_d = reserved_q;
+    if (arb_valid && !head_pop) begin
+      reserved_d = reserved_q + 1'b1;
+    end else if (head_pop && !arb_valid) begin
+      reserved_d = reserved_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+      room_q     <= 1'b0;
+    end else begin
+      reserved_q <= reserved_d;
+      room_q     <= reserved_d != ReservedW'(QueueDepth);
+    end
+  end
+
+  // address issue
+  assign ar_push = head_valid && head.allow;
+  assign ar_in   = '{id: {head.client, head.req.tag}, addr: head.req.addr, len: head.req.len};
+
+  rh_skid #(
+      .T(ar_t)
+  ) i_ar_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_push),
+      .in_ready_o (ar_ready),
+      .in_data_i  (ar_in),
+      .out_valid_o(ar_valid),
+      .out_ready_i(axi_rsp_i.ar_ready),
+      .out_data_o (ar_out)
+  );
+
+  // A rejected request is answered only after every earlier burst of its client has
+  // returned, and it holds the queue meanwhile, so a client sees its bursts in order.
+  assign local_open = head_valid && !head.allow && outstanding_q[head.client] == '0;
+  assign local_beat = local_open && !r_fire;
+  assign local_last = local_count_q == head.req.len;
+  assign head_pop   = ar_push ? ar_ready : local_beat && local_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_count_q <= '0;
+    end else if (local_beat) begin
+      local_count_q <= local_last ? '0 : local_count_q + 1'b1;
+    end
+  end
+
+  // bursts in flight per client
+  assign r_fire   = axi_rsp_i.r_valid && r_ready_q;
+  assign r_client = axi_rsp_i.r.id[RhAxiIdW-1-:RhClientW];
+
+  always_comb begin
+    for (int c = 0; c < Clients; c++) begin
+      issue[c]  = ar_push && ar_ready && head.client == RhClientW'(c);
+      retire[c] = r_fire && axi_rsp_i.r.last && r_client == RhClientW'(c);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int c = 0; c < Clients; c++) begin
+        if (issue[c] && !retire[c]) begin
+          outstanding_q[c] <= outstanding_q[c] + 1'b1;
+        end else if (retire[c] && !issue[c]) begin
+          outstanding_q[c] <= outstanding_q[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // response to the clients
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q   <= 1'b0;
+      rsp_valid_o <= '0;
+      rsp_o       <= '0;
+    end else begin
+      r_ready_q   <= 1'b1;
+      rsp_valid_o <= '0;
+      if (r_fire) begin
+        rsp_valid_o[r_client] <= 1'b1;
+        rsp_o <= '{
+            tag: axi_rsp_i.r.id[RhTagW-1:0],
+            resp: axi_rsp_i.r.resp,
+            last: axi_rsp_i.r.last
+        };
+      end else if (local_beat) begin
+        rsp_valid_o[head.client] <= 1'b1;
+        rsp_o <= '{tag: head.req.tag, resp: AxiRespSlverr, last: local_last};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      rsp_data_o <= axi_rsp_i.r.data;
+    end else if (local_beat) begin
+      rsp_data_o <= '0;
+    end
+  end
+
+  // port
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.ar.id    = ar_out.id;
+    axi_req_o.ar.addr  = ar_out.addr;
+    axi_req_o.ar.len   = ar_out.len;
+    axi_req_o.ar.size  = 3'(BeatLog2);
+    axi_req_o.ar.burst = BurstIncr;
+    axi_req_o.ar_valid = ar_valid;
+    axi_req_o.r_ready  = r_ready_q;
+  end
+
+  assign idle_o = reserved_q == '0 && !ar_valid && outstanding_q == '0 && rsp_valid_o == '0;
+
+`ifndef SYNTHESIS
+  // reset in the assertions reads as a synchronous use of an asynchronous net
+  // verilator lint_off SYNCASYNCNET
+  logic [Clients-1:0][OutstandingW:0] open_bursts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_bursts_q <= '0;
+    end else begin
+      for (int c = 0; c < Clients; c++) begin
+        open_bursts_q[c] <= open_bursts_q[c] + (OutstandingW + 1)'(req_valid_i[c] && req_ready_o[c])
+            - (OutstandingW + 1)'(rsp_valid_o[c] && rsp_o.last);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < Clients; c++) begin : gen_client_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_o[c] && rsp_o.last |-> open_bursts_q[c] != '0)
+    else $error("rh_axi_rd_mux: last beat for client %0d without an open burst", c);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_fire && axi_rsp_i.r.last && r_client == RhClientW'(c) |-> outstanding_q[c] != '0)
+    else $error("rh_axi_rd_mux: outstanding count of client %0d underflows", c);
+  end
+
+  assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.ar_valid && !axi_req_o.r_ready &&
+                                               req_ready_o == '0 && rsp_valid_o == '0)
+  else $error("rh_axi_rd_mux: handshake output high in reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
+      axi_req_o.ar
+  ))
+  else $error("rh_axi_rd_mux: AR changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) guard_valid |-> queue_ready)
+  else $error("rh_axi_rd_mux: queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o))
+  else $error("rh_axi_rd_mux: response to two clients");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_pop |-> reserved_q != '0)
+  else $error("rh_axi_rd_mux: reserved count underflows");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= reserved_q)
+  else $error("rh_axi_rd_mux: queue holds more than was granted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserved_q <= ReservedW'(QueueDepth))
+  else $error("rh_axi_rd_mux: reserved count above the queue depth");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) guard_valid |-> guard_entry.allow ||
+                                                          guard_entry.client != RdClientHost)
+  else $error("rh_axi_rd_mux: host request rejected");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
