@@ -1,0 +1,609 @@
+// model arithmetic mixes int, longint and field widths freely
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+module tb_rh_rungen;
+  import rh_pkg::*;
+
+  parameter int unsigned TbLanes = 4;
+
+  localparam rh_cfg_t Cfg = '{fan_in: 32, lanes: TbLanes, max_key: 40};
+  localparam int unsigned Lanes = TbLanes;
+  localparam int unsigned BeatBytes = rh_beat_bytes(Cfg);
+  localparam int unsigned BeatBits = rh_beat_bits(Cfg);
+  localparam int unsigned MaxBurstBeats = RhMaxBurstBytes / BeatBytes;
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned SeedDefault = 32'h0052_4e47;
+  localparam logic [RhAddrW-1:0] RegionBase = 48'h10_0000_0000;
+  localparam logic [RhAddrW-1:0] RegionStride = 48'h00_0100_0000;
+
+  typedef struct {
+    int unsigned        slot;
+    int unsigned        count;
+    int unsigned        rec_code;
+    int unsigned        run_log2;
+    int unsigned        key_len;
+    logic [RhAddrW-1:0] dst_base;
+    int                 kill_after_beats;
+    int                 kill_after_keys;
+    int                 error_burst;
+    int unsigned        duplicates;
+    bit                 partial_beats;
+  } job_t;
+
+  typedef struct {
+    logic [RhAddrW-1:0] addr;
+    int unsigned        beats;
+    int unsigned        slot;
+    int unsigned        job;
+    logic [1:0]         resp;
+  } burst_t;
+
+  typedef struct {
+    longint unsigned due;
+    logic [RhTagW-1:0] tag;
+    logic [1:0] resp;
+  } response_t;
+
+  logic                            clk = 1'b0;
+  logic                            rst_n = 1'b0;
+  longint unsigned                 cycle = 0;
+  int unsigned                     errors = 0;
+  int unsigned                     seed;
+
+  // device ports
+  logic                            cmd_valid;
+  logic                            cmd_ready;
+  rh_rungen_cmd_t                  cmd;
+  logic                            key_valid;
+  logic                            key_ready;
+  rh_key_rec_t     [    Lanes-1:0] key_recs;
+  logic            [    Lanes-1:0] key_mask;
+  logic            [  RhSlotW-1:0] key_slot;
+  logic                            key_last;
+  logic                            wr_req_valid;
+  logic                            wr_req_ready;
+  rh_mem_req_t                     wr_req;
+  logic                            wr_data_valid;
+  logic                            wr_data_ready;
+  logic            [ BeatBits-1:0] wr_data;
+  logic            [BeatBytes-1:0] wr_strb;
+  logic                            wr_data_last;
+  logic                            wr_rsp_valid;
+  rh_wr_rsp_t                      wr_rsp;
+  logic                            rpt_valid;
+  rh_report_t                      rpt;
+  logic                            kill_valid;
+  logic            [  RhSlotW-1:0] kill_slot;
+  logic                            quiet_valid;
+  logic            [  RhSlotW-1:0] quiet_slot;
+
+  rh_rungen #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cmd_valid_i    (cmd_valid),
+      .cmd_ready_o    (cmd_ready),
+      .cmd_i          (cmd),
+      .key_valid_i    (key_valid),
+      .key_ready_o    (key_ready),
+      .key_recs_i     (key_recs),
+      .key_mask_i     (key_mask),
+      .key_slot_i     (key_slot),
+      .key_last_i     (key_last),
+      .wr_req_valid_o (wr_req_valid),
+      .wr_req_ready_i (wr_req_ready),
+      .wr_req_o       (wr_req),
+      .wr_data_valid_o(wr_data_valid),
+      .wr_data_ready_i(wr_data_ready),
+      .wr_data_o      (wr_data),
+      .wr_strb_o      (wr_strb),
+      .wr_data_last_o (wr_data_last),
+      .wr_rsp_valid_i (wr_rsp_valid),
+      .wr_rsp_i       (wr_rsp),
+      .rpt_valid_o    (rpt_valid),
+      .rpt_o          (rpt),
+      .kill_valid_i   (kill_valid),
+      .kill_slot_i    (kill_slot),
+      .quiet_valid_o  (quiet_valid),
+      .quiet_slot_o   (quiet_slot)
+  );
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, text);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  // jobs, their keys and the slots they use
+  job_t jobs[$];
+  logic [RhKeyW-1:0] job_keys[int][$];
+  int slot_job[RhSlots];
+  bit job_reported[int];
+  bit job_quiet[int];
+  bit job_killed[int];
+  int unsigned slot_busy[RhSlots];
+
+  function automatic int unsigned rec_bytes(int unsigned code);
+    return 16 * (code + 1);
+  endfunction
+
+  function automatic int unsigned key_width(int unsigned code);
+    return code == 0 ? 8 : (code == 1 ? 24 : 40);
+  endfunction
+
+  function automatic logic [RhKeyW-1:0] random_key(job_t job);
+    logic [RhKeyW-1:0] key;
+    key = '0;
+    for (int unsigned b = 0; b < job.key_len; b++) begin
+      if (b == job.key_len - 1 || b < 2 || $urandom_range(3) == 0) begin
+        key[RhKeyW-1-8*b-:8] = 8'($urandom_range(job.duplicates - 1));
+      end
+    end
+    return key;
+  endfunction
+
+  int unsigned next_job = 0;
+
+  function automatic void add_job(int unsigned count, int unsigned rec_code, int unsigned run_log2,
+                                  int kill_after_beats = -1, int kill_after_keys = -1,
+                                  int error_burst = -1, int unsigned duplicates = 4,
+                                  bit partial_beats = 1'b1);
+    job_t job;
+    job.slot = next_job % RhSlots;
+    job.count = count;
+    job.rec_code = rec_code;
+    job.run_log2 = run_log2;
+    job.key_len =
+        $urandom_range(key_width(rec_code), rec_code == 0 ? 1 : key_width(rec_code - 1) + 1);
+    job.dst_base = RegionBase + RhAddrW'(next_job) * RegionStride;
+    job.kill_after_beats = kill_after_beats;
+    job.kill_after_keys = kill_after_keys;
+    job.error_burst = error_burst;
+    job.duplicates = duplicates;
+    job.partial_beats = partial_beats;
+    jobs.push_back(job);
+    for (int unsigned i = 0; i < count; i++) begin
+      job_keys[next_job].push_back(random_key(job));
+    end
+    next_job++;
+  endfunction
+
+  // traffic knobs
+  int unsigned key_gap_percent = 20;
+  int unsigned req_ready_percent = 70;
+  int unsigned data_ready_percent = 70;
+  int unsigned rsp_latency_max = 40;
+
+  // commands, in job order, each once its slot is free
+  int unsigned cmd_next = 0;
+
+  initial begin
+    cmd_valid = 1'b0;
+    cmd       = '0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      if (cmd_valid && cmd_ready) begin
+        cmd_valid <= 1'b0;
+        cmd_next++;
+      end else if (!cmd_valid && cmd_next < jobs.size() &&
+                   slot_busy[jobs[cmd_next].slot] == 0 && $urandom_range(
+              99
+          ) >= 20) begin
+        job_t job;
+        job = jobs[cmd_next];
+        slot_busy[job.slot] = 1;
+        slot_job[job.slot] = cmd_next;
+        cmd_valid    <= 1'b1;
+        cmd.slot     <= RhSlotW'(job.slot);
+        cmd.count    <= RhCountW'(job.count);
+        cmd.rec_code <= 2'(job.rec_code);
+        cmd.run_log2 <= RhRunLog2W'(job.run_log2);
+        cmd.dst_base <= job.dst_base;
+      end
+    end
+  end
+
+  // key stream, with a kill where the job asks for one
+  int unsigned key_job = 0;
+  longint unsigned first_key_cycle[int];
+  longint unsigned last_data_cycle[int];
+
+  initial begin
+    key_valid  = 1'b0;
+    key_recs   = '0;
+    key_mask   = '0;
+    key_slot   = '0;
+    key_last   = 1'b0;
+    kill_valid = 1'b0;
+    kill_slot  = '0;
+    wait (rst_n);
+    while (1) begin
+      int unsigned sent;
+      int unsigned beats;
+      job_t job;
+      @(posedge clk);
+      if (key_job >= jobs.size()) continue;
+      if (key_job >= cmd_next + (cmd_valid ? 1 : 0)) continue;
+      job   = jobs[key_job];
+      sent  = 0;
+      beats = 0;
+      while (sent < job.count) begin
+        int unsigned take;
+        if (job.kill_after_beats >= 0 && beats == job.kill_after_beats) begin
+          key_valid  <= 1'b0;
+          kill_valid <= 1'b1;
+          kill_slot  <= RhSlotW'(job.slot);
+          job_killed[key_job] = 1'b1;
+          @(posedge clk);
+          kill_valid <= 1'b0;
+          break;
+        end
+        take = Lanes;
+        if (job.partial_beats && $urandom_range(99) < 15) take = $urandom_range(Lanes, 1);
+        if (take > job.count - sent) take = job.count - sent;
+        if ($urandom_range(99) < key_gap_percent) begin
+          key_valid <= 1'b0;
+          @(posedge clk);
+          continue;
+        end
+        key_valid <= 1'b1;
+        key_slot  <= RhSlotW'(job.slot);
+        key_last  <= sent + take == job.count;
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          if (lane < take) begin
+            key_recs[lane].key   <= job_keys[key_job][sent+lane];
+            key_recs[lane].index <= 32'(sent + lane);
+            key_mask[lane]       <= 1'b1;
+          end else begin
+            key_recs[lane] <= rh_key_rec_t'({
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom,
+              $urandom
+            });
+            key_mask[lane] <= 1'b0;
+          end
+        end
+        do @(posedge clk); while (!key_ready);
+        if (beats == 0) first_key_cycle[key_job] = cycle;
+        sent += take;
+        beats++;
+      end
+      key_valid <= 1'b0;
+      key_last  <= 1'b0;
+      if (job.kill_after_keys >= 0 && !job_killed[key_job]) begin
+        int unsigned waited;
+        waited = 0;
+        while (waited < job.kill_after_keys) begin
+          @(posedge clk);
+          waited++;
+        end
+        kill_valid <= 1'b1;
+        kill_slot  <= RhSlotW'(job.slot);
+        job_killed[key_job] = 1'b1;
+        @(posedge clk);
+        kill_valid <= 1'b0;
+      end
+      key_job++;
+    end
+  end
+
+  // memory model
+  logic [7:0] memory[longint unsigned];
+  int unsigned written[longint unsigned];
+  burst_t accepted[$];
+  response_t responses[$];
+  int unsigned beat_in_burst = 0;
+  int unsigned bursts_of_job[int];
+  int unsigned requests_of_slot[RhSlots];
+  int unsigned responses_of_slot[RhSlots];
+  int unsigned max_burst_seen = 0;
+
+  function automatic int job_of_slot(int unsigned slot);
+    return slot_job[slot];
+  endfunction
+
+  initial begin
+    wr_req_ready  = 1'b0;
+    wr_data_ready = 1'b0;
+    wr_rsp_valid  = 1'b0;
+    wr_rsp        = '0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+
+      // requests
+      if (wr_req_valid && wr_req_ready) begin
+        burst_t          burst;
+        job_t            job;
+        int              index;
+        longint unsigned start;
+        longint unsigned stop;
+        index       = job_of_slot(wr_req.slot);
+        job         = jobs[index];
+        burst.addr  = wr_req.addr;
+        burst.beats = wr_req.len + 1;
+        burst.slot  = wr_req.slot;
+        burst.job   = index;
+        burst.resp  = AxiRespOkay;
+        if (job.error_burst >= 0 && bursts_of_job[index] == job.error_burst) begin
+          burst.resp = AxiRespSlverr;
+        end
+        bursts_of_job[index]++;
+        requests_of_slot[wr_req.slot]++;
+        if (job_quiet[index]) fail("request after quiet");
+        if (wr_req.tag[RhSlotW-1:0] != wr_req.slot) fail("tag does not carry the slot");
+        start = wr_req.addr;
+        stop  = start + burst.beats * BeatBytes;
+        if (start % BeatBytes != 0) fail("request not beat aligned");
+        if (burst.beats * BeatBytes > RhMaxBurstBytes) fail("burst over 1 KiB");
+        if (start / 4096 != (stop - 1) / 4096) fail("burst crosses 4 KiB");
+        if (start < job.dst_base || stop > job.dst_base + (job.count * rec_bytes(
+                job.rec_code
+            ) + BeatBytes - 1) / BeatBytes * BeatBytes) begin
+          fail($sformatf("request %h outside the job's runs", wr_req.addr));
+        end
+        if (burst.beats > max_burst_seen) max_burst_seen = burst.beats;
+        accepted.push_back(burst);
+      end
+
+      // data
+      if (wr_data_valid && wr_data_ready) begin
+        if (accepted.size() == 0) begin
+          fail("data beat before its request");
+        end else begin
+          burst_t burst;
+          burst = accepted[0];
+          if (wr_data_last != (beat_in_burst + 1 == burst.beats)) fail("last flag misplaced");
+          for (int unsigned b = 0; b < BeatBytes; b++) begin
+            longint unsigned address;
+            address = burst.addr + beat_in_burst * BeatBytes + b;
+            if (wr_strb[b]) begin
+              memory[address] = wr_data[8*b+:8];
+              written[address]++;
+            end
+          end
+          last_data_cycle[burst.job] = cycle;
+          beat_in_burst++;
+          if (beat_in_burst == burst.beats) begin
+            response_t response;
+            response.due  = cycle + $urandom_range(rsp_latency_max);
+            response.tag  = RhTagW'(burst.slot);
+            response.resp = burst.resp;
+            responses.push_back(response);
+            void'(accepted.pop_front());
+            beat_in_burst = 0;
+          end
+        end
+      end
+
+      // responses in order, each after its latency
+      wr_rsp_valid <= 1'b0;
+      if (responses.size() > 0 && responses[0].due <= cycle) begin
+        wr_rsp_valid <= 1'b1;
+        wr_rsp.tag   <= responses[0].tag;
+        wr_rsp.resp  <= responses[0].resp;
+        responses_of_slot[responses[0].tag[RhSlotW-1:0]]++;
+        void'(responses.pop_front());
+      end
+
+      wr_req_ready  <= $urandom_range(99) < req_ready_percent;
+      wr_data_ready <= $urandom_range(99) < data_ready_percent;
+    end
+  end
+
+  // reference model: each run sorted on (key, index)
+  function automatic void check_job(int index);
+    job_t job;
+    int unsigned run_len;
+    int unsigned bytes;
+    int unsigned mismatches;
+    job        = jobs[index];
+    run_len    = 1 << job.run_log2;
+    bytes      = rec_bytes(job.rec_code);
+    mismatches = 0;
+    for (int unsigned start = 0; start < job.count; start += run_len) begin
+      logic [RhKeyW+RhIndexW-1:0] run[$];
+      int unsigned stop;
+      stop = start + run_len > job.count ? job.count : start + run_len;
+      for (int unsigned i = start; i < stop; i++) begin
+        run.push_back({job_keys[index][i], 32'(i)});
+      end
+      run.sort();
+      for (int unsigned k = 0; k < run.size(); k++) begin
+        for (int unsigned b = 0; b < bytes; b++) begin
+          longint unsigned address;
+          logic [7:0] expected;
+          address = job.dst_base + (start + k) * bytes + b;
+          if (b < key_width(job.rec_code)) begin
+            expected = run[k][RhKeyW+RhIndexW-1-8*b-:8];
+          end else if (b < key_width(job.rec_code) + 4) begin
+            expected = run[k][8*(b-key_width(job.rec_code))+:8];
+          end else begin
+            expected = 8'h00;
+          end
+          if (!written.exists(
+                  address
+              ) || written[address] != 1 || memory[address] !== expected) begin
+            if (mismatches < 5) begin
+              fail($sformatf(
+                   "job %0d byte %h: wrote %0d times, got %h, expected %h",
+                   index,
+                   address,
+                   written.exists(
+                       address
+                   ) ? written[address] : 0,
+                   memory.exists(
+                       address
+                   ) ? memory[address] : 8'hxx,
+                   expected
+                   ));
+            end
+            mismatches++;
+          end
+        end
+      end
+    end
+    // nothing written past the job's records
+    for (int unsigned b = 0; b < 2 * BeatBytes; b++) begin
+      longint unsigned address;
+      address = job.dst_base + job.count * bytes + b;
+      if (written.exists(address))
+        fail($sformatf("job %0d wrote past its end at %h", index, address));
+    end
+    if (mismatches != 0) fail($sformatf("job %0d: %0d bytes wrong", index, mismatches));
+  endfunction
+
+  // reports and quiet pulses
+  initial begin
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      if (rpt_valid) begin
+        int   index;
+        job_t job;
+        index = slot_job[rpt.slot];
+        job   = jobs[index];
+        if (slot_busy[rpt.slot] == 0) fail("report for an idle slot");
+        if (job_reported[index]) fail($sformatf("second report for job %0d", index));
+        if (job_killed[index]) fail($sformatf("report for killed job %0d", index));
+        if (requests_of_slot[rpt.slot] != responses_of_slot[rpt.slot]) begin
+          fail($sformatf("job %0d reported before its responses", index));
+        end
+        if (job.error_burst >= 0) begin
+          if (rpt.status != StatusBusError || rpt.detail != {18'd0, 4'd2, AxiRespSlverr}) begin
+            fail($sformatf(
+                 "job %0d: report %h/%h, expected a bus error", index, rpt.status, rpt.detail));
+          end
+        end else if (rpt.status != StatusOk || rpt.detail != '0) begin
+          fail($sformatf("job %0d: report status %h", index, rpt.status));
+        end
+        check_job(index);
+        job_reported[index] = 1'b1;
+        slot_busy[rpt.slot] = 0;
+        $display("job %0d done: slot %0d, %0d records of %0d bytes, runs of %0d, cycle %0d", index,
+                 rpt.slot, job.count, rec_bytes(job.rec_code), 1 << job.run_log2, cycle);
+      end
+      if (quiet_valid) begin
+        int index;
+        index = slot_job[quiet_slot];
+        if (!job_killed[index] || job_quiet[index]) begin
+          fail($sformatf("unexpected quiet for slot %0d", quiet_slot));
+        end else begin
+          job_quiet[index]      = 1'b1;
+          slot_busy[quiet_slot] = 0;
+          $display("job %0d killed and quiet at cycle %0d", index, cycle);
+        end
+      end
+    end
+  end
+
+  task automatic wait_all_done();
+    bit done;
+    do begin
+      @(posedge clk);
+      done = key_job == jobs.size() && cmd_next == jobs.size();
+      for (int index = 0; index < jobs.size(); index++) begin
+        if (!(job_reported[index] || job_quiet[index])) done = 0;
+      end
+    end while (!done);
+  endtask
+
+  initial begin
+    int unsigned rate_job;
+    int unsigned steady_job;
+    if (!$value$plusargs("seed=%d", seed)) seed = SeedDefault;
+    void'($urandom(seed));
+    for (int slot = 0; slot < RhSlots; slot++) begin
+      slot_busy[slot] = 0;
+      slot_job[slot] = 0;
+      requests_of_slot[slot] = 0;
+      responses_of_slot[slot] = 0;
+    end
+
+    // short runs and odd counts
+    add_job(1, 0, 4);
+    add_job(3, 1, 4);
+    add_job(17, 2, 4);
+    add_job(100, 0, 4);
+    add_job(15, 1, 4);
+    add_job(16, 2, 4);
+    add_job(63, 0, 6);
+    add_job(64, 1, 6);
+    add_job(65, 2, 6);
+    add_job(100, 1, 5, .duplicates(2));
+    add_job(255, 2, 8);
+    add_job(3 * 256 + 5, 0, 8);
+    add_job(3 * 64 + 5, 1, 6, .duplicates(1));
+    add_job(1023, 2, 10);
+    add_job(1025, 0, 10);
+    add_job(2049, 1, 11);
+    add_job(4095, 0, 12);
+    add_job(3 * 1024 + 5, 2, 10);
+
+    // bus error, then kills during input and during merging
+    add_job(300, 0, 6, .error_burst(1));
+    add_job(2000, 0, 10, .kill_after_beats(100));
+    add_job(40, 1, 4);
+    add_job(1500, 2, 10, .kill_after_keys(300));
+    add_job(77, 0, 4);
+    add_job(3 * 4096 + 5, 0, 12);
+
+    $display("rh_rungen test, lanes %0d, seed %0d, %0d jobs", Lanes, seed, jobs.size());
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_all_done();
+    if (max_burst_seen * BeatBytes != RhMaxBurstBytes) begin
+      fail($sformatf("longest burst %0d beats, expected some of 1 KiB", max_burst_seen));
+    end
+
+    // rate over one run of 4,096 16-byte records, then over four runs
+    key_gap_percent    = 0;
+    req_ready_percent  = 100;
+    data_ready_percent = 100;
+    rsp_latency_max    = 4;
+    rate_job           = next_job;
+    add_job(4096, 0, 12, .partial_beats(1'b0), .duplicates(256));
+    wait_all_done();
+    steady_job = next_job;
+    add_job(4 * 4096, 0, 12, .partial_beats(1'b0), .duplicates(256));
+    wait_all_done();
+    $display(
+        "RATE lanes %0d: one run of 4096 16-byte records in %0d cycles, %0.3f records per cycle",
+        Lanes, last_data_cycle[rate_job] - first_key_cycle[rate_job] + 1,
+        4096.0 / real'(last_data_cycle[rate_job] - first_key_cycle[rate_job] + 1));
+    $display(
+        "RATE lanes %0d: four runs of 4096 16-byte records in %0d cycles, %0.3f records per cycle",
+        Lanes, last_data_cycle[steady_job] - first_key_cycle[steady_job] + 1,
+        16384.0 / real'(last_data_cycle[steady_job] - first_key_cycle[steady_job] + 1));
+
+    repeat (50) @(posedge clk);
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS: rh_rungen lanes %0d, %0d jobs", Lanes, jobs.size());
+    $finish;
+  end
+
+endmodule

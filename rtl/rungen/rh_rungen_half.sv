@@ -1,0 +1,124 @@
+module rh_rungen_half
+  import rh_pkg::*;
+#(
+    parameter type         rec_t    = logic,
+    parameter int unsigned KeyBytes = 40,
+    parameter int unsigned PosW     = $clog2(RhHalfBytes / RhGranuleBytes)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic            write_i,
+    input logic [PosW-1:0] write_pos_i,
+    input logic [     1:0] write_code_i,
+    input rec_t            write_rec_i,
+
+    input  logic            read_i,
+    input  logic [PosW-1:0] read_pos_i,
+    input  logic [     1:0] read_code_i,
+    output rec_t            read_rec_o
+);
+
+  localparam int unsigned GranuleW = 128;
+  localparam int unsigned Banks = 4;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned Granules = RhHalfBytes / RhGranuleBytes;
+  localparam int unsigned GranuleAddrW = $clog2(Granules);
+  localparam int unsigned Rows = Granules / Banks;
+  localparam int unsigned RowW = $clog2(Rows);
+  localparam int unsigned RecGranules = (KeyBytes + 8) / 16;
+
+  // first granule of a record
+  function automatic logic [GranuleAddrW-1:0] granule_of(logic [PosW-1:0] pos, logic [1:0] code);
+    unique case (code)
+      Rec32:   return GranuleAddrW'({pos, 1'b0});
+      Rec48:   return GranuleAddrW'({pos, 1'b0}) + GranuleAddrW'(pos);
+      default: return GranuleAddrW'(pos);
+    endcase
+  endfunction
+
+  logic [RecGranules*GranuleW-1:0]               write_image;
+  logic [        GranuleAddrW-1:0]               write_granule;
+  logic [        GranuleAddrW-1:0]               read_granule;
+  logic [               BankW-1:0]               read_rotate_q;
+  logic [                     1:0]               read_code_q;
+  logic [               Banks-1:0][GranuleW-1:0] bank_rdata;
+  logic [RecGranules*GranuleW-1:0]               read_image;
+
+  rh_rungen_pack #(
+      .rec_t   (rec_t),
+      .KeyBytes(KeyBytes)
+  ) u_pack (
+      .rec_i     (write_rec_i),
+      .rec_code_i(write_code_i),
+      .image_o   (write_image)
+  );
+
+  assign write_granule = granule_of(write_pos_i, write_code_i);
+  assign read_granule  = granule_of(read_pos_i, read_code_i);
+
+  // granule j of a record sits in bank (first + j) mod 4
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
+    logic [   BankW-1:0] write_part;
+    logic [   BankW-1:0] read_part;
+    logic [    RowW-1:0] write_row;
+    logic [    RowW-1:0] read_row;
+    logic                bank_write;
+    logic [GranuleW-1:0] bank_wdata;
+
+    assign write_part = BankW'(bank) - write_granule[BankW-1:0];
+    assign read_part  = BankW'(bank) - read_granule[BankW-1:0];
+    assign write_row  = RowW'((write_granule + GranuleAddrW'(write_part)) >> BankW);
+    assign read_row   = RowW'((read_granule + GranuleAddrW'(read_part)) >> BankW);
+
+    always_comb begin
+      bank_write = 1'b0;
+      bank_wdata = '0;
+      for (int unsigned part = 0; part < RecGranules; part++) begin
+        if (write_part == BankW'(part) && part <= 32'(write_code_i)) begin
+          bank_write = write_i;
+          bank_wdata = write_image[part*GranuleW+:GranuleW];
+        end
+      end
+    end
+
+    rh_ram_1r1w #(
+        .Width(GranuleW),
+        .Depth(Rows)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (bank_write),
+        .waddr_i(write_row),
+        .wdata_i(bank_wdata),
+        .re_i   (read_i),
+        .raddr_i(read_row),
+        .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_rotate_q <= '0;
+      read_code_q   <= '0;
+    end else if (read_i) begin
+      read_rotate_q <= read_granule[BankW-1:0];
+      read_code_q   <= read_code_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned part = 0; part < RecGranules; part++) begin
+      read_image[part*GranuleW+:GranuleW] = bank_rdata[BankW'(read_rotate_q+BankW'(part))];
+    end
+  end
+
+  rh_rungen_unpack #(
+      .rec_t   (rec_t),
+      .KeyBytes(KeyBytes)
+  ) u_unpack (
+      .image_i   (read_image),
+      .rec_code_i(read_code_q),
+      .rec_o     (read_rec_o)
+  );
+
+endmodule
