@@ -1,0 +1,501 @@
+module rh_extract
+  import rh_pkg::*;
+  import rh_extract_pkg::*;
+#(
+    parameter rh_cfg_t Cfg = RhCfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic            cmd_valid_i,
+    output logic            cmd_ready_o,
+    input  rh_extract_cmd_t cmd_i,
+
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output rh_mem_req_t rd_req_o,
+
+    input logic                               rd_rsp_valid_i,
+    input rh_rd_rsp_t                         rd_rsp_i,
+    input logic       [rh_beat_bits(Cfg)-1:0] rd_data_i,
+
+    output logic                        key_valid_o,
+    input  logic                        key_ready_i,
+    output rh_key_rec_t [Cfg.lanes-1:0] key_recs_o,
+    output logic        [Cfg.lanes-1:0] key_mask_o,
+    output logic        [  RhSlotW-1:0] key_slot_o,
+    output logic                        key_last_o,
+
+    output logic               rpt_valid_o,
+    output rh_extract_report_t rpt_o,
+
+    input logic               kill_valid_i,
+    input logic [RhSlotW-1:0] kill_slot_i,
+
+    output logic               quiet_valid_o,
+    output logic [RhSlotW-1:0] quiet_slot_o
+);
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned MaxKey = Cfg.max_key;
+  localparam int unsigned BeatBits = rh_beat_bits(Cfg);
+  localparam int unsigned BeatBytes = rh_beat_bytes(Cfg);
+  localparam int unsigned OutDepth = 6;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned Levels = $clog2(Lanes);
+  localparam int unsigned LaneCountW = $clog2(Lanes + 1);
+  localparam logic [3:0] UnitExtract = 4'd1;
+
+  typedef struct packed {
+    logic [RhSlotW-1:0]                slot;
+    logic [Lanes-1:0]                  mask;
+    logic                              last;
+    logic                              error;
+    logic [1:0]                        resp;
+    logic [Lanes-1:0][31:0]            index;
+    logic [Lanes-1:0][MaxKey-1:0][7:0] key;
+  } out_t;
+
+  // job bookkeeping per slot
+  logic                 [       RhSlots-1:0]                     present_q;
+  logic                 [       RhSlots-1:0]                     killed_q;
+  logic                 [       RhSlots-1:0]                     failed_q;
+  logic                 [       RhSlots-1:0]                     quiet_ready;
+  logic                 [       RhSlots-1:0]                     killed_now;
+
+  // request side
+  logic                                                          drop_valid;
+  logic                 [       RhSlotW-1:0]                     drop_slot;
+  logic                                                          job_valid;
+  logic                                                          job_ready;
+  rh_extract_job_t                                               job;
+  logic                                                          next_valid;
+  logic                                                          next_ready;
+  rh_extract_job_t                                               next_job;
+  logic                                                          burst_valid;
+  logic                                                          burst_ready;
+  rh_extract_burst_t                                             burst;
+  logic                                                          burst_idle;
+  logic                                                          fail_valid;
+  logic                 [       RhSlotW-1:0]                     fail_slot;
+  logic                                                          beat_valid;
+  logic                                                          beat_ready;
+  rh_extract_beat_t                                              beat;
+  logic                 [      BeatBits-1:0]                     beat_data;
+
+  // pipeline
+  logic                                                          space;
+  logic                                                          s1_valid;
+  logic                 [       RhSlotW-1:0]                     s1_slot;
+  logic                 [         Lanes-1:0]                     s1_mask;
+  logic                                                          s1_last;
+  logic                                                          s1_error;
+  logic                 [               1:0]                     s1_resp;
+  logic                 [         Lanes-1:0][        31:0]       s1_index;
+  logic                 [8*RhHeaderSpan-1:0]                     s1_wide;
+  logic                 [         Lanes-1:1][BeatBits-1:0]       s1_narrow;
+  rh_extract_key_byte_t [    RhKeyBytes-1:0]                     s1_key;
+  logic                 [   RhMaxFields-1:0][         5:0]       s1_field_start;
+  logic                                                          s2_valid_q;
+  logic                 [       RhSlotW-1:0]                     s2_slot_q;
+  logic                 [         Lanes-1:0]                     s2_mask_q;
+  logic                                                          s2_last_q;
+  logic                                                          s2_error_q;
+  logic                 [               1:0]                     s2_resp_q;
+  logic                 [         Lanes-1:0][        31:0]       s2_index_q;
+  rh_extract_key_byte_t [    RhKeyBytes-1:0]                     s2_key_q;
+  logic                 [   RhMaxFields-1:0][         5:0]       s2_field_start_q;
+  logic                                                          s3_valid_q;
+  logic                 [       RhSlotW-1:0]                     s3_slot_q;
+  logic                 [         Lanes-1:0]                     s3_mask_q;
+  logic                                                          s3_last_q;
+  logic                                                          s3_error_q;
+  logic                 [               1:0]                     s3_resp_q;
+  logic                 [         Lanes-1:0][        31:0]       s3_index_q;
+  logic                 [         Lanes-1:0][  MaxKey-1:0][ 7:0] s3_key;
+
+  // output
+  out_t                                                          push_entry;
+  logic                                                          out_valid;
+  logic                                                          out_ready;
+  out_t                                                          head;
+  logic                 [     OutCountW-1:0]                     out_count;
+  logic                                                          out_in_ready;
+  logic                                                          drop_head;
+  logic                                                          sent;
+  logic                 [              31:0]                     count_q;
+  logic                 [         Lanes-1:0][        31:0]       sum_q;
+  logic                 [              31:0]                     count_next;
+  logic                 [         Lanes-1:0][        31:0]       sum_next;
+  logic                 [    LaneCountW-1:0]                     sent_count;
+
+  // report reduction
+  logic                 [          Levels:0]                     red_valid_q;
+  logic                 [          Levels:0][ RhSlotW-1:0]       red_slot_q;
+  logic                 [          Levels:0]                     red_error_q;
+  logic                 [          Levels:0][         1:0]       red_resp_q;
+  logic                 [          Levels:0][        31:0]       red_count_q;
+  logic                 [          Levels:0][   Lanes-1:0][31:0] red_sum_q;
+  logic                                                          exit_valid;
+  logic                 [       RhSlotW-1:0]                     exit_slot;
+
+  // request generator
+  rh_extract_req #(
+      .Cfg(Cfg)
+  ) u_req (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_valid_i   (cmd_valid_i),
+      .cmd_ready_o   (cmd_ready_o),
+      .cmd_i         (cmd_i),
+      .stop_i        (killed_q | failed_q),
+      .drop_valid_o  (drop_valid),
+      .drop_slot_o   (drop_slot),
+      .job_valid_o   (next_valid),
+      .job_ready_i   (next_ready),
+      .job_o         (next_job),
+      .burst_valid_o (burst_valid),
+      .burst_ready_i (burst_ready),
+      .burst_o       (burst),
+      .burst_idle_i  (burst_idle),
+      .beat_pop_i    (beat_ready),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (rd_req_o)
+  );
+
+  // one job queued, so the next job's reads can start while the span assembler finishes
+  rh_fifo #(
+      .T    (rh_extract_job_t),
+      .Depth(1)
+  ) u_jobs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (next_valid),
+      .in_ready_o (next_ready),
+      .in_data_i  (next_job),
+      .out_valid_o(job_valid),
+      .out_ready_i(job_ready),
+      .out_data_o (job),
+      // verilator lint_off PINCONNECTEMPTY
+      // the occupancy of a one-entry queue is its valid
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // read data
+  rh_extract_beat #(
+      .Cfg(Cfg)
+  ) u_beat (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .burst_valid_i (burst_valid),
+      .burst_ready_o (burst_ready),
+      .burst_i       (burst),
+      .burst_idle_o  (burst_idle),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_i      (rd_rsp_i),
+      .rd_data_i     (rd_data_i),
+      .fail_valid_o  (fail_valid),
+      .fail_slot_o   (fail_slot),
+      .beat_valid_o  (beat_valid),
+      .beat_ready_i  (beat_ready),
+      .beat_o        (beat),
+      .beat_data_o   (beat_data)
+  );
+
+  // the pipeline runs without stalls, so a group starts only with room for everything in flight
+  assign space = 32'(out_count) + 32'(s1_valid) + 32'(s2_valid_q) + 32'(s3_valid_q) < OutDepth;
+
+  rh_extract_span #(
+      .Cfg(Cfg)
+  ) u_span (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .job_valid_i        (job_valid),
+      .job_ready_o        (job_ready),
+      .job_i              (job),
+      .beat_valid_i       (beat_valid),
+      .beat_ready_o       (beat_ready),
+      .beat_i             (beat),
+      .beat_data_i        (beat_data),
+      .killed_i           (killed_q),
+      .space_i            (space),
+      .group_valid_o      (s1_valid),
+      .group_slot_o       (s1_slot),
+      .group_mask_o       (s1_mask),
+      .group_last_o       (s1_last),
+      .group_error_o      (s1_error),
+      .group_resp_o       (s1_resp),
+      .group_index_o      (s1_index),
+      .group_wide_o       (s1_wide),
+      .group_narrow_o     (s1_narrow),
+      .group_key_o        (s1_key),
+      .group_field_start_o(s1_field_start)
+  );
+
+  // key select and map per lane
+  rh_extract_key #(
+      .Cfg        (Cfg),
+      .WindowBytes(RhHeaderSpan)
+  ) u_key_wide (
+      .clk_i            (clk_i),
+      .select_i         (s1_valid),
+      .window_i         (s1_wide),
+      .select_key_i     (s1_key),
+      .map_i            (s2_valid_q),
+      .map_key_i        (s2_key_q),
+      .map_field_start_i(s2_field_start_q),
+      .key_o            (s3_key[0])
+  );
+
+  for (genvar j = 1; j < Lanes; j++) begin : gen_key
+    localparam int unsigned NarrowBytes = rh_extract_narrow_bytes(BeatBytes, j);
+
+    rh_extract_key #(
+        .Cfg        (Cfg),
+        .WindowBytes(NarrowBytes)
+    ) u_key (
+        .clk_i            (clk_i),
+        .select_i         (s1_valid),
+        .window_i         (s1_narrow[j][8*NarrowBytes-1:0]),
+        .select_key_i     (s1_key),
+        .map_i            (s2_valid_q),
+        .map_key_i        (s2_key_q),
+        .map_field_start_i(s2_field_start_q),
+        .key_o            (s3_key[j])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid;
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid) begin
+      s2_slot_q        <= s1_slot;
+      s2_mask_q        <= s1_mask;
+      s2_last_q        <= s1_last;
+      s2_error_q       <= s1_error;
+      s2_resp_q        <= s1_resp;
+      s2_index_q       <= s1_index;
+      s2_key_q         <= s1_key;
+      s2_field_start_q <= s1_field_start;
+    end
+    if (s2_valid_q) begin
+      s3_slot_q  <= s2_slot_q;
+      s3_mask_q  <= s2_mask_q;
+      s3_last_q  <= s2_last_q;
+      s3_error_q <= s2_error_q;
+      s3_resp_q  <= s2_resp_q;
+      s3_index_q <= s2_index_q;
+    end
+  end
+
+  // output buffer
+  always_comb begin
+    push_entry       = '0;
+    push_entry.slot  = s3_slot_q;
+    push_entry.mask  = s3_mask_q;
+    push_entry.last  = s3_last_q;
+    push_entry.error = s3_error_q;
+    push_entry.resp  = s3_resp_q;
+    push_entry.index = s3_index_q;
+    push_entry.key   = s3_key;
+  end
+
+  rh_fifo #(
+      .T    (out_t),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s3_valid_q),
+      .in_ready_o (out_in_ready),
+      .in_data_i  (push_entry),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_data_o (head),
+      .count_o    (out_count)
+  );
+
+  // tokens and records of killed slots leave without a handshake
+  assign drop_head = out_valid && (killed_q[head.slot] || head.mask == '0);
+  assign key_valid_o = out_valid && !drop_head;
+  assign out_ready = drop_head || key_ready_i;
+  assign sent = key_valid_o && key_ready_i;
+
+  always_comb begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      key_recs_o[j].key = '0;
+      for (int unsigned k = 0; k < MaxKey; k++) begin
+        key_recs_o[j].key[RhKeyW-1-8*k-:8] = head.key[j][k];
+      end
+      key_recs_o[j].index = head.index[j];
+    end
+  end
+
+  assign key_mask_o = head.mask;
+  assign key_slot_o = head.slot;
+  assign key_last_o = head.last;
+
+  // count and checksum of the records sent
+  always_comb begin
+    sent_count = '0;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      sent_count  = sent_count + LaneCountW'(head.mask[j]);
+      sum_next[j] = sum_q[j] + (sent && head.mask[j] ? rh_index_hash(head.index[j]) : 32'd0);
+    end
+    count_next = count_q + (sent ? 32'(sent_count) : 32'd0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      sum_q   <= '0;
+    end else if (out_valid && out_ready) begin
+      if (head.last) begin
+        count_q <= '0;
+        sum_q   <= '0;
+      end else begin
+        count_q <= count_next;
+        sum_q   <= sum_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      red_valid_q <= '0;
+    end else begin
+      red_valid_q[0] <= out_valid && out_ready && head.last;
+      for (int unsigned l = 1; l <= Levels; l++) begin
+        red_valid_q[l] <= red_valid_q[l-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid && out_ready && head.last) begin
+      red_slot_q[0]  <= head.slot;
+      red_error_q[0] <= head.error;
+      red_resp_q[0]  <= head.resp;
+      red_count_q[0] <= count_next;
+      red_sum_q[0]   <= sum_next;
+    end
+    for (int unsigned l = 1; l <= Levels; l++) begin
+      if (red_valid_q[l-1]) begin
+        red_slot_q[l]  <= red_slot_q[l-1];
+        red_error_q[l] <= red_error_q[l-1];
+        red_resp_q[l]  <= red_resp_q[l-1];
+        red_count_q[l] <= red_count_q[l-1];
+        red_sum_q[l]   <= '0;
+        for (int unsigned j = 0; j < (Lanes >> l); j++) begin
+          red_sum_q[l][j] <= red_sum_q[l-1][2*j] + red_sum_q[l-1][2*j+1];
+        end
+      end
+    end
+  end
+
+  assign exit_valid = red_valid_q[Levels];
+  assign exit_slot  = red_slot_q[Levels];
+
+  // report, suppressed for a killed slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_valid_o <= 1'b0;
+      rpt_o       <= '0;
+    end else begin
+      rpt_valid_o <= exit_valid && !killed_now[exit_slot];
+      if (exit_valid) begin
+        rpt_o.slot     <= exit_slot;
+        rpt_o.count    <= red_count_q[Levels];
+        rpt_o.checksum <= red_sum_q[Levels][0];
+        rpt_o.status   <= red_error_q[Levels] ? StatusBusError : StatusOk;
+        rpt_o.detail   <= red_error_q[Levels] ? 24'({UnitExtract, red_resp_q[Levels]}) : '0;
+      end
+    end
+  end
+
+  // slots held, killed and failed
+  always_comb begin
+    quiet_ready = killed_q & ~present_q;
+    killed_now  = killed_q;
+    if (kill_valid_i) begin
+      killed_now[kill_slot_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      present_q     <= '0;
+      killed_q      <= '0;
+      failed_q      <= '0;
+      quiet_valid_o <= 1'b0;
+      quiet_slot_o  <= '0;
+    end else begin
+      quiet_valid_o <= 1'b0;
+      for (int unsigned s = 0; s < RhSlots; s++) begin
+        if (quiet_ready[s] && !quiet_valid_o) begin
+          quiet_valid_o <= 1'b1;
+          quiet_slot_o  <= RhSlotW'(s);
+          killed_q[s]   <= 1'b0;
+          break;
+        end
+      end
+
+      if (kill_valid_i) begin
+        killed_q[kill_slot_i] <= 1'b1;
+      end
+      if (fail_valid) begin
+        failed_q[fail_slot] <= 1'b1;
+      end
+      if (exit_valid) begin
+        present_q[exit_slot] <= 1'b0;
+        failed_q[exit_slot]  <= 1'b0;
+      end
+      if (drop_valid) begin
+        present_q[drop_slot] <= 1'b0;
+      end
+      if (cmd_valid_i && cmd_ready_o) begin
+        present_q[cmd_i.slot] <= 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> out_in_ready)
+  else $error("rh_extract: output buffer overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_valid_o && !key_ready_i && !kill_valid_i |=> key_valid_o && $stable(
+      key_recs_o
+  ) && $stable(
+      key_mask_o
+  ))
+  else $error("rh_extract: key output changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o |-> key_mask_o[0])
+  else $error("rh_extract: key beat without lane 0");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && cmd_ready_o |-> !present_q[cmd_i.slot])
+  else $error("rh_extract: command for a slot already held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_i && cmd_ready_o |-> cmd_i.count != '0)
+  else $error("rh_extract: command without records");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) exit_valid |-> present_q[exit_slot])
+  else $error("rh_extract: job end for a slot not held");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,265 @@
+module rh_extract_span
+  import rh_pkg::*;
+  import rh_extract_pkg::*;
+#(
+    parameter rh_cfg_t Cfg = RhCfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic            job_valid_i,
+    output logic            job_ready_o,
+    input  rh_extract_job_t job_i,
+
+    input  logic                                     beat_valid_i,
+    output logic                                     beat_ready_o,
+    input  rh_extract_beat_t                         beat_i,
+    input  logic             [rh_beat_bits(Cfg)-1:0] beat_data_i,
+
+    input logic [RhSlots-1:0] killed_i,
+    input logic               space_i,
+
+    output logic                                                             group_valid_o,
+    output logic                 [       RhSlotW-1:0]                        group_slot_o,
+    output logic                 [     Cfg.lanes-1:0]                        group_mask_o,
+    output logic                                                             group_last_o,
+    output logic                                                             group_error_o,
+    output logic                 [               1:0]                        group_resp_o,
+    output logic                 [     Cfg.lanes-1:0][                 31:0] group_index_o,
+    output logic                 [8*RhHeaderSpan-1:0]                        group_wide_o,
+    output logic                 [     Cfg.lanes-1:1][rh_beat_bits(Cfg)-1:0] group_narrow_o,
+    output rh_extract_key_byte_t [    RhKeyBytes-1:0]                        group_key_o,
+    output logic                 [   RhMaxFields-1:0][                  5:0] group_field_start_o
+);
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned BeatBits = rh_beat_bits(Cfg);
+  localparam int unsigned BeatBytes = rh_beat_bytes(Cfg);
+  localparam int unsigned BeatLog = rh_beat_log2(Cfg);
+  localparam int unsigned WindowBeats = (RhHeaderSpan - 1 + BeatBytes - 1) / BeatBytes + 1;
+  localparam int unsigned Bias = (WindowBeats - 1) * BeatBytes;
+  localparam int unsigned WideShiftW = $clog2(WindowBeats * BeatBytes);
+  localparam int unsigned PairShiftW = BeatLog + 1;
+  localparam int unsigned PairBase = (WindowBeats - 2) * BeatBytes;
+  localparam int unsigned LaneCountW = $clog2(Lanes + 1);
+
+  logic                                                          active_q;
+  logic                 [             RhSlotW-1:0]               slot_q;
+  logic                 [             RhxPosW-1:0]               limit_q;
+  logic                 [                 Lanes:0][ RhxPosW-1:0] step_q;
+  logic                 [         RhMaxFields-1:0][         5:0] field_start_q;
+  rh_extract_key_byte_t [          RhKeyBytes-1:0]               key_q;
+  logic                 [            RhCountW-1:0]               remaining_q;
+  logic                 [                    31:0]               index_q;
+  logic                 [                 Lanes:0][ RhxPosW-1:0] pos_q;
+  logic                 [                 Lanes:0][ RhxPosW-1:0] pos_d;
+  logic                                                          failed_q;
+  logic                 [                     1:0]               fail_resp_q;
+  logic                 [         WindowBeats-1:0][BeatBits-1:0] buffer_q;
+  logic                                                          cur_valid_q;
+  logic                                                          cur_end_q;
+
+  logic                                                          discard;
+  logic                 [                 Lanes:0]               ends_here;
+  logic                 [               Lanes-1:0]               lane_mask;
+  logic                 [          LaneCountW-1:0]               taken;
+  logic                                                          finishes;
+  logic                                                          go;
+  logic                                                          emit;
+  logic                                                          consume;
+  logic                                                          normal_end;
+  logic                                                          discard_end;
+  logic                                                          marker_pop;
+  logic                                                          beat_load;
+  logic                                                          job_end;
+  logic                                                          activate;
+  logic                                                          token;
+  logic                 [             RhxPosW-1:0]               advance;
+  logic                 [             RhxPosW-1:0]               delta_bytes;
+  logic                 [WindowBeats*BeatBits-1:0]               buffer_flat;
+  logic                 [          2*BeatBits-1:0]               pair_flat;
+
+  // after a bus error or a kill the job sends no more keys and only drains its read data
+  assign discard = failed_q || killed_i[slot_q];
+
+  // headers that end in the current beat
+
+  always_comb begin
+    for (int unsigned j = 0; j <= Lanes; j++) begin
+      ends_here[j] = pos_q[j] < limit_q;
+    end
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      lane_mask[j] = ends_here[j] && remaining_q > RhCountW'(j);
+    end
+    taken = '0;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      taken = taken + LaneCountW'(lane_mask[j]);
+    end
+  end
+
+  assign finishes = remaining_q == RhCountW'(taken);
+  assign go = active_q && cur_valid_q && space_i;
+  assign emit = go && !discard && taken != '0;
+  assign consume = go && (discard || 32'(taken) < Lanes || !ends_here[Lanes] || finishes);
+  assign normal_end = go && !discard && finishes;
+  assign discard_end = go && discard && cur_end_q;
+
+  // read data and markers
+  assign marker_pop = active_q && space_i && beat_valid_i && !beat_i.has_beat &&
+      (!cur_valid_q || (consume && !cur_end_q));
+  assign beat_load = active_q && (!cur_valid_q || consume) && beat_valid_i && beat_i.has_beat;
+  assign beat_ready_o = beat_load || marker_pop;
+
+  assign job_end = normal_end || discard_end || marker_pop;
+  assign activate = job_valid_i && (!active_q || job_end);
+  assign job_ready_o = activate;
+  assign token = discard_end || marker_pop;
+
+  // positions
+  assign advance = emit ? step_q[taken] : '0;
+  assign delta_bytes = beat_load ? RhxPosW'(beat_i.delta) << BeatLog : '0;
+
+  always_comb begin
+    for (int unsigned j = 0; j <= Lanes; j++) begin
+      pos_d[j] = activate ? job_i.start[j] : pos_q[j] + advance - delta_bytes;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q    <= 1'b0;
+      cur_valid_q <= 1'b0;
+      cur_end_q   <= 1'b0;
+      failed_q    <= 1'b0;
+      fail_resp_q <= '0;
+      remaining_q <= '0;
+      index_q     <= '0;
+      pos_q       <= '0;
+      slot_q      <= '0;
+      limit_q     <= '0;
+      step_q      <= '0;
+    end else begin
+      pos_q <= pos_d;
+
+      if (activate) begin
+        active_q    <= 1'b1;
+        slot_q      <= job_i.slot;
+        limit_q     <= job_i.limit;
+        step_q      <= job_i.step[Lanes:0];
+        remaining_q <= job_i.count;
+        index_q     <= '0;
+      end else begin
+        if (job_end) begin
+          active_q <= 1'b0;
+        end
+        if (emit) begin
+          remaining_q <= remaining_q - RhCountW'(taken);
+          index_q     <= index_q + 32'(taken);
+        end
+      end
+
+      if (beat_load) begin
+        cur_valid_q <= 1'b1;
+        cur_end_q   <= beat_i.job_end;
+      end else if (consume) begin
+        cur_valid_q <= 1'b0;
+      end
+
+      if (beat_load && beat_i.error && (job_end || !failed_q)) begin
+        failed_q    <= 1'b1;
+        fail_resp_q <= beat_i.resp;
+      end else if (job_end) begin
+        failed_q <= 1'b0;
+      end
+    end
+  end
+
+  // schema of the active job
+  always_ff @(posedge clk_i) begin
+    if (activate) begin
+      key_q         <= job_i.key;
+      field_start_q <= job_i.field_start;
+    end
+  end
+
+  // beat buffer, newest beat on top
+  always_ff @(posedge clk_i) begin
+    if (beat_load) begin
+      for (int unsigned b = 0; b + 1 < WindowBeats; b++) begin
+        buffer_q[b] <= buffer_q[b+1];
+      end
+      buffer_q[WindowBeats-1] <= beat_data_i;
+    end
+  end
+
+  assign buffer_flat = buffer_q;
+  assign pair_flat   = {buffer_q[WindowBeats-1], buffer_q[WindowBeats-2]};
+
+  // group register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_valid_o <= 1'b0;
+    end else begin
+      group_valid_o <= emit || token;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit || token) begin
+      group_slot_o  <= slot_q;
+      group_mask_o  <= emit ? lane_mask : '0;
+      group_last_o  <= normal_end || token;
+      group_error_o <= failed_q;
+      group_resp_o  <= fail_resp_q;
+    end
+    if (emit) begin
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        group_index_o[j] <= index_q + 32'(j);
+      end
+      group_key_o         <= key_q;
+      group_field_start_o <= field_start_q;
+      group_wide_o        <= (8 * RhHeaderSpan)'(buffer_flat >> {pos_q[0][WideShiftW-1:0], 3'b000});
+    end
+  end
+
+  // narrow windows
+  for (genvar j = 1; j < Lanes; j++) begin : gen_narrow
+    localparam int unsigned NarrowBits = 8 * rh_extract_narrow_bytes(BeatBytes, j);
+    logic [PairShiftW-1:0] pair_start;
+
+    assign pair_start = PairShiftW'(pos_q[j] - RhxPosW'(PairBase));
+
+    always_ff @(posedge clk_i) begin
+      if (emit) begin
+        group_narrow_o[j] <= BeatBits'(NarrowBits'(pair_flat >> {pair_start, 3'b000}));
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    go && !discard && remaining_q != '0 |-> pos_q[0] >= RhxPosW'(Bias) - RhxPosW'(RhHeaderSpan - 1))
+  else $error("rh_extract_span: header starts before the beat buffer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    go && !discard && cur_end_q && consume |-> finishes)
+  else $error("rh_extract_span: last beat of the job without its last header");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) normal_end |-> consume && cur_end_q)
+  else $error("rh_extract_span: last header outside the last beat");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) marker_pop |-> discard)
+  else $error("rh_extract_span: marker in a live job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> lane_mask[0])
+  else $error("rh_extract_span: group without lane 0");
+
+  for (genvar j = 1; j < Lanes; j++) begin : gen_lane_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) emit && lane_mask[j] |-> lane_mask[j-1])
+    else $error("rh_extract_span: lane mask not contiguous");
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
