@@ -1,0 +1,740 @@
+module tb_rh_fetch;
+  import rh_pkg::*;
+
+  parameter int unsigned FanIn = 8;
+  parameter int unsigned Lanes = 4;
+  parameter int unsigned Scenario = 0;
+  parameter int unsigned Seed = 1;
+
+  localparam rh_cfg_t Cfg = '{fan_in: FanIn, lanes: Lanes, max_key: 40};
+  localparam int unsigned NPorts = 2 * Lanes + RhEngines * RhEnginePorts;
+  localparam int unsigned BeatBytes = Lanes * 16;
+  localparam int unsigned BeatBits = Lanes * 128;
+  localparam int unsigned Rows = 4096 / BeatBytes;
+  localparam int unsigned MaxBeats = 1024 / BeatBytes;
+  localparam int unsigned Levels = $clog2(FanIn);
+  localparam int unsigned HoldCap = 2 * Lanes;
+  localparam int unsigned WatchdogCycles = 400000;
+
+  // scenarios
+  localparam int unsigned ScenarioRandom = 0;
+  localparam int unsigned ScenarioOneSmallRun = 1;
+  localparam int unsigned ScenarioBusError = 2;
+  localparam int unsigned ScenarioKill = 3;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #1 clk_i = ~clk_i;
+
+  // dut ports
+  logic                                       cmd_valid_i;
+  logic                                       cmd_ready_o;
+  rh_group_cmd_t                              cmd_i;
+  logic                                       rd_req_valid_o;
+  logic                                       rd_req_ready_i;
+  rh_mem_req_t                                rd_req_o;
+  logic                                       rd_rsp_valid_i;
+  rh_rd_rsp_t                                 rd_rsp_i;
+  logic          [BeatBits-1:0]               rd_data_i;
+  logic          [   FanIn-1:0]               leaf_valid_o;
+  logic          [   FanIn-1:0]               leaf_ready_i;
+  logic          [   FanIn-1:0]               leaf_end_o;
+  logic          [   FanIn-1:0][ RhSlotW-1:0] leaf_slot_o;
+  rh_tree_rec_t  [   FanIn-1:0][   Lanes-1:0] leaf_recs_o;
+  logic          [  NPorts-1:0]               row_req_valid_i;
+  rh_row_req_t   [  NPorts-1:0]               row_req_i;
+  logic          [  NPorts-1:0]               row_gnt_o;
+  logic          [  NPorts-1:0][BeatBits-1:0] row_data_o;
+  logic          [   Lanes-1:0]               free_valid_i;
+  rh_free_t      [   Lanes-1:0]               free_i;
+  logic                                       rpt_valid_o;
+  rh_report_t                                 rpt_o;
+  logic                                       kill_valid_i;
+  logic          [ RhSlotW-1:0]               kill_slot_i;
+  logic                                       quiet_valid_o;
+  logic          [ RhSlotW-1:0]               quiet_slot_o;
+
+  rh_fetch #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_ready_o    (cmd_ready_o),
+      .cmd_i          (cmd_i),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_rsp_valid_i (rd_rsp_valid_i),
+      .rd_rsp_i       (rd_rsp_i),
+      .rd_data_i      (rd_data_i),
+      .leaf_valid_o   (leaf_valid_o),
+      .leaf_ready_i   (leaf_ready_i),
+      .leaf_end_o     (leaf_end_o),
+      .leaf_slot_o    (leaf_slot_o),
+      .leaf_recs_o    (leaf_recs_o),
+      .row_req_valid_i(row_req_valid_i),
+      .row_req_i      (row_req_i),
+      .row_gnt_o      (row_gnt_o),
+      .row_data_o     (row_data_o),
+      .free_valid_i   (free_valid_i),
+      .free_i         (free_i),
+      .rpt_valid_o    (rpt_valid_o),
+      .rpt_o          (rpt_o),
+      .kill_valid_i   (kill_valid_i),
+      .kill_slot_i    (kill_slot_i),
+      .quiet_valid_o  (quiet_valid_o),
+      .quiet_slot_o   (quiet_slot_o)
+  );
+
+  // memory model
+  byte unsigned mem[longint unsigned];
+
+  function automatic byte unsigned mem_byte(longint unsigned addr);
+    if (mem.exists(addr)) return mem[addr];
+    return 8'(addr * 7 + 3);
+  endfunction
+
+  // groups and the expected leaf streams
+  typedef struct {
+    rh_group_cmd_t cmd;
+    int unsigned   rec_bytes;
+    bit            killed;
+  } group_t;
+
+  typedef struct {
+    int unsigned            group;
+    bit                     end_marker;
+    bit [Lanes-1:0]         pad;
+    logic [Lanes-1:0][63:0] prefix;
+    logic [Lanes-1:0][8:0]  seq;
+    longint unsigned        addr[Lanes];
+  } block_t;
+
+  typedef struct {
+    int unsigned     group;
+    longint unsigned addr;
+    longint unsigned beats;
+  } run_t;
+
+  group_t          groups           [    $];
+  int unsigned     merge_group = 0;
+  int unsigned     kill_group = 2;
+  bit              kill_done = 1'b0;
+  longint unsigned kill_cycle = 0;
+  int unsigned     quiet_pulses = 0;
+  block_t          expect_blocks    [FanIn] [$];
+  run_t            leaf_runs        [FanIn] [$];
+  longint unsigned leaf_granule     [FanIn];
+  longint unsigned run_requested    [FanIn];
+
+  function automatic int unsigned granules_of(int unsigned rec_bytes);
+    return rec_bytes / 16;
+  endfunction
+
+  // a run's records are written to memory with ascending keys
+  task automatic add_group(int unsigned slot, int unsigned runs, int unsigned run_log2,
+                           int unsigned last_count, int unsigned rec_bytes, longint unsigned base,
+                           bit small_first);
+    group_t          g;
+    int unsigned     gi;
+    longint unsigned run_bytes;
+    gi               = groups.size();
+    g.cmd            = '0;
+    g.cmd.slot       = RhSlotW'(slot);
+    g.cmd.src_base   = RhAddrW'(base);
+    g.cmd.run_log2   = RhRunLog2W'(run_log2);
+    g.cmd.runs       = (RhRunW + 1)'(runs);
+    g.cmd.last_count = RhCountW'(last_count);
+    g.cmd.total      = RhCountW'((runs - 1) * (1 << run_log2) + last_count);
+    g.cmd.rec_code   = 2'(rec_bytes / 16 - 1);
+    g.cmd.key_len    = 6'(rec_bytes == 16 ? 8 : rec_bytes == 32 ? 24 : 40);
+    g.rec_bytes      = rec_bytes;
+    g.killed         = 1'b0;
+    groups.push_back(g);
+    run_bytes = longint'(rec_bytes) << run_log2;
+    for (int unsigned i = 0; i < FanIn; i++) begin
+      int unsigned count;
+      longint unsigned key;
+      longint unsigned addr;
+      longint unsigned beats;
+      count = i + 1 < runs ? (1 << run_log2) : i + 1 == runs ? last_count : 0;
+      addr = base + longint'(i) * run_bytes;
+      beats = (longint'(count) * rec_bytes + BeatBytes - 1) / BeatBytes;
+      key   = small_first && i == 0 ? 64'h0 : small_first ? 64'h4000_0000_0000_0000 : {$urandom, $urandom} >> 4;
+      for (int unsigned k = 0; k < count; k++) begin
+        key = key + 64'($urandom_range(0, 3));
+        for (int unsigned b = 0; b < 8; b++) begin
+          mem[addr+k*rec_bytes+b] = key[63-8*b-:8];
+        end
+        for (int unsigned b = 8; b < rec_bytes; b++) begin
+          mem[addr+k*rec_bytes+b] = 8'($urandom);
+        end
+      end
+      if (count != 0) begin
+        leaf_runs[i].push_back('{group: gi, addr: addr, beats: beats});
+      end
+      for (int unsigned k = 0; k < count; k += Lanes) begin
+        block_t blk;
+        blk.group      = gi;
+        blk.end_marker = 1'b0;
+        blk.pad        = '0;
+        blk.prefix     = '0;
+        blk.seq        = '0;
+        for (int unsigned l = 0; l < Lanes; l++) begin
+          if (k + l < count) begin
+            for (int unsigned b = 0; b < 8; b++) begin
+              blk.prefix[l][63-8*b-:8] = mem[addr+(k+l)*rec_bytes+b];
+            end
+            blk.seq[l]  = 9'(leaf_granule[i] + (k + l) * granules_of(rec_bytes));
+            blk.addr[l] = addr + (k + l) * rec_bytes;
+          end else begin
+            blk.pad[l] = 1'b1;
+          end
+        end
+        expect_blocks[i].push_back(blk);
+      end
+      begin
+        block_t blk;
+        blk.group      = gi;
+        blk.end_marker = 1'b1;
+        blk.pad        = '0;
+        blk.prefix     = '0;
+        blk.seq        = '0;
+        expect_blocks[i].push_back(blk);
+      end
+      leaf_granule[i] += beats * Lanes;
+    end
+  endtask
+
+  // command driver
+  int unsigned cmd_next = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cmd_valid_i <= 1'b0;
+    end else begin
+      if (cmd_valid_i && cmd_ready_o) begin
+        cmd_next++;
+      end
+      if (!(cmd_valid_i && !cmd_ready_o)) begin
+        if (cmd_next < groups.size() && $urandom_range(0, 3) != 0) begin
+          cmd_valid_i <= 1'b1;
+          cmd_i       <= groups[cmd_next].cmd;
+        end else begin
+          cmd_valid_i <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // read requests and responses
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     beats;
+    int unsigned     sent;
+    longint unsigned ready_at;
+    int unsigned     group;
+    bit              error;
+  } burst_t;
+
+  burst_t          tag_queue             [FanIn] [$];
+  longint unsigned cycle = 0;
+  int unsigned     in_flight = 0;
+  int unsigned     prefetch_reads = 0;
+  int unsigned     max_in_flight = 0;
+  int unsigned     group_beats_left      [    $];
+  int unsigned     errors = 0;
+  int unsigned     error_burst_group = 1;
+  bit              error_done = 1'b0;
+
+  task automatic fail(string msg);
+    $display("FAIL %0t: %s", $time, msg);
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (!rst_ni) begin
+      rd_req_ready_i <= 1'b0;
+      rd_rsp_valid_i <= 1'b0;
+    end else begin
+      // accept a request
+      if (rd_req_valid_o && rd_req_ready_i) begin
+        burst_t b;
+        int unsigned leaf;
+        longint unsigned addr;
+        leaf = int'(rd_req_o.tag);
+        addr = longint'(rd_req_o.addr);
+        if (leaf >= FanIn) fail($sformatf("tag %0d out of range", leaf));
+        if (addr % BeatBytes != 0) fail("unaligned read");
+        if (int'(rd_req_o.len) + 1 > MaxBeats) fail("burst over 1 KiB");
+        if ((addr % 4096) + (longint'(rd_req_o.len) + 1) * BeatBytes > 4096)
+          fail("burst crosses 4 KiB");
+        while (leaf_runs[leaf].size() != 0 && groups[leaf_runs[leaf][0].group].killed
+               && addr != leaf_runs[leaf][0].addr + run_requested[leaf] * BeatBytes) begin
+          void'(leaf_runs[leaf].pop_front());
+          run_requested[leaf] = 0;
+        end
+        if (kill_done && cycle > kill_cycle + 2 && rd_req_o.slot == groups[kill_group].cmd.slot)
+          fail("read request of a killed slot");
+        if (leaf_runs[leaf].size() == 0) begin
+          fail($sformatf("read for leaf %0d without a run", leaf));
+        end else begin
+          run_t r;
+          r = leaf_runs[leaf][0];
+          if (addr != r.addr + run_requested[leaf] * BeatBytes)
+            fail($sformatf(
+                 "leaf %0d read at %h, expected %h",
+                 leaf,
+                 addr,
+                 r.addr + run_requested[leaf] * BeatBytes
+                 ));
+          run_requested[leaf] += longint'(rd_req_o.len) + 1;
+          if (run_requested[leaf] > r.beats) fail($sformatf("leaf %0d reads past its run", leaf));
+          b.group = r.group;
+          if (run_requested[leaf] >= r.beats) begin
+            void'(leaf_runs[leaf].pop_front());
+            run_requested[leaf] = 0;
+          end
+        end
+        if (groups[b.group].cmd.slot != rd_req_o.slot) fail("request slot differs from its group");
+        b.addr = addr;
+        b.beats = int'(rd_req_o.len) + 1;
+        b.sent = 0;
+        b.ready_at = cycle + longint'($urandom_range(2, Scenario == ScenarioOneSmallRun ? 40 : 80));
+        b.error = Scenario == ScenarioBusError && !error_done && b.group == error_burst_group;
+        if (b.error) error_done = 1'b1;
+        tag_queue[leaf].push_back(b);
+        if (b.group > merge_group) prefetch_reads++;
+        group_beats_left[b.group] += b.beats;
+        in_flight++;
+        if (in_flight > max_in_flight) max_in_flight = in_flight;
+        if (in_flight > RhRdBursts) fail("more than 32 bursts in flight");
+      end
+      rd_req_ready_i <= $urandom_range(0, 3) != 0;
+
+      // send one beat of a random ready burst, interleaving tags
+      rd_rsp_valid_i <= 1'b0;
+      if ($urandom_range(0, 7) != 0) begin
+        int unsigned candidates[$];
+        candidates.delete();
+        for (int unsigned t = 0; t < FanIn; t++) begin
+          if (tag_queue[t].size() != 0 && tag_queue[t][0].ready_at <= cycle)
+            candidates.push_back(t);
+        end
+        if (candidates.size() != 0) begin
+          int unsigned t;
+          burst_t b;
+          logic [BeatBits-1:0] data;
+          t = candidates[$urandom_range(0, candidates.size()-1)];
+          b = tag_queue[t][0];
+          for (int unsigned j = 0; j < BeatBytes; j++) begin
+            data[8*j+:8] = mem_byte(b.addr + longint'(b.sent) * BeatBytes + j);
+          end
+          rd_rsp_valid_i <= 1'b1;
+          rd_rsp_i.tag   <= RhTagW'(t);
+          rd_rsp_i.resp  <= b.error ? AxiRespSlverr : AxiRespOkay;
+          rd_rsp_i.last  <= b.sent + 1 == b.beats;
+          rd_data_i      <= data;
+          group_beats_left[b.group]--;
+          tag_queue[t][0].sent++;
+          if (b.sent + 1 == b.beats) begin
+            void'(tag_queue[t].pop_front());
+            in_flight--;
+          end
+        end
+      end
+    end
+  end
+
+  // merge consumer: holds at most HoldCap records per leaf, like the tree's input queues
+  typedef struct {
+    int unsigned leaf;
+    logic [63:0] prefix;
+    logic [8:0] seq;
+    int unsigned group;
+    longint unsigned addr;
+  } rec_t;
+
+  rec_t            hold               [FanIn] [$];
+  int unsigned     leaf_group         [FanIn];
+  rec_t            write_queue        [    $];
+  longint unsigned records_merged = 0;
+
+  function automatic bit rec_less(rec_t a, rec_t b);
+    if (a.prefix != b.prefix) return a.prefix < b.prefix;
+    if (a.leaf != b.leaf) return a.leaf < b.leaf;
+    return a.seq < b.seq;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      leaf_ready_i <= '0;
+    end else begin
+      // blocks taken this cycle
+      for (int unsigned i = 0; i < FanIn; i++) begin
+        if (leaf_valid_o[i] && kill_done && cycle > kill_cycle + 1
+            && leaf_slot_o[i] == groups[kill_group].cmd.slot) begin
+          fail($sformatf("leaf %0d offers a block of the killed slot", i));
+        end
+        if (leaf_valid_o[i] && leaf_ready_i[i] && kill_done && leaf_slot_o[i] == groups[kill_group].cmd.slot) begin
+          // taken in the cycle of the kill
+        end else if (leaf_valid_o[i] && leaf_ready_i[i]) begin
+          block_t want;
+          if (expect_blocks[i].size() == 0) begin
+            fail($sformatf("leaf %0d gave an unexpected block", i));
+          end else begin
+            want = expect_blocks[i].pop_front();
+            if (leaf_end_o[i] != want.end_marker)
+              fail($sformatf(
+                   "leaf %0d group %0d: end marker %0d, expected %0d",
+                   i,
+                   want.group,
+                   leaf_end_o[i],
+                   want.end_marker
+                   ));
+            if (leaf_slot_o[i] != groups[want.group].cmd.slot)
+              fail(
+                  $sformatf(
+                  "leaf %0d: slot %0d, expected %0d", i, leaf_slot_o[i], groups[want.group].cmd.slot
+                  ));
+            if (!want.end_marker) begin
+              for (int unsigned l = 0; l < Lanes; l++) begin
+                rh_tree_rec_t got;
+                got = leaf_recs_o[i][l];
+                if (got.pad != want.pad[l]) begin
+                  fail($sformatf(
+                       "leaf %0d lane %0d: pad %0d, expected %0d", i, l, got.pad, want.pad[l]));
+                end else if (!got.pad) begin
+                  if (got.prefix != want.prefix[l] || got.seq != want.seq[l] || got.run != RhRunW'(i))
+                    fail($sformatf(
+                         "leaf %0d lane %0d: record %h/%0d/%0d, expected %h/%0d",
+                         i,
+                         l,
+                         got.prefix,
+                         got.seq,
+                         got.run,
+                         want.prefix[l],
+                         want.seq[l]
+                         ));
+                  hold[i].push_back('{leaf: i, prefix: got.prefix, seq: got.seq,
+                                    group: want.group, addr: want.addr[l]});
+                end
+              end
+            end else begin
+              leaf_group[i]++;
+              while (leaf_group[i] < groups.size() && groups[leaf_group[i]].killed) leaf_group[i]++;
+            end
+          end
+        end
+      end
+
+      // merge up to Lanes records of the current group
+      for (int unsigned n = 0; n < Lanes; n++) begin
+        bit ready;
+        int best;
+        ready = 1'b1;
+        best  = -1;
+        for (int unsigned i = 0; i < FanIn; i++) begin
+          if (hold[i].size() == 0) begin
+            if (leaf_group[i] <= merge_group) ready = 1'b0;
+          end else if (best < 0 || rec_less(hold[i][0], hold[best][0])) begin
+            best = int'(i);
+          end
+        end
+        if (ready && best >= 0 && write_queue.size() < 4 * Lanes) begin
+          write_queue.push_back(hold[best].pop_front());
+          records_merged++;
+        end
+      end
+      begin
+        bit all_done;
+        while (merge_group < groups.size() && groups[merge_group].killed) merge_group++;
+        all_done = merge_group < groups.size();
+        for (int unsigned i = 0; i < FanIn; i++) begin
+          if (hold[i].size() != 0 || leaf_group[i] <= merge_group) all_done = 1'b0;
+        end
+        if (all_done) merge_group++;
+      end
+
+      for (int unsigned i = 0; i < FanIn; i++) begin
+        leaf_ready_i[i] <= leaf_group[i] == merge_group && hold[i].size() + Lanes <= HoldCap
+                           && $urandom_range(0, 7) != 0;
+      end
+    end
+  end
+
+  // writer: row reads of each record, checked against memory, then frees in run order
+  typedef struct {
+    longint unsigned due;
+    int unsigned     port;
+    int unsigned     lane;
+    int unsigned     row;
+  } check_t;
+
+  rec_t                         batch                 [     $];
+  bit              [NPorts-1:0] batch_need;
+  bit              [NPorts-1:0] batch_got;
+  int unsigned                  batch_row             [NPorts];
+  check_t                       checks                [     $];
+  longint unsigned              row_reads_checked = 0;
+  longint unsigned              frees_sent = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      row_req_valid_i <= '0;
+      free_valid_i    <= '0;
+      batch_need = '0;
+      batch_got  = '0;
+    end else begin
+      bit [NPorts-1:0] want_gnt;
+      want_gnt = '0;
+
+      // grant model: lowest port per sub-bank, plus every port asking for the same row
+      for (int unsigned p = 0; p < NPorts; p++) begin
+        if (row_req_valid_i[p]) begin
+          int first;
+          first = -1;
+          for (int unsigned o = 0; o < NPorts; o++) begin
+            if (first < 0 && row_req_valid_i[o] && row_req_i[o].bank == row_req_i[p].bank
+                && row_req_i[o].row[0] == row_req_i[p].row[0]) begin
+              first = int'(o);
+            end
+          end
+          want_gnt[p] = row_req_i[first].row == row_req_i[p].row;
+        end
+      end
+      if (want_gnt != row_gnt_o) fail($sformatf("row grants %b, expected %b", row_gnt_o, want_gnt));
+
+      // data two cycles after the grant
+      for (int unsigned p = 0; p < 2 * Lanes; p++) begin
+        if (row_req_valid_i[p] && row_gnt_o[p] && batch_need[p] && !batch_got[p]) begin
+          batch_got[p] = 1'b1;
+          checks.push_back('{due: cycle + 2, port: p, lane: p / 2, row: batch_row[p]});
+        end
+      end
+      while (checks.size() != 0 && checks[0].due <= cycle) begin
+        check_t c;
+        rec_t r;
+        int unsigned gran;
+        c    = checks.pop_front();
+        r    = batch[c.lane];
+        gran = granules_of(groups[r.group].rec_bytes);
+        for (int unsigned j = 0; j < gran && !groups[r.group].killed; j++) begin
+          int unsigned buf_gran;
+          buf_gran = (int'(r.seq) + j) % 256;
+          if (buf_gran / Lanes == c.row) begin
+            for (int unsigned b = 0; b < 16; b++) begin
+              if (row_data_o[c.port][8*(16*(buf_gran%Lanes)+b)+:8] != mem_byte(r.addr + 16 * j + b))
+                fail($sformatf(
+                     "row data leaf %0d seq %0d granule %0d byte %0d: %h, expected %h",
+                     r.leaf,
+                     r.seq,
+                     j,
+                     b,
+                     row_data_o[c.port][8*(16*(buf_gran%Lanes)+b)+:8],
+                     mem_byte(
+                         r.addr + 16 * j + b
+                     )
+                     ));
+            end
+          end
+        end
+        row_reads_checked++;
+      end
+
+      // frees once every row of the batch was read
+      free_valid_i <= '0;
+      if (batch.size() != 0 && (batch_need & ~batch_got) == '0 && checks.size() == 0) begin
+        for (int unsigned l = 0; l < batch.size(); l++) begin
+          free_valid_i[l] <= 1'b1;
+          free_i[l].slot <= groups[batch[l].group].cmd.slot;
+          free_i[l].bank <= RhRunW'(batch[l].leaf);
+          free_i[l].seq_end <= 9'(int'(batch[l].seq) + granules_of(
+              groups[batch[l].group].rec_bytes
+          ));
+          frees_sent++;
+        end
+        batch.delete();
+        batch_need = '0;
+        batch_got  = '0;
+      end else if (batch.size() == 0 && write_queue.size() != 0 && $urandom_range(0, 3) != 0) begin
+        int unsigned take;
+        take = $urandom_range(1, Lanes);
+        for (int unsigned l = 0; l < Lanes; l++) begin
+          if (l < take && write_queue.size() != 0) begin
+            rec_t r;
+            int unsigned first_gran;
+            int unsigned last_gran;
+            r          = write_queue.pop_front();
+            first_gran = int'(r.seq) % 256;
+            last_gran  = (first_gran + granules_of(groups[r.group].rec_bytes) - 1) % 256;
+            batch.push_back(r);
+            batch_need[2*l] = 1'b1;
+            batch_row[2*l]  = first_gran / Lanes;
+            if (last_gran / Lanes != first_gran / Lanes) begin
+              batch_need[2*l+1] = 1'b1;
+              batch_row[2*l+1]  = last_gran / Lanes;
+            end
+          end
+        end
+      end
+
+      // requests for the next cycle; engine ports add random traffic
+      for (int unsigned p = 0; p < NPorts; p++) begin
+        if (p < 2 * Lanes) begin
+          row_req_valid_i[p] <= batch_need[p] && !batch_got[p] && $urandom_range(0, 3) != 0;
+          row_req_i[p].bank  <= batch_need[p] ? RhRunW'(batch[p/2].leaf) : '0;
+          row_req_i[p].row   <= RhRowW'(batch_row[p]);
+        end else begin
+          row_req_valid_i[p] <= $urandom_range(0, 3) == 0;
+          row_req_i[p].bank  <= RhRunW'($urandom_range(0, FanIn - 1));
+          row_req_i[p].row   <= RhRowW'($urandom_range(0, Rows - 1));
+        end
+      end
+    end
+  end
+
+  // reports, one per group in order, after all of its reads returned
+  int unsigned reports = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && quiet_valid_o) begin
+      quiet_pulses++;
+      if (!kill_done || quiet_slot_o != groups[kill_group].cmd.slot) fail("unexpected quiet pulse");
+    end
+    while (reports < groups.size() && groups[reports].killed) reports++;
+    if (rst_ni && rpt_valid_o) begin
+      group_t g;
+      if (reports >= groups.size()) begin
+        fail("report without a group");
+      end else begin
+        g = groups[reports];
+        if (rpt_o.slot != g.cmd.slot) fail($sformatf("report %0d slot %0d", reports, rpt_o.slot));
+        if (group_beats_left[reports] != 0)
+          fail($sformatf("report %0d before its reads returned", reports));
+        if (Scenario == ScenarioBusError && reports == error_burst_group) begin
+          if (rpt_o.status != StatusBusError || rpt_o.detail != 24'({4'd3, AxiRespSlverr}))
+            fail($sformatf(
+                 "report %0d: status %h detail %h, expected a bus error",
+                 reports,
+                 rpt_o.status,
+                 rpt_o.detail
+                 ));
+        end else if (rpt_o.status != StatusOk) begin
+          fail($sformatf("report %0d: status %h", reports, rpt_o.status));
+        end
+      end
+      reports++;
+    end
+  end
+
+  // stimulus
+  bit finished = 1'b0;
+
+  initial begin
+    longint unsigned base;
+    void'($urandom(Seed));
+    for (int unsigned i = 0; i < FanIn; i++) begin
+      leaf_granule[i]  = 0;
+      run_requested[i] = 0;
+      leaf_group[i]    = 0;
+    end
+    kill_valid_i = 1'b0;
+    kill_slot_i  = '0;
+    cmd_i        = '0;
+    rd_rsp_i     = '0;
+    rd_data_i    = '0;
+    free_i       = '0;
+    row_req_i    = '0;
+
+    base         = 64'h10_0000;
+    if (Scenario == ScenarioOneSmallRun) begin
+      // every record of leaf 0 sorts first, the other leaves hold full buffers meanwhile
+      add_group(1, FanIn, 8, 200, 48, base, 1'b1);
+    end else begin
+      for (int unsigned g = 0; g < 6; g++) begin
+        int unsigned runs;
+        int unsigned run_log2;
+        int unsigned rec_bytes;
+        int unsigned last_count;
+        runs       = Scenario == ScenarioKill && g == kill_group ? FanIn : $urandom_range(1, FanIn);
+        run_log2   = Scenario == ScenarioKill && g == kill_group ? 7 : $urandom_range(4, 6);
+        rec_bytes  = 16 * $urandom_range(1, 3);
+        last_count = g == 2 && Scenario != ScenarioKill ? 0 : $urandom_range(1, 1 << run_log2);
+        add_group(g % RhSlots, runs, run_log2, last_count, rec_bytes,
+                  base + BeatBytes * $urandom_range(0, 4096 / BeatBytes - 1), 1'b0);
+        base += 64'h100_0000;
+      end
+    end
+    for (int unsigned g = 0; g < groups.size(); g++) begin
+      group_beats_left.push_back(0);
+      $display("group %0d: slot %0d runs %0d run_log2 %0d last %0d rec %0d base %h", g,
+               groups[g].cmd.slot, groups[g].cmd.runs, groups[g].cmd.run_log2,
+               groups[g].cmd.last_count, groups[g].rec_bytes, groups[g].cmd.src_base);
+    end
+
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+
+    for (longint unsigned c = 0; c < WatchdogCycles && !finished; c++) begin
+      @(posedge clk_i);
+      while (reports < groups.size() && groups[reports].killed) reports++;
+      finished = reports == groups.size() && merge_group == groups.size() && write_queue.size() == 0
+                 && batch.size() == 0 && (Scenario != ScenarioKill || quiet_pulses == 1);
+
+      // kill one group's slot once its command was taken and its merge has started
+      if (Scenario == ScenarioKill && !kill_done && cmd_next > kill_group && merge_group == kill_group
+          && records_merged > 40) begin
+        kill_valid_i <= 1'b1;
+        kill_slot_i  <= groups[kill_group].cmd.slot;
+        kill_done    = 1'b1;
+        kill_cycle   = cycle;
+        groups[kill_group].killed = 1'b1;
+        for (int unsigned i = 0; i < FanIn; i++) begin
+          block_t kept[$];
+          kept.delete();
+          foreach (expect_blocks[i][b])
+          if (expect_blocks[i][b].group != kill_group) kept.push_back(expect_blocks[i][b]);
+          expect_blocks[i] = kept;
+          while (hold[i].size() != 0 && hold[i][0].group == kill_group) void'(hold[i].pop_front());
+          if (leaf_group[i] == kill_group) leaf_group[i]++;
+        end
+        begin
+          rec_t kept[$];
+          kept.delete();
+          foreach (write_queue[k])
+          if (write_queue[k].group != kill_group) kept.push_back(write_queue[k]);
+          write_queue = kept;
+        end
+      end else begin
+        kill_valid_i <= 1'b0;
+      end
+      for (int unsigned i = 0; i < FanIn; i++) begin
+        if (expect_blocks[i].size() != 0) finished = 1'b0;
+      end
+    end
+    if (!finished) begin
+      $display("FAIL tb_rh_fetch: watchdog after %0d cycles (merged %0d, reports %0d, group %0d)",
+               WatchdogCycles, records_merged, reports, merge_group);
+      for (int unsigned i = 0; i < FanIn; i++) begin
+        $display("  leaf %0d: %0d blocks expected, %0d held, group %0d", i,
+                 expect_blocks[i].size(), hold[i].size(), leaf_group[i]);
+      end
+      $fatal(1, "watchdog");
+    end
+    repeat (20) @(posedge clk_i);
+    if (Scenario == ScenarioRandom && prefetch_reads == 0)
+      fail("no read of a later group before the merge reached it");
+    if (errors != 0) $fatal(1, "FAIL tb_rh_fetch: %0d errors", errors);
+    $display(
+        "PASS tb_rh_fetch fan_in %0d lanes %0d scenario %0d: %0d groups, %0d records, %0d row reads, max %0d bursts in flight, %0d prefetch reads",
+        FanIn, Lanes, Scenario, groups.size(), records_merged, row_reads_checked, max_in_flight,
+        prefetch_reads);
+    $finish;
+  end
+
+endmodule

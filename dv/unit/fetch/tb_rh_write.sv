@@ -1,0 +1,669 @@
+module tb_rh_write;
+  import rh_pkg::*;
+
+  parameter int unsigned Lanes = 4;
+  parameter int unsigned Seed = 1;
+
+  localparam rh_cfg_t Cfg = '{fan_in: 8, lanes: Lanes, max_key: 40};
+  localparam int unsigned Banks = 8;
+  localparam int unsigned Ports = 2 * Lanes;
+  localparam int unsigned BeatBytes = Lanes * 16;
+  localparam int unsigned BeatBits = Lanes * 128;
+  localparam int unsigned MaxBeats = 1024 / BeatBytes;
+  localparam int unsigned Groups = 10;
+  localparam int unsigned WatchdogCycles = 300000;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #1 clk_i = ~clk_i;
+
+  logic                                             cmd_valid_i;
+  logic                                             cmd_ready_o;
+  rh_group_cmd_t                                    cmd_i;
+  logic                                             root_valid_i;
+  logic                                             root_ready_o;
+  logic                                             root_end_i;
+  logic               [  RhSlotW-1:0]               root_slot_i;
+  rh_tree_rec_t       [    Lanes-1:0]               root_recs_i;
+  logic               [    Ports-1:0]               row_req_valid_o;
+  rh_row_req_t        [    Ports-1:0]               row_req_o;
+  logic               [    Ports-1:0]               row_gnt_i;
+  logic               [    Ports-1:0][BeatBits-1:0] row_data_i;
+  logic               [    Lanes-1:0]               free_valid_o;
+  rh_free_t           [    Lanes-1:0]               free_o;
+  logic                                             wr_req_valid_o;
+  logic                                             wr_req_ready_i;
+  rh_mem_req_t                                      wr_req_o;
+  logic                                             wr_data_valid_o;
+  logic                                             wr_data_ready_i;
+  logic               [ BeatBits-1:0]               wr_data_o;
+  logic               [BeatBytes-1:0]               wr_strb_o;
+  logic                                             wr_data_last_o;
+  logic                                             wr_rsp_valid_i;
+  rh_wr_rsp_t                                       wr_rsp_i;
+  logic                                             chk_valid;
+  logic                                             chk_ready;
+  logic               [  RhSlotW-1:0]               chk_slot;
+  logic               [    Lanes-1:0]               chk_mask;
+  rh_joined_t         [    Lanes-1:0]               chk_recs;
+  logic                                             chk_last;
+  logic                                             rpt_valid_o;
+  rh_report_t                                       rpt_o;
+  logic               [          7:0]               perf_records_o;
+  logic                                             check_cmd_valid;
+  logic                                             check_cmd_ready;
+  rh_check_cmd_t                                    check_cmd;
+  logic                                             check_rpt_valid;
+  rh_extract_report_t                               check_rpt;
+
+  rh_write #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_ready_o    (cmd_ready_o),
+      .cmd_i          (cmd_i),
+      .root_valid_i   (root_valid_i),
+      .root_ready_o   (root_ready_o),
+      .root_end_i     (root_end_i),
+      .root_slot_i    (root_slot_i),
+      .root_recs_i    (root_recs_i),
+      .row_req_valid_o(row_req_valid_o),
+      .row_req_o      (row_req_o),
+      .row_gnt_i      (row_gnt_i),
+      .row_data_i     (row_data_i),
+      .free_valid_o   (free_valid_o),
+      .free_o         (free_o),
+      .wr_req_valid_o (wr_req_valid_o),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wr_req_o       (wr_req_o),
+      .wr_data_valid_o(wr_data_valid_o),
+      .wr_data_ready_i(wr_data_ready_i),
+      .wr_data_o      (wr_data_o),
+      .wr_strb_o      (wr_strb_o),
+      .wr_data_last_o (wr_data_last_o),
+      .wr_rsp_valid_i (wr_rsp_valid_i),
+      .wr_rsp_i       (wr_rsp_i),
+      .chk_valid_o    (chk_valid),
+      .chk_ready_i    (chk_ready),
+      .chk_slot_o     (chk_slot),
+      .chk_mask_o     (chk_mask),
+      .chk_recs_o     (chk_recs),
+      .chk_last_o     (chk_last),
+      .rpt_valid_o    (rpt_valid_o),
+      .rpt_o          (rpt_o),
+      .perf_records_o (perf_records_o),
+      .kill_valid_i   (1'b0),
+      .kill_slot_i    ('0),
+      .quiet_valid_o  (),
+      .quiet_slot_o   ()
+  );
+
+  rh_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_valid_i  (check_cmd_valid),
+      .cmd_ready_o  (check_cmd_ready),
+      .cmd_i        (check_cmd),
+      .chk_valid_i  (chk_valid),
+      .chk_ready_o  (chk_ready),
+      .chk_slot_i   (chk_slot),
+      .chk_mask_i   (chk_mask),
+      .chk_recs_i   (chk_recs),
+      .chk_last_i   (chk_last),
+      .rpt_valid_o  (check_rpt_valid),
+      .rpt_o        (check_rpt),
+      .kill_valid_i (1'b0),
+      .kill_slot_i  ('0),
+      .quiet_valid_o(),
+      .quiet_slot_o ()
+  );
+
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  task automatic fail(string msg);
+    $display("FAIL %0t: %s", $time, msg);
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // records of the sorted merge model
+  typedef struct {
+    int unsigned     bank;
+    longint unsigned granule;
+    byte unsigned    bytes[48];
+    logic [31:0]     index;
+  } rec_t;
+
+  typedef struct {
+    rh_group_cmd_t   cmd;
+    int unsigned     rec_bytes;
+    rec_t            recs[$];
+    longint unsigned out_bytes;
+  } group_t;
+
+  group_t          groups       [     $];
+  longint unsigned loaded_at    [logic    [31:0]];
+  int unsigned     group_pending[Groups];
+  int              b_group      [     $];
+
+  // behavioral stream buffers, absolute granule positions
+  byte unsigned    buffer       [ Banks]          [256] [16];
+  longint unsigned bank_write   [ Banks];
+  longint unsigned bank_free    [ Banks];
+  rec_t            load_queue   [ Banks]          [  $];
+  rec_t            free_expect  [ Banks]          [  $];
+
+  function automatic bit rec_before(rec_t a, rec_t b, int unsigned key_len);
+    for (int unsigned i = 0; i < key_len; i++) begin
+      if (a.bytes[i] != b.bytes[i]) return a.bytes[i] < b.bytes[i];
+    end
+    return a.index < b.index;
+  endfunction
+
+  task automatic add_group(int unsigned slot, bit final_pass, int unsigned rec_bytes,
+                           longint unsigned dst);
+    group_t      g;
+    rec_t        runs      [Banks][$];
+    int unsigned key_len;
+    int unsigned runs_used;
+    key_len = rec_bytes == 16 ? $urandom_range(1, 8) :
+        rec_bytes == 32 ? $urandom_range(9, 24) : $urandom_range(25, 40);
+    runs_used = $urandom_range(1, Banks);
+    g.cmd = '0;
+    g.cmd.slot = RhSlotW'(slot);
+    g.cmd.rec_code = 2'(rec_bytes / 16 - 1);
+    g.cmd.key_len = 6'(key_len);
+    g.cmd.final_pass = final_pass;
+    g.cmd.dst_base = RhAddrW'(dst);
+    g.rec_bytes = rec_bytes;
+    for (int unsigned b = 0; b < runs_used; b++) begin
+      int unsigned count;
+      count = b == 1 ? 0 : $urandom_range(1, 60);
+      for (int unsigned k = 0; k < count; k++) begin
+        rec_t r;
+        r.bank  = b;
+        r.index = 32'(groups.size() * 100000 + b * 1000 + k);
+        for (int unsigned i = 0; i < 48; i++) r.bytes[i] = 8'h0;
+        for (int unsigned i = 0; i < key_len; i++)
+        r.bytes[i] = i < 2 ? 8'($urandom_range(0, 2)) : 8'($urandom);
+        for (int unsigned i = 0; i < 4; i++) r.bytes[rec_bytes-8+i] = r.index[8*i+:8];
+        runs[b].push_back(r);
+      end
+      // a run is sorted by (key, index)
+      for (int unsigned i = 1; i < runs[b].size(); i++) begin
+        for (int unsigned j = i; j > 0 && rec_before(runs[b][j], runs[b][j-1], key_len); j--) begin
+          rec_t t;
+          t = runs[b][j];
+          runs[b][j] = runs[b][j-1];
+          runs[b][j-1] = t;
+        end
+      end
+      for (int unsigned k = 0; k < runs[b].size(); k++) load_queue[b].push_back(runs[b][k]);
+      load_queue[b].push_back('{bank: 1000, granule: 0, bytes: '{default: 0}, index: 0});
+    end
+    // merge
+    forever begin
+      int best;
+      best = -1;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        if (runs[b].size() != 0 && (best < 0 || rec_before(runs[b][0], runs[best][0], key_len)))
+          best = int'(b);
+      end
+      if (best < 0) break;
+      g.recs.push_back(runs[best].pop_front());
+    end
+    g.cmd.total = RhCountW'(g.recs.size());
+    g.out_bytes = final_pass ? 4 * g.recs.size() : rec_bytes * g.recs.size();
+    groups.push_back(g);
+  endtask
+
+  // the merge model's records enter the buffers in run order as room allows
+  task automatic load_buffers();
+    for (int unsigned b = 0; b < Banks; b++) begin
+      while (load_queue[b].size() != 0) begin
+        rec_t r;
+        r = load_queue[b][0];
+        if (r.bank == 1000) begin
+          // run end: the next run starts on a row boundary
+          bank_write[b] = (bank_write[b] + Lanes - 1) / Lanes * Lanes;
+          void'(load_queue[b].pop_front());
+        end else begin
+          int unsigned gran;
+          int unsigned rec_bytes;
+          rec_bytes = 0;
+          for (int unsigned g = 0; g < groups.size(); g++) begin
+            if (32'(groups[g].recs.size()) != 0 && r.index / 100000 == g)
+              rec_bytes = groups[g].rec_bytes;
+          end
+          gran = rec_bytes / 16;
+          if (bank_write[b] + gran - bank_free[b] > 256) break;
+          for (int unsigned j = 0; j < gran; j++) begin
+            for (int unsigned i = 0; i < 16; i++)
+            buffer[b][(bank_write[b]+j)%256][i] = r.bytes[16*j+i];
+          end
+          loaded_at[r.index] = bank_write[b];
+          bank_write[b] += gran;
+          void'(load_queue[b].pop_front());
+        end
+      end
+    end
+  endtask
+
+
+  // root blocks
+  int unsigned root_group = 0;
+  int unsigned root_pos = 0;
+  int unsigned root_taken = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      root_valid_i <= 1'b0;
+    end else begin
+      if (root_valid_i && root_ready_o) begin
+        if (root_end_i) begin
+          root_group++;
+          root_pos = 0;
+        end else begin
+          root_pos += root_taken;
+        end
+      end
+      load_buffers();
+      if (!(root_valid_i && !root_ready_o)) begin
+        root_valid_i <= 1'b0;
+        if (root_group < groups.size() && $urandom_range(0, 4) != 0) begin
+          group_t g;
+          bit     ready;
+          g     = groups[root_group];
+          ready = 1'b1;
+          if (root_pos >= g.recs.size()) begin
+            root_valid_i <= 1'b1;
+            root_end_i   <= 1'b1;
+            root_slot_i  <= g.cmd.slot;
+            root_recs_i  <= '0;
+          end else begin
+            rh_tree_rec_t [Lanes-1:0] recs;
+            bit [Lanes-1:0] real_lane;
+            int unsigned    want;
+            int unsigned    n;
+            // most blocks are full; some carry pads between real records
+            want      = $urandom_range(0, 3) == 0 ? $urandom_range(1, Lanes) : Lanes;
+            real_lane = '1;
+            if (want < Lanes) begin
+              real_lane = '0;
+              for (int unsigned placed = 0; placed < want;) begin
+                int unsigned l;
+                l = $urandom_range(0, Lanes - 1);
+                if (!real_lane[l]) begin
+                  real_lane[l] = 1'b1;
+                  placed++;
+                end
+              end
+            end
+            recs = '0;
+            n    = 0;
+            for (int unsigned l = 0; l < Lanes; l++) begin
+              if (real_lane[l] && root_pos + n < g.recs.size()) begin
+                rec_t r;
+                r = g.recs[root_pos+n];
+                n++;
+                if (!loaded_at.exists(r.index)) begin
+                  ready = 1'b0;
+                end else begin
+                  recs[l].pad = 1'b0;
+                  recs[l].run = RhRunW'(r.bank);
+                  recs[l].seq = RhSeqW'(loaded_at[r.index]);
+                  for (int unsigned b = 0; b < 8; b++) recs[l].prefix[63-8*b-:8] = r.bytes[b];
+                end
+              end else begin
+                recs[l].pad    = 1'b1;
+                recs[l].prefix = {$urandom, $urandom};
+              end
+            end
+            if (ready) begin
+              root_valid_i <= 1'b1;
+              root_end_i   <= 1'b0;
+              root_slot_i  <= g.cmd.slot;
+              root_recs_i  <= recs;
+              root_taken = n;
+              for (int unsigned k = 0; k < n; k++) begin
+                free_expect[g.recs[root_pos+k].bank].push_back(g.recs[root_pos+k]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // banked port: the lowest port per sub-bank wins and every port on that row shares it
+  always_comb begin
+    row_gnt_i = '0;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      if (row_req_valid_o[p]) begin
+        int first;
+        first = -1;
+        for (int unsigned o = 0; o < Ports; o++) begin
+          if (first < 0 && row_req_valid_o[o] && row_req_o[o].bank == row_req_o[p].bank
+              && row_req_o[o].row[0] == row_req_o[p].row[0])
+            first = int'(o);
+        end
+        row_gnt_i[p] = row_req_o[first].row == row_req_o[p].row;
+      end
+    end
+  end
+
+  logic [Ports-1:0][BeatBits-1:0] row_pipe;
+  longint unsigned row_reads = 0;
+
+  always @(posedge clk_i) begin
+    for (int unsigned p = 0; p < Ports; p++) begin
+      if (row_req_valid_o[p] && row_gnt_i[p]) begin
+        int unsigned bank;
+        int unsigned row;
+        bank = int'(row_req_o[p].bank);
+        row  = int'(row_req_o[p].row);
+        if (bank >= Banks || row >= 256 / Lanes)
+          fail($sformatf("row read %0d/%0d out of range", bank, row));
+        for (int unsigned g = 0; g < Lanes; g++) begin
+          for (int unsigned i = 0; i < 16; i++)
+          row_pipe[p][8*(16*g+i)+:8] <= buffer[bank%Banks][(row*Lanes+g)%256][i];
+        end
+        row_reads++;
+      end else begin
+        row_pipe[p] <= {Lanes{128'hdead_beef_dead_beef_dead_beef_dead_beef}};
+      end
+    end
+    row_data_i <= row_pipe;
+  end
+
+  // frees in run order, after the record was read
+  longint unsigned frees = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (free_valid_o[l]) begin
+          int unsigned b;
+          rec_t        r;
+          int unsigned gran;
+          b = int'(free_o[l].bank);
+          if (b >= Banks || free_expect[b].size() == 0) begin
+            fail($sformatf("unexpected free of bank %0d", b));
+          end else begin
+            r    = free_expect[b].pop_front();
+            gran = groups[r.index/100000].rec_bytes / 16;
+            if (free_o[l].seq_end != RhSeqW'(loaded_at[r.index] + gran))
+              fail($sformatf(
+                   "free bank %0d seq_end %0d, expected %0d",
+                   b,
+                   free_o[l].seq_end,
+                   RhSeqW'(loaded_at[r.index] + gran)
+                   ));
+            if (free_o[l].slot != groups[r.index/100000].cmd.slot) fail("free with the wrong slot");
+            bank_free[b] = loaded_at[r.index] + gran;
+            frees++;
+          end
+        end
+      end
+    end
+  end
+
+  // write memory: random ready, in-order data, responses after a random delay
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     beats;
+    int unsigned     sent;
+  } burst_t;
+
+  byte unsigned    out_mem             [longint unsigned];
+  burst_t          aw_queue            [$];
+  longint unsigned b_due               [$];
+  int unsigned     outstanding = 0;
+  int unsigned     max_outstanding = 0;
+  longint unsigned perf_total = 0;
+  int unsigned     short_first = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_req_ready_i  <= 1'b0;
+      wr_data_ready_i <= 1'b0;
+      wr_rsp_valid_i  <= 1'b0;
+      wr_rsp_i        <= '0;
+    end else begin
+      perf_total += perf_records_o;
+      if (wr_req_valid_o && wr_req_ready_i) begin
+        longint unsigned addr;
+        addr = longint'(wr_req_o.addr);
+        if (addr % BeatBytes != 0) fail("unaligned write");
+        if (int'(wr_req_o.len) + 1 > MaxBeats) fail("write burst over 1 KiB");
+        if (addr % 4096 + (longint'(wr_req_o.len) + 1) * BeatBytes > 4096)
+          fail("write burst crosses 4 KiB");
+        aw_queue.push_back('{addr: addr, beats: int'(wr_req_o.len) + 1, sent: 0});
+        begin
+          int owner;
+          owner = -1;
+          foreach (groups[g]) begin
+            if (addr + BeatBytes > longint'(groups[g].cmd.dst_base)
+                && addr < longint'(groups[g].cmd.dst_base) + groups[g].out_bytes)
+              owner = int'(g);
+          end
+          if (owner < 0) begin
+            fail($sformatf("write burst at %h outside every output range", addr));
+            owner = 0;
+          end
+          group_pending[owner]++;
+          b_group.push_back(owner);
+        end
+        outstanding++;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+        if (outstanding > RhWrBursts) fail("more than 16 write bursts outstanding");
+      end
+      if (wr_data_valid_o && wr_data_ready_i) begin
+        if (aw_queue.size() == 0) begin
+          fail("write data before its request");
+        end else begin
+          burst_t b;
+          b = aw_queue[0];
+          for (int unsigned j = 0; j < BeatBytes; j++) begin
+            if (wr_strb_o[j]) begin
+              longint unsigned a;
+              a = b.addr + longint'(b.sent) * BeatBytes + j;
+              if (out_mem.exists(a)) fail($sformatf("byte %h written twice", a));
+              out_mem[a] = wr_data_o[8*j+:8];
+            end
+          end
+          if (wr_data_last_o != (b.sent + 1 == b.beats)) fail("wrong last flag");
+          aw_queue[0].sent++;
+          if (b.sent + 1 == b.beats) begin
+            void'(aw_queue.pop_front());
+            b_due.push_back(cycle + longint'($urandom_range(1, 200)));
+          end
+        end
+      end
+      wr_rsp_valid_i <= 1'b0;
+      if (b_due.size() != 0 && b_due[0] <= cycle) begin
+        void'(b_due.pop_front());
+        group_pending[b_group.pop_front()]--;
+        wr_rsp_valid_i <= 1'b1;
+        wr_rsp_i.resp  <= AxiRespOkay;
+        wr_rsp_i.tag   <= '0;
+        outstanding--;
+      end
+      wr_req_ready_i  <= $urandom_range(0, 3) != 0;
+      wr_data_ready_i <= $urandom_range(0, 4) != 0;
+    end
+  end
+
+  // commands
+  int unsigned cmd_next = 0;
+  int unsigned check_next = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cmd_valid_i     <= 1'b0;
+      check_cmd_valid <= 1'b0;
+    end else begin
+      if (cmd_valid_i && cmd_ready_o) cmd_next++;
+      if (!(cmd_valid_i && !cmd_ready_o)) begin
+        cmd_valid_i <= cmd_next < groups.size() && $urandom_range(0, 1) != 0;
+        cmd_i       <= groups[cmd_next<groups.size()?cmd_next : 0].cmd;
+      end
+      if (check_cmd_valid && check_cmd_ready) check_next++;
+      while (check_next < groups.size() && !groups[check_next].cmd.final_pass) check_next++;
+      if (!(check_cmd_valid && !check_cmd_ready)) begin
+        check_cmd_valid <= 1'b0;
+        if (check_next < groups.size()) begin
+          logic [31:0] sum;
+          sum = '0;
+          foreach (groups[check_next].recs[k])
+          sum += rh_index_hash(groups[check_next].recs[k].index);
+          check_cmd_valid    <= 1'b1;
+          check_cmd.slot     <= groups[check_next].cmd.slot;
+          check_cmd.enable   <= 1'b1;
+          check_cmd.count    <= RhCountW'(groups[check_next].recs.size());
+          check_cmd.checksum <= sum;
+          check_cmd.key_len  <= groups[check_next].cmd.key_len;
+        end
+      end
+    end
+  end
+
+  // reports and output check
+  int unsigned reports = 0;
+  int unsigned check_reports = 0;
+  int unsigned finals = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && rpt_valid_o) begin
+      group_t g;
+      g = groups[reports];
+      if (rpt_o.slot != g.cmd.slot || rpt_o.status != StatusOk)
+        fail($sformatf("report %0d: slot %0d status %h", reports, rpt_o.slot, rpt_o.status));
+      if (group_pending[reports] != 0)
+        fail($sformatf(
+             "report %0d with %0d of its writes outstanding", reports, group_pending[reports]));
+      for (int unsigned k = 0; k < g.recs.size(); k++) begin
+        if (g.cmd.final_pass) begin
+          for (int unsigned i = 0; i < 4; i++) begin
+            longint unsigned a;
+            a = longint'(g.cmd.dst_base) + 4 * k + i;
+            if (!out_mem.exists(a) || out_mem[a] != g.recs[k].index[8*i+:8])
+              fail($sformatf("group %0d index %0d byte %0d wrong at %h", reports, k, i, a));
+          end
+        end else begin
+          for (int unsigned i = 0; i < g.rec_bytes; i++) begin
+            longint unsigned a;
+            a = longint'(g.cmd.dst_base) + longint'(g.rec_bytes) * k + i;
+            if (!out_mem.exists(a) || out_mem[a] != g.recs[k].bytes[i])
+              fail($sformatf("group %0d record %0d byte %0d wrong at %h", reports, k, i, a));
+          end
+        end
+      end
+      reports++;
+    end
+    if (rst_ni && check_rpt_valid) begin
+      int unsigned gi;
+      gi = 0;
+      for (int unsigned g = 0, n = 0; g < groups.size(); g++) begin
+        if (groups[g].cmd.final_pass) begin
+          if (n == check_reports) gi = g;
+          n++;
+        end
+      end
+      if (check_rpt.status != StatusOk || check_rpt.count != RhCountW'(groups[gi].recs.size()))
+        fail($sformatf(
+             "check report %0d: status %h detail %h count %0d",
+             check_reports,
+             check_rpt.status,
+             check_rpt.detail,
+             check_rpt.count
+             ));
+      check_reports++;
+    end
+  end
+
+  // every written byte lies in_range a group's exact output range
+  task automatic check_extents();
+    foreach (out_mem[a]) begin
+      bit in_range;
+      in_range = 1'b0;
+      foreach (groups[g]) begin
+        if (a >= longint'(groups[g].cmd.dst_base) && a < longint'(groups[g].cmd.dst_base) + groups[g].out_bytes)
+          in_range = 1'b1;
+      end
+      if (!in_range) fail($sformatf("byte %h written outside every output range", a));
+    end
+  endtask
+
+  bit finished = 1'b0;
+
+  initial begin
+    longint unsigned dst;
+    void'($urandom(Seed));
+    for (int unsigned b = 0; b < Banks; b++) begin
+      bank_write[b] = 0;
+      bank_free[b]  = 0;
+    end
+    root_end_i  = 1'b0;
+    root_slot_i = '0;
+    root_recs_i = '0;
+    cmd_i       = '0;
+    check_cmd   = '0;
+    dst         = 64'h4000_0000;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      bit final_pass;
+      int unsigned rec_bytes;
+      final_pass = $urandom_range(0, 1);
+      rec_bytes  = 16 * $urandom_range(1, 3);
+      if (final_pass) begin
+        add_group(g % RhSlots, 1'b1, rec_bytes, dst + 4 * $urandom_range(0, 300));
+        finals++;
+      end else begin
+        add_group(g % RhSlots, 1'b0, rec_bytes, dst + BeatBytes * $urandom_range(0, 70));
+      end
+      dst += 64'h10_0000;
+    end
+
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    for (longint unsigned c = 0; c < WatchdogCycles && !finished; c++) begin
+      @(posedge clk_i);
+      finished = reports == groups.size() && check_reports == finals;
+    end
+    if (!finished)
+      $fatal(
+          1,
+          "FAIL tb_rh_write: watchdog (reports %0d of %0d, root group %0d)",
+          reports,
+          groups.size(),
+          root_group
+      );
+    check_extents();
+    begin
+      longint unsigned final_records;
+      final_records = 0;
+      foreach (groups[g]) if (groups[g].cmd.final_pass) final_records += groups[g].recs.size();
+      if (perf_total != final_records)
+        fail($sformatf("perf records %0d, expected %0d", perf_total, final_records));
+    end
+    for (int unsigned b = 0; b < Banks; b++) begin
+      if (free_expect[b].size() != 0)
+        fail($sformatf("bank %0d: %0d records never freed", b, free_expect[b].size()));
+    end
+    repeat (10) @(posedge clk_i);
+    if (errors != 0) $fatal(1, "FAIL tb_rh_write: %0d errors", errors);
+    $display(
+        "PASS tb_rh_write lanes %0d: %0d groups, %0d frees, %0d row reads, max %0d bursts outstanding",
+        Lanes, groups.size(), frees, row_reads, max_outstanding);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/common/rh_pkg.sv
+rtl/check/rh_check.sv

@@ -1,0 +1,7 @@
+rtl/common/rh_pkg.sv
+rtl/common/rh_fifo.sv
+rtl/common/rh_ram_1r1w.sv
+rtl/fetch/rh_fetch_sched.sv
+rtl/fetch/rh_fetch_decode.sv
+rtl/fetch/rh_fetch_leaf.sv
+rtl/fetch/rh_fetch.sv

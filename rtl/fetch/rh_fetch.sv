@@ -1,0 +1,584 @@
+module rh_fetch
+  import rh_pkg::*;
+#(
+    parameter rh_cfg_t Cfg = RhCfgDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic          cmd_valid_i,
+    output logic          cmd_ready_o,
+    input  rh_group_cmd_t cmd_i,
+
+    output logic                            rd_req_valid_o,
+    input  logic                            rd_req_ready_i,
+    output rh_mem_req_t                     rd_req_o,
+    input  logic                            rd_rsp_valid_i,
+    input  rh_rd_rsp_t                      rd_rsp_i,
+    input  logic        [Cfg.lanes*128-1:0] rd_data_i,
+
+    output logic         [Cfg.fan_in-1:0]                leaf_valid_o,
+    input  logic         [Cfg.fan_in-1:0]                leaf_ready_i,
+    output logic         [Cfg.fan_in-1:0]                leaf_end_o,
+    output logic         [Cfg.fan_in-1:0][  RhSlotW-1:0] leaf_slot_o,
+    output rh_tree_rec_t [Cfg.fan_in-1:0][Cfg.lanes-1:0] leaf_recs_o,
+
+    input logic [2*Cfg.lanes+RhEngines*RhEnginePorts-1:0] row_req_valid_i,
+    input rh_row_req_t [2*Cfg.lanes+RhEngines*RhEnginePorts-1:0] row_req_i,
+    output logic [2*Cfg.lanes+RhEngines*RhEnginePorts-1:0] row_gnt_o,
+    output logic [2*Cfg.lanes+RhEngines*RhEnginePorts-1:0][Cfg.lanes*128-1:0] row_data_o,
+
+    input logic     [Cfg.lanes-1:0] free_valid_i,
+    input rh_free_t [Cfg.lanes-1:0] free_i,
+
+    output logic       rpt_valid_o,
+    output rh_report_t rpt_o,
+
+    input  logic               kill_valid_i,
+    input  logic [RhSlotW-1:0] kill_slot_i,
+    output logic               quiet_valid_o,
+    output logic [RhSlotW-1:0] quiet_slot_o
+);
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned FanIn = Cfg.fan_in;
+  localparam int unsigned NPorts = 2 * Lanes + RhEngines * RhEnginePorts;
+  localparam int unsigned BeatBits = rh_beat_bits(Cfg);
+  localparam int unsigned BeatLog2 = rh_beat_log2(Cfg);
+  localparam int unsigned BeatAddrW = RhAddrW - BeatLog2;
+  localparam int unsigned LaneLog2 = $clog2(Lanes);
+  localparam int unsigned LeafW = $clog2(FanIn);
+  localparam int unsigned Rows = rh_buf_rows(Cfg);
+  localparam int unsigned RowPtrW = $clog2(Rows) + 1;
+  localparam int unsigned RunDepth = 4;
+  localparam int unsigned RqPtrW = $clog2(Rows + RunDepth) + 1;
+  localparam int unsigned MaxBeats = RhMaxBurstBytes / (Lanes * 16);
+  localparam int unsigned BurstW = $clog2(MaxBeats + 1);
+  localparam int unsigned BytesW = RhCountW + 6;
+  localparam int unsigned BeatsW = BytesW - BeatLog2 + 1;
+  localparam int unsigned Groups = 4;
+  localparam int unsigned GroupW = 2;
+  localparam int unsigned InflightW = $clog2(RhRdBursts + 1);
+  localparam int unsigned SchedLatency = 1 + (LeafW + 1) / 2;
+  localparam int unsigned CoolW = $clog2(SchedLatency + 1);
+  localparam int unsigned UnitFetch = 3;
+
+  typedef struct packed {
+    logic [RhSlotW-1:0]   slot;
+    logic [GroupW-1:0]    group;
+    logic [BeatAddrW-1:0] addr;
+    logic [BeatsW-1:0]    beats;
+    logic [RhCountW-1:0]  count;
+    logic [1:0]           rec_code;
+  } desc_t;
+
+  typedef struct packed {
+    logic [RhPrefixW-1:0] prefix;
+    logic [RhSeqW-1:0]    seq;
+  } rq_rec_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic                killed;
+    logic [1:0]          rec_code;
+    logic [3:0]          rem_clip;
+    logic [1:0]          phase;
+    logic                pending;
+    logic [RowPtrW-1:0]  wr_row;
+    logic [LaneLog2-1:0] rq_lane;
+    logic [RqPtrW-1:0]   rq_row;
+    logic [RqPtrW-1:0]   rq_row_next;
+    logic [RqPtrW-1:0]   rq_row_next2;
+  } rx_state_t;
+
+  typedef struct packed {
+    logic [Lanes-1:0]             rq_we;
+    logic [Lanes-1:0][RqPtrW-1:0] rq_waddr;
+    rq_rec_t [Lanes-1:0]          rq_wdata;
+    logic [$clog2(Lanes+1)-1:0]   taken;
+    logic                         close;
+    logic                         pending;
+    logic [RqPtrW-1:0]            pending_row;
+    logic                         last_valid;
+    logic [RhPrefixW-1:0]         last_prefix;
+    logic [RhSeqW-1:0]            end_seq;
+    logic [LaneLog2-1:0]          end_lane;
+    logic [LaneLog2-1:0]          rq_lane;
+    logic [RqPtrW-1:0]            rq_row;
+    logic [1:0]                   phase;
+  } rx_update_t;
+
+  typedef struct packed {
+    logic                 killed;
+    logic [RhSlotW-1:0]   slot;
+    logic [FanIn-1:0]     done;
+    logic [InflightW-1:0] bursts;
+    logic                 error;
+    logic [1:0]           resp;
+  } group_t;
+
+  logic   [RhSlots-1:0] killed_q;
+
+  // group table
+  group_t [ Groups-1:0] group_q;
+  logic   [   GroupW:0] alloc_ptr_q;
+  logic   [   GroupW:0] head_ptr_q;
+  logic                 group_full;
+  group_t               head_entry;
+  logic                 head_valid;
+
+  assign group_full = (alloc_ptr_q - head_ptr_q) == (GroupW + 1)'(Groups);
+  assign head_valid = alloc_ptr_q != head_ptr_q;
+  assign head_entry = group_q[head_ptr_q[GroupW-1:0]];
+
+  // dispatcher: one leaf descriptor per cycle
+  typedef enum logic [1:0] {
+    DispIdle,
+    DispSize,
+    DispBeats,
+    DispEmit
+  } disp_state_e;
+
+  disp_state_e                   disp_state_q;
+  // the command is held whole; total, key_len, final_pass and dst_base are rh_write's
+  // verilator lint_off UNUSEDSIGNAL
+  rh_group_cmd_t                 disp_cmd_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [   GroupW-1:0] disp_group_q;
+  logic          [    LeafW-1:0] disp_leaf_q;
+  logic          [BeatAddrW-1:0] disp_addr_q;
+  logic          [   BytesW-1:0] run_bytes_q;
+  logic          [   BytesW-1:0] last_bytes_q;
+  logic          [   BeatsW-1:0] run_beats_q;
+  logic          [   BeatsW-1:0] last_beats_q;
+  logic                          disp_killed;
+  logic                          disp_fire;
+  desc_t                         disp_desc;
+  logic          [    FanIn-1:0] desc_ready;
+
+  assign cmd_ready_o = disp_state_q == DispIdle && !group_full;
+  assign disp_killed = killed_q[disp_cmd_q.slot];
+
+  function automatic logic [BytesW-1:0] record_bytes(logic [RhCountW-1:0] count, logic [1:0] code);
+    case (code)
+      2'd1: return BytesW'(count) << 5;
+      2'd2: return (BytesW'(count) << 5) + (BytesW'(count) << 4);
+      default: return BytesW'(count) << 4;
+    endcase
+  endfunction
+
+  always_comb begin
+    logic [RhRunW:0] leaf;
+    leaf               = (RhRunW + 1)'(disp_leaf_q);
+    disp_desc          = '0;
+    disp_desc.slot     = disp_cmd_q.slot;
+    disp_desc.group    = disp_group_q;
+    disp_desc.addr     = disp_addr_q;
+    disp_desc.rec_code = disp_cmd_q.rec_code;
+    if (leaf + 1'b1 < disp_cmd_q.runs) begin
+      disp_desc.count = RhCountW'(1) << disp_cmd_q.run_log2;
+      disp_desc.beats = run_beats_q;
+    end else if (leaf + 1'b1 == disp_cmd_q.runs) begin
+      disp_desc.count = disp_cmd_q.last_count;
+      disp_desc.beats = last_beats_q;
+    end
+  end
+
+  assign disp_fire = disp_state_q == DispEmit && !disp_killed && desc_ready[disp_leaf_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_state_q <= DispIdle;
+      disp_cmd_q   <= '0;
+      disp_group_q <= '0;
+      disp_leaf_q  <= '0;
+      disp_addr_q  <= '0;
+      run_bytes_q  <= '0;
+      last_bytes_q <= '0;
+      run_beats_q  <= '0;
+      last_beats_q <= '0;
+    end else begin
+      case (disp_state_q)
+        DispIdle: begin
+          if (cmd_valid_i && cmd_ready_o) begin
+            disp_state_q <= DispSize;
+            disp_cmd_q   <= cmd_i;
+            disp_group_q <= alloc_ptr_q[GroupW-1:0];
+            disp_leaf_q  <= '0;
+            disp_addr_q  <= cmd_i.src_base[RhAddrW-1:BeatLog2];
+          end
+        end
+        DispSize: begin
+          run_bytes_q  <= record_bytes(RhCountW'(1), disp_cmd_q.rec_code) << disp_cmd_q.run_log2;
+          last_bytes_q <= record_bytes(disp_cmd_q.last_count, disp_cmd_q.rec_code);
+          disp_state_q <= DispBeats;
+        end
+        DispBeats: begin
+          run_beats_q  <= BeatsW'(run_bytes_q >> BeatLog2);
+          last_beats_q <= BeatsW'((last_bytes_q + BytesW'((1 << BeatLog2) - 1)) >> BeatLog2);
+          disp_state_q <= DispEmit;
+        end
+        default: begin
+          if (disp_killed) begin
+            disp_state_q <= DispIdle;
+          end else if (disp_fire) begin
+            disp_leaf_q <= disp_leaf_q + 1'b1;
+            disp_addr_q <= disp_addr_q + BeatAddrW'(run_beats_q);
+            if (disp_leaf_q == LeafW'(FanIn - 1)) begin
+              disp_state_q <= DispIdle;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // leaves
+  logic       [   FanIn-1:0]                              leaf_elig;
+  logic       [   FanIn-1:0]                              leaf_urgent;
+  logic       [   FanIn-1:0]                              leaf_starved;
+  logic       [   FanIn-1:0][RhPrefixW-1:0]               leaf_key;
+  logic       [   FanIn-1:0][   BurstW-1:0]               leaf_burst_beats;
+  logic       [   FanIn-1:0][BeatAddrW-1:0]               leaf_burst_addr;
+  logic       [   FanIn-1:0][  RhSlotW-1:0]               leaf_burst_slot;
+  logic       [   FanIn-1:0][   GroupW-1:0]               leaf_burst_group;
+  logic       [   FanIn-1:0]                              leaf_issue;
+  logic       [   FanIn-1:0]                              leaf_done_valid;
+  logic       [   FanIn-1:0][   GroupW-1:0]               leaf_done_group;
+  rx_state_t  [   FanIn-1:0]                              leaf_rx_state;
+  logic       [   FanIn-1:0][   GroupW-1:0]               leaf_rx_group;
+  logic       [   FanIn-1:0]                              leaf_beat;
+  logic       [   FanIn-1:0][   NPorts-1:0]               leaf_gnt;
+  logic       [   FanIn-1:0][          1:0][BeatBits-1:0] leaf_row_data;
+  logic       [   FanIn-1:0][  RhSlots-1:0]               leaf_holds;
+
+  // read data, registered once before the decode
+  logic                                                   r_valid_q;
+  rh_rd_rsp_t                                             r_rsp_q;
+  logic       [BeatBits-1:0]                              r_data_q;
+  logic       [   LeafW-1:0]                              r_leaf;
+  rx_update_t                                             r_update;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_rsp_q   <= '0;
+      r_data_q  <= '0;
+    end else begin
+      r_valid_q <= rd_rsp_valid_i;
+      if (rd_rsp_valid_i) begin
+        r_rsp_q  <= rd_rsp_i;
+        r_data_q <= rd_data_i;
+      end
+    end
+  end
+
+  assign r_leaf = r_rsp_q.tag[LeafW-1:0];
+
+  rh_fetch_decode #(
+      .Cfg        (Cfg),
+      .rx_state_t (rx_state_t),
+      .rx_update_t(rx_update_t)
+  ) u_decode (
+      .beat_i  (r_data_q),
+      .state_i (leaf_rx_state[r_leaf]),
+      .update_o(r_update)
+  );
+
+  for (genvar i = 0; i < FanIn; i++) begin : gen_leaf
+    assign leaf_beat[i] = r_valid_q && r_leaf == LeafW'(i);
+
+    rh_fetch_leaf #(
+        .Cfg        (Cfg),
+        .NPorts     (NPorts),
+        .GroupW     (GroupW),
+        .RunDepth   (RunDepth),
+        .desc_t     (desc_t),
+        .rq_rec_t   (rq_rec_t),
+        .rx_state_t (rx_state_t),
+        .rx_update_t(rx_update_t)
+    ) u_leaf (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .leaf_idx_i      (RhRunW'(i)),
+        .desc_valid_i    (disp_state_q == DispEmit && !disp_killed && disp_leaf_q == LeafW'(i)),
+        .desc_ready_o    (desc_ready[i]),
+        .desc_i          (disp_desc),
+        .killed_i        (killed_q),
+        .elig_o          (leaf_elig[i]),
+        .urgent_o        (leaf_urgent[i]),
+        .starved_o       (leaf_starved[i]),
+        .key_o           (leaf_key[i]),
+        .burst_beats_o   (leaf_burst_beats[i]),
+        .burst_addr_o    (leaf_burst_addr[i]),
+        .burst_slot_o    (leaf_burst_slot[i]),
+        .burst_group_o   (leaf_burst_group[i]),
+        .issue_i         (leaf_issue[i]),
+        .run_done_valid_o(leaf_done_valid[i]),
+        .run_done_group_o(leaf_done_group[i]),
+        .rx_state_o      (leaf_rx_state[i]),
+        .rx_group_o      (leaf_rx_group[i]),
+        .beat_valid_i    (leaf_beat[i]),
+        .beat_last_i     (r_rsp_q.last),
+        .beat_data_i     (r_data_q),
+        .update_i        (r_update),
+        .row_req_valid_i (row_req_valid_i),
+        .row_req_i       (row_req_i),
+        .row_gnt_o       (leaf_gnt[i]),
+        .row_data_o      (leaf_row_data[i]),
+        .free_valid_i    (free_valid_i),
+        .free_i          (free_i),
+        .leaf_valid_o    (leaf_valid_o[i]),
+        .leaf_ready_i    (leaf_ready_i[i]),
+        .leaf_end_o      (leaf_end_o[i]),
+        .leaf_slot_o     (leaf_slot_o[i]),
+        .leaf_recs_o     (leaf_recs_o[i]),
+        .holds_slot_o    (leaf_holds[i])
+    );
+  end
+
+  // refill scheduler
+  logic                        pick_valid;
+  logic        [    LeafW-1:0] pick_idx;
+  logic                        issue;
+  logic        [    CoolW-1:0] cool_q;
+  logic        [InflightW-1:0] inflight_q;
+  logic                        ar_valid_q;
+  rh_mem_req_t                 ar_q;
+  logic                        r_last;
+
+  rh_fetch_sched #(
+      .Leaves(FanIn),
+      .KeyW  (RhPrefixW)
+  ) u_sched (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .elig_i      (leaf_elig),
+      .urgent_i    (leaf_urgent),
+      .key_i       (leaf_key),
+      .take_i      (issue),
+      .take_idx_i  (pick_idx),
+      .pick_valid_o(pick_valid),
+      .pick_idx_o  (pick_idx)
+  );
+
+  // picks made before the last issue took effect are ignored, so every pick is exact
+  assign issue  = pick_valid && cool_q == '0 && leaf_elig[pick_idx]
+                  && inflight_q != InflightW'(RhRdBursts) && (!ar_valid_q || rd_req_ready_i);
+  assign r_last = r_valid_q && r_rsp_q.last;
+
+  always_comb begin
+    leaf_issue = '0;
+    leaf_issue[pick_idx] = issue;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cool_q     <= '0;
+      inflight_q <= '0;
+      ar_valid_q <= 1'b0;
+      ar_q       <= '0;
+    end else begin
+      if (issue) begin
+        cool_q <= CoolW'(SchedLatency);
+      end else if (cool_q != '0) begin
+        cool_q <= cool_q - 1'b1;
+      end
+      inflight_q <= inflight_q + InflightW'(issue) - InflightW'(r_last);
+      if (issue) begin
+        ar_valid_q <= 1'b1;
+        ar_q.slot  <= leaf_burst_slot[pick_idx];
+        ar_q.addr  <= {leaf_burst_addr[pick_idx], BeatLog2'(0)};
+        ar_q.len   <= 8'(leaf_burst_beats[pick_idx] - 1'b1);
+        ar_q.tag   <= RhTagW'(pick_idx);
+      end else if (rd_req_ready_i) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rd_req_valid_o = ar_valid_q;
+  assign rd_req_o       = ar_q;
+
+  // group bookkeeping
+  logic [GroupW-1:0] issue_group;
+  logic [GroupW-1:0] last_group;
+  logic              head_report;
+  logic              head_retire;
+
+  assign issue_group = leaf_burst_group[pick_idx];
+  assign last_group = leaf_rx_group[r_leaf];
+  assign head_report = head_valid && !head_entry.killed && head_entry.done == '1
+                       && head_entry.bursts == '0;
+  assign head_retire = head_report || head_valid && head_entry.killed && head_entry.bursts == '0
+                       && !(disp_state_q != DispIdle && disp_group_q == head_ptr_q[GroupW-1:0])
+                       && !issue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q     <= '0;
+      alloc_ptr_q <= '0;
+      head_ptr_q  <= '0;
+    end else begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        group_q[g].bursts <= group_q[g].bursts + InflightW'(issue && issue_group == GroupW'(g))
+                             - InflightW'(r_last && last_group == GroupW'(g));
+        for (int unsigned i = 0; i < FanIn; i++) begin
+          if (leaf_done_valid[i] && leaf_done_group[i] == GroupW'(g)) begin
+            group_q[g].done[i] <= 1'b1;
+          end
+        end
+        if (r_valid_q && last_group == GroupW'(g) && r_rsp_q.resp != AxiRespOkay && !group_q[g].error) begin
+          group_q[g].error <= 1'b1;
+          group_q[g].resp  <= r_rsp_q.resp;
+        end
+        if (kill_valid_i && group_q[g].slot == kill_slot_i) begin
+          group_q[g].killed <= 1'b1;
+        end
+      end
+      if (head_retire) begin
+        head_ptr_q <= head_ptr_q + 1'b1;
+      end
+      if (cmd_valid_i && cmd_ready_o) begin
+        group_q[alloc_ptr_q[GroupW-1:0]] <= '{
+            killed: killed_q[cmd_i.slot] || kill_valid_i && kill_slot_i == cmd_i.slot,
+            slot: cmd_i.slot,
+            done: '0,
+            bursts: '0,
+            error: 1'b0,
+            resp: '0
+        };
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rpt_valid_o  = head_report;
+    rpt_o        = '0;
+    rpt_o.slot   = head_entry.slot;
+    rpt_o.status = StatusOk;
+    if (head_entry.error) begin
+      rpt_o.status = StatusBusError;
+      rpt_o.detail = 24'({4'(UnitFetch), head_entry.resp});
+    end
+  end
+
+  // row port data, two cycles after the grant
+  logic [NPorts-1:0][LeafW-1:0] port_bank_q;
+  logic [NPorts-1:0]            port_parity_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NPorts; p++) begin
+      port_bank_q[p]   <= row_req_i[p].bank[LeafW-1:0];
+      port_parity_q[p] <= row_req_i[p].row[0];
+      row_data_o[p]    <= leaf_row_data[port_bank_q[p]][port_parity_q[p]];
+    end
+  end
+
+  always_comb begin
+    row_gnt_o = '0;
+    for (int unsigned i = 0; i < FanIn; i++) begin
+      row_gnt_o = row_gnt_o | leaf_gnt[i];
+    end
+  end
+
+  // kill and quiet
+  logic [RhSlots-1:0] slot_held;
+  logic [GroupW-1:0]  group_offset;
+  logic [GroupW:0]    group_live;
+  logic [RhSlots-1:0] quiet_ready;
+  logic [RhSlotW-1:0] quiet_pick;
+
+  assign group_live = alloc_ptr_q - head_ptr_q;
+
+  always_comb begin
+    slot_held    = '0;
+    group_offset = '0;
+    for (int unsigned i = 0; i < FanIn; i++) begin
+      slot_held = slot_held | leaf_holds[i];
+    end
+    for (int unsigned g = 0; g < Groups; g++) begin
+      group_offset = GroupW'(g) - head_ptr_q[GroupW-1:0];
+      if ({1'b0, group_offset} < group_live) begin
+        slot_held[group_q[g].slot] = 1'b1;
+      end
+    end
+    if (disp_state_q != DispIdle) begin
+      slot_held[disp_cmd_q.slot] = 1'b1;
+    end
+    if (ar_valid_q) begin
+      slot_held[ar_q.slot] = 1'b1;
+    end
+    for (int unsigned s = 0; s < RhSlots; s++) begin
+      quiet_ready[s] = killed_q[s] && !slot_held[s] && !(kill_valid_i && kill_slot_i == RhSlotW'(s));
+    end
+    quiet_pick = '0;
+    for (int s = RhSlots - 1; s >= 0; s--) begin
+      if (quiet_ready[s]) begin
+        quiet_pick = RhSlotW'(s);
+      end
+    end
+  end
+
+  assign quiet_valid_o = |quiet_ready;
+  assign quiet_slot_o  = quiet_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      killed_q <= '0;
+    end else begin
+      if (quiet_valid_o) begin
+        killed_q[quiet_pick] <= 1'b0;
+      end
+      if (kill_valid_i) begin
+        killed_q[kill_slot_i] <= 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // reset in the assertions reads as a synchronous use of an asynchronous net
+  // verilator lint_off SYNCASYNCNET
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= InflightW'(RhRdBursts))
+  else $error("rh_fetch: more than %0d bursts in flight", RhRdBursts);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ))
+  else $error("rh_fetch: read request changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid_o |->
+    32'(rd_req_o.addr[11:0]) + (32'(rd_req_o.len) + 1) * (Lanes * 16) <= 4096
+    && (32'(rd_req_o.len) + 1) * (Lanes * 16) <= RhMaxBurstBytes)
+  else $error("rh_fetch: burst crosses a page or exceeds 1 KiB");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_last |-> inflight_q != '0)
+  else $error("rh_fetch: burst end without a burst in flight");
+
+  // a starved leaf with room for a beat gets a burst within FanIn issues
+  logic [FanIn-1:0][$clog2(FanIn+2)-1:0] starve_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_wait_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < FanIn; i++) begin
+        if (!leaf_starved[i] || leaf_issue[i]) begin
+          starve_wait_q[i] <= '0;
+        end else if (issue) begin
+          starve_wait_q[i] <= starve_wait_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < FanIn; i++) begin : gen_starve
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(starve_wait_q[i]) < FanIn)
+    else $error("rh_fetch: starved leaf %0d passed over %0d times", i, starve_wait_q[i]);
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
