@@ -59,7 +59,7 @@ module rh_axi_guard
       window = windows_i[range_req_q.slot][w];
       permitted = Write ? window.write : window.read;
       window_hit[w] = permitted && range_req_q.addr >= window.base &&
-          range_end_q <= {1'b0, window.limit};
+          range_end_q <= window.limit;
     end
   end
 

@@ -242,7 +242,7 @@ package rh_pkg;
 
   typedef struct packed {
     logic [RhAddrW-1:0] base;
-    logic [RhAddrW-1:0] limit;
+    logic [RhAddrW:0] limit;
     logic read;
     logic write;
   } rh_window_t;
