@@ -1,0 +1,84 @@
+# merge tree and tiebreak unit tests, included from the top Makefile
+
+REPO ?= $(CURDIR)
+VERILATOR ?= verilator
+
+MTREE_BUILD := $(REPO)/build/mtree
+MTREE_TB := $(REPO)/dv/unit/mtree/tb_rh_mtree.sv
+MTREE_SRC := $(shell cat $(REPO)/rtl/mtree/rh_mtree.f $(REPO)/rtl/tiebreak/rh_tiebreak.f | \
+  awk '!seen[$$0]++' | sed 's|^|$(REPO)/|')
+MTREE_KNOWN := $(REPO)/dv/unit/known_issues.txt
+
+# random initial state, so nothing may rely on power-up values
+MTREE_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+
+# fan-in and lane count of each build; the 32-way build compiles for about an hour here, so it is
+# left out of test-mtree and the 32-way tree runs in the top-level tests instead
+MTREE_CONFIGS := f2l4 f8l2 f8l4 f8l8
+MTREE_CONFIGS_ALL := $(MTREE_CONFIGS) f32l4
+f2l4_PARAMS := -GFanIn=2 -GLanes=4
+f8l2_PARAMS := -GFanIn=8 -GLanes=2
+f8l4_PARAMS := -GFanIn=8 -GLanes=4
+f8l8_PARAMS := -GFanIn=8 -GLanes=8
+f32l4_PARAMS := -GFanIn=32 -GLanes=4
+
+# named seeds
+MTREE_SEED_first := 1
+MTREE_SEED_second := 2
+MTREE_SEED_third := 3
+MTREE_SEEDS := first second third
+
+# rate targets, records per cycle at the root
+MTREE_RATE_SHORT := 3.6
+MTREE_RATE_TIED := 1.0
+
+.PHONY: test-mtree
+
+define MTREE_CONFIG_RULES
+$(MTREE_BUILD)/$(1)/tb_rh_mtree: $(MTREE_SRC) $(MTREE_TB)
+	mkdir -p $(MTREE_BUILD)/$(1)
+	$(VERILATOR) $(MTREE_VFLAGS) $($(1)_PARAMS) --top-module tb_rh_mtree -Mdir $(MTREE_BUILD)/$(1) \
+	  -o tb_rh_mtree $(MTREE_SRC) $(MTREE_TB) > $(MTREE_BUILD)/$(1)/build.log 2>&1 || \
+	  (cat $(MTREE_BUILD)/$(1)/build.log; exit 1)
+
+test-mtree-$(1): $(MTREE_BUILD)/$(1)/tb_rh_mtree
+	@for seed in $(MTREE_SEEDS); do \
+	  for engine in model rtl; do \
+	    flag=$$$$( [ $$$$engine = rtl ] && echo +rtl_engine ); \
+	    log=$(MTREE_BUILD)/$(1)/mixed_$$$${engine}_$$$$seed.log; \
+	    case $$$$seed in first) s=$(MTREE_SEED_first);; second) s=$(MTREE_SEED_second);; \
+	      third) s=$(MTREE_SEED_third);; esac; \
+	    $(MTREE_BUILD)/$(1)/tb_rh_mtree +scenario=mixed $$$$flag +verilator+seed+$$$$s > $$$$log 2>&1; \
+	    if grep -q '^PASS' $$$$log; then echo "PASS mtree $(1) mixed $$$$engine $$$$seed"; \
+	    else cat $$$$log; echo "FAIL mtree $(1) mixed $$$$engine $$$$seed"; exit 1; fi; \
+	  done; \
+	done
+endef
+
+$(foreach c,$(MTREE_CONFIGS_ALL),$(eval $(call MTREE_CONFIG_RULES,$(c))))
+
+test-mtree: $(addprefix test-mtree-,$(MTREE_CONFIGS))
+
+# the 32-way build alone
+.PHONY: test-mtree-wide
+test-mtree-wide: test-mtree-f32l4
+
+# root rate with leaves that always have data and a root that is never stalled
+define MTREE_RATE_RULE
+test-mtree-rate-$(1): $(MTREE_BUILD)/f8l4/tb_rh_mtree
+	@log=$(MTREE_BUILD)/f8l4/rate_$(1).log; \
+	$(MTREE_BUILD)/f8l4/tb_rh_mtree +scenario=rate_$(1) $(2) +gaps=0 +stalls=0 \
+	  +verilator+seed+$(MTREE_SEED_first) > $$$$log 2>&1; \
+	rate=$$$$(awk '/records per cycle/ {print $$$$(NF-3)}' $$$$log); \
+	if grep -q '^PASS' $$$$log && [ -n "$$$$rate" ] && awk "BEGIN {exit !($$$$rate >= $(3))}"; then \
+	  echo "PASS mtree_f8l4_rate_$(1): $$$$rate records per cycle (target $(3))"; \
+	elif grep -q '^mtree_f8l4_rate_$(1) ' $(MTREE_KNOWN) 2>/dev/null; then \
+	  echo "KNOWN-FAIL mtree_f8l4_rate_$(1): $$$${rate:-no figure} records per cycle (target $(3))"; \
+	else cat $$$$log; echo "FAIL mtree_f8l4_rate_$(1): $$$${rate:-no figure} (target $(3))"; exit 1; fi
+
+test-mtree: test-mtree-rate-$(1)
+endef
+
+$(eval $(call MTREE_RATE_RULE,short,,$(MTREE_RATE_SHORT)))
+$(eval $(call MTREE_RATE_RULE,tied,+rtl_engine,$(MTREE_RATE_TIED)))

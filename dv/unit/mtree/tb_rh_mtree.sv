@@ -1,0 +1,764 @@
+module tb_rh_mtree;
+  import rh_pkg::*;
+
+  parameter int unsigned FanIn = 8;
+  parameter int unsigned Lanes = 4;
+
+  localparam rh_cfg_t Cfg = '{fan_in: FanIn, lanes: Lanes, max_key: 40};
+  localparam int unsigned Nodes = FanIn - 1;
+  localparam int unsigned Items = 2 * Lanes;
+  localparam int unsigned BeatBits = Lanes * 128;
+  localparam int unsigned RowBytes = Lanes * 16;
+  localparam int unsigned RowPorts = RhEngines * RhEnginePorts;
+  localparam int unsigned Watchdog = 20000;
+
+  typedef logic [RhKeyW-1:0] key_t;
+
+  class token_c;
+    bit           last;
+    int           slot;
+    int           grp;
+    int           gran;
+    rh_tree_rec_t recs [Lanes];
+    int           ids  [Lanes];
+  endclass
+
+  class group_c;
+    int slot;
+    int key_len;
+    int pads;
+    int expected[$];
+    bit killed;
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // dut signals
+  logic         [    FanIn-1:0]                            leaf_valid;
+  logic         [    FanIn-1:0]                            leaf_ready;
+  logic         [    FanIn-1:0]                            leaf_end;
+  logic         [    FanIn-1:0][ RhSlotW-1:0]              leaf_slot;
+  rh_tree_rec_t [    FanIn-1:0][   Lanes-1:0]              leaf_recs;
+  logic                                                    root_valid;
+  logic                                                    root_ready;
+  logic                                                    root_end;
+  logic         [  RhSlotW-1:0]                            root_slot;
+  rh_tree_rec_t [    Lanes-1:0]                            root_recs;
+  logic         [  RhSlots-1:0][         5:0]              slot_key_len;
+  logic         [  RhSlots-1:0][         1:0]              slot_rec_code;
+
+  logic         [    Nodes-1:0]                            tie_req_valid;
+  logic         [    Nodes-1:0]                            tie_req_ready;
+  rh_tie_hdr_t  [    Nodes-1:0]                            tie_req_hdr;
+  rh_tie_item_t [    Nodes-1:0][   Items-1:0]              tie_req_items;
+  logic         [RhEngines-1:0]                            tie_rsp_valid;
+  logic         [RhEngines-1:0][ RhNodeW-1:0]              tie_rsp_node;
+  logic         [RhEngines-1:0][   Items-1:0][RhRankW-1:0] tie_rsp_rank;
+
+  logic         [    Nodes-1:0]                            rtl_req_ready;
+  logic         [RhEngines-1:0]                            rtl_rsp_valid;
+  logic         [RhEngines-1:0][ RhNodeW-1:0]              rtl_rsp_node;
+  logic         [RhEngines-1:0][   Items-1:0][RhRankW-1:0] rtl_rsp_rank;
+  logic         [    Nodes-1:0]                            model_req_ready;
+  logic         [RhEngines-1:0]                            model_rsp_valid;
+  logic         [RhEngines-1:0][ RhNodeW-1:0]              model_rsp_node;
+  logic         [RhEngines-1:0][   Items-1:0][RhRankW-1:0] model_rsp_rank;
+
+  logic         [ RowPorts-1:0]                            row_req_valid;
+  rh_row_req_t  [ RowPorts-1:0]                            row_req;
+  logic         [ RowPorts-1:0]                            row_gnt;
+  logic         [ RowPorts-1:0][BeatBits-1:0]              row_data;
+
+  logic                                                    kill_valid;
+  logic         [  RhSlotW-1:0]                            kill_slot;
+  logic                                                    tree_quiet_valid;
+  logic         [  RhSlotW-1:0]                            tree_quiet_slot;
+  logic                                                    tie_quiet_valid;
+  logic         [  RhSlotW-1:0]                            tie_quiet_slot;
+
+  rh_mtree #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .leaf_valid_i   (leaf_valid),
+      .leaf_ready_o   (leaf_ready),
+      .leaf_end_i     (leaf_end),
+      .leaf_slot_i    (leaf_slot),
+      .leaf_recs_i    (leaf_recs),
+      .root_valid_o   (root_valid),
+      .root_ready_i   (root_ready),
+      .root_end_o     (root_end),
+      .root_slot_o    (root_slot),
+      .root_recs_o    (root_recs),
+      .slot_key_len_i (slot_key_len),
+      .tie_req_valid_o(tie_req_valid),
+      .tie_req_ready_i(tie_req_ready),
+      .tie_req_hdr_o  (tie_req_hdr),
+      .tie_req_items_o(tie_req_items),
+      .tie_rsp_valid_i(tie_rsp_valid),
+      .tie_rsp_node_i (tie_rsp_node),
+      .tie_rsp_rank_i (tie_rsp_rank),
+      .kill_valid_i   (kill_valid),
+      .kill_slot_i    (kill_slot),
+      .quiet_valid_o  (tree_quiet_valid),
+      .quiet_slot_o   (tree_quiet_slot)
+  );
+
+  rh_tiebreak #(
+      .Cfg(Cfg)
+  ) u_tiebreak (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .tie_req_valid_i(use_rtl_engine ? tie_req_valid : '0),
+      .tie_req_ready_o(rtl_req_ready),
+      .tie_req_hdr_i  (tie_req_hdr),
+      .tie_req_items_i(tie_req_items),
+      .tie_rsp_valid_o(rtl_rsp_valid),
+      .tie_rsp_node_o (rtl_rsp_node),
+      .tie_rsp_rank_o (rtl_rsp_rank),
+      .slot_rec_code_i(slot_rec_code),
+      .row_req_valid_o(row_req_valid),
+      .row_req_o      (row_req),
+      .row_gnt_i      (row_gnt),
+      .row_data_i     (row_data),
+      .kill_valid_i   (kill_valid),
+      .kill_slot_i    (kill_slot),
+      .quiet_valid_o  (tie_quiet_valid),
+      .quiet_slot_o   (tie_quiet_slot)
+  );
+
+  bit use_rtl_engine;
+  assign tie_req_ready = use_rtl_engine ? rtl_req_ready : model_req_ready;
+  assign tie_rsp_valid = use_rtl_engine ? rtl_rsp_valid : model_rsp_valid;
+  assign tie_rsp_node  = use_rtl_engine ? rtl_rsp_node : model_rsp_node;
+  assign tie_rsp_rank  = use_rtl_engine ? rtl_rsp_rank : model_rsp_rank;
+
+  // records and groups
+  key_t         rec_key        [    $];
+  int           rec_leaf       [    $];
+  int           rec_j          [    $];
+  int           rec_gran       [    $];
+  bit           rec_pushed     [    $];
+  bit           rec_freed      [    $];
+  group_c       groups         [    $];
+  token_c       leaf_q         [FanIn] [         $];
+
+  int           gen_pos        [FanIn];
+  longint       pushed         [FanIn];
+  longint       freed          [FanIn];
+  int           ident          [FanIn] [       512];
+  logic   [7:0] image          [FanIn] [RhBufBytes];
+
+  int           gap_percent;
+  int           tie_requests;
+  int           killed_quiet;
+  int           stall_percent;
+  int           refuse_percent;
+  int           errors;
+  longint       cycle;
+  longint       last_progress;
+
+  function automatic int rec_bytes_of(int key_len);
+    if (key_len <= 8) return 16;
+    if (key_len <= 24) return 32;
+    return 48;
+  endfunction
+
+  function automatic key_t random_key(int key_len, int mode);
+    key_t key;
+    key = '0;
+    for (int b = 0; b < key_len; b++) begin
+      logic [7:0] value;
+      case (mode)
+        0: value = 8'($urandom);
+        1: value = b == key_len - 1 ? 8'($urandom_range(0, 3)) : 8'h00;
+        2: value = b < 8 ? 8'h5a : (b >= 16 && b < 24 ? 8'($urandom) : 8'h00);
+        default: value = b < 8 ? 8'($urandom_range(0, 1)) : 8'($urandom_range(0, 2));
+      endcase
+      key[RhKeyW-1-8*b-:8] = value;
+    end
+    return key;
+  endfunction
+
+  function automatic bit key_before(int a, int b);
+    if (rec_key[a] != rec_key[b]) return rec_key[a] < rec_key[b];
+    if (rec_leaf[a] != rec_leaf[b]) return rec_leaf[a] < rec_leaf[b];
+    return rec_j[a] < rec_j[b];
+  endfunction
+
+  // a group from explicit sorted key lists per run
+  task automatic add_group_keys(int slot, int key_len, int runs, key_t keys[$][$]);
+    group_c group;
+    int     gran;
+    int     heads  [    $];
+    int     run_ids[FanIn] [$];
+    group         = new();
+    group.slot    = slot;
+    group.key_len = key_len;
+    group.pads    = 0;
+    group.killed  = 0;
+    gran          = rec_bytes_of(key_len) / 16;
+    for (int r = 0; r < FanIn; r++) begin
+      int count;
+      count = r < runs ? keys[r].size() : 0;
+      for (int j = 0; j < count; j++) begin
+        rec_key.push_back(keys[r][j]);
+        rec_leaf.push_back(r);
+        rec_j.push_back(j);
+        rec_gran.push_back(gran);
+        rec_pushed.push_back(0);
+        rec_freed.push_back(0);
+        run_ids[r].push_back(rec_key.size() - 1);
+      end
+      for (int base = 0; base < count; base += Lanes) begin
+        token_c token;
+        token      = new();
+        token.last = 0;
+        token.slot = slot;
+        token.grp  = groups.size();
+        token.gran = gran;
+        for (int n = 0; n < Lanes; n++) begin
+          if (base + n < count) begin
+            token.ids[n]         = run_ids[r][base+n];
+            token.recs[n].pad    = 1'b0;
+            token.recs[n].prefix = keys[r][base+n][RhKeyW-1-:RhPrefixW];
+            token.recs[n].run    = RhRunW'(r);
+            token.recs[n].seq    = RhSeqW'(gen_pos[r]);
+            gen_pos[r]           = (gen_pos[r] + gran) % 512;
+          end else begin
+            token.ids[n]         = -1;
+            token.recs[n].pad    = 1'b1;
+            token.recs[n].prefix = RhPrefixW'($urandom);
+            token.recs[n].run    = RhRunW'(r);
+            token.recs[n].seq    = RhSeqW'(gen_pos[r]);
+            group.pads++;
+          end
+        end
+        leaf_q[r].push_back(token);
+      end
+      begin
+        token_c token;
+        token      = new();
+        token.last = 1;
+        token.slot = slot;
+        token.grp  = groups.size();
+        token.gran = gran;
+        for (int n = 0; n < Lanes; n++) begin
+          token.ids[n]  = -1;
+          token.recs[n] = '0;
+        end
+        leaf_q[r].push_back(token);
+      end
+    end
+
+    // reference order: k-way merge on (key, run, position)
+    for (int r = 0; r < FanIn; r++) heads.push_back(0);
+    forever begin
+      int best;
+      best = -1;
+      for (int r = 0; r < FanIn; r++) begin
+        if (heads[r] < run_ids[r].size()) begin
+          if (best < 0 || key_before(run_ids[r][heads[r]], run_ids[best][heads[best]])) begin
+            best = r;
+          end
+        end
+      end
+      if (best < 0) break;
+      group.expected.push_back(run_ids[best][heads[best]]);
+      heads[best]++;
+    end
+    groups.push_back(group);
+  endtask
+
+  // a group of random runs, each sorted
+  task automatic add_group(int slot, int key_len, int runs, int max_count, int mode,
+                           int single_run = -1);
+    key_t keys[$][$];
+    for (int r = 0; r < FanIn; r++) begin
+      key_t run[$];
+      int count;
+      count = $urandom_range(0, max_count);
+      if (single_run >= 0) count = r == single_run ? max_count : 0;
+      for (int j = 0; j < count; j++) run.push_back(random_key(key_len, mode));
+      run.sort();
+      keys.push_back(run);
+    end
+    add_group_keys(slot, key_len, runs, keys);
+  endtask
+
+  function automatic key_t make_key(logic [63:0] prefix, logic [63:0] suffix);
+    key_t key;
+    key = '0;
+    key[RhKeyW-1-:64] = prefix;
+    key[RhKeyW-65-:64] = suffix;
+    return key;
+  endfunction
+
+  // review cases at a node: cross-input suffix tie, and an order set by suffix inside one input
+  task automatic add_review_cases(int slot);
+    key_t keys[$] [$];
+    key_t run [$];
+    keys.delete();
+    run = '{make_key(5, 9), make_key(6, 0), make_key(7, 0), make_key(8, 0)};
+    keys.push_back(run);
+    run = '{make_key(5, 1), make_key(20, 0), make_key(21, 0), make_key(22, 0)};
+    keys.push_back(run);
+    for (int r = 2; r < FanIn; r++) begin
+      run.delete();
+      keys.push_back(run);
+    end
+    add_group_keys(slot, 24, 2, keys);
+
+    keys.delete();
+    run = '{make_key(5, 2)};
+    keys.push_back(run);
+    run = '{make_key(4, 0), make_key(5, 1), make_key(6, 0)};
+    keys.push_back(run);
+    for (int r = 2; r < FanIn; r++) begin
+      run.delete();
+      for (int j = 0; j < 4; j++) run.push_back(make_key(64'(100 + 10 * r + j), 0));
+      keys.push_back(run);
+    end
+    add_group_keys(slot, 24, FanIn, keys);
+  endtask
+
+  // leaf drivers with the stream buffer limit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_valid <= '0;
+    end else begin
+      for (int r = 0; r < FanIn; r++) begin
+        if (leaf_valid[r] && (leaf_ready[r] || (kill_valid && kill_slot == leaf_slot[r]))) begin
+          token_c token;
+          token = leaf_q[r].pop_front();
+          for (int n = 0; n < Lanes; n++) begin
+            if (leaf_ready[r] && !token.last && token.ids[n] >= 0) begin
+              write_record(r, token.ids[n], int'(token.recs[n].seq));
+              pushed[r] += token.gran;
+            end
+          end
+          leaf_valid[r] <= 1'b0;
+        end
+        if (!(leaf_valid[r] && !leaf_ready[r])) begin
+          if (leaf_q[r].size() > 0 && $urandom_range(0, 99) >= gap_percent) begin
+            token_c token;
+            int     needed;
+            token  = leaf_q[r][0];
+            needed = 0;
+            for (int n = 0; n < Lanes; n++)
+            if (token.ids[n] >= 0 && !token.last) needed += token.gran;
+            if (pushed[r] + needed - freed[r] <= 256) begin
+              leaf_valid[r] <= 1'b1;
+              leaf_end[r]   <= token.last;
+              leaf_slot[r]  <= RhSlotW'(token.slot);
+              for (int n = 0; n < Lanes; n++) leaf_recs[r][n] <= token.recs[n];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic write_record(int leaf, int id, int seq);
+    int bytes;
+    int start;
+    bytes = rec_gran[id] * 16;
+    start = (seq % 256) * 16;
+    ident[leaf][seq] = id;
+    rec_pushed[id] = 1;
+    for (int b = 0; b < bytes; b++) begin
+      logic [7:0] value;
+      if (b < bytes - 8) value = rec_key[id][RhKeyW-1-8*b-:8];
+      else if (b < bytes - 4) value = 8'(id >> (8 * (b - bytes + 8)));
+      else value = 8'hee;
+      image[leaf][(start+b)%RhBufBytes] = value;
+    end
+  endtask
+
+  // root sink and reference check
+  int     check_group;
+  int     check_pos;
+  int     check_pads;
+  bit     check_pad_seen;
+  longint root_reals;
+  longint first_root_cycle;
+  longint last_root_cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_ready <= 1'b0;
+    end else begin
+      root_ready <= $urandom_range(0, 99) >= stall_percent;
+      if (root_valid && root_ready) begin
+        group_c group;
+        last_progress = cycle;
+        if (check_group >= groups.size()) begin
+          $error("root block after the last group");
+          errors++;
+        end else begin
+          group = groups[check_group];
+          if (group.killed && int'(root_slot) != group.slot) begin
+            if (killed_quiet == 0) begin
+              $error("group %0d: next group before the kill drained", check_group);
+              errors++;
+            end
+            check_group++;
+            check_pos = 0;
+            check_pads = 0;
+            check_pad_seen = 0;
+            group = groups[check_group];
+          end
+          if (group.killed) begin
+            if (killed_quiet != 0) begin
+              $error("slot %0d: block after the drain report", group.slot);
+              errors++;
+            end
+          end else if (int'(root_slot) != group.slot) begin
+            $error("group %0d: slot %0d, expected %0d", check_group, root_slot, group.slot);
+            errors++;
+          end
+          if (group.killed) begin
+          end else if (root_end) begin
+            if (check_pos != group.expected.size() || check_pads != group.pads) begin
+              $error("group %0d: end after %0d of %0d records, %0d of %0d pads", check_group,
+                     check_pos, group.expected.size(), check_pads, group.pads);
+              errors++;
+            end
+            check_group++;
+            check_pos = 0;
+            check_pads = 0;
+            check_pad_seen = 0;
+          end else begin
+            for (int n = 0; n < Lanes; n++) begin
+              if (root_recs[n].pad) begin
+                check_pads++;
+                check_pad_seen = 1;
+              end else begin
+                int id;
+                id = ident[root_recs[n].run][root_recs[n].seq];
+                if (first_root_cycle < 0) first_root_cycle = cycle;
+                last_root_cycle = cycle;
+                root_reals++;
+                if (check_pad_seen) begin
+                  $error("group %0d: real record after a pad", check_group);
+                  errors++;
+                end
+                if (check_pos >= group.expected.size()) begin
+                  $error("group %0d: extra record run %0d seq %0d", check_group, root_recs[n].run,
+                         root_recs[n].seq);
+                  errors++;
+                end else if (id != group.expected[check_pos]) begin
+                  $error("group %0d position %0d: record %0d (run %0d), expected %0d (run %0d)",
+                         check_group, check_pos, id, rec_leaf[id], group.expected[check_pos],
+                         rec_leaf[group.expected[check_pos]]);
+                  errors++;
+                end
+                check_pos++;
+                freed[root_recs[n].run] += rec_gran[id];
+                rec_freed[id] = 1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // behavioral tie engines: ranks from the full keys
+  typedef struct {
+    int node;
+    int slot;
+    longint due;
+    logic [Items-1:0][RhRankW-1:0] ranks;
+  } reply_t;
+  reply_t replies[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_req_ready <= '0;
+      model_rsp_valid <= '0;
+    end else begin
+      model_rsp_valid <= '0;
+      if (kill_valid) begin
+        for (int q = 0; q < replies.size(); q++) begin
+          if (replies[q].slot == int'(kill_slot)) begin
+            replies.delete(q);
+            q--;
+          end
+        end
+      end
+      for (int n = 0; n < Nodes; n++) begin
+        if (tie_req_valid[n] && model_req_ready[n] && !use_rtl_engine &&
+            !(kill_valid && kill_slot == tie_req_hdr[n].slot)) begin
+          reply_t reply;
+          reply.node = n + 1;
+          reply.slot = int'(tie_req_hdr[n].slot);
+          tie_requests++;
+          reply.due = cycle + $urandom_range(2, 12);
+          for (int i = 0; i < Items; i++) begin
+            int rank;
+            rank = 0;
+            if (tie_req_items[n][i].valid) begin
+              int a;
+              a = ident[tie_req_items[n][i].run][tie_req_items[n][i].seq];
+              for (int j = 0; j < Items; j++) begin
+                if (j != i && tie_req_items[n][j].valid) begin
+                  int b;
+                  b = ident[tie_req_items[n][j].run][tie_req_items[n][j].seq];
+                  if (key_before(b, a)) rank++;
+                end
+              end
+            end
+            reply.ranks[i] = RhRankW'(rank);
+          end
+          replies.push_back(reply);
+        end
+      end
+      for (int n = 0; n < Nodes; n++) begin
+        model_req_ready[n] <= replies.size() < RhEngines && $urandom_range(0, 3) != 0;
+      end
+      begin
+        int port;
+        port = 0;
+        for (int q = 0; q < replies.size() && port < RhEngines; q++) begin
+          if (replies[q].due <= cycle) begin
+            model_rsp_valid[port] <= 1'b1;
+            model_rsp_node[port]  <= RhNodeW'(replies[q].node);
+            model_rsp_rank[port]  <= replies[q].ranks;
+            replies.delete(q);
+            q--;
+            port++;
+          end
+        end
+      end
+    end
+  end
+
+  // banked port: per sub-bank the lowest port wins, same-row requests share the grant
+  logic [RowPorts-1:0][RhRowLatency-1:0] data_valid_q;
+  logic [RowPorts-1:0][RhRowLatency-1:0][BeatBits-1:0] data_q;
+
+  always_comb begin
+    for (int p = 0; p < RowPorts; p++) begin
+      row_gnt[p] = 1'b0;
+      if (row_req_valid[p]) begin
+        bit won;
+        won = 1;
+        for (int o = 0; o < p; o++) begin
+          if (row_req_valid[o] && row_req[o].bank == row_req[p].bank &&
+              row_req[o].row[0] == row_req[p].row[0] && row_req[o].row != row_req[p].row) begin
+            won = 0;
+          end
+        end
+        row_gnt[p] = won && !write_claim[p];
+      end
+    end
+  end
+
+  logic [RowPorts-1:0] write_claim;
+  always @(posedge clk) begin
+    for (int p = 0; p < RowPorts; p++) write_claim[p] <= $urandom_range(0, 99) < refuse_percent;
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < RowPorts; p++) begin
+      data_valid_q[p][0] <= row_gnt[p];
+      for (int b = 0; b < RowBytes; b++) begin
+        data_q[p][0][8*b+:8] <= image[row_req[p].bank][(int'(row_req[p].row) * RowBytes + b) % RhBufBytes];
+      end
+      for (int d = 1; d < RhRowLatency; d++) begin
+        data_valid_q[p][d] <= data_valid_q[p][d-1];
+        data_q[p][d] <= data_q[p][d-1];
+      end
+    end
+  end
+  for (genvar p = 0; p < RowPorts; p++) begin : gen_row_data
+    assign row_data[p] = data_q[p][RhRowLatency-1];
+  end
+
+  // run one scenario and wait for every group at the root
+  task automatic drain(string name);
+    int first;
+    first = check_group;
+    root_reals = 0;
+    first_root_cycle = -1;
+    last_root_cycle = -1;
+    last_progress = cycle;
+    while (check_group < groups.size()) begin
+      @(posedge clk);
+      if (cycle - last_progress > Watchdog) begin
+        $error("%s: watchdog, no root block for %0d cycles at group %0d", name, Watchdog,
+               check_group);
+        errors++;
+        $finish;
+      end
+    end
+    if (root_reals > 0) begin
+      $display("%s: %0d records, %0.3f records per cycle", name, root_reals,
+               real'(root_reals) / real'(last_root_cycle - first_root_cycle + 1));
+    end else begin
+      $display("%s: done", name);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (use_rtl_engine) tie_requests += $countones(tie_req_valid & tie_req_ready);
+  end
+
+  // abort one slot in mid-group, as rh_fetch would, and wait for both drain reports
+  task automatic kill_group(int group_index, int after_records);
+    group_c group;
+    int     tree_quiet;
+    int     tie_quiet;
+    longint start;
+    group = groups[group_index];
+    while (!(check_group == group_index && check_pos >= after_records)) @(posedge clk);
+    @(negedge clk);
+    kill_valid = 1'b1;
+    kill_slot = RhSlotW'(group.slot);
+    group.killed = 1;
+    for (int r = 0; r < FanIn; r++) begin
+      for (int q = 0; q < leaf_q[r].size(); q++) begin
+        if (leaf_q[r][q].grp == group_index && !(q == 0 && leaf_valid[r])) begin
+          leaf_q[r].delete(q);
+          q--;
+        end
+      end
+    end
+    @(negedge clk);
+    kill_valid = 1'b0;
+    foreach (group.expected[e]) begin
+      int id;
+      id = group.expected[e];
+      if (rec_pushed[id] && !rec_freed[id]) begin
+        rec_freed[id] = 1;
+        freed[rec_leaf[id]] += rec_gran[id];
+      end
+    end
+    tree_quiet = 0;
+    tie_quiet = 0;
+    start = cycle;
+    while (!(tree_quiet && tie_quiet) && cycle - start < 4096) begin
+      @(posedge clk);
+      if (tree_quiet_valid && int'(tree_quiet_slot) == group.slot) tree_quiet++;
+      if (tie_quiet_valid && int'(tie_quiet_slot) == group.slot) tie_quiet++;
+    end
+    killed_quiet = 1;
+    if (!(tree_quiet && tie_quiet)) begin
+      $error("slot %0d: no drain report within 4096 cycles", group.slot);
+      errors++;
+    end else begin
+      $display("kill: drain reports after %0d cycles", cycle - start);
+    end
+  endtask
+
+  initial begin
+    string scenario;
+    cycle = 0;
+    errors = 0;
+    check_group = 0;
+    check_pos = 0;
+    check_pads = 0;
+    check_pad_seen = 0;
+    gap_percent = 20;
+    stall_percent = 20;
+    refuse_percent = 15;
+    kill_valid = 1'b0;
+    kill_slot = '0;
+    tie_requests = 0;
+    killed_quiet = 0;
+    use_rtl_engine = $test$plusargs("rtl_engine");
+    void'($value$plusargs("gaps=%d", gap_percent));
+    void'($value$plusargs("stalls=%d", stall_percent));
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "mixed";
+    for (int r = 0; r < FanIn; r++) begin
+      gen_pos[r] = $urandom_range(0, 511);
+      pushed[r]  = 0;
+      freed[r]   = 0;
+      for (int s = 0; s < 512; s++) ident[r][s] = -1;
+      for (int b = 0; b < RhBufBytes; b++) image[r][b] = 8'($urandom);
+    end
+    slot_key_len  = '{default: 6'd8};
+    slot_rec_code = '0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    case (scenario)
+      "mixed": begin
+        set_slot(0, 8);
+        add_group(0, 8, FanIn, 40, 0);
+        drain("random 8-byte keys");
+        set_slot(1, 8);
+        add_group(1, 8, FanIn, 40, 1);
+        drain("duplicates 8-byte keys");
+        set_slot(2, 3);
+        add_group(2, 3, FanIn / 2, 13, 3);
+        drain("short keys, half the leaves");
+        set_slot(3, 8);
+        add_group(3, 8, FanIn, 0, 0);
+        drain("empty group");
+        set_slot(0, 16);
+        add_group(0, 16, FanIn, 30, 3);
+        drain("16-byte keys, tied prefixes");
+        set_slot(1, 40);
+        add_group(1, 40, FanIn, 300, 1, 0);
+        drain("one run holds everything, across buffer wraps");
+        set_slot(2, 24);
+        add_group(2, 24, FanIn, 30, 2);
+        drain("24-byte keys, every prefix tied");
+        set_slot(3, 24);
+        add_review_cases(3);
+        drain("review cases");
+        // back to back groups of different slots and key lengths
+        set_slot(0, 8);
+        set_slot(1, 24);
+        set_slot(2, 40);
+        set_slot(3, 12);
+        add_group(0, 8, FanIn, 20, 1);
+        add_group(1, 24, FanIn, 20, 2);
+        add_group(2, 40, FanIn, 20, 3);
+        add_group(3, 12, FanIn - 1, 20, 0);
+        add_group(0, 8, FanIn, 9, 0);
+        add_group(1, 24, 1, 50, 3);
+        drain("back to back groups");
+        set_slot(1, 24);
+        set_slot(2, 8);
+        add_group(1, 24, FanIn, 60, 2);
+        add_group(2, 8, FanIn, 30, 1);
+        killed_quiet = 0;
+        kill_group(groups.size() - 2, 8);
+        drain("kill in mid-group, next group exact");
+      end
+      "rate_short": begin
+        set_slot(0, 8);
+        add_group(0, 8, FanIn, 1024, 0);
+        drain("rate, 8-byte keys");
+      end
+      "rate_tied": begin
+        set_slot(0, 24);
+        add_group(0, 24, FanIn, 128, 2);
+        drain("rate, 24-byte keys, every prefix tied");
+      end
+      default: begin
+        $error("unknown scenario %s", scenario);
+        errors++;
+      end
+    endcase
+
+    repeat (20) @(posedge clk);
+    $display("tie requests answered: %0d", tie_requests);
+    if (errors == 0) $display("PASS %s", scenario);
+    else $display("FAIL %s: %0d errors", scenario, errors);
+    $finish;
+  end
+
+  task automatic set_slot(int slot, int key_len);
+    slot_key_len[slot]  = 6'(key_len);
+    slot_rec_code[slot] = 2'(rec_bytes_of(key_len) / 16 - 1);
+  endtask
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/common/rh_pkg.sv
+rtl/common/rh_rr_arb.sv
+rtl/tiebreak/rh_tiebreak_arb.sv
+rtl/tiebreak/rh_tiebreak_engine.sv
+rtl/tiebreak/rh_tiebreak.sv
