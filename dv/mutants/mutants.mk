@@ -1,0 +1,9 @@
+# deliberate test bugs, one per table row, each applied to its own copy of the repository
+MUTANT_JOBS ?= 4
+
+.PHONY: mutants
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	MUTANT_JOBS=$(MUTANT_JOBS) $(REPO)/dv/mutants/run.sh $(BUILD)/mutants/results.tsv
+	$(PYTHON) $(REPO)/dv/mutants/report.py $(REPO)/dv/mutants/mutants.tsv \
+	  $(BUILD)/mutants/results.tsv $(REPO)/dv/mutants/waivers.tsv $(REPO)/dv/unit/known_issues.txt

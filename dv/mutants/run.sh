@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to its own copy of the repository and runs the mutant's test there.
+# Usage: run.sh RESULT_FILE [UNIT...]
+set -uo pipefail
+repo=$(cd "$(dirname "$0")/../.." && pwd)
+table="$repo/dv/mutants/mutants.tsv"
+result=$1
+shift
+units=" $* "
+work="$repo/build/mutants"
+mkdir -p "$work"
+: >"$result"
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6
+  local copy="$work/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  (cd "$repo" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  local text
+  text=$(sed -n "${line}p" "$copy/$file")
+  if [[ "$(echo "$text" | sed 's/^ *//;s/ *$//')" != "$old" ]]; then
+    echo -e "$id\tline-gone" >>"$result"
+    return
+  fi
+  OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+number = int(os.environ["LINE"]) - 1
+lines[number] = lines[number].replace(os.environ["OLD"], os.environ["NEW"], 1)
+open(path, "w").write("\n".join(lines))
+PY
+  # a mutant that does not build is no kill
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/rh_top.f \
+      --top-module rh_top_flat -GFanIn=8 -GLanes=2 -GMaxKey=24 >"$copy/lint.log" 2>&1); then
+    echo -e "$id\tbuild-error" >>"$result"
+    return
+  fi
+  if (cd "$copy" && timeout 1200 make -s "$target" >"$copy/test.log" 2>&1); then
+    echo -e "$id\tsurvived" >>"$result"
+  else
+    if [[ $? -eq 124 ]]; then
+      echo -e "$id\ttimeout" >>"$result"
+    else
+      echo -e "$id\tkilled" >>"$result"
+    fi
+  fi
+  rm -rf "$copy/build"
+}
+
+while IFS=$'\t' read -r id unit file line kind old new target; do
+  [[ "$id" == "id" ]] && continue
+  [[ "$units" == "  " || "$units" == *" $unit "* ]] || continue
+  run_one "$id" "$file" "$line" "$old" "$new" "$target" &
+  while [[ $(jobs -r | wc -l) -ge ${MUTANT_JOBS:-4} ]]; do sleep 1; done
+done <"$table"
+wait
+sort -o "$result" "$result"
+cat "$result"
