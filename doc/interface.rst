@@ -76,9 +76,9 @@ AXI4 master behavior
 
 Every request is an INCR burst of full bus beats (AxSIZE is log2 of LANES x 16) with AxCACHE 0 and AxPROT 0. A burst never crosses a 4 KiB boundary and moves at most 1 KiB. Write strobes cover only the bytes that the block means to change. The ID is the issuing client in bits 7:6 (0 host, 1 extract, 2 fetch, 3 gather on reads, 0 host, 1 run generation, 2 writer, 3 gather on writes) and a client tag in bits 5:0. Responses with different IDs may return in any order. Beats of one ID must return in request order.
 
-RREADY and BREADY are high whenever the block is out of reset. Write data follows the order of the write addresses, and AWVALID is raised only when the whole burst's data is held inside the block. The block never issues a read and a write to the same address at the same time within one job, except as described under memory ordering below.
+RREADY and BREADY are high whenever the block is out of reset. Write data follows the order of the write addresses, and AWVALID is raised only when the whole burst's data is held inside the block. A W beat can reach the port before its AW, as AXI4 allows, so the memory system must accept write data ahead of the address. The block never issues a read and a write to the same address at the same time within one job, except as described under memory ordering below.
 
-While ``rst_ni`` is low, and for two cycles after it rises, every VALID and READY output of the block is low. An access started in the first cycle after that is served normally.
+While ``rst_ni`` is low, and at the first three rising clock edges at which it is sampled high, every VALID and READY output of the block is low. From the fourth such edge RREADY and BREADY are high, and an access started at any time after reset is served normally.
 
 Registers
 ---------
@@ -206,7 +206,7 @@ Registers are 32 bits wide at word addresses. Reads of undefined addresses retur
 
 Ring base, size, head and tail registers take writes only while their ring is disabled in CTRL, except the doorbell registers HRING_TAIL, NRING_TAIL and CRING_HEAD, which take writes at any time. Other writes to them are ignored. Head and tail values are entry indexes taken modulo the ring size. A ring holds at most size minus one entries, so it is empty when head equals tail.
 
-Setting a reserved bit has no effect. A SIZE value outside 1 to 16 is taken as 1.
+Setting a reserved bit has no effect. A SIZE register reads back the value written, and a value outside 1 to 16 acts as 1. ABORT reads as 0.
 
 Descriptor rings
 ~~~~~~~~~~~~~~~~
@@ -277,7 +277,7 @@ All fields are little-endian. Reserved bytes should be zero and are ignored.
    * - 0x30
      - 8
      - scratch_size
-     - Scratch area size in bytes.
+     - Scratch area size in bytes. Bits 47:0 are used.
    * - 0x38
      - 8
      - index_base
@@ -398,7 +398,7 @@ Descriptors are validated before any header read or output write. The first fail
 Windows
 ~~~~~~~
 
-A job has five address windows. Each exact extent is rounded outward to bus-beat boundaries (base down and end up to a multiple of LANES x 16).
+A job has five address windows. Each exact extent runs from its base up to, not including, its end, and is rounded outward to bus-beat boundaries (base down and end up to a multiple of LANES x 16).
 
 .. list-table::
    :header-rows: 1
@@ -424,7 +424,7 @@ A job has five address windows. Each exact extent is rounded outward to bus-beat
 
 Windows of zero size do not exist. A write window overlapping any other window of the job, after rounding, is illegal. Software must give the block the rounded extents as valid memory, although writes change only bytes inside the exact extents.
 
-Every AR and AW of a job is checked against the job's windows as the byte range from AxADDR to AxADDR + (AxLEN + 1) x 2^AxSIZE - 1. The range must lie inside one window that allows the access. A request that fails is not sent. Reads are answered inside the block with SLVERR beats and writes with an SLVERR response after their data is discarded. The job then ends with status WINDOW_FAULT. Descriptor and completion accesses are made only inside the ring's area and are not checked against job windows.
+Every AR and AW of a job is checked against the job's windows as the byte range from AxADDR to AxADDR + (AxLEN + 1) x 2^AxSIZE - 1. The range must lie inside one window that allows the access. A request that fails is not sent. Reads are answered inside the block with SLVERR beats and writes with an SLVERR response after their data is discarded. A local answer is given only after every earlier burst of the same client has returned, so answers of one client keep their order. The job then ends with status WINDOW_FAULT. Descriptor and completion accesses are made only inside the ring's area and are not checked against job windows.
 
 Completion entry
 ----------------
@@ -527,6 +527,10 @@ Concurrent events
      - A job takes GLOBAL as it stands in the cycle its descriptor is accepted into a slot. Later writes apply to later jobs.
    * - IRQ_STATUS clear and a new event for the same bit in one cycle
      - The bit stays set.
+   * - ring disabled while one of its descriptor reads is in flight
+     - The read completes, the descriptor is taken and HEAD advances. A HEAD write by software in the same cycle wins over that advance.
+   * - descriptor read error and a CTRL write in the same cycle
+     - The ring stops and its enable bit is cleared.
    * - two jobs whose windows overlap
      - Undefined, as stated under memory ordering.
    * - reset with transactions outstanding

@@ -58,8 +58,7 @@ module rh_axi_guard
       logic       permitted;
       window = windows_i[range_req_q.slot][w];
       permitted = Write ? window.write : window.read;
-      window_hit[w] = permitted && range_req_q.addr >= window.base &&
-          range_end_q <= window.limit;
+      window_hit[w] = permitted && range_req_q.addr >= window.base && range_end_q <= window.limit;
     end
   end
 

@@ -82,9 +82,9 @@ package rh_pkg;
 
   // write clients
   typedef enum logic [RhClientW-1:0] {
-    WrClientHost = 2'd0,
+    WrClientHost   = 2'd0,
     WrClientRungen = 2'd1,
-    WrClientWrite = 2'd2,
+    WrClientWrite  = 2'd2,
     WrClientGather = 2'd3
   } rh_wr_client_e;
 
@@ -270,7 +270,7 @@ package rh_pkg;
 
   // extractor output
   typedef struct packed {
-    logic [RhKeyW-1:0] key;
+    logic [RhKeyW-1:0]   key;
     logic [RhIndexW-1:0] index;
   } rh_key_rec_t;
 
@@ -355,8 +355,8 @@ package rh_pkg;
   // entry release from rh_write, everything before seq_end in the bank
   typedef struct packed {
     logic [RhSlotW-1:0] slot;
-    logic [RhRunW-1:0] bank;
-    logic [RhSeqW-1:0] seq_end;
+    logic [RhRunW-1:0]  bank;
+    logic [RhSeqW-1:0]  seq_end;
   } rh_free_t;
 
   // tie request and reply
@@ -378,7 +378,7 @@ package rh_pkg;
 
   // joined record at the write side, to rh_check
   typedef struct packed {
-    logic [RhKeyW-1:0] key;
+    logic [RhKeyW-1:0]   key;
     logic [RhIndexW-1:0] index;
   } rh_joined_t;
 

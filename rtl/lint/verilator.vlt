@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*/rh_pkg.sv"
 
 // the width functions take the whole configuration struct and read one field each
 lint_off -rule UNUSEDSIGNAL -file "*/rh_pkg.sv"
+
+// the synchronized reset is also read by the assertions of every unit, which counts as a synchronous use
+lint_off -rule SYNCASYNCNET -file "*/rh_reset_sync.sv"

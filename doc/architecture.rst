@@ -1,0 +1,175 @@
+Rhine-MSE architecture
+======================
+
+Rhine-MSE sorts the traces of a seismic survey by a key built from their headers. It extracts an order-preserving key and a 32-bit trace index from every header, sorts the records into runs in local SRAM, merges the runs through a ``fan_in``-way tree in one or more passes and writes the sorted index list. A gather phase can then copy whole traces into sorted order. The block has one clock and one active-low asynchronous reset, released synchronously inside the block by ``rh_reset_sync``.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+      AXI4-Lite                                                     irq
+          |                                                          ^
+      +---v-----+  descriptors  +-----------+  commands, kill  +------+----+
+      | rh_host |-------------->| rh_jobseq |----------------->|  units    |
+      |         |<--------------|           |<-----------------| (reports,|
+      +---------+  completions  +-----------+  reports, quiet  |  quiet)   |
+                                     | windows                 +-----------+
+                                     v
+   headers   +------------+ keys +-----------+ runs
+   --------->| rh_extract |----->| rh_rungen |--------------------------------+
+             +------------+      +-----------+                                |
+   runs      +----------+ leaves +----------+ root +----------+ index list    |
+   --------->| rh_fetch |------->| rh_mtree |----->| rh_write |-----------+   |
+             |  buffers |<-rows--+----------+      |          |           |   |
+             |          |<-------rows/frees---------|          |--> rh_check|  |
+             +----------+  rows  +-------------+    +----------+           |   |
+                  ^------------->| rh_tiebreak |<-- tie requests          |   |
+                                 +-------------+                          v   v
+   traces    +-----------+                                         +-----------------+
+   --------->| rh_gather |---------------------------------------->| rd/wr muxes,    |
+             +-----------+                                         | window guard    |
+                                                                   +--------+--------+
+                                                                            |
+                                                                     AXI4 master
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+   * - ``rh_host``
+     - AXI4-Lite registers, the high and normal descriptor rings, the completion ring, the interrupt.
+   * - ``rh_jobseq``
+     - Validation, window derivation, four job slots, the pass plan, unit commands, reports, kill and quiet collection, completions.
+   * - ``rh_extract``
+     - Header reads and key normalization, trace index, input count and checksum.
+   * - ``rh_rungen``
+     - 16-record odd-even merge sort network, local merger over two 64 KiB halves, run writes.
+   * - ``rh_fetch``
+     - Run reads, one 4 KiB stream buffer per leaf, the earliest-deadline-first refill scheduler, the banked row port.
+   * - ``rh_mtree``
+     - ``fan_in`` - 1 merge nodes in heap order.
+   * - ``rh_tiebreak``
+     - Four suffix-compare engines shared by all nodes.
+   * - ``rh_write``
+     - Joins root records with their payload, frees buffer entries, writes runs or the index list.
+   * - ``rh_check``
+     - Key order, record count and index checksum of each final pass.
+   * - ``rh_gather``
+     - Reads traces by index and writes them in sorted order.
+   * - ``rh_axi_rd_mux``, ``rh_axi_wr_mux``
+     - Put the four read and four write clients on the master, apply the window guard at the grant.
+
+Every unit takes the configuration struct ``Cfg`` (``fan_in``, ``lanes``, ``max_key``). The package ``rh_pkg`` holds the record, command and report types. Widths that depend on ``lanes`` or ``fan_in`` are array dimensions of the package types.
+
+Records and the total order
+---------------------------
+
+A key is at most 40 bytes. Inside the block ``rh_key_rec_t`` carries the key left-aligned (key byte 0 in the top byte) and the trace index. In scratch memory a record is 16, 32 or 48 bytes, as ``doc/interface.rst`` specifies.
+
+Inside the merge tree a record is narrow (``rh_tree_rec_t``): the pad flag, the 8-byte prefix, the run id (the leaf index) and the sequence. The sequence is the 16-byte granule at which the record starts in its leaf's 4 KiB stream buffer, with a wrap bit above it. It also serves as the handle by which the tiebreak engines and ``rh_write`` read the rest of the record. A run's unfreed records always span less than one buffer, so sequences of one run compare correctly modulo 2^9.
+
+Every comparison uses one strict total order: pad flag, prefix, suffix (only when the key is longer than 8 bytes and the prefixes tie), run id, sequence. Runs are cut from consecutive input ranges and run generation sorts on (key, trace index), so this order equals the order of (key, trace index).
+
+Job flow
+--------
+
+``rh_host`` reads a descriptor when ``rh_jobseq`` has a free slot, serving the high ring first. ``rh_jobseq`` validates it, derives the five windows with a shift-add multiplier, plans the run length and the passes, and writes the slot's windows. An illegal descriptor completes at once with no command to any unit.
+
+A job then passes through three phases:
+
+#. Front: ``rh_extract`` streams keys to ``rh_rungen``, which writes sorted runs into scratch region 0 and reports after the last write response.
+#. Merge: for each pass and each group of up to ``fan_in`` runs, ``rh_jobseq`` sends the same group command to ``rh_fetch`` and ``rh_write``. A pass starts only after every write report of the previous pass. The final pass writes the index list and feeds ``rh_check``.
+#. Gather, when enabled, after the final pass and the check.
+
+Jobs overlap: while one job merges, the next one can run its front phase. The tree serves groups in the order ``rh_jobseq`` issues them. Commands and data tokens carry the slot, and each unit adopts a job's configuration when that job's first token reaches it. ``slot_key_len`` and ``slot_rec_code`` give the tree and the engines the settings of each live slot.
+
+Merge phase
+-----------
+
+``rh_fetch`` gives each run of a group one leaf, one stream buffer and one AXI ID. As soon as a leaf has issued the last burst of its current run it may start the same leaf's run of the next group, behind an end marker. Records are decoded as their beats arrive: the prefix goes into the leaf's record queue and the whole record stays in the stream buffer. The leaf emits blocks of ``lanes`` records and closes a run that is not a multiple of ``lanes`` with pad records, as in the padded frames scheme ("Padded Frames: A Novel Algorithm for Stable Scheduling in Load-Balanced Switches", IEEE/ACM Transactions on Networking, 2008, Section IV). Only the idea of closing a short frame with flagged filler is taken from it.
+
+The refill scheduler picks, among leaves with data left and room for a burst, the one whose last received record has the smallest prefix. The tree consumes keys in ascending order, so this prefix forecasts when the buffer will drain, and the rule is earliest deadline first ("An Efficient Packet Scheduling Algorithm With Deadline Guarantees for Input-Queued Switches", IEEE/ACM Transactions on Networking, 2007, Section I, where EDF is the baseline). Only the earliest-deadline-first rule is taken from it. A leaf that has received nothing for its run goes first, and ties rotate round robin.
+
+Each merge node keeps a window of the next ``lanes`` records of each input. Its one-cycle select compares window A's record i with window B's record ``lanes`` - 1 - i, counts the records that A contributes (k), and advances A by k and B by ``lanes`` - k. Both windows then enter a ``lanes`` + ``lanes`` odd-even merge network that is pipelined outside the loop, and the lower ``lanes`` records go up to the parent's input FIFO.
+
+A node checks every pair of records across its two windows for a prefix tie. When one exists and the key is longer than 8 bytes, the node holds its step and asks a tiebreak engine to rank all real records of both windows. The step that follows uses the ranks in every comparison. Records from the same input that tie on their prefix are never reordered, because the node orders them by window position. A request covers only the two windows, so a waiting node holds fewer than ``lanes`` records on a starved input. This keeps the stream-buffer bound below.
+
+``rh_tiebreak`` has four engines. Requests from higher tree levels win. An engine reads each record's suffix from the stream buffer through the banked row port and returns the rank of every record in the total order.
+
+``rh_write`` reads the whole record of each real root record through the banked port, joins it, frees its buffer entries in run order with slot and sequence, and packs records (intermediate pass) or 4-byte indexes (final pass) into bursts. It raises AWVALID only with the whole burst buffered, keeps up to 16 bursts outstanding, and opens each group with a short burst.
+
+Banked row port
+~~~~~~~~~~~~~~~
+
+Each stream buffer is split by row parity into two sub-banks, each serving one row read per cycle. ``rh_write`` owns the lowest-numbered ports and always wins, so write progress never depends on the engines. Every port that asks for the same row in the same cycle is granted with the winner. Read data appears two cycles after the grant.
+
+Stream-buffer bound
+~~~~~~~~~~~~~~~~~~~
+
+In a stalled tree every node on the path from a starved run to the root waits on its input towards that run, so that input holds fewer than ``lanes`` records, and every pipeline on the path drains into the FIFO above it. The run's records in the tree are then fewer than levels x ``lanes`` plus the FIFO contents on the path. At ``fan_in`` 64, ``lanes`` 8 and 48-byte records this is 6 x 7 x 48 = 2,016 bytes plus one 128-byte beat, within 4 KiB.
+
+Memory traffic
+--------------
+
+The read multiplexer serves ``rh_host``, ``rh_extract``, ``rh_fetch`` and ``rh_gather``, and the write multiplexer ``rh_host``, ``rh_rungen``, ``rh_write`` and ``rh_gather``. The AXI ID is the client number and the client's own tag. Every client reserves room for all data of a read burst before it issues the burst and takes write responses at once, so RREADY and BREADY stay high. The write multiplexer passes W beats in AW order.
+
+The window guard acts where the multiplexer grants a request. A request outside the slot's windows is not sent. The multiplexer answers it locally (SLVERR beats for a read, and for a write an SLVERR response after the burst's data has been taken and discarded) and reports a window fault to ``rh_jobseq``.
+
+Errors and abort
+----------------
+
+``rh_jobseq`` ends a job on any error report, on a window fault and on an abort. It pulses ``kill`` with the slot to every unit. Each unit drops that slot's commands and tokens, issues no new request for it, takes the responses of its bursts in flight and then pulses ``quiet``. Once all eight units are quiet, ``rh_jobseq`` completes the job and frees the slot. The abort is matched against the live slots in the same cycle in which completions are committed, so a job either completes normally or is aborted, never both.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Need
+     - Plan
+   * - clock
+     - 2.5 ns at the slow corner
+     - the node loop is one rank of 64-bit compares, a priority encode and the window shift; wide compares elsewhere are split over stages
+   * - use case 1
+     - 3.6 records per cycle at the root, 200-cycle read latency
+     - the read bus carries four 16-byte records per beat, so it must be 90 % busy; 12.8 KB in flight is 13 of the 32 bursts
+   * - use case 2
+     - 1.0 record per cycle with every prefix tied
+     - every step of every node needs one tiebreak request
+   * - use case 3
+     - at most 256 idle write cycles between jobs
+     - the next job's runs are buffered behind the current job's end markers and the tree does not flush
+   * - use case 4
+     - abort acknowledged within 4,096 cycles
+     - at most 32 read and 16 write bursts to drain
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size at the default
+     - Ports
+   * - run generation halves
+     - 2 x 64 KiB
+     - one write, one read
+   * - stream buffers
+     - ``fan_in`` x 4 KiB in two sub-banks each
+     - one write, one read per sub-bank
+   * - leaf record queues
+     - ``fan_in`` x up to 256 prefixes
+     - one write, one read
+   * - gather reorder buffer
+     - 32 x 1 KiB
+     - one write, one read
+
+Every array sits behind ``rh_ram_1r1w`` or ``rh_ram_1p``.

@@ -1,0 +1,109 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in ``doc/verification.rst``. Where a covering test does not pass yet, the known-issues list in the README says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The node loop held the whole merge network (three levels of 70-bit compares, about 4.4 ns), so the root gave at most 2 records per cycle.
+     - high
+     - Merge-path select (A[i] against B[lanes-1-i]) in the loop, network pipelined outside it.
+     - use case 1 rate (``make measure``), node unit test (``make test-mtree``), node proof (``make formal``)
+   * - R2
+     - Equal keys in one run lost their order when the network compared only prefix and run id, and the writer freed an entry before joining it.
+     - high
+     - Tree records carry a sequence (buffer position and wrap bit). One total order everywhere.
+     - duplicates across a buffer wrap (``make test-mtree``), heavy duplicates at the top (``make test-top``)
+   * - R3
+     - Exact windows against full-beat requests faulted legal jobs (5 records give a 20-byte index window and a 64-byte beat).
+     - high
+     - Windows rounded outward to beats, exact write strobes, guard range formula in ``doc/interface.rst``.
+     - counts 1 to 17 with unaligned bases (``make test-jobseq``, ``make test-top``), strobe monitor in the testbench
+   * - R4
+     - The next job's buffers waited for the current job's frees, giving about 290 idle write cycles at a changeover.
+     - medium
+     - A leaf starts the next group's run once its current run's last burst is issued. Adoption is per stream. The writer opens a group with a short burst.
+     - use case 3 (``make measure``)
+   * - R5
+     - A write rejected after queuing still sent its W beats, which memory paired with the next AW.
+     - high
+     - The guard acts at the grant, before the AW-order queue. Rejected beats are discarded locally.
+     - out-of-window burst followed by another client's burst (``make test-host``)
+   * - R6
+     - After an abort of a merging job nobody freed its stream-buffer entries, so the next job's runs never loaded.
+     - high
+     - Units drop the slot's records and report quiet. ``rh_fetch`` then releases the slot's entries. Frees carry slot and position.
+     - abort in mid-pass (``make test-top``)
+   * - R7
+     - An abort in the cycle of a completion either killed the job that reused the slot or gave one tag two completions.
+     - high
+     - Abort by tag, matched in the step that commits completions. An unmatched abort sets a status bit.
+     - abort timing sweep (``make test-jobseq``)
+   * - R8
+     - READY outputs held high in reset, and stale beats after reset could match new requests.
+     - medium
+     - All VALID and READY outputs low in reset. The memory system is reset with the block. The reset procedure waits for the idle bit.
+     - reset in mid-traffic with an access in the first cycle after it (``make test-top``), top-level assertion
+   * - R9
+     - A tie request at a job's last step reached into the next job's block and read it with the wrong record format.
+     - high
+     - A tie request covers only the node's two windows, which never cross an end marker. Engines cache nothing across requests.
+     - changeover with both jobs prefix-tied and different key lengths (``make test-mtree``, ``make test-top``)
+   * - R10
+     - Use case 2 needed ten word reads per cycle against eight, giving 0.5 to 0.8 records per cycle.
+     - high
+     - Whole-suffix row reads and level priority. The rate with one step per request is measured and listed if short.
+     - use case 2 rate (``make measure``)
+   * - R11
+     - The stream-buffer bound omitted pipeline registers (108 records of 48 bytes exceed 4 KiB).
+     - medium
+     - Recounted on the stalled tree, where pipelines drain and each waiting input holds fewer than ``lanes`` records. Bursts go down to one beat.
+     - one run holding the smallest keys at 32/4 and 64/8 (``make test-fetch``), refill bound proof (``make formal``)
+   * - R12
+     - Binary ping-pong run generation gave 0.44 records per cycle and bursty writes.
+     - high
+     - Four-way local merger with the last pass overlapped with the next fill.
+     - run generation rate (``make test-rungen``)
+   * - R13
+     - ``rh_mtree`` is about 186,000 cells at the default, past the layout ceiling.
+     - medium
+     - Layout per unit at the default where it fits, otherwise the merge node at the default and the unit at a reduced size.
+     - ``make synth``, ``make pnr``
+   * - S1
+     - Prefix ties that the select does not compare (A0 against B0 when k = 3) reached the network without ranks and came out by run id. Ties inside one input were swapped by run id.
+     - high
+     - The node checks every A-B pair for a prefix tie and requests ranks on any. Records of one input keep their window order.
+     - both review cases as directed node tests (``make test-mtree``)
+   * - S2
+     - A tie request that waited for the next block let a stalled node hold 15 records of one run, 4,320 bytes at 64/8 with 48-byte records.
+     - medium
+     - A request needs only the two windows and settles one step.
+     - one run holding the smallest 40-byte keys at 64/8 (``make test-fetch``)
+   * - S3
+     - Four engines serving one request at a time cannot reach 1.0 record per cycle when every prefix ties.
+     - high
+     - Not fixed. Engines take one request each and a node completes one step per reply.
+     - use case 2 rate (``make measure``), listed in the known issues
+   * - S4
+     - Aborting a job whose records wait behind another job's end marker in a tree FIFO waits for the older job.
+     - high
+     - The rule is in the specification (abort within 4,096 cycles). In-place invalidation of queued records is not built.
+     - listed in the known issues
+   * - S5
+     - Software that resets the block after the last completion can leave AXI transactions outstanding.
+     - medium
+     - STATUS bit 0 (idle) covers pending and outstanding transactions. The reset procedure disables the rings, aborts, and waits for idle.
+     - quiesce-then-reset (``make test-top``)
+   * - S6
+     - Run generation with one 64 KiB half filling only during the last pass reaches about 0.57 records per cycle.
+     - medium
+     - See the run generation rate in the README.
+     - run generation rate (``make test-rungen``)

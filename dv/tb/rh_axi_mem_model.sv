@@ -1,0 +1,208 @@
+module rh_axi_mem_model
+  import rh_tb_pkg::*;
+#(
+    parameter type axi_req_t = logic,
+    parameter type axi_rsp_t = logic,
+    parameter int unsigned BeatBytes = 64
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  axi_req_t req_i,
+    output axi_rsp_t rsp_o
+);
+
+  localparam int unsigned BeatLog2 = $clog2(BeatBytes);
+  localparam int unsigned DataW = 8 * BeatBytes;
+
+  typedef struct {
+    logic [7:0] id;
+    longint unsigned addr;
+    int unsigned len;
+    int unsigned beat;
+    longint unsigned ready;
+    logic [1:0] resp;
+  } burst_t;
+
+  typedef struct {
+    logic [DataW-1:0] data;
+    logic [BeatBytes-1:0] strb;
+    logic last;
+  } wbeat_t;
+
+  burst_t reads[$];
+  burst_t writes[$];
+  wbeat_t wdata[$];
+  burst_t responses[$];
+  int read_current;
+  longint unsigned now;
+
+  function automatic int unsigned latency(int unsigned lo, int unsigned hi);
+    if (hi <= lo) return lo;
+    return lo + $urandom % (hi - lo + 1);
+  endfunction
+
+  function automatic bit stall(int unsigned percent);
+    return percent != 0 && ($urandom % 100) < percent;
+  endfunction
+
+  // pick a burst whose latency has run out and that is the oldest of its id
+  function automatic int pick(ref burst_t queue[$], input bit reorder);
+    int candidates[$];
+    foreach (queue[i]) begin
+      bit older_same_id = 0;
+      for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older_same_id = 1;
+      if (!reorder && i > 0) break;
+      if (!older_same_id && queue[i].ready <= now) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  function automatic void check_request(string channel, logic [7:0] id, longint unsigned addr,
+                                        int unsigned len, int unsigned size, int unsigned burst,
+                                        int unsigned cache, int unsigned prot);
+    longint unsigned bytes = longint'(len + 1) << size;
+    string where = $sformatf("%s id=%02h addr=%012h len=%0d", channel, id, addr, len);
+    if (burst != 1) tb_error("AXI_BURST", {where, $sformatf(" burst=%0d", burst)});
+    if (size != BeatLog2) tb_error("AXI_SIZE", {where, $sformatf(" size=%0d", size)});
+    if (bytes > 1024) tb_error("AXI_LEN", where);
+    if (addr % BeatBytes != 0) tb_error("AXI_ALIGN", where);
+    if ((addr >> 12) != ((addr + bytes - 1) >> 12)) tb_error("AXI_4K", where);
+    if (cache != 0 || prot != 0) tb_error("AXI_CACHE_PROT", where);
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads.delete();
+      writes.delete();
+      wdata.delete();
+      responses.delete();
+      read_current <= -1;
+      rsp_o <= '0;
+      now <= 0;
+    end else begin
+      axi_rsp_t next;
+      int current;
+      next = rsp_o;
+      current = read_current;
+      now <= now + 1;
+
+      // read addresses
+      if (req_i.ar_valid && rsp_o.ar_ready) begin
+        burst_t item;
+        automatic longint unsigned addr = longint'(req_i.ar.addr);
+        check_request("AR", req_i.ar.id, addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst,
+                      req_i.ar.cache, req_i.ar.prot);
+        item.id = req_i.ar.id;
+        item.addr = addr;
+        item.len = req_i.ar.len;
+        item.beat = 0;
+        item.ready = now + latency(mem_cfg.read_lat_min, mem_cfg.read_lat_max);
+        item.resp = mem_cfg.response(addr, addr + (longint'(req_i.ar.len) + 1) * BeatBytes, 0);
+        reads.push_back(item);
+      end
+      next.ar_ready = !stall(mem_cfg.stall_ar);
+
+      // read data, one burst at a time
+      if (rsp_o.r_valid && req_i.r_ready) begin
+        reads[current].beat++;
+        if (reads[current].beat > reads[current].len) begin
+          reads.delete(current);
+          current = -1;
+        end
+      end
+      if (!rsp_o.r_valid || req_i.r_ready) begin
+        next.r_valid = 1'b0;
+        if (current < 0) current = pick(reads, mem_cfg.reorder);
+        if (current >= 0 && !stall(mem_cfg.stall_r)) begin
+          automatic burst_t item = reads[current];
+          automatic beat_t  value = mem.read_beat(item.addr + item.beat * BeatBytes, BeatBytes);
+          next.r_valid = 1'b1;
+          next.r.id = item.id;
+          next.r.data = value[DataW-1:0];
+          next.r.resp = item.resp;
+          next.r.last = item.beat == item.len;
+        end
+      end
+      read_current <= current;
+
+      // write addresses and data
+      if (req_i.aw_valid && rsp_o.aw_ready) begin
+        burst_t item;
+        automatic longint unsigned addr = longint'(req_i.aw.addr);
+        check_request("AW", req_i.aw.id, addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst,
+                      req_i.aw.cache, req_i.aw.prot);
+        item.id = req_i.aw.id;
+        item.addr = addr;
+        item.len = req_i.aw.len;
+        item.beat = 0;
+        item.ready = 0;
+        item.resp = mem_cfg.response(addr, addr + (longint'(req_i.aw.len) + 1) * BeatBytes, 1);
+        writes.push_back(item);
+      end
+      next.aw_ready = !stall(mem_cfg.stall_aw);
+      if (req_i.w_valid && rsp_o.w_ready) begin
+        wbeat_t item;
+        item.data = req_i.w.data;
+        item.strb = req_i.w.strb;
+        item.last = req_i.w.last;
+        wdata.push_back(item);
+      end
+      next.w_ready = !stall(mem_cfg.stall_w);
+
+      // commit beats to their bursts
+      while (writes.size() != 0 && wdata.size() != 0) begin
+        automatic wbeat_t item = wdata.pop_front();
+        automatic burst_t head = writes[0];
+        automatic bit expect_last = head.beat == head.len;
+        if (item.last != expect_last)
+          tb_error("AXI_WLAST", $sformatf(
+                   "id=%02h addr=%012h beat=%0d len=%0d wlast=%0d",
+                   head.id,
+                   head.addr,
+                   head.beat,
+                   head.len,
+                   item.last
+                   ));
+        if (head.resp == 2'b00)
+          mem.write_beat(head.addr + head.beat * BeatBytes, beat_t'(item.data), strb_t'(item.strb),
+                         BeatBytes);
+        writes[0].beat++;
+        if (expect_last) begin
+          head = writes.pop_front();
+          head.ready = now + latency(mem_cfg.write_lat_min, mem_cfg.write_lat_max);
+          responses.push_back(head);
+        end
+      end
+
+      // write responses
+      if (rsp_o.b_valid && req_i.b_ready) next.b_valid = 1'b0;
+      if (!next.b_valid) begin
+        automatic int index = pick(responses, mem_cfg.reorder);
+        if (index >= 0 && !stall(mem_cfg.stall_b)) begin
+          next.b_valid = 1'b1;
+          next.b.id = responses[index].id;
+          next.b.resp = responses[index].resp;
+          responses.delete(index);
+        end
+      end
+
+      rsp_o <= next;
+    end
+  end
+
+  // payload stable while valid waits for ready
+  property stable_while_waiting(valid, ready, payload);
+    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  assert property (stable_while_waiting(req_i.ar_valid, rsp_o.ar_ready, req_i.ar))
+  else tb_error("AXI_AR_STABLE", "AR changed or dropped while waiting");
+  assert property (stable_while_waiting(req_i.aw_valid, rsp_o.aw_ready, req_i.aw))
+  else tb_error("AXI_AW_STABLE", "AW changed or dropped while waiting");
+  assert property (stable_while_waiting(req_i.w_valid, rsp_o.w_ready, req_i.w))
+  else tb_error("AXI_W_STABLE", "W changed or dropped while waiting");
+
+endmodule

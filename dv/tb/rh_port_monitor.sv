@@ -1,0 +1,210 @@
+module rh_port_monitor
+  import rh_tb_pkg::*;
+#(
+    parameter type axi_req_t = logic,
+    parameter type axi_rsp_t = logic,
+    parameter int unsigned BeatBytes = 64
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input axi_req_t req_i,
+    input axi_rsp_t rsp_i
+);
+
+  localparam int unsigned DataW = 8 * BeatBytes;
+
+  typedef struct {
+    logic [7:0] id;
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned beat;
+  } aw_t;
+
+  typedef struct {
+    logic [DataW-1:0] data;
+    logic [BeatBytes-1:0] strb;
+  } w_t;
+
+  aw_t aw_queue[$];
+  w_t  w_queue [$];
+
+  function automatic string kind_name(win_kind_e kind);
+    case (kind)
+      KindHeader: return "header";
+      KindTrace: return "trace";
+      KindScratch: return "scratch";
+      KindIndex: return "index";
+      default: return "trace_out";
+    endcase
+  endfunction
+
+  // which window kinds each client may touch
+  function automatic bit client_allowed(bit is_write, logic [1:0] client, win_kind_e kind);
+    if (!is_write) begin
+      case (client)
+        2'd1: return kind == KindHeader;
+        2'd2: return kind == KindScratch;
+        2'd3: return kind == KindTrace || kind == KindIndex;
+        default: return 0;
+      endcase
+    end
+    case (client)
+      2'd1: return kind == KindScratch;
+      2'd2: return kind == KindScratch || kind == KindIndex;
+      2'd3: return kind == KindTraceOut;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic longint unsigned round_down(longint unsigned value);
+    return value / BeatBytes * BeatBytes;
+  endfunction
+
+  function automatic longint unsigned round_up(longint unsigned value);
+    return (value + BeatBytes - 1) / BeatBytes * BeatBytes;
+  endfunction
+
+  function automatic void check_request(bit is_write, logic [7:0] id, longint unsigned lo,
+                                        longint unsigned hi);
+    logic [1:0] client = id[7:6];
+    string where = $sformatf("%s id=%02h range=%012h..%012h", is_write ? "AW" : "AR", id, lo, hi);
+    if (client == 2'd0) begin
+      bit contained = 0;
+      if (is_write) begin
+        contained = env.cpl_valid && lo >= round_down(env.cpl_lo) && hi <= round_up(env.cpl_hi);
+      end else begin
+        for (int ring = 0; ring < 2; ring++)
+        if (env.ring_valid[ring] && lo >= round_down(
+                env.ring_lo[ring]
+            ) && hi <= round_up(
+                env.ring_hi[ring]
+            ))
+          contained = 1;
+      end
+      if (!contained) env.violation("VIOL_RING", where);
+    end else begin
+      bit found = 0;
+      bit client_ok = 0;
+      foreach (env.jobs[j]) begin
+        if (!env.jobs[j].active) continue;
+        foreach (env.jobs[j].windows[w]) begin
+          window_t win = env.jobs[j].windows[w];
+          if ((is_write ? win.write : win.read) && lo >= win.round_lo && hi <= win.round_hi) begin
+            found = 1;
+            win.events++;
+            if (is_write) win.write_events++;
+            else win.read_events++;
+            if (client_allowed(is_write, client, win.kind)) client_ok = 1;
+          end
+        end
+      end
+      if (!found) env.violation("VIOL_WINDOW", where);
+      else if (!client_ok) env.violation("VIOL_CLIENT", where);
+    end
+  endfunction
+
+  // strobes must stay contained exact extents
+  function automatic void check_beat(aw_t aw, w_t beat);
+    longint unsigned base = aw.addr + longint'(aw.beat) * BeatBytes;
+    logic [1:0] client = aw.id[7:6];
+    int bad = -1;
+    int unsigned strobed = 0;
+    job_t index_job = null;
+    job_t rungen_job = null;
+    for (int i = 0; i < BeatBytes; i++) begin
+      longint unsigned addr = base + i;
+      bit contained = 0;
+      if (!beat.strb[i]) continue;
+      strobed++;
+      if (client == 2'd0) begin
+        contained = env.cpl_valid && addr >= env.cpl_lo && addr < env.cpl_hi;
+      end else begin
+        foreach (env.jobs[j]) begin
+          if (!env.jobs[j].active) continue;
+          foreach (env.jobs[j].windows[w]) begin
+            window_t win = env.jobs[j].windows[w];
+            if (win.write && addr >= win.lo && addr < win.hi) begin
+              contained = 1;
+              if (win.kind == KindIndex) index_job = env.jobs[j];
+              if (win.kind == KindScratch && client == 2'd1) rungen_job = env.jobs[j];
+            end
+          end
+        end
+      end
+      if (!contained && bad < 0) bad = i;
+    end
+    if (bad >= 0)
+      env.violation("VIOL_STROBE", $sformatf(
+                    "id=%02h beat addr=%012h first bad byte %012h", aw.id, base, base + bad));
+
+    // index-list output rate
+    if (index_job != null) begin
+      if (index_job.index_bytes == 0) begin
+        index_job.index_first = cycle;
+        index_job.wbeats_before_first = env.wbeats - 1;
+      end
+      index_job.index_bytes += strobed;
+      index_job.index_last = cycle;
+      index_job.wbeats_at_last = env.wbeats;
+    end
+
+    if (rungen_job != null) begin
+      rungen_job.rungen_beats++;
+      rungen_job.rungen_last = cycle;
+    end
+
+    // completion entries mark their job done
+    if (client == 2'd0 && env.cpl_valid) begin
+      for (int offset = 0; offset < BeatBytes; offset += 32) begin
+        longint unsigned addr = base + offset;
+        if (beat.strb[offset+:4] == 4'hF && addr >= env.cpl_lo && addr < env.cpl_hi) begin
+          int unsigned tag = beat.data[8*offset+:32];
+          job_t job = env.find_active_tag(tag);
+          tb_note($sformatf("CPLWRITE %0d %08h", cycle, tag));
+          if (job != null) begin
+            job.active = 0;
+            job.done = 1;
+            job.done_cycle = cycle;
+          end
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_queue.delete();
+      w_queue.delete();
+    end else begin
+      if (req_i.ar_valid && rsp_i.ar_ready) begin
+        automatic longint unsigned lo = longint'(req_i.ar.addr);
+        env.ar_count++;
+        check_request(0, req_i.ar.id, lo, lo + (longint'(req_i.ar.len) + 1) * (1 << req_i.ar.size));
+      end
+      if (req_i.aw_valid && rsp_i.aw_ready) begin
+        aw_t item;
+        automatic longint unsigned lo = longint'(req_i.aw.addr);
+        env.aw_count++;
+        check_request(1, req_i.aw.id, lo, lo + (longint'(req_i.aw.len) + 1) * (1 << req_i.aw.size));
+        item.id = req_i.aw.id;
+        item.addr = lo;
+        item.beats = req_i.aw.len + 1;
+        item.beat = 0;
+        aw_queue.push_back(item);
+      end
+      if (req_i.w_valid && rsp_i.w_ready) begin
+        w_t item;
+        env.wbeats++;
+        item.data = req_i.w.data;
+        item.strb = req_i.w.strb;
+        w_queue.push_back(item);
+      end
+      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+        check_beat(aw_queue[0], w_queue.pop_front());
+        aw_queue[0].beat++;
+        if (aw_queue[0].beat == aw_queue[0].beats) void'(aw_queue.pop_front());
+      end
+    end
+  end
+
+endmodule

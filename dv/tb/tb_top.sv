@@ -1,0 +1,448 @@
+`include "rh_axi_typedef.svh"
+
+`ifndef RH_FAN_IN
+`define RH_FAN_IN 32
+`endif
+`ifndef RH_LANES
+`define RH_LANES 4
+`endif
+`ifndef RH_MAX_KEY
+`define RH_MAX_KEY 40
+`endif
+
+module tb_top;
+
+  import rh_pkg::*;
+  import rh_tb_pkg::*;
+  import rh_host_pkg::*;
+
+  localparam rh_cfg_t Cfg = '{fan_in: `RH_FAN_IN, lanes: `RH_LANES, max_key: `RH_MAX_KEY};
+  localparam int unsigned BeatBytes = Cfg.lanes * 16;
+
+  `RH_AXI_TYPEDEF(rh_axi, 48, 8, Cfg.lanes * 128)
+
+  logic clk;
+  rh_axi_req_t axi_req;
+  rh_axi_rsp_t axi_rsp;
+
+  rh_tb_if tbif (.clk(clk));
+
+  rh_top #(
+      .Cfg(Cfg),
+      .axi_req_t(rh_axi_req_t),
+      .axi_rsp_t(rh_axi_rsp_t),
+      .axil_req_t(rh_axil_req_t),
+      .axil_rsp_t(rh_axil_rsp_t)
+  ) u_dut (
+      .clk_i(clk),
+      .rst_ni(tbif.rst_n),
+      .reg_req_i(tbif.req),
+      .reg_rsp_o(tbif.rsp),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .irq_o(tbif.irq)
+  );
+
+  rh_axi_mem_model #(
+      .axi_req_t(rh_axi_req_t),
+      .axi_rsp_t(rh_axi_rsp_t),
+      .BeatBytes(BeatBytes)
+  ) u_mem (
+      .clk_i (clk),
+      .rst_ni(tbif.rst_n),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  rh_port_monitor #(
+      .axi_req_t(rh_axi_req_t),
+      .axi_rsp_t(rh_axi_rsp_t),
+      .BeatBytes(BeatBytes)
+  ) u_monitor (
+      .clk_i (clk),
+      .rst_ni(tbif.rst_n),
+      .req_i (axi_req),
+      .rsp_i (axi_rsp)
+  );
+
+  // clock and watchdog
+  longint unsigned watchdog_limit = 2_000_000;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) tb_watchdog($sformatf("cycle limit %0d reached", watchdog_limit));
+  end
+
+  // outputs quiet in reset and at the first three edges after it
+  int unsigned since_reset;
+  bit powered;
+
+  // The first edge of the power-up reset is not checked, and assertions are off until it has
+  // passed. Flops reset by a derived reset that starts at 0 from random initial state see no
+  // falling edge and only reset at that clock edge, which silicon does at once.
+  always @(posedge clk) begin
+    bit quiet;
+    if (!tbif.rst_n) since_reset <= 0;
+    else if (since_reset < 1000) since_reset <= since_reset + 1;
+    quiet = !tbif.rst_n || since_reset < 3;
+    if (!powered) begin
+      powered <= 1'b1;
+    end else if (quiet) begin
+      if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid || axi_req.r_ready
+          || axi_req.b_ready)
+        tb_error(
+            "RESET_QUIET", $sformatf(
+            "AXI valid or ready high in reset or %0d cycles after it", tbif.rst_n ? since_reset : 0
+            ));
+      if (tbif.rsp.ar_ready || tbif.rsp.aw_ready || tbif.rsp.w_ready || tbif.rsp.r_valid
+          || tbif.rsp.b_valid)
+        tb_error("RESET_QUIET", $sformatf(
+                 "register port valid or ready high in reset or %0d cycles after it",
+                 tbif.rst_n ? since_reset : 0
+                 ));
+    end else if (!axi_req.r_ready || !axi_req.b_ready) begin
+      tb_error("READY_LOW", $sformatf(
+               "RREADY %0d BREADY %0d out of reset", axi_req.r_ready, axi_req.b_ready));
+    end
+  end
+
+  // case script
+  rh_host host;
+  int case_fd;
+
+  function automatic job_t new_job(int uid, int unsigned tag);
+    job_t job = new();
+    job.uid = uid;
+    job.tag = tag;
+    env.jobs.push_back(job);
+    return job;
+  endfunction
+
+  function automatic win_kind_e kind_of(string name);
+    case (name)
+      "header":  return KindHeader;
+      "trace":   return KindTrace;
+      "scratch": return KindScratch;
+      "index":   return KindIndex;
+      default:   return KindTraceOut;
+    endcase
+  endfunction
+
+  function automatic longint unsigned round_down(longint unsigned value);
+    return value / BeatBytes * BeatBytes;
+  endfunction
+
+  function automatic longint unsigned round_up(longint unsigned value);
+    return (value + BeatBytes - 1) / BeatBytes * BeatBytes;
+  endfunction
+
+  task automatic apply_reset(int unsigned low_cycles);
+    @(negedge clk);
+    tbif.rst_n = 1'b0;
+    host.reset_state();
+    host.drive();
+    repeat (low_cycles) @(tbif.cb);
+    foreach (env.jobs[j]) env.jobs[j].active = 0;
+    env.ring_valid = '{0, 0};
+    env.cpl_valid  = 0;
+    @(tbif.cb);
+    #1 tbif.rst_n = 1'b1;
+    @(tbif.cb);
+  endtask
+
+  function automatic void dump(longint unsigned addr, longint unsigned length);
+    longint unsigned offset = 0;
+    $fdisplay(log_fd, "DUMP %012h %0d", addr, length);
+    while (offset < length) begin
+      int unsigned chunk = (length - offset) > LineBytes ? LineBytes : int'(length - offset);
+      string text = "";
+      line_t value;
+      for (int i = 0; i < chunk; i++)
+      value[8*(LineBytes-1-i)+:8] = mem.read_byte(addr + offset + i);
+      text = $sformatf("%0128h", value);
+      $fdisplay(log_fd, "D %s", text.substr(0, 2 * chunk - 1));
+      offset += chunk;
+    end
+  endfunction
+
+  task automatic run_case(string path);
+    string command;
+    int code;
+    case_fd = $fopen(path, "r");
+    if (case_fd == 0) $fatal(1, "cannot open case file %s", path);
+    forever begin
+      code = $fscanf(case_fd, "%s", command);
+      if (code != 1) begin
+        tb_error("CASE_FILE", "case file ended without END");
+        break;
+      end
+      if (command == "END") break;
+      execute(command);
+    end
+    $fclose(case_fd);
+  endtask
+
+  task automatic execute(string command);
+    longint unsigned a, b, c, d, e;
+    logic [511:0] data;
+    logic [1023:0] desc;
+    string name;
+    int code;
+    case (command)
+      "WATCHDOG": begin
+        code = $fscanf(case_fd, "%d", a);
+        watchdog_limit = cycle + a;
+      end
+      "LAT": begin
+        code = $fscanf(case_fd, "%d %d %d %d", a, b, c, d);
+        mem_cfg.read_lat_min = a;
+        mem_cfg.read_lat_max = b;
+        mem_cfg.write_lat_min = c;
+        mem_cfg.write_lat_max = d;
+      end
+      "STALL": begin
+        code = $fscanf(case_fd, "%d %d %d %d %d", a, b, c, d, e);
+        mem_cfg.stall_ar = a;
+        mem_cfg.stall_r = b;
+        mem_cfg.stall_aw = c;
+        mem_cfg.stall_w = d;
+        mem_cfg.stall_b = e;
+      end
+      "REORDER": begin
+        code = $fscanf(case_fd, "%d", a);
+        mem_cfg.reorder = a != 0;
+      end
+      "ERR": begin
+        code = $fscanf(case_fd, "%h %h %d %d", a, b, c, d);
+        mem_cfg.err_lo.push_back(a);
+        mem_cfg.err_hi.push_back(b);
+        mem_cfg.err_resp.push_back(c[1:0]);
+        mem_cfg.err_read.push_back(d[0]);
+        mem_cfg.err_write.push_back(d[1]);
+      end
+      "ERRCLR": begin
+        mem_cfg.err_lo.delete();
+        mem_cfg.err_hi.delete();
+        mem_cfg.err_resp.delete();
+        mem_cfg.err_read.delete();
+        mem_cfg.err_write.delete();
+        mem_cfg.err_rate = 0;
+      end
+      "ERRRATE": begin
+        code = $fscanf(case_fd, "%d %d", a, b);
+        mem_cfg.err_rate = a;
+        mem_cfg.err_rate_resp = b[1:0];
+      end
+      "MEM": begin
+        code = $fscanf(case_fd, "%h %d %h", a, b, data);
+        for (int i = 0; i < b; i++) mem.write_byte(a + i, data[8*i+:8]);
+      end
+      "RING": begin
+        code = $fscanf(case_fd, "%d %h %d", a, b, c);
+        host.setup_ring(int'(a), b, c);
+      end
+      "CRING": begin
+        code = $fscanf(case_fd, "%h %d", a, b);
+        host.setup_cpl(a, b);
+      end
+      "JOB": begin
+        job_t job;
+        code = $fscanf(case_fd, "%d %h %d", a, b, c);
+        job  = new_job(int'(a), b);
+        for (int w = 0; w < c; w++) begin
+          window_t win = new();
+          code = $fscanf(case_fd, "%s %s %h %h %d %d", command, name, d, e, a, b);
+          win.kind = kind_of(name);
+          win.lo = d;
+          win.hi = e;
+          win.round_lo = round_down(d);
+          win.round_hi = round_up(e);
+          win.read = a != 0;
+          win.write = b != 0;
+          job.windows.push_back(win);
+        end
+      end
+      "DESC": begin
+        job_t job;
+        code = $fscanf(case_fd, "%d %d %h", a, b, desc);
+        job  = env.find_uid(int'(b));
+        if (job != null) begin
+          job.active = 1;
+          job.submit_cycle = cycle;
+        end
+        host.post(int'(a), desc);
+      end
+      "DOORBELL": begin
+        code = $fscanf(case_fd, "%d", a);
+        host.doorbell(int'(a));
+      end
+      "W": begin
+        code = $fscanf(case_fd, "%h %h", a, b);
+        host.write(12'(a), 32'(b));
+      end
+      "R": begin
+        logic [31:0] value;
+        logic [ 1:0] resp;
+        code = $fscanf(case_fd, "%h", a);
+        host.reg_read(12'(a), value, resp);
+        tb_note($sformatf("REG %03h %08h %0d", a[11:0], value, resp));
+      end
+      "IRQ": begin
+        tb_note($sformatf("REG fff %08h 0", tbif.irq));
+      end
+      "WAITCPL": begin
+        code = $fscanf(case_fd, "%d %d", a, b);
+        host.wait_completions(int'(a), b);
+      end
+      "WAITCYC": begin
+        code = $fscanf(case_fd, "%d", a);
+        host.tick(int'(a));
+      end
+      "WAITWIN": begin
+        job_t job;
+        string kind;
+        string access;
+        longint unsigned start = cycle;
+        code = $fscanf(case_fd, "%d %s %s %d %d", a, name, access, b, c);
+        kind = name;
+        job  = env.find_uid(int'(a));
+        forever begin
+          longint unsigned seen = 0;
+          foreach (job.windows[w]) begin
+            window_t win = job.windows[w];
+            if (win.kind != kind_of(kind)) continue;
+            seen += access == "r" ? win.read_events : access == "w" ? win.write_events : win.events;
+          end
+          if (seen >= b || !job.active) break;
+          if (cycle - start > c)
+            tb_watchdog($sformatf("job %0d saw %0d of %0d events in %s", a, seen, b, name));
+          @(tbif.cb);
+        end
+        tb_note($sformatf("WAITWIN %0d %s %0d", a, name, cycle));
+      end
+      "ABORT": begin
+        job_t job;
+        code = $fscanf(case_fd, "%h", a);
+        job  = env.find_active_tag(a);
+        host.write(RegAbort, 32'(a));
+        if (job != null) begin
+          job.aborted = 1;
+          job.abort_cycle = cycle;
+        end
+        tb_note($sformatf("ABORT %08h %0d %0d", a, cycle, job != null));
+      end
+      "RESET": begin
+        code = $fscanf(case_fd, "%d", a);
+        apply_reset(int'(a));
+        tb_note($sformatf("RESET %0d", cycle));
+      end
+      "RESETREAD": begin
+        logic [31:0] value;
+        logic [ 1:0] resp;
+        code = $fscanf(case_fd, "%d %d %h", a, b, c);
+        apply_reset(int'(a));
+        repeat (b) @(tbif.cb);
+        host.reg_read(12'(c), value, resp);
+        tb_note($sformatf("REG %03h %08h %0d", c[11:0], value, resp));
+      end
+      "DUMP": begin
+        code = $fscanf(case_fd, "%h %d", a, b);
+        dump(a, b);
+      end
+      "MEASURE_RATE": begin
+        job_t job;
+        code = $fscanf(case_fd, "%s %d", name, a);
+        job  = env.find_uid(int'(a));
+        if (job == null || job.index_bytes == 0) begin
+          tb_error("MEASURE", {name, " saw no index writes"});
+        end else begin
+          real records = real'(job.index_bytes) / 4.0;
+          real cycles = real'(job.index_last - job.index_first + 1);
+          tb_note($sformatf("MEASURE %s %0.4f", name, records / cycles));
+          tb_note($sformatf("MEASURE %s_cycles %0d", name, job.index_last - job.index_first + 1));
+        end
+      end
+      "MEASURE_IDLE": begin
+        job_t first;
+        job_t second;
+        code   = $fscanf(case_fd, "%s %d %d", name, a, b);
+        first  = env.find_uid(int'(a));
+        second = env.find_uid(int'(b));
+        if (first == null || second == null || first.index_bytes == 0 || second.index_bytes == 0) begin
+          tb_error("MEASURE", {name, " saw no index writes"});
+        end else begin
+          // the job whose output came first opens the gap
+          if (second.index_first < first.index_first) begin
+            job_t swap = first;
+            first  = second;
+            second = swap;
+          end
+          if (second.index_first <= first.index_last) begin
+            tb_error("MEASURE", {name, " outputs overlap"});
+          end else begin
+            longint unsigned gap = second.index_first - first.index_last - 1;
+            longint unsigned busy = second.wbeats_before_first - first.wbeats_at_last;
+            tb_note($sformatf("MEASURE %s %0d", name, gap > busy ? gap - busy : 0));
+            tb_note($sformatf("MEASURE %s_gap %0d", name, gap));
+            // positive when the second job's runs were all written before the first job's output ended
+            if (second.rungen_beats != 0)
+              tb_note($sformatf("MEASURE %s_runs_ready_lead %0d", name,
+                                longint'(first.index_last) - longint'(second.rungen_last)));
+          end
+        end
+      end
+      "MEASURE_ABORT": begin
+        job_t job;
+        code = $fscanf(case_fd, "%s %d", name, a);
+        job  = env.find_uid(int'(a));
+        if (job == null || !job.aborted || !job.done)
+          tb_error("MEASURE", {name, " job was not aborted and completed"});
+        else tb_note($sformatf("MEASURE %s %0d", name, job.done_cycle - job.abort_cycle));
+      end
+      default: tb_error("CASE_FILE", {"unknown command ", command});
+    endcase
+  endtask
+
+  initial begin
+    string case_path;
+    string result_path;
+    // a falling edge at the start applies the asynchronous reset before the first clock
+    $assertoff;
+    powered = 1'b0;
+    tbif.rst_n = 1'b1;
+    tbif.req = '0;
+    #1 tbif.rst_n = 1'b0;
+    fork
+      begin
+        @(posedge clk);
+        #1 $asserton;
+      end
+    join_none
+    if (!$value$plusargs("case=%s", case_path)) case_path = "case.txt";
+    if (!$value$plusargs("results=%s", result_path)) result_path = "results.txt";
+    log_fd = $fopen(result_path, "w");
+    if (log_fd == 0) $fatal(1, "cannot open %s", result_path);
+    env.beat_bytes = BeatBytes;
+    host = new(tbif);
+    tb_note($sformatf("CONFIG %0d %0d %0d", Cfg.fan_in, Cfg.lanes, Cfg.max_key));
+    repeat (5) @(tbif.cb);
+    #1 tbif.rst_n = 1'b1;
+    repeat (3) @(tbif.cb);
+    run_case(case_path);
+    repeat (20) @(tbif.cb);
+    tb_note($sformatf("MON %0d %0d %0d %0d", env.ar_count, env.aw_count, env.wbeats, env.violations
+            ));
+    tb_note($sformatf("IRQPOLLS %0d", host.irq_polls));
+    tb_note($sformatf("ERRORS %0d", error_count));
+    tb_note($sformatf("CYCLES %0d", cycle));
+    tb_note("END");
+    $fclose(log_fd);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,427 @@
+#!/usr/bin/env python3
+"""Turn a named case definition into a testbench script and the data the checker needs."""
+
+import argparse
+import hashlib
+import json
+import pathlib
+import struct
+import sys
+
+import numpy as np
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "model"))
+
+import rh_model as model  # noqa: E402
+
+CONFIGS = {
+    "default": model.Cfg(32, 4, 40),
+    "small": model.Cfg(8, 2, 24),
+}
+
+REGISTERS = {
+    "ID": 0x000, "VERSION": 0x004, "CONFIG": 0x008, "CTRL": 0x010, "STATUS": 0x014,
+    "IRQ_STATUS": 0x018, "IRQ_ENABLE": 0x01C, "ABORT": 0x020, "GLOBAL": 0x024,
+    "HRING_BASE_LO": 0x040, "HRING_BASE_HI": 0x044, "HRING_SIZE": 0x048,
+    "HRING_HEAD": 0x04C, "HRING_TAIL": 0x050,
+    "NRING_BASE_LO": 0x060, "NRING_BASE_HI": 0x064, "NRING_SIZE": 0x068,
+    "NRING_HEAD": 0x06C, "NRING_TAIL": 0x070,
+    "CRING_BASE_LO": 0x080, "CRING_BASE_HI": 0x084, "CRING_SIZE": 0x088,
+    "CRING_HEAD": 0x08C, "CRING_TAIL": 0x090,
+    "PERF_CYCLES": 0x0C0, "PERF_JOBS": 0x0C4, "PERF_RECORDS": 0x0C8, "PERF_WR_IDLE": 0x0CC,
+}
+
+TYPES = {"u": model.TYPE_UNSIGNED, "s": model.TYPE_SIGNED, "f": model.TYPE_FLOAT, "r": 3}
+RINGS = {"high": 0, "normal": 1}
+UNITS = {"host": 0, "extract": 1, "rungen": 2, "fetch": 3, "writer": 4, "gather": 5}
+
+FLOAT32_SPECIAL = [0x7FC00000, 0xFFC00000, 0x7F800001, 0xFF800001, 0x7FBFFFFF, 0xFFFFFFFF,
+                   0x7F800000, 0xFF800000, 0x80000000, 0x00000000, 0x00000001, 0x80000001,
+                   0x3F800000, 0xBF800000, 0x7F7FFFFF, 0xFF7FFFFF]
+FLOAT64_SPECIAL = [0x7FF8000000000000, 0xFFF8000000000000, 0x7FF0000000000001,
+                   0xFFF0000000000001, 0x7FF0000000000000, 0xFFF0000000000000,
+                   0x8000000000000000, 0x0000000000000000, 0x0000000000000001,
+                   0x8000000000000001, 0x3FF0000000000000, 0xBFF0000000000000,
+                   0x7FEFFFFFFFFFFFFF, 0xFFFFFFFFFFFFFFFF]
+
+RING_BASE = 0x0000_0001_0000_0000
+CPL_BASE = 0x0000_0001_0008_0000
+JOB_BASE = 0x0000_0002_0000_0000
+
+
+def seed_of(name):
+    return int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little")
+
+
+def per_cfg(value, cfg_name):
+    if isinstance(value, dict):
+        return value.get(cfg_name, value.get("any"))
+    return value
+
+
+class Allocator:
+    def __init__(self, base, rng):
+        self.next = base
+        self.rng = rng
+
+    def take(self, size, align=1, skew=True):
+        """Place size bytes after a guard gap, misaligned within align when asked."""
+        start = model.round_up(self.next + 4096, 4096)
+        if skew and align < 64:
+            start += int(self.rng.integers(0, 64 // align)) * align
+        self.next = start + max(size, 1)
+        return start
+
+
+def field_values(rng, spec, count, size, run_len):
+    """Raw integer values of one field, as stored before byte ordering."""
+    kind = spec.get("values", "random")
+    bits = 8 * size
+    top = 1 << bits
+    if kind == "random":
+        raw = rng.integers(0, 256, (count, size))
+        return [int.from_bytes(bytes(row.astype(np.uint8)), "little") for row in raw]
+    if kind.startswith("small:"):
+        return [int(v) for v in rng.integers(0, int(kind[6:]), count)]
+    if kind.startswith("const:"):
+        return [int(kind[6:], 0) % top] * count
+    if kind == "const":
+        return [int(rng.integers(0, min(top, 1 << 62)))] * count
+    if kind == "lowbyte":
+        base = int(rng.integers(0, min(top, 1 << 62))) & ~0xFF
+        return [base | int(v) for v in rng.integers(0, 256, count)]
+    if kind == "sequence":
+        return [i % top for i in range(count)]
+    if kind == "reverse":
+        return [(count - i) % top for i in range(count)]
+    if kind.startswith("smallest_run:"):
+        chosen = int(kind.split(":")[1])
+        runs = max(1, -(-count // run_len))
+        chosen = chosen if chosen >= 0 else runs + chosen
+        low = rng.integers(0, 1 << (bits - 2), count)
+        high = rng.integers(1 << (bits - 2), 1 << (bits - 1), count) if bits > 2 else low
+        return [int(low[i]) if i // run_len == chosen else int(high[i]) for i in range(count)]
+    if kind == "float_special":
+        specials = FLOAT32_SPECIAL if size == 4 else FLOAT64_SPECIAL
+        fmt = "<f" if size == 4 else "<d"
+        out = []
+        for _ in range(count):
+            pick = rng.random()
+            if pick < 0.35:
+                out.append(specials[int(rng.integers(0, len(specials)))])
+            elif pick < 0.5:
+                out.append(int.from_bytes(struct.pack(fmt, float(rng.integers(-4, 4))), "little"))
+            else:
+                out.append(int.from_bytes(struct.pack(fmt, float(rng.normal(0, 1e3))), "little"))
+        return out
+    raise ValueError(f"unknown value kind {kind}")
+
+
+class CaseBuilder:
+    def __init__(self, case, cfg_name, out_dir):
+        self.case = case
+        self.cfg_name = cfg_name
+        self.cfg = CONFIGS[cfg_name]
+        self.out = pathlib.Path(out_dir)
+        self.rng = np.random.default_rng(seed_of(case.get("seed", case["name"]) + "/" + cfg_name))
+        self.alloc = Allocator(JOB_BASE, self.rng)
+        self.lines = []
+        self.jobs = {}
+        self.arrays = {}
+        self.reads = []
+        self.measures = []
+        self.global_reg = 1
+        self.ring_log2 = case.get("ring_log2", {"high": 4, "normal": 4})
+        self.cpl_log2 = case.get("cpl_log2", 5)
+
+    def emit(self, *words):
+        self.lines.append(" ".join(str(w) for w in words))
+
+    def mem(self, addr, data):
+        data = bytes(data)
+        for offset in range(0, len(data), 64):
+            chunk = data[offset:offset + 64]
+            value = int.from_bytes(chunk, "little")
+            self.emit("MEM", f"{addr + offset:x}", len(chunk), f"{value:x}")
+
+    # jobs
+
+    def build_job(self, uid, spec):
+        cfg = self.cfg
+        count = int(per_cfg(spec.get("count", 100), self.cfg_name))
+        stride = int(spec.get("stride", 240))
+        trace_len = int(spec.get("trace_len", 240))
+        gather = bool(spec.get("gather", False))
+        fields = []
+        for fspec in spec["fields"]:
+            size = int(fspec["size"])
+            field = model.Field(offset=int(fspec["offset"]), size=size,
+                                big_endian=fspec.get("endian", "big") == "big",
+                                ftype=TYPES[fspec.get("type", "u")],
+                                descending=bool(fspec.get("desc", False)))
+            fields.append((field, fspec))
+        words = [f.encode() for f, _ in fields] + [0] * (8 - len(fields))
+        desc = model.Descriptor(tag=int(spec.get("tag", 0x100 + uid)), flags=int(gather),
+                                count=count, field_count=len(fields),
+                                run_log2=int(per_cfg(spec.get("run_log2", 0), self.cfg_name)),
+                                hdr_stride=stride, trace_len=trace_len, fields=words[:8])
+
+        # headers
+        headers = self.rng.integers(0, 256, (count, max(stride, 1)), dtype=np.uint8)
+        probe = model.Descriptor(**{**desc.__dict__})
+        plan = model.plan_job(probe, cfg, self.global_reg)
+        for field, fspec in fields:
+            if field.offset + field.size > headers.shape[1]:
+                continue
+            values = field_values(self.rng, fspec, count, field.size, plan.run_len)
+            order = "big" if field.big_endian else "little"
+            for i, value in enumerate(values):
+                headers[i, field.offset:field.offset + field.size] = list(
+                    int(value).to_bytes(field.size, order))
+
+        # placement
+        extent = max((f.offset + f.size for f, _ in fields), default=1)
+        hdr_span = (count - 1) * stride + extent if count else 64
+        desc.hdr_base = self.alloc.take(max(count * stride, hdr_span))
+        if gather:
+            desc.trace_base = self.alloc.take(count * trace_len)
+        scratch_mode = spec.get("scratch", "exact")
+        need = plan.scratch_need
+        if scratch_mode == "exact":
+            desc.scratch_size = need
+        elif scratch_mode == "short":
+            desc.scratch_size = max(0, need - 4096)
+        else:
+            desc.scratch_size = int(scratch_mode)
+        desc.scratch_base = self.alloc.take(max(desc.scratch_size, 4096), align=4096, skew=False)
+        desc.index_base = self.alloc.take(4 * count, align=4)
+        if gather:
+            desc.trace_out_base = self.alloc.take(count * trace_len)
+
+        # descriptor overrides for illegal cases
+        for key, value in spec.get("override", {}).items():
+            if key == "fields":
+                for number, word in value.items():
+                    desc.fields[int(number)] = int(word, 0) if isinstance(word, str) else int(word)
+            elif isinstance(value, str) and value.startswith("="):
+                setattr(desc, key, getattr(desc, value[1:]))
+            elif isinstance(value, str) and value.startswith("+"):
+                setattr(desc, key, getattr(desc, key) + int(value[1:], 0))
+            else:
+                setattr(desc, key, int(value, 0) if isinstance(value, str) else int(value))
+
+        if count:
+            self.mem(desc.hdr_base, headers.tobytes()[:hdr_span])
+        traces = None
+        if gather and count:
+            traces = self.rng.integers(0, 256, (count, trace_len), dtype=np.uint8)
+            self.mem(desc.trace_base, traces.tobytes())
+
+        status = model.validate(desc, cfg, self.global_reg)
+        intent = per_cfg(spec.get("intent"), self.cfg_name)
+        if intent is not None and status != int(intent):
+            raise ValueError(f"job {uid} validates to {status:#x}, the case means {int(intent):#x}")
+        windows = model.job_windows(desc, cfg) if status == model.OK else []
+        self.jobs[uid] = {
+            "uid": uid, "tag": desc.tag, "ring": RINGS[spec.get("ring", "normal")],
+            "desc": desc.pack().hex(), "global": self.global_reg,
+            "expect": spec.get("expect", "model"),
+            "windows": [[w.name, w.lo, w.hi, int(w.read), int(w.write)] for w in windows],
+            "dump_scratch": bool(spec.get("dump_scratch", True)),
+            "submitted": False,
+        }
+        self.arrays[f"headers_{uid}"] = headers
+        if traces is not None:
+            self.arrays[f"traces_{uid}"] = traces
+
+    # script steps
+
+    def setup(self, step):
+        for name, ring in RINGS.items():
+            self.emit("RING", ring, f"{RING_BASE + ring * 0x10000:x}", self.ring_log2.get(name, 4))
+        self.emit("CRING", f"{CPL_BASE:x}", self.cpl_log2)
+        self.emit("W", "10", f"{step.get('ctrl', 7):x}")
+
+    def submit(self, step):
+        uids = step.get("jobs", list(self.jobs))
+        rings = []
+        for uid in uids:
+            job = self.jobs[uid]
+            if job["global"] != self.global_reg:
+                raise ValueError("GLOBAL changed between job build and submission")
+            self.emit("JOB", uid, f"{job['tag']:x}", len(job["windows"]))
+            for name, lo, hi, read, write in job["windows"]:
+                self.emit("WIN", name, f"{lo:x}", f"{hi:x}", read, write)
+            value = int.from_bytes(bytes.fromhex(job["desc"]), "little")
+            self.emit("DESC", job["ring"], uid, f"{value:x}")
+            job["submitted"] = True
+            if job["ring"] not in rings:
+                rings.append(job["ring"])
+            if step.get("doorbell_each", False):
+                self.emit("DOORBELL", job["ring"])
+        if not step.get("doorbell_each", False):
+            for ring in rings:
+                self.emit("DOORBELL", ring)
+
+    def run(self):
+        case = self.case
+        memory = case.get("memory", {})
+        self.emit("WATCHDOG", int(case.get("watchdog", 2_000_000)))
+        latency = memory.get("latency", [1, 40, 1, 20])
+        self.emit("LAT", *latency)
+        self.emit("STALL", *memory.get("stall", [15, 15, 15, 15, 15]))
+        self.emit("REORDER", int(memory.get("reorder", True)))
+        if "global" in case:
+            value = per_cfg(case["global"], self.cfg_name)
+            self.global_reg = int(value, 0) if isinstance(value, str) else value
+            self.emit("W", "24", f"{self.global_reg:x}")
+
+        for uid, spec in enumerate(case.get("jobs", [])):
+            self.build_job(uid, spec)
+
+        script = case.get("script")
+        if script is None:
+            script = [{"do": "setup"}, {"do": "submit"}, {"do": "wait"}]
+        completions = 0
+        for step in script:
+            action = step["do"]
+            if action == "setup":
+                self.setup(step)
+            elif action == "submit":
+                self.submit(step)
+            elif action == "wait":
+                target = step.get("completions")
+                if target is None:
+                    target = sum(1 for j in self.jobs.values()
+                                 if j["submitted"] and j["expect"] != "none")
+                completions = max(completions, target)
+                self.emit("WAITCPL", completions, int(step.get("limit", 1_500_000)))
+            elif action == "cycles":
+                self.emit("WAITCYC", int(step["n"]))
+            elif action == "write":
+                value = step["value"]
+                value = int(value, 0) if isinstance(value, str) else value
+                self.emit("W", f"{self.reg_addr(step['reg']):x}", f"{value & 0xFFFFFFFF:x}")
+            elif action == "read":
+                self.emit("R", f"{self.reg_addr(step['reg']):x}")
+                self.reads.append(self.expected_read(step))
+            elif action == "irq":
+                self.emit("IRQ")
+                self.reads.append({"reg": "irq", "expect": int(step["expect"]), "mask": 1})
+            elif action == "reset_read":
+                self.emit("RESETREAD", int(step.get("low", 4)), int(step.get("delay", 2)),
+                          f"{self.reg_addr(step['reg']):x}")
+                self.reads.append(self.expected_read(step))
+                completions = 0
+            elif action == "reset":
+                self.emit("RESET", int(step.get("low", 4)))
+                completions = 0
+            elif action == "await":
+                self.emit("WAITWIN", step["job"], step["window"], step.get("access", "any"),
+                          int(step["events"]),
+                          int(step.get("limit", 500_000)))
+            elif action == "abort":
+                tag = step.get("tag")
+                if tag is None:
+                    tag = self.jobs[step["job"]]["tag"]
+                tag = int(tag, 0) if isinstance(tag, str) else int(tag)
+                self.emit("ABORT", f"{tag:x}")
+            elif action == "error":
+                self.error_range(step)
+            elif action == "clear_errors":
+                self.emit("ERRCLR")
+            elif action == "memory":
+                if "latency" in step:
+                    self.emit("LAT", *step["latency"])
+                if "stall" in step:
+                    self.emit("STALL", *step["stall"])
+            elif action == "measure_rate":
+                self.emit("MEASURE_RATE", step["name"], step["job"])
+                self.measures.append(step)
+            elif action == "measure_idle":
+                self.emit("MEASURE_IDLE", step["name"], *step["jobs"])
+                self.measures.append(step)
+            elif action == "measure_abort":
+                self.emit("MEASURE_ABORT", step["name"], step["job"])
+                self.measures.append(step)
+            else:
+                raise ValueError(f"unknown step {action}")
+
+        self.dump_outputs()
+        self.emit("END")
+
+    @staticmethod
+    def reg_addr(name):
+        return REGISTERS[name] if name in REGISTERS else int(name, 0)
+
+    def expected_read(self, step):
+        expect = per_cfg(step.get("expect"), self.cfg_name)
+        if expect == "config":
+            expect = self.cfg.fan_in | (self.cfg.lanes << 8) | (self.cfg.max_key << 16)
+        elif isinstance(expect, str):
+            expect = int(expect, 0)
+        mask = step.get("mask", 0xFFFFFFFF)
+        mask = int(mask, 0) if isinstance(mask, str) else mask
+        return {"reg": step["reg"], "expect": expect, "mask": mask}
+
+    def error_range(self, step):
+        job = self.jobs[step["job"]]
+        window = next(w for w in job["windows"] if w[0] == step["window"])
+        lo, hi = window[1], window[2]
+        if step["window"] == "header":
+            # a beat that holds key bytes, so the block has to read it
+            desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
+            record = int(desc.count * float(step.get("at", 0.5)))
+            point = lo + record * desc.hdr_stride + desc.used_fields()[0].offset
+        else:
+            point = lo + int((hi - lo) * float(step.get("at", 0.5)))
+        point = point // self.cfg.beat * self.cfg.beat
+        resp = int(step.get("resp", 2))
+        access = {"read": 1, "write": 2, "both": 3}[step.get("access", "read")]
+        self.emit("ERR", f"{point:x}", f"{point + self.cfg.beat:x}", resp, access)
+
+    def dump_outputs(self):
+        for uid, job in self.jobs.items():
+            if not job["submitted"] or job["expect"] != "model":
+                continue
+            desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
+            if model.validate(desc, self.cfg, job["global"]) != model.OK or desc.count == 0:
+                continue
+            plan = model.plan_job(desc, self.cfg, job["global"])
+            self.emit("DUMP", f"{desc.index_base:x}", 4 * desc.count)
+            if desc.gather:
+                self.emit("DUMP", f"{desc.trace_out_base:x}", desc.count * desc.trace_len)
+            if job["dump_scratch"]:
+                for region in range(plan.regions if plan.passes > 1 else 1):
+                    self.emit("DUMP", f"{desc.scratch_base + region * plan.region_bytes:x}",
+                              desc.count * plan.rec_bytes)
+
+    def write(self):
+        self.out.mkdir(parents=True, exist_ok=True)
+        (self.out / "case.txt").write_text("\n".join(self.lines) + "\n")
+        meta = {"name": self.case["name"], "cfg": self.cfg_name,
+                "cfg_values": [self.cfg.fan_in, self.cfg.lanes, self.cfg.max_key],
+                "jobs": self.jobs, "reads": self.reads, "measures": self.measures}
+        (self.out / "case.json").write_text(json.dumps(meta, indent=1))
+        np.savez_compressed(self.out / "data.npz", **self.arrays)
+
+
+def load_case(name):
+    path = HERE / "cases" / f"{name}.json"
+    return json.loads(path.read_text())
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--cfg", default="default", choices=sorted(CONFIGS))
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    builder = CaseBuilder(load_case(args.case), args.cfg, args.out)
+    builder.run()
+    builder.write()
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,318 @@
+#!/usr/bin/env python3
+"""Compare a testbench result file with the reference model and with lexsort."""
+
+import argparse
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "model"))
+
+import rh_lexsort as lexsort  # noqa: E402
+import rh_model as model  # noqa: E402
+
+CONFIGS = {"default": model.Cfg(32, 4, 40), "small": model.Cfg(8, 2, 24)}
+
+
+class Results:
+    def __init__(self, path):
+        self.lines = []
+        self.regs = []
+        self.completions = []
+        self.cpl_writes = []
+        self.aborts = []
+        self.dumps = {}
+        self.measures = {}
+        self.errors = []
+        self.watchdog = None
+        self.monitor = None
+        self.error_count = None
+        self.config = None
+        self.ended = False
+        self.unparsed = []
+        self.parse(path)
+
+    def parse(self, path):
+        dump_addr = None
+        dump_chunks = []
+        with open(path) as handle:
+            for raw in handle:
+                words = raw.split()
+                if not words:
+                    continue
+                tag = words[0]
+                if tag == "D" and dump_addr is not None:
+                    dump_chunks.append(bytes.fromhex(words[1]))
+                    continue
+                if dump_addr is not None:
+                    self.dumps[dump_addr] = b"".join(dump_chunks)
+                    dump_addr = None
+                if tag == "DUMP":
+                    dump_addr = int(words[1], 16)
+                    dump_chunks = []
+                elif tag == "CONFIG":
+                    self.config = [int(w) for w in words[1:4]]
+                elif tag == "REG":
+                    self.regs.append((int(words[1], 16), int(words[2], 16), int(words[3])))
+                elif tag == "CPL":
+                    self.completions.append({
+                        "tag": int(words[1], 16), "status": int(words[2], 16),
+                        "detail": int(words[3], 16), "count": int(words[4], 16),
+                        "checksum": int(words[5], 16), "reserved": int(words[6]),
+                        "cycle": int(words[7])})
+                elif tag == "CPLWRITE":
+                    self.cpl_writes.append((int(words[1]), int(words[2], 16)))
+                elif tag == "ABORT":
+                    self.aborts.append((int(words[1], 16), int(words[2]), int(words[3])))
+                elif tag == "MEASURE":
+                    self.measures[words[1]] = float(words[2])
+                elif tag == "MON":
+                    self.monitor = [int(w) for w in words[1:5]]
+                elif tag == "ERRORS":
+                    self.error_count = int(words[1])
+                elif tag == "ERROR":
+                    self.errors.append(raw.strip())
+                elif tag == "WATCHDOG":
+                    self.watchdog = raw.strip()
+                elif tag == "END":
+                    self.ended = True
+                elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET"):
+                    pass
+                else:
+                    self.unparsed.append(raw.strip())
+        if dump_addr is not None:
+            self.dumps[dump_addr] = b"".join(dump_chunks)
+
+
+def first_difference(expected, seen):
+    length = min(len(expected), len(seen))
+    for position in range(length):
+        if expected[position] != seen[position]:
+            return position
+    return length if len(expected) != len(seen) else None
+
+
+def check_order_invariants(keys, index, count):
+    """Permutation, keys non-decreasing, ties in input order."""
+    if sorted(index.tolist()) != list(range(count)):
+        missing = sorted(set(range(count)) - set(index.tolist()))
+        return f"index list is not a permutation (first missing {missing[:1]})"
+    ordered = [bytes(row) for row in keys[index]]
+    for position in range(1, count):
+        if ordered[position] < ordered[position - 1]:
+            return f"key decreases at position {position}"
+        if ordered[position] == ordered[position - 1] and index[position] < index[position - 1]:
+            return f"equal keys out of input order at position {position}"
+    return None
+
+
+class Checker:
+    def __init__(self, case_dir, results_path):
+        self.dir = pathlib.Path(case_dir)
+        self.meta = json.loads((self.dir / "case.json").read_text())
+        self.data = np.load(self.dir / "data.npz")
+        self.cfg = CONFIGS[self.meta["cfg"]]
+        self.results = Results(results_path)
+        self.failures = []
+        self.notes = []
+
+    def fail(self, message):
+        self.failures.append(message)
+
+    def run(self):
+        res = self.results
+        if res.watchdog:
+            self.fail(f"watchdog: {res.watchdog}")
+        if not res.ended:
+            self.fail("result file has no END line (simulation did not finish)")
+        for line in res.errors[:5]:
+            self.fail(line)
+        if res.ended and res.error_count != 0:
+            self.fail(f"testbench reported {res.error_count} errors")
+        if res.ended and res.monitor is None:
+            self.fail("monitor summary missing")
+        elif res.monitor is not None and res.monitor[3] != 0:
+            self.fail(f"monitor saw {res.monitor[3]} requests outside windows")
+        for line in res.unparsed[:3]:
+            self.fail(f"unparsed result line: {line}")
+        if res.config is not None and res.config != self.meta["cfg_values"]:
+            self.fail(f"testbench built for {res.config}, case wants {self.meta['cfg_values']}")
+        self.check_registers()
+        self.check_jobs()
+        self.check_measures()
+        return not self.failures
+
+    def check_registers(self):
+        expected = self.meta["reads"]
+        seen = self.results.regs
+        if len(seen) != len(expected) and self.results.ended:
+            self.fail(f"{len(seen)} register reads logged, {len(expected)} expected")
+        for number, (want, got) in enumerate(zip(expected, seen)):
+            if want["expect"] is None:
+                continue
+            mask = want["mask"]
+            if got[2] != 0:
+                self.fail(f"read {number} of {want['reg']}: response {got[2]}")
+            if (got[1] & mask) != (want["expect"] & mask):
+                self.fail(f"read {number} of {want['reg']}: expected {want['expect'] & mask:08x} "
+                          f"(mask {mask:08x}), seen {got[1] & mask:08x}")
+
+    def check_jobs(self):
+        by_tag = {}
+        for entry in self.results.completions:
+            by_tag.setdefault(entry["tag"], []).append(entry)
+        known_tags = {job["tag"] for job in self.meta["jobs"].values()}
+        for tag in by_tag:
+            if tag not in known_tags:
+                self.fail(f"completion with unknown tag {tag:08x}")
+        for uid, job in sorted(self.meta["jobs"].items(), key=lambda item: int(item[0])):
+            if not job["submitted"]:
+                continue
+            entries = by_tag.get(job["tag"], [])
+            same_tag = [j for j in self.meta["jobs"].values() if j["tag"] == job["tag"] and j["submitted"]]
+            if job["expect"] == "none":
+                continue
+            if len(same_tag) == 1 and len(entries) != 1:
+                self.fail(f"job {uid} tag {job['tag']:08x}: {len(entries)} completions")
+                continue
+            if not entries:
+                self.fail(f"job {uid} tag {job['tag']:08x}: no completion")
+                continue
+            entry = entries.pop(0)
+            self.check_job(int(uid), job, entry)
+
+    def expected_result(self, uid, job):
+        desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
+        headers = self.data[f"headers_{uid}"] if f"headers_{uid}" in self.data else None
+        traces = self.data[f"traces_{uid}"] if f"traces_{uid}" in self.data else None
+        return desc, model.run_job(desc, headers, self.cfg, job["global"], traces)
+
+    def check_job(self, uid, job, entry):
+        name = f"job {uid} tag {job['tag']:08x}"
+        expect = job["expect"]
+        desc, result = self.expected_result(uid, job)
+        if entry["reserved"]:
+            self.fail(f"{name}: reserved completion bytes not zero")
+
+        if expect == "aborted":
+            abort = next((a for a in self.results.aborts if a[0] == job["tag"]), None)
+            write = next((w for w in self.results.cpl_writes if w[1] == job["tag"]), None)
+            if abort is None:
+                self.fail(f"{name}: abort was never issued")
+                return
+            if write is not None and write[0] < abort[1] and entry["status"] != model.ABORTED:
+                self.fail(f"{name}: completed before the ABORT write, so the abort was not exercised")
+            elif entry["status"] != model.ABORTED or entry["count"] or entry["checksum"]:
+                self.fail(f"{name}: expected ABORTED with count 0, seen status {entry['status']:02x} "
+                          f"count {entry['count']} checksum {entry['checksum']:08x}")
+            return
+        if expect.startswith("bus_error"):
+            parts = expect.split(":")
+            unit = {"host": 0, "extract": 1, "rungen": 2, "fetch": 3, "writer": 4, "gather": 5}[parts[1]]
+            resp = int(parts[2]) if len(parts) > 2 else 2
+            want = (model.BUS_ERROR, (unit << 2) | resp, 0, 0)
+            seen = (entry["status"], entry["detail"], entry["count"], entry["checksum"])
+            if seen != want:
+                self.fail(f"{name}: expected status {want[0]:02x} detail {want[1]:06x} count 0, "
+                          f"seen status {seen[0]:02x} detail {seen[1]:06x} count {seen[2]} "
+                          f"checksum {seen[3]:08x}")
+            return
+
+        want = (result.status, result.detail, result.count, result.checksum)
+        seen = (entry["status"], entry["detail"], entry["count"], entry["checksum"])
+        if want != seen:
+            self.fail(f"{name}: completion expected status {want[0]:02x} detail {want[1]:06x} "
+                      f"count {want[2]} checksum {want[3]:08x}, seen status {seen[0]:02x} "
+                      f"detail {seen[1]:06x} count {seen[2]} checksum {seen[3]:08x}")
+        if result.status != model.OK or desc.count == 0:
+            return
+        self.check_outputs(name, job, desc, result)
+
+    def check_outputs(self, name, job, desc, result):
+        dumps = self.results.dumps
+        count = desc.count
+        raw = dumps.get(desc.index_base)
+        if raw is None or len(raw) != 4 * count:
+            self.fail(f"{name}: index list not dumped")
+            return
+        index = np.frombuffer(raw, dtype="<u4").astype(np.int64)
+        position = first_difference(result.index, index)
+        if position is not None:
+            self.fail(f"{name}: index list position {position}: expected {result.index[position]}, "
+                      f"seen {index[position] if position < len(index) else 'nothing'}")
+        headers = self.data[f"headers_{job['uid']}"]
+        reference = lexsort.lexsort_order(headers, desc.fields[:desc.field_count])
+        position = first_difference(reference, result.index)
+        if position is not None:
+            self.fail(f"{name}: model and lexsort disagree at position {position}")
+        problem = check_order_invariants(result.keys, index, count)
+        if problem:
+            self.fail(f"{name}: {problem}")
+        if model.index_checksum(index) != result.checksum:
+            self.fail(f"{name}: checksum of the written index list differs")
+
+        if desc.gather:
+            raw = dumps.get(desc.trace_out_base)
+            expected = result.trace_out.tobytes()
+            if raw is None:
+                self.fail(f"{name}: trace output not dumped")
+            elif raw != expected:
+                offset = first_difference(expected, raw)
+                self.fail(f"{name}: trace output byte {offset} (trace {offset // desc.trace_len}, "
+                          f"byte {offset % desc.trace_len}): expected {expected[offset]:02x}, "
+                          f"seen {raw[offset]:02x}")
+
+        if job["dump_scratch"]:
+            plan = result.plan
+            for region, records in result.scratch.items():
+                base = desc.scratch_base + region * plan.region_bytes
+                raw = dumps.get(base)
+                expected = records.tobytes()
+                if raw is None:
+                    self.fail(f"{name}: scratch region {region} not dumped")
+                elif raw != expected:
+                    offset = first_difference(expected, raw)
+                    record, byte = divmod(offset, plan.rec_bytes)
+                    self.fail(f"{name}: scratch region {region} record {record} byte {byte}: "
+                              f"expected {expected[offset]:02x}, seen {raw[offset]:02x}")
+
+    def check_measures(self):
+        for step in self.meta["measures"]:
+            value = self.results.measures.get(step["name"])
+            if value is None:
+                self.fail(f"measure {step['name']} missing")
+                continue
+            line = f"MEASURE {step['name']} {value:g}"
+            if "min" in step and value < step["min"]:
+                self.fail(f"{line} below the target {step['min']}")
+            elif "max" in step and value > step["max"]:
+                self.fail(f"{line} above the target {step['max']}")
+            self.notes.append(line)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case_dir")
+    parser.add_argument("--results")
+    args = parser.parse_args()
+    results = args.results or str(pathlib.Path(args.case_dir) / "results.txt")
+    checker = Checker(args.case_dir, results)
+    try:
+        passed = checker.run()
+    except FileNotFoundError as error:
+        checker.fail(str(error))
+        passed = False
+    for note in checker.notes:
+        print(f"  {note}")
+    for failure in checker.failures:
+        print(f"  {failure}")
+    label = f"{checker.meta['name']} [{checker.meta['cfg']}]"
+    print(("PASS " if passed else "FAIL ") + label)
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,70 @@
+REPO ?= $(CURDIR)
+RTL_F ?= rtl/rh_top.f
+BUILD ?= $(REPO)/build
+VERILATOR ?= verilator
+PYTHON ?= python3
+TOP_JOBS ?= 2
+# the generated model is large, and -O0 keeps its compile time within the test budget
+TB_OPT ?= -O0
+
+TB_CFG_default := 32 4 40
+TB_CFG_small := 8 2 24
+TOP_CFGS ?= default small
+
+TB_SRC := \
+  dv/tb/rh_tb_pkg.sv \
+  dv/tb/rh_tb_if.sv \
+  dv/tb/rh_host_model.sv \
+  dv/tb/rh_axi_mem_model.sv \
+  dv/tb/rh_port_monitor.sv \
+  dv/tb/tb_top.sv
+
+# warnings are the lint target's job, this build only has to run
+TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
+  --x-assign unique --x-initial unique -j 2 --build-jobs 2 -CFLAGS $(TB_OPT) \
+  +incdir+rtl/common --top-module tb_top
+
+tb_defines = +define+RH_FAN_IN=$(word 1,$(TB_CFG_$(1))) +define+RH_LANES=$(word 2,$(TB_CFG_$(1))) \
+  +define+RH_MAX_KEY=$(word 3,$(TB_CFG_$(1)))
+
+.PHONY: test-top measure tb-build
+
+tb-build: $(addprefix tb-build-,$(TOP_CFGS))
+
+define tb_build_rule
+.PHONY: tb-build-$(1)
+tb-build-$(1):
+	mkdir -p $(BUILD)/tb-$(1)
+	cd $(REPO) && $(VERILATOR) $(TB_FLAGS) $(call tb_defines,$(1)) -f $(RTL_F) $(TB_SRC) \
+	  -Mdir $(BUILD)/tb-$(1)/obj -o ../Vtb_top > $(BUILD)/tb-$(1).build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb-$(1).build.log; exit 1)
+endef
+
+$(foreach cfg,default small,$(eval $(call tb_build_rule,$(cfg))))
+
+test-top: tb-build
+	@status=0; for cfg in $(TOP_CFGS); do \
+	  $(PYTHON) $(REPO)/dv/tests/rh_run.py --list top --cfg $$cfg --build $(BUILD)/tb-$$cfg \
+	    --jobs $(TOP_JOBS) || status=1; \
+	done; exit $$status
+
+# measurement build of the default configuration, optimized because the cases run for
+# hundreds of thousands of cycles. -CFLAGS must be given, so -g0 stands in for TB_OPT and the
+# levels go through OPT_FAST and OPT_GLOBAL. Initial code runs once and stays at -O0.
+MEASURE_OPT ?= -O2
+MEASURE_BUILD_JOBS ?= 6
+MEASURE_JOBS ?= 1
+
+.PHONY: tb-build-measure
+tb-build-measure:
+	mkdir -p $(BUILD)/tb-measure
+	cd $(REPO) && $(VERILATOR) $(subst -CFLAGS $(TB_OPT),-CFLAGS -g0,$(TB_FLAGS)) \
+	  --build-jobs $(MEASURE_BUILD_JOBS) \
+	  -MAKEFLAGS OPT_FAST=$(MEASURE_OPT) -MAKEFLAGS OPT_GLOBAL=$(MEASURE_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
+	  $(call tb_defines,default) -f $(RTL_F) $(TB_SRC) \
+	  -Mdir $(BUILD)/tb-measure/obj -o ../Vtb_top > $(BUILD)/tb-measure.build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb-measure.build.log; exit 1)
+
+measure: tb-build-measure
+	$(PYTHON) $(REPO)/dv/tests/rh_run.py --list measure --cfg default --build $(BUILD)/tb-measure \
+	  --jobs $(MEASURE_JOBS)
