@@ -27,6 +27,7 @@ test: test-units test-top
 
 -include $(wildcard dv/unit/*/*.mk)
 -include dv/top.mk
+-include dv/coverage.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
 -include syn/syn.mk

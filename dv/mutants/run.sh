@@ -16,7 +16,7 @@ run_one() {
   local copy="$work/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  (cd "$repo" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  (cd "$repo" && git archive HEAD | tar -x -C "$copy")
   local text
   text=$(sed -n "${line}p" "$copy/$file")
   if [[ "$(echo "$text" | sed 's/^ *//;s/ *$//')" != "$old" ]]; then
