@@ -391,8 +391,11 @@ module tb_top;
             tb_note($sformatf("MEASURE %s_gap %0d", name, gap));
             // positive when the second job's runs were all written before the first job's output ended
             if (second.rungen_beats != 0)
-              tb_note($sformatf("MEASURE %s_runs_ready_lead %0d", name,
-                                longint'(first.index_last) - longint'(second.rungen_last)));
+              tb_note($sformatf(
+                      "MEASURE %s_runs_ready_lead %0d",
+                      name,
+                      longint'(first.index_last) - longint'(second.rungen_last)
+                      ));
           end
         end
       end

@@ -47,6 +47,8 @@ module rh_rungen
   localparam int unsigned GroupCredits = 3;
   localparam int unsigned CreditW = $clog2(GroupCredits + 1);
   localparam int unsigned CmdDepth = 2;
+  localparam int unsigned PremergeLog2 = 6;
+  localparam int unsigned BlockStages = 2;
 
   typedef struct packed {
     logic                pad;
@@ -368,6 +370,47 @@ module rh_rungen
       .holds_o      (premerge_holds)
   );
 
+  // blocks merged by four twice more, so the halves start from blocks of 1,024
+  logic  [  BlockStages:0]              block_valid;
+  logic  [  BlockStages:0]              block_ready;
+  rec_t  [  BlockStages:0]              block_rec;
+  info_t [  BlockStages:0]              block_info;
+  logic  [  BlockStages:0]              block_first;
+  logic  [  BlockStages:0]              block_last;
+  logic  [BlockStages-1:0][RhSlots-1:0] blockmerge_holds;
+
+  assign block_valid[0] = fill_valid;
+  assign fill_ready     = block_ready[0];
+  assign block_rec[0]   = fill_rec;
+  assign block_info[0]  = fill_info;
+  assign block_first[0] = fill_first;
+  assign block_last[0]  = fill_last;
+
+  for (genvar stage = 0; stage < BlockStages; stage++) begin : gen_blockmerge
+    rh_rungen_blockmerge #(
+        .rec_t    (rec_t),
+        .info_t   (info_t),
+        .BlockLog2(PremergeLog2 + 2 * stage)
+    ) u_blockmerge (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (block_valid[stage]),
+        .in_ready_o (block_ready[stage]),
+        .in_rec_i   (block_rec[stage]),
+        .in_info_i  (block_info[stage]),
+        .in_first_i (block_first[stage]),
+        .in_last_i  (block_last[stage]),
+        .out_valid_o(block_valid[stage+1]),
+        .out_ready_i(block_ready[stage+1]),
+        .out_rec_o  (block_rec[stage+1]),
+        .out_info_o (block_info[stage+1]),
+        .out_first_o(block_first[stage+1]),
+        .out_last_o (block_last[stage+1]),
+        .killed_i   (killed),
+        .holds_o    (blockmerge_holds[stage])
+    );
+  end
+
   // local merge and run writes
   logic merge_valid;
   logic merge_ready;
@@ -377,19 +420,20 @@ module rh_rungen
   logic merge_last;
 
   rh_rungen_merge #(
-      .rec_t   (rec_t),
-      .info_t  (info_t),
-      .run_t   (run_t),
-      .KeyBytes(KeyBytes)
+      .rec_t    (rec_t),
+      .info_t   (info_t),
+      .run_t    (run_t),
+      .KeyBytes (KeyBytes),
+      .BlockLog2(PremergeLog2 + 2 * BlockStages)
   ) u_merge (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .fill_valid_i(fill_valid),
-      .fill_ready_o(fill_ready),
-      .fill_rec_i  (fill_rec),
-      .fill_info_i (fill_info),
-      .fill_first_i(fill_first),
-      .fill_last_i (fill_last),
+      .fill_valid_i(block_valid[BlockStages]),
+      .fill_ready_o(block_ready[BlockStages]),
+      .fill_rec_i  (block_rec[BlockStages]),
+      .fill_info_i (block_info[BlockStages]),
+      .fill_first_i(block_first[BlockStages]),
+      .fill_last_i (block_last[BlockStages]),
       .out_valid_o (merge_valid),
       .out_ready_i (merge_ready),
       .out_rec_o   (merge_rec),
@@ -435,6 +479,9 @@ module rh_rungen
     for (int unsigned slot = 0; slot < RhSlots; slot++) begin
       holds[slot] = cmd_count_q[slot] != '0 || slot_groups_q[slot] != '0 ||
           premerge_holds[slot] || merge_holds[slot] || writer_holds[slot];
+      for (int unsigned stage = 0; stage < BlockStages; stage++) begin
+        holds[slot] = holds[slot] || blockmerge_holds[stage][slot];
+      end
     end
   end
 

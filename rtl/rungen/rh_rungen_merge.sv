@@ -1,10 +1,11 @@
 module rh_rungen_merge
   import rh_pkg::*;
 #(
-    parameter type         rec_t    = logic,
-    parameter type         info_t   = logic,
-    parameter type         run_t    = logic,
-    parameter int unsigned KeyBytes = 40
+    parameter type         rec_t     = logic,
+    parameter type         info_t    = logic,
+    parameter type         run_t     = logic,
+    parameter int unsigned KeyBytes  = 40,
+    parameter int unsigned BlockLog2 = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,7 +38,6 @@ module rh_rungen_merge
   localparam int unsigned SpanW = PosW + 2;
   localparam int unsigned SeqDepth = 4;
   localparam int unsigned SeqCountW = $clog2(SeqDepth + 1);
-  localparam int unsigned BlockLog2 = 6;
 
   typedef enum logic [1:0] {
     HalfFree,
@@ -46,13 +46,16 @@ module rh_rungen_merge
     HalfMerge
   } half_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     MergeIdle,
     MergeSetup,
-    MergeLoad,
-    MergeRun,
-    MergeFlush
+    MergeRun
   } merge_state_e;
+
+  typedef struct packed {
+    logic marker;
+    rec_t rec;
+  } item_t;
 
   half_state_e  [Halves-1:0]                half_state_q;
   run_t         [Halves-1:0]                half_run_q;
@@ -81,36 +84,36 @@ module rh_rungen_merge
   logic         [ SpanW-1:0]                group_start_q;
   logic         [  PosW-1:0]                out_pos_q;
   run_t                                     run_q;
-  logic         [  WayW-1:0]                load_way_q;
 
   logic         [  Ways-1:0][    SpanW-1:0] read_pos_q;
   logic         [  Ways-1:0][    SpanW-1:0] read_end_q;
-  rec_t         [  Ways-1:0]                head_q;
-  logic         [  Ways-1:0]                head_valid_q;
-  logic         [  Ways-1:0][     Ways-1:0] less_q;
+  logic         [  Ways-1:0]                marker_sent_q;
 
   logic                                     read_valid_q;
   logic         [  WayW-1:0]                read_way_q;
+  logic                                     read_marker_q;
 
+  logic         [  Ways-1:0]                read_real;
   logic         [  Ways-1:0]                seq_in_valid;
   logic         [  Ways-1:0]                seq_in_ready;
+  item_t                                    seq_in_item;
   logic         [  Ways-1:0]                seq_out_valid;
   logic         [  Ways-1:0]                seq_out_ready;
+  item_t        [  Ways-1:0]                seq_out_item;
+  logic         [  Ways-1:0]                seq_out_marker;
   rec_t         [  Ways-1:0]                seq_out_rec;
   logic         [  Ways-1:0][SeqCountW-1:0] seq_count;
-  logic         [  Ways-1:0]                seq_more;
   logic         [  Ways-1:0]                read_request;
   logic         [  Ways-1:0]                read_grant;
   logic         [  WayW-1:0]                read_grant_way;
   logic                                     read_any;
   logic                                     read_issue;
 
-  logic         [  Ways-1:0][     Ways-1:0] next_less;
-  logic         [  Ways-1:0]                winner;
-  logic         [  WayW-1:0]                winner_way;
-  logic                                     any_head;
-  logic                                     replace;
-  logic         [  WayW-1:0]                replace_way;
+  logic                                     root_valid;
+  logic                                     root_ready;
+  logic                                     root_marker;
+  rec_t                                     root_rec;
+  logic                                     group_done;
   logic                                     emit;
   logic                                     sink_ready;
   logic                                     run_killed;
@@ -143,7 +146,7 @@ module rh_rungen_merge
   // half writes from the filler or the merger
   always_comb begin
     for (int unsigned half = 0; half < Halves; half++) begin
-      half_read[half] = read_issue && merge_src_q == half[0];
+      half_read[half] = read_issue && read_real[read_grant_way] && merge_src_q == half[0];
       if (fill_active_q && fill_half_q == half[0]) begin
         half_write[half]     = fill_write;
         half_write_pos[half] = fill_pos_q;
@@ -151,7 +154,7 @@ module rh_rungen_merge
       end else begin
         half_write[half]     = emit && !merge_final_q && merge_src_q != half[0];
         half_write_pos[half] = out_pos_q;
-        half_write_rec[half] = head_q[winner_way];
+        half_write_rec[half] = root_rec;
       end
     end
   end
@@ -197,32 +200,33 @@ module rh_rungen_merge
     end
   end
 
-  // sequence buffers
+  // sequence buffers, each closed by an end marker
+  assign seq_in_item.marker = read_marker_q;
+  assign seq_in_item.rec    = half_read_rec[merge_src_q];
+
   for (genvar way = 0; way < Ways; way++) begin : gen_way
     assign seq_in_valid[way] = read_valid_q && read_way_q == way[WayW-1:0];
+    assign read_real[way]    = read_pos_q[way] != read_end_q[way] && !run_killed;
 
     rh_fifo #(
-        .T    (rec_t),
+        .T    (item_t),
         .Depth(SeqDepth)
     ) u_seq (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (seq_in_valid[way]),
         .in_ready_o (seq_in_ready[way]),
-        .in_data_i  (half_read_rec[merge_src_q]),
+        .in_data_i  (seq_in_item),
         .out_valid_o(seq_out_valid[way]),
         .out_ready_i(seq_out_ready[way]),
-        .out_data_o (seq_out_rec[way]),
+        .out_data_o (seq_out_item[way]),
         .count_o    (seq_count[way])
     );
 
-    assign seq_more[way] = read_pos_q[way] != read_end_q[way] || seq_in_valid[way] ||
-        seq_out_valid[way];
-    assign read_request[way] = (merge_state_q == MergeLoad || merge_state_q == MergeRun) &&
-        read_pos_q[way] != read_end_q[way] &&
+    assign seq_out_marker[way] = seq_out_item[way].marker;
+    assign seq_out_rec[way] = seq_out_item[way].rec;
+    assign read_request[way] = merge_state_q == MergeRun && !marker_sent_q[way] &&
         32'(seq_count[way]) + 32'(seq_in_valid[way]) < SeqDepth;
-    assign seq_out_ready[way] = merge_state_q == MergeFlush ||
-        (replace && replace_way == way[WayW-1:0]);
   end
 
   rh_rr_arb #(
@@ -237,52 +241,30 @@ module rh_rungen_merge
       .valid_o(read_any)
   );
 
-  assign read_issue = read_any && !run_killed;
+  assign read_issue = read_any;
 
-  // candidate orders against the current heads
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      for (int unsigned other = 0; other < Ways; other++) begin
-        next_less[way][other] = !head_valid_q[other] || seq_out_rec[way] < head_q[other];
-      end
-    end
-  end
+  // four-way select
+  rh_rungen_tree4 #(
+      .rec_t(rec_t)
+  ) u_tree (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (seq_out_valid),
+      .in_ready_o  (seq_out_ready),
+      .in_marker_i (seq_out_marker),
+      .in_rec_i    (seq_out_rec),
+      .out_valid_o (root_valid),
+      .out_ready_i (root_ready),
+      .out_marker_o(root_marker),
+      .out_rec_o   (root_rec)
+  );
 
-  // winner is the valid head below every other
-  always_comb begin
-    winner     = '0;
-    winner_way = '0;
-    for (int unsigned way = 0; way < Ways; way++) begin
-      winner[way] = head_valid_q[way];
-      for (int unsigned other = 0; other < Ways; other++) begin
-        if (other != way) begin
-          winner[way] = winner[way] && less_q[way][other];
-        end
-      end
-      if (winner[way]) begin
-        winner_way = WayW'(way);
-      end
-    end
-  end
-
-  assign any_head   = |head_valid_q;
+  // a killed run drains through the tree and is dropped here
   assign run_killed = merge_state_q != MergeIdle && killed_i[run_q.slot];
   assign sink_ready = !merge_final_q || !out_valid_q || out_ready_i;
-
-  always_comb begin
-    replace     = 1'b0;
-    replace_way = winner_way;
-    emit        = 1'b0;
-    if (!run_killed) begin
-      if (merge_state_q == MergeLoad) begin
-        replace_way = load_way_q;
-        replace     = seq_out_valid[load_way_q] || !seq_more[load_way_q];
-      end else if (merge_state_q == MergeRun && any_head) begin
-        emit    = sink_ready && (seq_out_valid[winner_way] || !seq_more[winner_way]);
-        replace = emit;
-      end
-    end
-  end
+  assign root_ready = root_marker || run_killed || sink_ready;
+  assign group_done = root_valid && root_marker;
+  assign emit       = root_valid && !root_marker && !run_killed && sink_ready;
 
   // merger control
   logic [SpanW-1:0]            seq_len;
@@ -340,32 +322,23 @@ module rh_rungen_merge
       group_start_q <= '0;
       out_pos_q     <= '0;
       run_q         <= '0;
-      load_way_q    <= '0;
       read_pos_q    <= '0;
       read_end_q    <= '0;
-      head_valid_q  <= '0;
-      less_q        <= '0;
+      marker_sent_q <= '0;
       read_valid_q  <= 1'b0;
       read_way_q    <= '0;
+      read_marker_q <= 1'b0;
       half_state_q  <= {HalfFree, HalfFree};
       half_run_q    <= '0;
     end else begin
-      read_valid_q <= read_issue;
-      read_way_q   <= read_grant_way;
+      read_valid_q  <= read_issue;
+      read_way_q    <= read_grant_way;
+      read_marker_q <= !read_real[read_grant_way];
       if (read_issue) begin
-        read_pos_q[read_grant_way] <= read_pos_q[read_grant_way] + 1'b1;
-      end
-
-      // head replacement keeps the order matrix current
-      if (replace) begin
-        head_valid_q[replace_way] <= seq_out_valid[replace_way];
-        for (int unsigned other = 0; other < Ways; other++) begin
-          if (other != 32'(replace_way)) begin
-            less_q[replace_way][other] <= seq_out_valid[replace_way] &&
-                next_less[replace_way][other];
-            less_q[other][replace_way] <= head_valid_q[other] &&
-                (!seq_out_valid[replace_way] || !next_less[replace_way][other]);
-          end
+        if (read_real[read_grant_way]) begin
+          read_pos_q[read_grant_way] <= read_pos_q[read_grant_way] + 1'b1;
+        end else begin
+          marker_sent_q[read_grant_way] <= 1'b1;
         end
       end
 
@@ -393,19 +366,11 @@ module rh_rungen_merge
         MergeSetup: begin
           read_pos_q    <= seq_start;
           read_end_q    <= seq_stop;
-          load_way_q    <= '0;
-          merge_state_q <= MergeLoad;
-        end
-        MergeLoad: begin
-          if (replace) begin
-            load_way_q <= load_way_q + 1'b1;
-            if (load_way_q == WayW'(Ways - 1)) begin
-              merge_state_q <= MergeRun;
-            end
-          end
+          marker_sent_q <= '0;
+          merge_state_q <= MergeRun;
         end
         MergeRun: begin
-          if (!any_head) begin
+          if (group_done) begin
             if (next_group_start < run_count) begin
               group_start_q <= next_group_start;
               merge_state_q <= MergeSetup;
@@ -429,14 +394,9 @@ module rh_rungen_merge
         default: ;
       endcase
 
-      // kill of the running job
-      if (run_killed) begin
-        merge_state_q <= MergeFlush;
-      end
-      if (merge_state_q == MergeFlush && !read_valid_q && seq_out_valid == '0) begin
+      // a killed run stops at a group boundary, where the tree is empty
+      if (run_killed && (merge_state_q == MergeSetup || group_done)) begin
         merge_state_q <= MergeIdle;
-        head_valid_q  <= '0;
-        less_q        <= '0;
         for (int unsigned half = 0; half < Halves; half++) begin
           if (half_state_q[half] == HalfMerge) begin
             half_state_q[half] <= HalfFree;
@@ -471,12 +431,6 @@ module rh_rungen_merge
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (replace) begin
-      head_q[replace_way] <= seq_out_rec[replace_way];
-    end
-  end
-
   // output register toward the run writer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -491,7 +445,7 @@ module rh_rungen_merge
       end
       if (emit && merge_final_q) begin
         out_valid_q <= 1'b1;
-        out_rec_q   <= head_q[winner_way];
+        out_rec_q   <= root_rec;
         out_run_q   <= run_q;
         out_first_q <= out_pos_q == '0;
         out_last_q  <= SpanW'(out_pos_q) + 1'b1 == run_count;
@@ -523,10 +477,25 @@ module rh_rungen_merge
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
-  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_state_q == MergeRun |-> $onehot0(
-      winner
-  ))
-  else $error("rh_rungen_merge: heads not in a strict order");
+  rec_t check_last_q;
+  logic check_any_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_any_q <= 1'b0;
+    end else if (group_done) begin
+      check_any_q <= 1'b0;
+    end else if (emit) begin
+      check_any_q  <= 1'b1;
+      check_last_q <= root_rec;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && check_any_q |-> check_last_q < root_rec)
+  else $error("rh_rungen_merge: group output out of order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) root_valid |-> merge_state_q == MergeRun)
+  else $error("rh_rungen_merge: tree output outside a group");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     emit && merge_final_q && out_valid_q |-> out_ready_i)

@@ -33,59 +33,56 @@ module rh_rungen_premerge
   typedef enum logic [1:0] {
     BankEmpty,
     BankFilling,
-    BankFull
+    BankFull,
+    BankMerging
   } bank_state_e;
 
-  typedef enum logic [1:0] {
-    MergeIdle,
-    MergeLoad,
-    MergeRun
-  } merge_state_e;
-
   // four groups of one run per bank
-  rec_t         [ Banks-1:0][  Ways-1:0][Records-1:0] bank_recs_q;
-  logic         [ Banks-1:0][  Ways-1:0][   PtrW-1:0] bank_count_q;
-  info_t        [ Banks-1:0]                          bank_info_q;
-  logic         [ Banks-1:0]                          bank_run_last_q;
-  logic         [ Banks-1:0][TotalW-1:0]              bank_total_q;
-  bank_state_e  [ Banks-1:0]                          bank_state_q;
+  rec_t        [ Banks-1:0][  Ways-1:0][Records-1:0] bank_recs_q;
+  logic        [ Banks-1:0][  Ways-1:0][   PtrW-1:0] bank_count_q;
+  info_t       [ Banks-1:0]                          bank_info_q;
+  logic        [ Banks-1:0]                          bank_run_last_q;
+  logic        [ Banks-1:0][TotalW-1:0]              bank_total_q;
+  bank_state_e [ Banks-1:0]                          bank_state_q;
 
-  logic                                               fill_bank_q;
-  logic         [  WayW-1:0]                          fill_way_q;
-  logic                                               group_drop;
-  logic                                               group_take;
-  logic                                               group_close;
+  logic                                              fill_bank_q;
+  logic        [  WayW-1:0]                          fill_way_q;
+  logic                                              group_drop;
+  logic                                              group_take;
+  logic                                              group_close;
 
-  merge_state_e                                       merge_state_q;
-  logic                                               merge_bank_q;
-  logic         [  WayW-1:0]                          load_way_q;
-  logic         [  Ways-1:0]                          inserted_q;
-  logic         [  Ways-1:0][  PtrW-1:0]              ptr_q;
-  logic         [  Ways-1:0][  Ways-1:0]              less_q;
-  logic         [TotalW-1:0]                          emitted_q;
+  // sources read a bank into the tree, the sink takes it out in the same bank order
+  logic                                              source_active_q;
+  logic                                              source_bank_q;
+  logic        [  Ways-1:0][  PtrW-1:0]              source_ptr_q;
+  logic        [  Ways-1:0]                          source_done_q;
+  logic                                              source_killed;
+  logic                                              sink_bank_q;
+  logic        [TotalW-1:0]                          emitted_q;
 
-  rec_t         [  Ways-1:0]                          head;
-  logic         [  Ways-1:0]                          head_valid;
-  rec_t         [  Ways-1:0]                          candidate;
-  logic         [  Ways-1:0]                          candidate_valid;
-  logic         [  Ways-1:0][  Ways-1:0]              candidate_less;
-  logic         [  Ways-1:0]                          winner;
-  logic         [  WayW-1:0]                          winner_way;
-  logic                                               replace;
-  logic         [  WayW-1:0]                          replace_way;
-  logic                                               emit;
-  logic                                               sink_ready;
-  logic                                               quad_killed;
+  logic        [  Ways-1:0]                          leaf_valid;
+  logic        [  Ways-1:0]                          leaf_ready;
+  logic        [  Ways-1:0]                          leaf_marker;
+  rec_t        [  Ways-1:0]                          leaf_rec;
+  logic                                              root_valid;
+  logic                                              root_ready;
+  logic                                              root_marker;
+  rec_t                                              root_rec;
+  logic                                              sink_killed;
+  logic                                              sink_ready;
+  logic                                              quad_done;
+  logic                                              emit;
 
-  logic                                               out_valid_q;
-  rec_t                                               out_rec_q;
-  info_t                                              out_info_q;
-  logic                                               out_first_q;
-  logic                                               out_last_q;
+  logic                                              out_valid_q;
+  rec_t                                              out_rec_q;
+  info_t                                             out_info_q;
+  logic                                              out_first_q;
+  logic                                              out_last_q;
 
   // collect groups
   assign group_drop = group_valid_i && killed_i[group_info_i.slot];
-  assign group_take = group_valid_i && !group_drop && bank_state_q[fill_bank_q] != BankFull;
+  assign group_take = group_valid_i && !group_drop &&
+      (bank_state_q[fill_bank_q] == BankEmpty || bank_state_q[fill_bank_q] == BankFilling);
   assign group_close = group_info_i.run_last || fill_way_q == WayW'(Ways - 1);
   assign group_ready_o = group_drop || group_take;
 
@@ -95,59 +92,39 @@ module rh_rungen_premerge
     end
   end
 
-  // merge the four groups of a bank
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      logic [PtrW-1:0] next_ptr;
-      head[way]            = bank_recs_q[merge_bank_q][way][ptr_q[way][PtrW-2:0]];
-      head_valid[way]      = inserted_q[way] && ptr_q[way] < bank_count_q[merge_bank_q][way];
-      next_ptr             = merge_state_q == MergeLoad ? '0 : ptr_q[way] + 1'b1;
-      candidate[way]       = bank_recs_q[merge_bank_q][way][next_ptr[PtrW-2:0]];
-      candidate_valid[way] = next_ptr < bank_count_q[merge_bank_q][way];
-    end
-  end
+  // sources, each closed by an end marker
+  assign source_killed = killed_i[bank_info_q[source_bank_q].slot];
 
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      for (int unsigned other = 0; other < Ways; other++) begin
-        candidate_less[way][other] = !head_valid[other] || candidate[way] < head[other];
-      end
+      leaf_valid[way]  = source_active_q && !source_done_q[way];
+      leaf_marker[way] = source_killed ||
+          source_ptr_q[way] >= bank_count_q[source_bank_q][way];
+      leaf_rec[way]    = bank_recs_q[source_bank_q][way][source_ptr_q[way][PtrW-2:0]];
     end
   end
 
-  always_comb begin
-    winner     = '0;
-    winner_way = '0;
-    for (int unsigned way = 0; way < Ways; way++) begin
-      winner[way] = head_valid[way];
-      for (int unsigned other = 0; other < Ways; other++) begin
-        if (other != way) begin
-          winner[way] = winner[way] && less_q[way][other];
-        end
-      end
-      if (winner[way]) begin
-        winner_way = WayW'(way);
-      end
-    end
-  end
+  rh_rungen_tree4 #(
+      .rec_t(rec_t)
+  ) u_tree (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (leaf_valid),
+      .in_ready_o  (leaf_ready),
+      .in_marker_i (leaf_marker),
+      .in_rec_i    (leaf_rec),
+      .out_valid_o (root_valid),
+      .out_ready_i (root_ready),
+      .out_marker_o(root_marker),
+      .out_rec_o   (root_rec)
+  );
 
-  assign quad_killed = merge_state_q != MergeIdle && killed_i[bank_info_q[merge_bank_q].slot];
+  // sink, dropping a killed quad
+  assign sink_killed = killed_i[bank_info_q[sink_bank_q].slot];
   assign sink_ready  = !out_valid_q || out_ready_i;
-
-  always_comb begin
-    replace     = 1'b0;
-    replace_way = winner_way;
-    emit        = 1'b0;
-    if (!quad_killed) begin
-      if (merge_state_q == MergeLoad) begin
-        replace     = 1'b1;
-        replace_way = load_way_q;
-      end else if (merge_state_q == MergeRun && head_valid != '0) begin
-        emit    = sink_ready;
-        replace = emit;
-      end
-    end
-  end
+  assign root_ready  = root_marker || sink_killed || sink_ready;
+  assign quad_done   = root_valid && root_marker;
+  assign emit        = root_valid && !root_marker && !sink_killed && sink_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,12 +135,11 @@ module rh_rungen_premerge
       bank_state_q    <= {BankEmpty, BankEmpty};
       fill_bank_q     <= 1'b0;
       fill_way_q      <= '0;
-      merge_state_q   <= MergeIdle;
-      merge_bank_q    <= 1'b0;
-      load_way_q      <= '0;
-      inserted_q      <= '0;
-      ptr_q           <= '0;
-      less_q          <= '0;
+      source_active_q <= 1'b0;
+      source_bank_q   <= 1'b0;
+      source_ptr_q    <= '0;
+      source_done_q   <= '0;
+      sink_bank_q     <= 1'b0;
       emitted_q       <= '0;
     end else begin
       if (group_take) begin
@@ -189,61 +165,39 @@ module rh_rungen_premerge
         end
       end
 
-      // order matrix follows every head change
-      if (replace) begin
-        for (int unsigned other = 0; other < Ways; other++) begin
-          if (other != 32'(replace_way)) begin
-            less_q[replace_way][other] <= candidate_valid[replace_way] &&
-                candidate_less[replace_way][other];
-            less_q[other][replace_way] <= head_valid[other] &&
-                (!candidate_valid[replace_way] || !candidate_less[replace_way][other]);
+      if (!source_active_q && bank_state_q[source_bank_q] == BankFull) begin
+        source_active_q             <= 1'b1;
+        source_ptr_q                <= '0;
+        source_done_q               <= '0;
+        bank_state_q[source_bank_q] <= BankMerging;
+      end
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (leaf_valid[way] && leaf_ready[way]) begin
+          if (leaf_marker[way]) begin
+            source_done_q[way] <= 1'b1;
+          end else begin
+            source_ptr_q[way] <= source_ptr_q[way] + 1'b1;
           end
         end
       end
+      if (source_active_q && source_done_q == '1) begin
+        source_active_q <= 1'b0;
+        source_bank_q   <= !source_bank_q;
+      end
 
-      unique case (merge_state_q)
-        MergeIdle: begin
-          if (bank_state_q[merge_bank_q] == BankFull && !killed_i[bank_info_q[merge_bank_q].slot]) begin
-            merge_state_q <= MergeLoad;
-            load_way_q    <= '0;
-            inserted_q    <= '0;
-            ptr_q         <= '0;
-            emitted_q     <= '0;
-          end
-        end
-        MergeLoad: begin
-          if (replace) begin
-            inserted_q[load_way_q] <= 1'b1;
-            load_way_q             <= load_way_q + 1'b1;
-            if (load_way_q == WayW'(Ways - 1)) begin
-              merge_state_q <= MergeRun;
-            end
-          end
-        end
-        MergeRun: begin
-          if (emit) begin
-            ptr_q[winner_way] <= ptr_q[winner_way] + 1'b1;
-            emitted_q         <= emitted_q + 1'b1;
-          end
-          if (head_valid == '0) begin
-            bank_state_q[merge_bank_q] <= BankEmpty;
-            merge_bank_q               <= !merge_bank_q;
-            merge_state_q              <= MergeIdle;
-          end
-        end
-        default: ;
-      endcase
+      if (emit) begin
+        emitted_q <= emitted_q + 1'b1;
+      end
+      if (quad_done) begin
+        bank_state_q[sink_bank_q] <= BankEmpty;
+        sink_bank_q               <= !sink_bank_q;
+        emitted_q                 <= '0;
+      end
 
-      // killed quads are released in bank order so the two pointers stay in step
+      // a killed quad still filling is released here, a full one drains through the tree
       if (bank_state_q[fill_bank_q] == BankFilling && killed_i[bank_info_q[fill_bank_q].slot]) begin
         bank_state_q[fill_bank_q] <= BankEmpty;
         fill_way_q                <= '0;
-      end
-      if ((merge_state_q == MergeIdle && bank_state_q[merge_bank_q] == BankFull &&
-           killed_i[bank_info_q[merge_bank_q].slot]) || quad_killed) begin
-        bank_state_q[merge_bank_q] <= BankEmpty;
-        merge_bank_q               <= !merge_bank_q;
-        merge_state_q              <= MergeIdle;
       end
     end
   end
@@ -262,11 +216,10 @@ module rh_rungen_premerge
       end
       if (emit) begin
         out_valid_q <= 1'b1;
-        out_rec_q <= head[winner_way];
-        out_info_q <= bank_info_q[merge_bank_q];
-        out_first_q <= bank_info_q[merge_bank_q].run_first && emitted_q == '0;
-        out_last_q  <= bank_run_last_q[merge_bank_q] &&
-            emitted_q + 1'b1 == bank_total_q[merge_bank_q];
+        out_rec_q <= root_rec;
+        out_info_q <= bank_info_q[sink_bank_q];
+        out_first_q <= bank_info_q[sink_bank_q].run_first && emitted_q == '0;
+        out_last_q <= bank_run_last_q[sink_bank_q] && emitted_q + 1'b1 == bank_total_q[sink_bank_q];
       end
     end
   end
@@ -291,10 +244,25 @@ module rh_rungen_premerge
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
-  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_state_q == MergeRun |-> $onehot0(
-      winner
-  ))
-  else $error("rh_rungen_premerge: heads not in a strict order");
+  rec_t check_last_q;
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      check_last_q <= root_rec;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    emit && emitted_q != '0 |-> check_last_q < root_rec)
+  else $error("rh_rungen_premerge: quad output out of order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    root_valid |-> bank_state_q[sink_bank_q] == BankMerging)
+  else $error("rh_rungen_premerge: tree output without a merging bank");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    source_active_q |-> bank_state_q[source_bank_q] == BankMerging)
+  else $error("rh_rungen_premerge: source reads a bank it does not own");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit && out_valid_q |-> out_ready_i)
   else $error("rh_rungen_premerge: output overwritten");

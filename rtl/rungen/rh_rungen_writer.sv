@@ -105,6 +105,8 @@ module rh_rungen_writer
   burst_t                                                  burst_in;
   logic                                                    burst_valid;
   logic                                                    burst_pop;
+  logic                                                    req_send;
+  logic                                                    req_held_q;
   burst_t                                                  burst_head;
   logic                                                    token_push;
   token_t                                                  token_in;
@@ -269,18 +271,27 @@ module rh_rungen_writer
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // requests, dropped for a killed slot
-  assign wr_req_valid_o = burst_valid && !killed_i[burst_head.slot];
+  // a killed slot's bursts are dropped, except one already presented, which stays up until taken
+  assign req_send       = !killed_i[burst_head.slot] || req_held_q;
+  assign wr_req_valid_o = burst_valid && req_send;
   assign wr_req_o.slot  = burst_head.slot;
   assign wr_req_o.addr  = burst_head.addr;
   assign wr_req_o.len   = burst_head.len;
   assign wr_req_o.tag   = RhTagW'(burst_head.slot);
-  assign burst_pop      = burst_valid && (killed_i[burst_head.slot] || wr_req_ready_i);
+  assign burst_pop      = burst_valid && (!req_send || wr_req_ready_i);
 
-  assign token_push     = burst_pop;
-  assign token_in.slot  = burst_head.slot;
-  assign token_in.len   = burst_head.len;
-  assign token_in.send  = !killed_i[burst_head.slot];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_held_q <= 1'b0;
+    end else begin
+      req_held_q <= wr_req_valid_o && !wr_req_ready_i;
+    end
+  end
+
+  assign token_push    = burst_pop;
+  assign token_in.slot = burst_head.slot;
+  assign token_in.len  = burst_head.len;
+  assign token_in.send = req_send;
 
   rh_fifo #(
       .T    (token_t),

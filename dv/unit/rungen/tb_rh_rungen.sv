@@ -568,6 +568,12 @@ module tb_rh_rungen;
     add_job(77, 0, 4);
     add_job(3 * 4096 + 5, 0, 12);
 
+    // kills long after the last key of jobs with several runs
+    add_job(2 * 4096, 0, 12, .kill_after_keys(1500));
+    add_job(40, 2, 4);
+    add_job(2 * 2048 + 100, 1, 11, .kill_after_keys(1000));
+    add_job(3 * 1024 + 7, 2, 10);
+
     $display("rh_rungen test, lanes %0d, seed %0d, %0d jobs", Lanes, seed, jobs.size());
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
