@@ -137,7 +137,7 @@ Registers are 32 bits wide at word addresses. Reads of undefined addresses retur
      - GLOBAL
      - RW
      - 0x1
-     - Bit 0 enables the output check. Bits 12:8 cap the run length at 2 to that power (0 is no cap).
+     - Bit 0 enables the output check. Bits 12:8 cap the run length at 2 to that power (0 is no cap, values 1 to 3 act as 4).
    * - 0x040, 0x044
      - HRING_BASE_LO, HI
      - RW
@@ -356,7 +356,7 @@ Key byte 0 is at the lowest address of the record.
 Job processing
 --------------
 
-The run length L is 2 to the power min(R, C, G), where R is run_log2 (or 12, 11 or 10 for 16, 32 or 48-byte records when run_log2 is 0), C is 12, 11 or 10 by record size, and G is the GLOBAL run cap when it is not zero. The records are cut into ceil(count / L) runs of consecutive trace indexes. Run generation writes the sorted runs back to back into scratch region 0. Each merge pass merges groups of up to ``fan_in`` consecutive runs into one run. Passes alternate between region 0 and region 1. The pass that leaves one run is the final pass and writes the index list instead. A job has at least one merge pass.
+The run length L is 2 to the power min(R, C, G), where R is run_log2 (or 12, 11 or 10 for 16, 32 or 48-byte records when run_log2 is 0), C is 12, 11 or 10 by record size, and G is the GLOBAL run cap when it is not zero. A cap below 4 acts as 4, so a run holds at least 16 records. The records are cut into ceil(count / L) runs of consecutive trace indexes. Run generation writes the sorted runs back to back into scratch region 0. Each merge pass merges groups of up to ``fan_in`` consecutive runs into one run. Passes alternate between region 0 and region 1. The pass that leaves one run is the final pass and writes the index list instead. A job has at least one merge pass.
 
 A region is count x record size rounded up to a multiple of 4 KiB. Region 0 starts at scratch_base and region 1 follows it. A job with one pass needs one region of scratch and any other job needs two.
 

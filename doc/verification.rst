@@ -37,7 +37,7 @@ Reset
 
 The testbench asserts ``rst_ni`` at time 1 with a falling edge and releases it one time step after a clock edge. Simulations run with ``+verilator+rand+reset+2``, so every variable that reset does not clear starts from a random value. A reset in a case also resets the memory model, which drops its outstanding transactions as the specification requires.
 
-At every clock edge while ``rst_ni`` is low, and at the first two edges after its release, every AXI VALID and READY output of the block and every READY and VALID output of the register port must be low. From the fourth edge after the release, RREADY and BREADY must be high. The third edge is not checked, because the specification does not say whether the cycle in which ``rst_ni`` rises counts as one of the two quiet cycles. The first edge of the power-up reset is not checked either. A flop reset by a derived reset that starts at 0 from random initial state sees no falling edge, so in simulation it only takes its reset value at that edge.
+At every clock edge while ``rst_ni`` is low, and at the first three edges after its release, every AXI VALID and READY output of the block and every READY and VALID output of the register port must be low. From the fourth edge after the release, RREADY and BREADY must be high. The first edge of the power-up reset is not checked, and every assertion is switched off with ``$assertoff`` until it has passed. A flop reset by a derived reset that starts at 0 from random initial state sees no falling edge, so in simulation it only takes its reset value at that edge, where silicon takes it at once.
 
 Port monitor
 ~~~~~~~~~~~~

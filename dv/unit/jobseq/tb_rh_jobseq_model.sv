@@ -132,8 +132,9 @@ package tb_rh_jobseq_model;
     cap = 12 - m.rec_code;
     m.run_log2 = d.run_log2 == 0 ? cap : int'(d.run_log2);
     if (m.run_log2 > cap) m.run_log2 = cap;
-    if (job.settings.run_cap_log2 != 0 && int'(job.settings.run_cap_log2) < m.run_log2) begin
-      m.run_log2 = int'(job.settings.run_cap_log2);
+    if (job.settings.run_cap_log2 != 0 && (int'(job.settings.run_cap_log2) < 4 ? 4 :
+        int'(job.settings.run_cap_log2)) < m.run_log2) begin
+      m.run_log2 = int'(job.settings.run_cap_log2) < 4 ? 4 : int'(job.settings.run_cap_log2);
     end
     run_length = longint'(1) << m.run_log2;
     m.runs = (count + run_length - 1) / run_length;
