@@ -88,6 +88,13 @@ A job then passes through three phases:
 
 Jobs overlap: while one job merges, the next one can run its front phase. The tree serves groups in the order ``rh_jobseq`` issues them. Commands and data tokens carry the slot, and each unit adopts a job's configuration when that job's first token reaches it. ``slot_key_len`` and ``slot_rec_code`` give the tree and the engines the settings of each live slot.
 
+Run generation
+--------------
+
+``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). A pipelined 16-record odd-even merge sort network takes ``lanes`` records per cycle and closes a partial last group with pads that never reach memory. The sorted 16-record blocks then pass through three stages of four-way merging: a premerge into 64-record blocks, and two block-merge stages into 256 and 1,024-record blocks, each stage with its own ping-pong RAMs. The last four-way pass runs out of one of the two 64 KiB halves and streams to the write client while the next run fills the other half.
+
+Every four-way merge is a tree of three two-input merge nodes. A node precomputes, one cycle ahead, the 64-bit-slice greater and equal flags of the pairs that can be current in the next cycle, so its loop holds only the combine of those flags, the pop decision and the window shift. A 353-bit key compare therefore never sits in a one-cycle loop.
+
 Merge phase
 -----------
 
@@ -161,6 +168,9 @@ Storage
      - Ports
    * - run generation halves
      - 2 x 64 KiB
+     - one write, one read
+   * - run generation block-merge stages
+     - 110 KiB at ``max_key`` 40
      - one write, one read
    * - stream buffers
      - ``fan_in`` x 4 KiB in two sub-banks each

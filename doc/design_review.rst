@@ -70,7 +70,7 @@ The plan was reviewed before design work by reviewers who had not written it and
    * - R12
      - Binary ping-pong run generation gave 0.44 records per cycle and bursty writes.
      - high
-     - Four-way local merger with the last pass overlapped with the next fill.
+     - Four-way merging in a premerge and two block-merge stages, with the last pass overlapped with the next fill.
      - run generation rate (``make test-rungen``)
    * - R13
      - ``rh_mtree`` is about 186,000 cells at the default, past the layout ceiling.
@@ -105,5 +105,5 @@ The plan was reviewed before design work by reviewers who had not written it and
    * - S6
      - Run generation with one 64 KiB half filling only during the last pass reaches about 0.57 records per cycle.
      - medium
-     - See the run generation rate in the README.
+     - Two block-merge stages ahead of the halves, so that only the last pass uses a half and filling overlaps it. The rate over one run and over four runs is in the README, and the one-record target is listed while it is missed.
      - run generation rate (``make test-rungen``)

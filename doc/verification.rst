@@ -1,5 +1,5 @@
-Rhine-MSE top-level verification
-================================
+Rhine-MSE verification
+======================
 
 The top-level testbench drives ``rh_top`` through its register port and serves its AXI4 master from a behavioral memory. Every job is predicted by a transaction-level reference model written from the Rhine-MSE interface specification, and the index order is checked a second time by NumPy's stable lexsort over the decoded header fields. The testbench, the model and the tests were written from the specification alone, without reading the RTL.
 
@@ -91,7 +91,7 @@ Aborted jobs must complete with ABORTED, count 0 and checksum 0, unless their co
 Test plan
 ---------
 
-``make -f dv/top.mk test-top`` builds the testbench at the default configuration (FAN_IN 32, LANES 4, MAX_KEY 40) and the small one (FAN_IN 8, LANES 2, MAX_KEY 24) and runs every case of the list ``top`` on both. Jobs whose key is longer than MAX_KEY are expected to complete with KEY_TOO_LONG. Unless a case says otherwise, the memory answers reads after 1 to 40 cycles and writes after 1 to 20 cycles, reorders across IDs and stalls each channel 15% of the time.
+``make test-top`` builds the testbench at the default configuration (FAN_IN 32, LANES 4, MAX_KEY 40) and the small one (FAN_IN 8, LANES 2, MAX_KEY 24) and runs every case of the list ``top`` on both. Jobs whose key is longer than MAX_KEY are expected to complete with KEY_TOO_LONG. Unless a case says otherwise, the memory answers reads after 1 to 40 cycles and writes after 1 to 20 cycles, reorders across IDs and stalls each channel 15% of the time.
 
 .. list-table::
    :header-rows: 1
@@ -113,7 +113,7 @@ Test plan
    * - ``multi_pass``
      - Two passes through run_log2 = 4 with 8 and 20-byte keys.
    * - ``three_pass_global_cap``
-     - Three merge passes with the run length capped by GLOBAL.
+     - The run length capped by GLOBAL, three merge passes at the small build and two at the default.
    * - ``long_keys_prefix_ties``
      - 24 and 40-byte keys whose first 8 or 16 bytes are equal for every record.
    * - ``keys_all_equal``
@@ -135,10 +135,51 @@ Test plan
    * - ``reset_mid_traffic``
      - Reset while two jobs run, a register read started in the first cycle after reset, and a new job after the rings are set up again.
 
+Unit testbenches
+----------------
+
+The hardest units have testbenches of their own, each with a model written in the testbench from the specification. They run from ``make test-units``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Unit
+     - Checks
+   * - ``test-common``
+     - FIFOs, register slice, arbiter
+     - random push and pop with backpressure against a queue model, arbiter grants against a pointer model
+   * - ``test-host``
+     - ``rh_host``, ``rh_axi_rd_mux``, ``rh_axi_wr_mux``
+     - register map, rings and completions against a model, four clients against a memory with reordering, window edges, a rejected burst followed by another client's burst, reset in traffic, at LANES 2, 4 and 8
+   * - ``test-jobseq``
+     - ``rh_jobseq``
+     - every validation status, window rounding for counts 1 to 17 with unaligned bases, group commands against a model, four jobs in flight, abort in every phase and the abort sweep around a completion, error kills
+   * - ``test-extract``
+     - ``rh_extract``
+     - every field type, size, byte order and direction, float specials, strides 1 to 65,536, only covering beats read, bus errors, kills, reset in traffic, nine builds
+   * - ``test-rungen``
+     - ``rh_rungen``
+     - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills, run generation rate
+   * - ``test-fetch``
+     - ``rh_fetch``
+     - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, bus error, kill, scheduler choices against a model
+   * - ``test-write``
+     - ``rh_write``, ``rh_check``
+     - output byte-exact with strobes and burst rules, frees in run order, check details for corrupted streams
+   * - ``test-mtree``
+     - ``rh_mtree``, ``rh_tiebreak``
+     - a node and an 8-way tree against a stable merge model with a behavioral engine and with ``rh_tiebreak``, duplicates across a buffer wrap, the two review cases of unresolved prefix ties, back-to-back groups, kill, root rates
+   * - ``test-gather``
+     - ``rh_gather``
+     - trace lengths 240 to 65,536 at unaligned bases, reordered reads, errors, kills, reset, gather rate
+
+Failures that stay in the unit suite are listed in ``dv/unit/known_issues.txt``.
+
 Measurements
 ------------
 
-``make -f dv/top.mk measure`` runs the list ``measure`` at the default configuration. The memory answers every read after exactly 200 cycles and every write after 20 cycles, with no stalls and no reordering.
+``make measure`` runs the list ``measure`` at the default configuration. The memory answers every read after exactly 200 cycles and every write after 20 cycles, with no stalls and no reordering.
 
 The rate at the root is not visible at the ports, so it is taken from the final pass. The monitor counts the bytes of index-list write beats of a job and divides the number of indexes by the cycles from its first to its last index write beat. The changeover figure counts the cycles without a W handshake between the last index write beat of the first job and the first index write beat of the second.
 
@@ -173,3 +214,116 @@ Build and run time
 ------------------
 
 The testbench is compiled with ``-O0`` (``TB_OPT``), because the generated model of the default configuration is about 80 MB of C++. On a shared machine with a load of about 18, the default build took 11.5 minutes and the small build 4 minutes, and ``survey_shot_order`` ran for about 250 seconds at the default configuration. The ``test-top`` list therefore runs well past five minutes at the default configuration.
+
+Formal verification
+-------------------
+
+Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtree_node`` with its select, window and network) and the refill scheduler (``rh_fetch_sched``). Each harness is plain SystemVerilog read by Yosys through ``read_slang``. Helper state is kept in ordinary registers and every property is an immediate assertion. The same properties are also written as concurrent SVA in checker modules that bind to the two RTL modules, and a Verilator testbench runs them with random stimulus. ``make formal`` runs the proofs and the Verilator run, and it fails unless every run reports PASS. A missing ``sby`` or ``verilator``, an error, a time-out (420 s per run) or an undecided proof fails the target.
+
+Merge node
+~~~~~~~~~~
+
+The harness ``formal/node/rh_mtree_node_harness.sv`` instantiates the node at FAN_IN 8, LANES 2 and MAX_KEY 8, with the queue depth (7) and reserve (4) that ``rh_mtree`` uses at two lanes. Its inputs are free except for the following rules:
+
+- Reset is asserted in the first cycle only, and ``dead_i`` is tied low.
+- Both inputs carry one slot, chosen freely. The key length of that slot is at most 8 bytes, so no tiebreak is needed, and no tie reply is ever given.
+- Each input carries one run id, chosen freely, and the two ids differ.
+- A block holds two records. Bits 63 to 4 of every prefix are tied to zero, which gives 4-bit keys.
+- Within a group, the real records of an input have non-decreasing prefixes and a sequence that steps by one (modulo 2^9), as for 16-byte records. Pads close the group, and after the first pad every record of the group is a pad. Pad fields are free apart from the prefix width.
+- End markers are free, as are ``out_room_i`` and ``tie_req_ready_i``.
+
+One record is watched. Its input, group and sequence are free constants, and the harness records its prefix when it enters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - Nothing lost, duplicated or changed
+     - The watched record leaves at most once, in its own group and with its own prefix. When the group's end marker leaves, it has left exactly once if it entered. In total the records out never outnumber the records in, and when the watched group's end marker leaves, the records out equal the records of both inputs up to that group.
+   * - Order
+     - Consecutive records out of one group are in the order pad flag, prefix, run id, sequence (modulo), and no real record follows a pad.
+   * - End markers
+     - End markers out never outnumber the end markers of either input. The end marker of a group leaves only after both inputs ended it and every record of it has left.
+   * - No tiebreak for short keys
+     - ``tie_req_valid_o`` is never asserted.
+   * - Slot
+     - Every output carries the input slot.
+
+Refill scheduler
+~~~~~~~~~~~~~~~~
+
+The harness ``formal/refill/rh_fetch_sched_harness.sv`` instantiates the scheduler with four leaves and 64-bit keys. Eligibility, urgency and keys of every leaf are free in every cycle. The harness takes a pick the way ``rh_fetch`` issues a burst: only the current pick, only while that leaf is still eligible, and not before the pipeline latency has passed since the previous take. Whether a ready pick is taken is free.
+
+A leaf waits while it is eligible and urgent (its buffer holds no unconsumed record, or its run has received nothing yet). For each leaf a counter counts the takes of other leaves while it waits, and clears when the leaf is taken or stops waiting. The assertion is that the counter stays below 4, so a waiting leaf is taken within four decisions. The cover run reaches a count of 3, so the bound is exact.
+
+The bound applies to waiting leaves only. An eligible leaf that still holds records can be passed over for as long as other leaves report smaller keys, since the rule serves the earliest deadline first.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make formal`` on one core per run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Engine
+     - Result
+     - Depth
+     - Time
+   * - ``node order``
+     - smtbmc yices
+     - PASS, bounded
+     - 10 cycles
+     - 133 s
+   * - ``node count``
+     - smtbmc yices
+     - PASS, bounded
+     - 9 cycles
+     - 25 s
+   * - ``node cover``
+     - smtbmc yices
+     - PASS
+     - 12 cycles
+     - 13 s
+   * - ``refill prove``
+     - abc pdr
+     - PASS, unbounded
+     - none
+     - 11 s
+   * - ``refill cover``
+     - smtbmc yices
+     - PASS
+     - 30 cycles
+     - 2 s
+
+The node is checked in two bounded runs from reset, because the solvers slow down sharply with depth on this design. The ``order`` run holds the order, slot and tiebreak assertions and reaches 10 cycles. The ``count`` run holds the loss, duplication and end-marker assertions and reaches 9 cycles. Counting the reset cycle as step 0, the first block can leave the node in step 7, and the cover run shows that a group holding the watched record can close in step 8, so both depths include a complete group but not a long one or several. Induction (smtbmc with yices, depth 24) and abc pdr were stopped after about four minutes without a result, and smtbmc with bitwuzla or boolector and abc bmc3 went no deeper than yices. Longer traffic is left to the Verilator run of the same properties.
+
+Concurrent SVA
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Binds to
+     - Checks
+   * - ``rh_mtree_node_props``
+     - ``rh_mtree_node``
+     - Per group, the count and an order-independent sum of the records out equal those of the two inputs at the end marker, the count out never exceeds the count in, both inputs have ended the group, and records leave in order. The full order is checked for keys of at most 8 bytes and the prefix order otherwise. Bookkeeping stops at a kill and restarts when the node holds nothing. A tie request is checked against the key length of its slot.
+   * - ``rh_fetch_sched_props``
+     - ``rh_fetch_sched``
+     - A leaf that has waited through ``Leaves`` - 1 decisions of other leaves is the next one taken.
+
+Both bind with ``bind rh_mtree_node rh_mtree_node_props #(.Cfg(Cfg)) u_props (.*);`` and ``bind rh_fetch_sched rh_fetch_sched_props #(.Leaves(Leaves)) u_props (.*);``. The testbench ``formal/sva/tb_rh_formal_props.sv`` drives one node and one four-leaf scheduler for 100,000 cycles with random sorted groups, random output room, and leaf states that change slowly, so that waiting leaves often see several decisions. It fails unless at least 100 groups, 1,000 records and 1,000 decisions pass.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench at the small configuration with Verilator line and user coverage, runs the ``top`` list, merges the coverage files and reports line and branch points per RTL file. It fails below 90 % of lines or of branches, and on any cover bin of ``dv/tb/rh_tb_cover.sv`` that no case hits, unless the miss is listed in ``dv/tests/known_issues.txt``. It always fails when a step cannot run or its output cannot be parsed. Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``. Unit testbenches are not part of the figure.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` is a table of deliberate test bugs. ``dv/mutants/draw.py`` drew each row's line with ``shuf`` from a fixed random source, half from control lines, and picked its fault from a fixed list of operators. Each row names the test that must catch it. ``make mutants`` applies every row to its own copy of the committed tree and runs that test. A build error is no kill, and a survivor fails the target unless it is waived (at most two, with reasons, in ``dv/mutants/waivers.tsv``) or listed in ``dv/unit/known_issues.txt``.
