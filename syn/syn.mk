@@ -1,0 +1,55 @@
+# synthesis and layout with OpenROAD-flow-scripts, outside the per-landing CI
+FLOW_HOME ?= /opt/orfs/flow
+SYN_BUILD := $(BUILD)/syn
+SYN_CORES ?= 2
+SYN_FILES = $(shell $(PYTHON) syn/flist.py $(REPO) $(RTL_F))
+SYN_PLATFORM := $(FLOW_HOME)/platforms/asap7
+
+PNR_UNITS := rh_jobseq rh_extract rh_rungen rh_fetch rh_mtree_node rh_tiebreak rh_write rh_check rh_gather
+
+# one flow target in build/syn/<name>: $(1) name, $(2) top, $(3) parameters, $(4) flow target
+define syn_run
+	@mkdir -p $(SYN_BUILD)/$(1)
+	$(MAKE) -C $(SYN_BUILD)/$(1) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(REPO)/syn/config.mk FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYN_CORES) \
+	  WORK_HOME=$(SYN_BUILD)/$(1) RH_REPO=$(REPO) RH_TOP=$(2) RH_NICK=$(1) \
+	  RH_PARAMS="$(3)" RH_FILES="$(SYN_FILES)" $(4)
+endef
+
+# static timing of a synthesized netlist at the slow corner: $(1) name, $(2) top
+define syn_sta
+	cd $(SYN_BUILD)/$(1) && \
+	  RH_NETLIST=$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v RH_TOP=$(2) \
+	  RH_SDC=$(REPO)/syn/constraints.sdc RH_PLATFORM=$(SYN_PLATFORM) \
+	  RH_REPORT=$(SYN_BUILD)/$(1)/sta_wc.txt \
+	  sta -no_splash -exit $(REPO)/syn/sta.tcl > $(SYN_BUILD)/$(1)/sta_wc.log 2>&1
+	@tail -n 4 $(SYN_BUILD)/$(1)/sta_wc.txt
+endef
+
+.PHONY: synth synth-small synth-default sta-small sta-default pnr pnr-top pnr-units
+synth: synth-small synth-default sta-small sta-default
+
+synth-small:
+	$(call syn_run,top_small,rh_top_flat,FanIn 8 Lanes 2 MaxKey 24,synth)
+
+synth-default:
+	$(call syn_run,top_default,rh_top_flat,FanIn 32 Lanes 4 MaxKey 40,synth)
+
+sta-small:
+	$(call syn_sta,top_small,rh_top_flat)
+
+sta-default:
+	$(call syn_sta,top_default,rh_top_flat)
+
+pnr-top:
+	$(call syn_run,top_small,rh_top_flat,FanIn 8 Lanes 2 MaxKey 24,finish)
+
+pnr-units:
+	@for u in $(PNR_UNITS); do \
+	  $(MAKE) -s syn-unit-$$u || exit 1; \
+	done
+
+syn-unit-%:
+	$(call syn_run,$*,$*,,finish)
+
+pnr: pnr-units pnr-top
