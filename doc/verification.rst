@@ -19,7 +19,7 @@ The testbench is plain SystemVerilog for Verilator 5.052, built with ``--binary 
      - Instantiates ``rh_top`` with the configuration given by ``RH_FAN_IN``, ``RH_LANES`` and ``RH_MAX_KEY``, drives clock and reset, runs the case script, dumps results and prints measurements. It also holds the reset checks and the cycle watchdog.
    * - ``rh_axi_mem_model``
      - ``dv/tb/rh_axi_mem_model.sv``
-     - AXI4 slave over a sparse byte memory. Random or fixed latency per burst, reordering across IDs with order kept within an ID, random stalls on AR, R, AW, W and B, and SLVERR or DECERR injection by address range or rate. It checks INCR bursts of full, beat-aligned beats, at most 1 KiB, no 4 KiB crossing, WLAST on the last beat, AxCACHE and AxPROT zero, and stable payload while VALID waits for READY.
+     - AXI4 slave over a sparse byte memory. Random or fixed latency per burst, reordering across IDs with order kept within an ID, random stalls on AR, R, AW, W and B, SLVERR or DECERR injection by address range or rate, for reads, writes or both, and a patch of up to 64 bytes that is written into memory when the first read overlapping a given range is accepted. It checks INCR bursts of full, beat-aligned beats, at most 1 KiB, no 4 KiB crossing, WLAST on the last beat, AxCACHE and AxPROT zero, and stable payload while VALID waits for READY.
    * - ``rh_host_model``
      - ``dv/tb/rh_host_model.sv``
      - AXI4-Lite register driver, descriptor ring writer and completion ring reader. Completions are serviced on ``irq_o``, with a poll every 256 cycles as a fallback.
@@ -86,7 +86,7 @@ A test fails when any of the following holds.
 * The trace output or a scratch region differs from the model.
 * A measurement is missing or misses its target.
 
-Aborted jobs must complete with ABORTED, count 0 and checksum 0, unless their completion was written before the ABORT write. The detail field of ABORTED is not checked, because the specification does not define it. A bus error must give BUS_ERROR with the unit and AXI response in the detail field.
+Aborted jobs must complete with ABORTED, count 0 and checksum 0, unless their completion was written before the ABORT write. The detail field of ABORTED is not checked, because the specification does not define it. A bus error must give BUS_ERROR with the unit and AXI response in the detail field. A job whose region 0 the memory altered between run generation and the first merge pass is predicted by merging the altered runs group by group, each merge keeping the order of its inputs and taking the lower run on equal keys. The detail bits follow from that output: bit 0 when a key is smaller than the one before it, bit 1 when the number of indexes differs from count, and bit 2 when the index checksum differs from that of 0 to count - 1. The completion, the index list and region 0 must match the prediction, and every patch must have been applied.
 
 Test plan
 ---------
@@ -134,6 +134,14 @@ Test plan
      - SLVERR and DECERR on header reads of two jobs while a third job runs. The failing jobs end with BUS_ERROR from the extract unit and the third is exact.
    * - ``reset_mid_traffic``
      - Reset while two jobs run, a register read started in the first cycle after reset, and a new job after the rings are set up again.
+   * - ``slverr_write_index``
+     - SLVERR on a write response inside the index list of one job and DECERR on a run generation write inside the scratch region of another, while a third job runs. The failing jobs end with BUS_ERROR from the writer and from run generation, and the third is exact.
+   * - ``signed_descending_fields``
+     - Descending 4-byte two's-complement fields in both byte orders, holding the most negative and most positive values, zero, -1 and small values of both signs, next to unsigned, ascending signed, 1-byte, 8-byte and binary32 fields.
+   * - ``check_error_corrupt_scratch``
+     - Two-pass jobs whose region 0 the memory alters after run generation wrote it, at the first read of the altered beat. One record of the first job gets the trace index of its neighbour, so the checksum fails (detail 0x4). The second job has its two smallest keys swapped at the head of run 0, so the key order fails (detail 0x1). Both must end with CHECK_ERROR, the detail and the index list that an order-keeping merge of the altered runs gives.
+   * - ``abort_behind_end_marker``
+     - A one-pass job of 4,096 records (8,192 at the default configuration) whose runs hold nearly disjoint key ranges, so that leaves finish one after another, followed by a small job. The small job is aborted at its first scratch read, which must come while the large job is still in flight. The pair is then run again and the small job is aborted after the large one has issued eight index-list bursts. Each abort must complete within 4,096 cycles and the large jobs must be exact.
 
 Unit testbenches
 ----------------
@@ -179,9 +187,25 @@ Failures that stay in the unit suite are listed in ``dv/unit/known_issues.txt``.
 Measurements
 ------------
 
-``make measure`` runs the list ``measure`` at the default configuration. The memory answers every read after exactly 200 cycles and every write after 20 cycles, with no stalls and no reordering.
+``make measure`` runs the list ``measure`` at the default configuration. It has a build of its own in ``build/tb-measure``, in which the per-cycle code is compiled with ``-O1`` (``MEASURE_OPT``). The compiler level changes only the speed of the simulation, never a cycle count. In the rate and changeover cases the memory answers every read after exactly 200 cycles and every write after 20 cycles, with no stalls and no reordering. The abort cases use the memory settings of the test list.
 
-The rate at the root is not visible at the ports, so it is taken from the final pass. The monitor counts the bytes of index-list write beats of a job and divides the number of indexes by the cycles from its first to its last index write beat. The changeover figure counts the cycles without a W handshake between the last index write beat of the first job and the first index write beat of the second.
+The port monitor pairs every W beat with its AW and counts a beat in the cycle in which both handshakes have taken place. The figures are taken from these beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Definition
+   * - records per cycle at the root
+     - The strobed bytes of the job's index-list beats divided by 4, over the cycles from its first to its last index-list beat, both included. The root is not visible at the ports, so the final pass stands for it.
+   * - changeover idle cycles
+     - The cycles without a W handshake between the last index-list beat of the first job and the first index-list beat of the second. Beats of run generation and completion entries in between are not idle.
+   * - runs ready lead
+     - The cycles from the second job's last run-generation beat to the first job's last index-list beat, printed with the changeover figure. It is positive when the runs of the second job were complete before the output of the first ended.
+   * - abort cycles
+     - The cycles from the end of the ABORT register write to the completion entry's beat.
+
+Use case 3 is measured in three ways, because the idle time depends on whether the second job still has runs to generate when the first job's output ends. The lead figure shows which case a run was.
 
 .. list-table::
    :header-rows: 1
@@ -198,12 +222,75 @@ The rate at the root is not visible at the ports, so it is taken from the final 
      - 32 runs of 1,024 24-byte keys, the first 8 bytes equal and the second word random
      - ``uc2_root_records_per_cycle``
      - at least 1.0
+   * - ``uc3_changeover_ready``
+     - 32,768 8-byte keys followed by 2,048 20-byte keys, so the second job's runs are ready early
+     - ``uc3_ready_idle_cycles``
+     - at most 256
    * - ``uc3_changeover_idle``
      - 16,384 8-byte keys followed by 8,192 20-byte keys
      - ``uc3_changeover_idle_cycles``
      - at most 256
+   * - ``uc3_changeover_generating``
+     - 4,096 8-byte keys followed by 16,384 20-byte keys, so the second job is still generating runs
+     - ``uc3_generating_idle_cycles``
+     - at most 256
+   * - ``abort_mid_pass``
+     - As in the test list, an abort during a merge pass while two other jobs are in flight, and an abort during gather of a job running alone
+     - ``abort_mid_pass_cycles``, ``abort_mid_gather_cycles``
+     - at most 4,096 each
+   * - ``uc4_abort_gather_busy``
+     - An abort during gather of 600 traces of 700 bytes while jobs of 6,000 and 4,000 records are in flight
+     - ``uc4_abort_gather_busy_cycles``
+     - at most 4,096
 
 Every measurement is also checked for exact output, as in the test list.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make measure``. The data of a case are generated from its name, and the simulator ran with ``+verilator+seed+7``. A figure that misses its target is listed in ``dv/tests/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+     - Outcome
+   * - ``uc1_root_records_per_cycle``
+     - at least 3.6
+     - 3.8947 (65,536 indexes in 16,827 cycles)
+     - met, but the case fails on a design assertion (see below)
+   * - ``uc2_root_records_per_cycle``
+     - at least 1.0
+     - 0.1967 (32,768 indexes in 166,566 cycles)
+     - missed
+   * - ``uc3_ready_idle_cycles``
+     - at most 256
+     - 751 (gap 752, lead 5,778)
+     - missed
+   * - ``uc3_changeover_idle_cycles``
+     - at most 256
+     - 3,503 (gap 5,936, lead -5,142)
+     - missed
+   * - ``uc3_generating_idle_cycles``
+     - at most 256
+     - 9,402 (gap 17,179, lead -16,382)
+     - missed
+   * - ``abort_mid_pass_cycles``
+     - at most 4,096
+     - 174
+     - met
+   * - ``abort_mid_gather_cycles``
+     - at most 4,096
+     - 88
+     - met
+   * - ``uc4_abort_gather_busy_cycles``
+     - at most 4,096
+     - 86
+     - met
+
+Every index list, completion and scratch region of these cases matched the model. In ``uc1_survey_resort_rate`` and ``uc2_long_keys_rate`` the assertion ``more W bursts than granted AW`` of ``rh_axi_wr_mux`` fires on 17 consecutive cycles before the first index write, which fails both cases. Both other jobs of ``uc4_abort_gather_busy`` completed after the aborted one and were exact. In ``abort_mid_pass`` the gather abort is taken with no other job in flight, so the mid-gather part of use case 4 rests on ``uc4_abort_gather_busy``.
 
 Known issues
 ------------
@@ -213,7 +300,9 @@ Known issues
 Build and run time
 ------------------
 
-The testbench is compiled with ``-O0`` (``TB_OPT``), because the generated model of the default configuration is about 80 MB of C++. On a shared machine with a load of about 18, the default build took 11.5 minutes and the small build 4 minutes, and ``survey_shot_order`` ran for about 250 seconds at the default configuration. The ``test-top`` list therefore runs well past five minutes at the default configuration.
+The test builds are compiled with ``-O0`` (``TB_OPT``), because the generated model of the default configuration is about 80 MB of C++. On a shared machine with a load of about 18, the default build took 11.5 minutes and the small build 4 minutes, and ``survey_shot_order`` ran for about 250 seconds at the default configuration. The ``test-top`` list therefore runs well past five minutes at the default configuration.
+
+The measurement build splits the C++ into up to 24 groups and compiles them with 6 jobs. At ``-O1`` it took about three minutes. At ``-O2``, gcc ran for more than 25 minutes on one generated file without finishing, which is why ``-O1`` is the default. ``make measure`` then ran its seven cases in 81 seconds, two at a time. The longest, ``uc2_long_keys_rate`` (204,924 cycles), took 64 seconds with its generation and check, and ``uc1_survey_resort_rate`` (89,384 cycles) took 34 seconds.
 
 Formal verification
 -------------------

@@ -48,18 +48,20 @@ test-top: tb-build
 	    --jobs $(TOP_JOBS) || status=1; \
 	done; exit $$status
 
-# measurement build of the default configuration, optimized because the cases run for
-# hundreds of thousands of cycles. -CFLAGS must be given, so -g0 stands in for TB_OPT and the
-# levels go through OPT_FAST and OPT_GLOBAL. Initial code runs once and stays at -O0.
-MEASURE_OPT ?= -O2
+# The measurement build compiles the per-cycle code at -O1, because gcc -O2 ran for more than
+# 25 minutes on one generated file. The level goes through OPT_FAST and OPT_GLOBAL, so -g0
+# stands in for the -O0 of TB_OPT, which would otherwise win.
+MEASURE_OPT ?= -O1
 MEASURE_BUILD_JOBS ?= 6
-MEASURE_JOBS ?= 1
+MEASURE_GROUPS ?= 24
+MEASURE_JOBS ?= 2
+MEASURE_TIMEOUT ?= 1800
 
 .PHONY: tb-build-measure
 tb-build-measure:
 	mkdir -p $(BUILD)/tb-measure
 	cd $(REPO) && $(VERILATOR) $(subst -CFLAGS $(TB_OPT),-CFLAGS -g0,$(TB_FLAGS)) \
-	  --build-jobs $(MEASURE_BUILD_JOBS) \
+	  --build-jobs $(MEASURE_BUILD_JOBS) --output-groups $(MEASURE_GROUPS) \
 	  -MAKEFLAGS OPT_FAST=$(MEASURE_OPT) -MAKEFLAGS OPT_GLOBAL=$(MEASURE_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
 	  $(call tb_defines,default) -f $(RTL_F) $(TB_SRC) \
 	  -Mdir $(BUILD)/tb-measure/obj -o ../Vtb_top > $(BUILD)/tb-measure.build.log 2>&1 \
@@ -67,4 +69,4 @@ tb-build-measure:
 
 measure: tb-build-measure
 	$(PYTHON) $(REPO)/dv/tests/rh_run.py --list measure --cfg default --build $(BUILD)/tb-measure \
-	  --jobs $(MEASURE_JOBS)
+	  --jobs $(MEASURE_JOBS) --timeout $(MEASURE_TIMEOUT)

@@ -1,5 +1,6 @@
 """Transaction-level reference model of one Rhine-MSE job."""
 
+import heapq
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -401,3 +402,71 @@ def run_job(desc, headers, cfg, global_reg=1, traces=None):
 
     return JobResult(status=OK, count=desc.count, checksum=index_checksum(order), plan=plan,
                      keys=keys, index=order, scratch=scratch, trace_out=trace_out)
+
+
+# outcome when scratch region 0 is altered between run generation and the first merge pass
+
+def apply_corruption(records, change, rec_bytes):
+    """Return a copy of region-0 records with one change applied.
+
+    change is ("swap", p, q) to exchange two records, or ("duplicate", p, q) to give
+    record p the trace index of record q.
+    """
+    out = records.copy()
+    kind, first, second = change
+    pad = record_key_pad(rec_bytes)
+    if kind == "swap":
+        out[[first, second]] = out[[second, first]]
+    elif kind == "duplicate":
+        out[first, pad:pad + 4] = out[second, pad:pad + 4]
+    else:
+        raise ValueError(f"unknown scratch change {kind}")
+    return out
+
+
+def merge_pass(records, run_len, fan_in, rec_bytes):
+    """One merge pass over runs of run_len records, as an order-keeping merge of each group."""
+    pad = record_key_pad(rec_bytes)
+    count = records.shape[0]
+    group_len = run_len * fan_in
+    out = []
+    for start in range(0, count, group_len):
+        runs = [[bytes(records[i]) for i in range(lo, min(lo + run_len, count))]
+                for lo in range(start, min(start + group_len, count), run_len)]
+        # heapq.merge takes the earlier run on equal keys, as the tree does by run id
+        out.extend(heapq.merge(*runs, key=lambda record: record[:pad]))
+    return np.frombuffer(b"".join(out), dtype=np.uint8).reshape(count, rec_bytes)
+
+
+def run_corrupted_job(desc, headers, cfg, global_reg, changes):
+    """Predict a job whose region 0 was altered after run generation.
+
+    Returns the normal result with the completion, index list and region 0 replaced by
+    what the output check sees. The check compares keys of consecutive outputs, the
+    number of indexes written and the index checksum against that of 0 to count - 1.
+    """
+    result = run_job(desc, headers, cfg, global_reg)
+    plan = result.plan
+    pad = record_key_pad(plan.rec_bytes)
+    records = make_records(result.keys, chunk_order(np.argsort(result.index, kind="stable"),
+                                                    plan.run_len), plan.rec_bytes)
+    for change in changes:
+        records = apply_corruption(records, change, plan.rec_bytes)
+    region0 = records.copy()
+    run_len = plan.run_len
+    for _ in range(plan.passes):
+        records = merge_pass(records, run_len, cfg.fan_in, plan.rec_bytes)
+        run_len *= cfg.fan_in
+    index = records[:, pad:pad + 4].copy().view("<u4").ravel().astype(np.int64)
+    keys = [bytes(row[:pad]) for row in records]
+    detail = 0
+    if any(keys[i] < keys[i - 1] for i in range(1, len(keys))):
+        detail |= 1
+    if len(index) != desc.count:
+        detail |= 2
+    if index_checksum(index) != index_checksum(np.arange(desc.count)):
+        detail |= 4
+    status = CHECK_ERROR if detail else OK
+    return JobResult(status=status, detail=detail, count=0 if detail else desc.count,
+                     checksum=0 if detail else index_checksum(index), plan=plan,
+                     keys=result.keys, index=index, scratch={0: region0})

@@ -99,6 +99,7 @@ module rh_axi_mem_model
         item.beat = 0;
         item.ready = now + latency(mem_cfg.read_lat_min, mem_cfg.read_lat_max);
         item.resp = mem_cfg.response(addr, addr + (longint'(req_i.ar.len) + 1) * BeatBytes, 0);
+        mem_cfg.apply_patches(addr, addr + (longint'(req_i.ar.len) + 1) * BeatBytes, mem);
         reads.push_back(item);
       end
       next.ar_ready = !stall(mem_cfg.stall_ar);

@@ -109,6 +109,12 @@ package rh_tb_pkg;
     bit err_write[$];
     int unsigned err_rate = 0;
     logic [1:0] err_rate_resp = 2'b10;
+    // patches applied at the first read that overlaps their trigger range
+    longint unsigned patch_lo[$];
+    longint unsigned patch_hi[$];
+    longint unsigned patch_addr[$];
+    int unsigned patch_len[$];
+    logic [511:0] patch_data[$];
 
     function logic [1:0] response(longint unsigned lo, longint unsigned hi, bit is_write);
       foreach (err_lo[i])
@@ -116,6 +122,20 @@ package rh_tb_pkg;
         return err_resp[i];
       if (err_rate != 0 && ($urandom % 1000) < err_rate) return err_rate_resp;
       return 2'b00;
+    endfunction
+
+    function void apply_patches(longint unsigned lo, longint unsigned hi, sparse_mem target);
+      for (int i = patch_lo.size() - 1; i >= 0; i--) begin
+        if (!(lo < patch_hi[i] && patch_lo[i] < hi)) continue;
+        for (int b = 0; b < patch_len[i]; b++)
+        target.write_byte(patch_addr[i] + b, patch_data[i][8*b+:8]);
+        tb_note($sformatf("CORRUPT %0d %012h %0d", cycle, patch_addr[i], patch_len[i]));
+        patch_lo.delete(i);
+        patch_hi.delete(i);
+        patch_addr.delete(i);
+        patch_len.delete(i);
+        patch_data.delete(i);
+      end
     endfunction
   endclass
 

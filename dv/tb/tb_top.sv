@@ -238,6 +238,21 @@ module tb_top;
         mem_cfg.err_rate = a;
         mem_cfg.err_rate_resp = b[1:0];
       end
+      "CORRUPT": begin
+        code = $fscanf(case_fd, "%h %h %h %d %h", a, b, c, d, data);
+        mem_cfg.patch_lo.push_back(a);
+        mem_cfg.patch_hi.push_back(b);
+        mem_cfg.patch_addr.push_back(c);
+        mem_cfg.patch_len.push_back(int'(d));
+        mem_cfg.patch_data.push_back(data);
+      end
+      "ACTIVE": begin
+        job_t job;
+        code = $fscanf(case_fd, "%d %d", a, b);
+        job  = env.find_uid(int'(a));
+        if (job == null || job.active != (b != 0))
+          tb_error("ACTIVE", $sformatf("job %0d in flight is not %0d", a, b));
+      end
       "MEM": begin
         code = $fscanf(case_fd, "%h %d %h", a, b, data);
         for (int i = 0; i < b; i++) mem.write_byte(a + i, data[8*i+:8]);
@@ -438,6 +453,8 @@ module tb_top;
     repeat (3) @(tbif.cb);
     run_case(case_path);
     repeat (20) @(tbif.cb);
+    foreach (mem_cfg.patch_addr[i])
+    tb_error("CORRUPT", $sformatf("patch at %012h never applied", mem_cfg.patch_addr[i]));
     tb_note($sformatf("MON %0d %0d %0d %0d", env.ar_count, env.aw_count, env.wbeats, env.violations
             ));
     tb_note($sformatf("IRQPOLLS %0d", host.irq_polls));

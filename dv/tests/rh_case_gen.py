@@ -102,6 +102,32 @@ def field_values(rng, spec, count, size, run_len):
         low = rng.integers(0, 1 << (bits - 2), count)
         high = rng.integers(1 << (bits - 2), 1 << (bits - 1), count) if bits > 2 else low
         return [int(low[i]) if i // run_len == chosen else int(high[i]) for i in range(count)]
+    if kind == "signed_special":
+        half = top >> 1
+        specials = [half, half - 1, 0, top - 1, 1, half + 1, half - 2, top - 2]
+        out = []
+        for _ in range(count):
+            pick = rng.random()
+            if pick < 0.4:
+                out.append(specials[int(rng.integers(0, len(specials)))])
+            elif pick < 0.7:
+                out.append(int(rng.integers(-8, 8)) % top)
+            else:
+                out.append(int(rng.integers(0, top, dtype=np.uint64)) if bits < 64
+                           else int.from_bytes(rng.bytes(8), "little"))
+        return out
+    if kind.startswith("by_run:"):
+        # each run covers its own slice of the range, overlapping the next by a percentage
+        overlap = float(kind.split(":")[1]) / 100
+        runs = max(1, -(-count // run_len))
+        span = top // (runs + 1)
+        reach = int(span * (1 + overlap))
+        return [(i // run_len) * span + int(rng.integers(0, reach)) for i in range(count)]
+    if kind.startswith("smallest_first:"):
+        # the first traces hold the smallest values of the job, in order
+        first = int(kind.split(":")[1])
+        rest = rng.integers(first, min(top, 1 << 62), count)
+        return [i if i < first else int(rest[i]) for i in range(count)]
     if kind == "float_special":
         specials = FLOAT32_SPECIAL if size == 4 else FLOAT64_SPECIAL
         fmt = "<f" if size == 4 else "<d"
@@ -230,6 +256,7 @@ class CaseBuilder:
             "windows": [[w.name, w.lo, w.hi, int(w.read), int(w.write)] for w in windows],
             "dump_scratch": bool(spec.get("dump_scratch", True)),
             "submitted": False,
+            "changes": [],
         }
         self.arrays[f"headers_{uid}"] = headers
         if traces is not None:
@@ -329,6 +356,10 @@ class CaseBuilder:
                 self.emit("ABORT", f"{tag:x}")
             elif action == "error":
                 self.error_range(step)
+            elif action == "corrupt":
+                self.corrupt_scratch(step)
+            elif action == "active":
+                self.emit("ACTIVE", step["job"], int(step.get("expect", True)))
             elif action == "clear_errors":
                 self.emit("ERRCLR")
             elif action == "memory":
@@ -381,9 +412,41 @@ class CaseBuilder:
         access = {"read": 1, "write": 2, "both": 3}[step.get("access", "read")]
         self.emit("ERR", f"{point:x}", f"{point + self.cfg.beat:x}", resp, access)
 
+    def corrupt_scratch(self, step):
+        """Alter region 0 of a job at the first read of the beats that hold the change.
+
+        The specification orders every read of job data after the write response of that
+        data, so the changed bytes are final when that read arrives.
+        """
+        uid = step["job"]
+        job = self.jobs[uid]
+        desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
+        change = tuple(step["change"])
+        headers = self.arrays[f"headers_{uid}"]
+        clean = model.run_corrupted_job(desc, headers, self.cfg, job["global"], job["changes"])
+        job["changes"].append(change)
+        altered = model.run_corrupted_job(desc, headers, self.cfg, job["global"], job["changes"])
+        if altered.plan.passes < 2:
+            raise ValueError(f"job {uid} has one pass, so region 0 is not an intermediate run")
+        intent = step.get("intent")
+        if intent is not None and (altered.status, altered.detail) != (model.CHECK_ERROR, int(intent)):
+            raise ValueError(f"job {uid} change {change} gives status {altered.status:#x} "
+                             f"detail {altered.detail:#x}, the case means detail {int(intent):#x}")
+        before = clean.scratch[0].tobytes()
+        after = altered.scratch[0].tobytes()
+        changed = [i for i in range(len(after)) if after[i] != before[i]]
+        first, last = changed[0], changed[-1] + 1
+        lo = model.round_down(desc.scratch_base + first, self.cfg.beat)
+        hi = model.round_up(desc.scratch_base + last, self.cfg.beat)
+        if hi - lo > 64:
+            raise ValueError(f"job {uid} change {change} spans more than 64 bytes")
+        chunk = after[lo - desc.scratch_base:hi - desc.scratch_base]
+        self.emit("CORRUPT", f"{lo:x}", f"{hi:x}", f"{lo:x}", len(chunk),
+                  f"{int.from_bytes(chunk, 'little'):x}")
+
     def dump_outputs(self):
         for uid, job in self.jobs.items():
-            if not job["submitted"] or job["expect"] != "model":
+            if not job["submitted"] or job["expect"] not in ("model", "check_error"):
                 continue
             desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
             if model.validate(desc, self.cfg, job["global"]) != model.OK or desc.count == 0:

@@ -24,6 +24,7 @@ class Results:
         self.completions = []
         self.cpl_writes = []
         self.aborts = []
+        self.patches = []
         self.dumps = {}
         self.measures = {}
         self.errors = []
@@ -67,6 +68,8 @@ class Results:
                     self.cpl_writes.append((int(words[1]), int(words[2], 16)))
                 elif tag == "ABORT":
                     self.aborts.append((int(words[1], 16), int(words[2]), int(words[3])))
+                elif tag == "CORRUPT":
+                    self.patches.append((int(words[1]), int(words[2], 16), int(words[3])))
                 elif tag == "MEASURE":
                     self.measures[words[1]] = float(words[2])
                 elif tag == "MON":
@@ -221,6 +224,10 @@ class Checker:
                           f"checksum {seen[3]:08x}")
             return
 
+        if expect == "check_error":
+            self.check_corrupted(name, job, desc, entry)
+            return
+
         want = (result.status, result.detail, result.count, result.checksum)
         seen = (entry["status"], entry["detail"], entry["count"], entry["checksum"])
         if want != seen:
@@ -278,6 +285,46 @@ class Checker:
                     record, byte = divmod(offset, plan.rec_bytes)
                     self.fail(f"{name}: scratch region {region} record {record} byte {byte}: "
                               f"expected {expected[offset]:02x}, seen {raw[offset]:02x}")
+
+    def check_corrupted(self, name, job, desc, entry):
+        """A job whose region 0 the memory altered before the first merge pass read it."""
+        uid = job["uid"]
+        result = model.run_corrupted_job(desc, self.data[f"headers_{uid}"], self.cfg, job["global"],
+                                         [tuple(change) for change in job["changes"]])
+        plan = result.plan
+        patched = [p for p in self.results.patches
+                   if desc.scratch_base <= p[1] < desc.scratch_base + plan.region_bytes]
+        if len(patched) != len(job["changes"]):
+            self.fail(f"{name}: {len(patched)} of {len(job['changes'])} scratch changes applied")
+        if result.status != model.CHECK_ERROR:
+            self.fail(f"{name}: the model predicts status {result.status:02x} for the altered runs")
+        want = (result.status, result.detail, result.count, result.checksum)
+        seen = (entry["status"], entry["detail"], entry["count"], entry["checksum"])
+        if want != seen:
+            self.fail(f"{name}: completion expected status {want[0]:02x} detail {want[1]:06x} "
+                      f"count {want[2]} checksum {want[3]:08x}, seen status {seen[0]:02x} "
+                      f"detail {seen[1]:06x} count {seen[2]} checksum {seen[3]:08x}")
+
+        # the output is written in spite of the failed check
+        raw = self.results.dumps.get(desc.index_base)
+        if raw is None or len(raw) != 4 * desc.count:
+            self.fail(f"{name}: index list not dumped")
+        else:
+            index = np.frombuffer(raw, dtype="<u4").astype(np.int64)
+            position = first_difference(result.index, index)
+            if position is not None:
+                self.fail(f"{name}: index list position {position}: expected "
+                          f"{result.index[position]}, seen "
+                          f"{index[position] if position < len(index) else 'nothing'}")
+        raw = self.results.dumps.get(desc.scratch_base)
+        expected = result.scratch[0].tobytes()
+        if raw is None:
+            self.fail(f"{name}: scratch region 0 not dumped")
+        elif raw != expected:
+            offset = first_difference(expected, raw)
+            record, byte = divmod(offset, plan.rec_bytes)
+            self.fail(f"{name}: scratch region 0 record {record} byte {byte}: "
+                      f"expected {expected[offset]:02x}, seen {raw[offset]:02x}")
 
     def check_measures(self):
         for step in self.meta["measures"]:

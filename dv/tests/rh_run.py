@@ -28,8 +28,9 @@ def load_known_issues():
 
 def known_failure(name, cfg, text, issues):
     """A failure is known only when every failure line matches a listed pattern."""
+    # a bare measurement is a note, a measurement that misses its target is a failure
     lines = [line.strip() for line in text.splitlines()
-             if line.startswith("  ") and not line.strip().startswith("MEASURE")]
+             if line.startswith("  ") and not re.fullmatch(r"MEASURE \S+ \S+", line.strip())]
     patterns = [issue for issue in issues if issue[0] in (name, "*") and issue[1] in (cfg, "*")]
     if not lines or not patterns:
         return None

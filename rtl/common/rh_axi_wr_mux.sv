@@ -380,6 +380,7 @@ module rh_axi_wr_mux
   logic [Clients-1:0][OutstandingW:0] open_bursts_q;
   logic [OutstandingW:0] aw_sent_q;
   logic [OutstandingW:0] w_sent_q;
+  logic [OutstandingW:0] w_behind;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -426,7 +427,10 @@ module rh_axi_wr_mux
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> order_valid && !order_head.drop)
   else $error("rh_axi_wr_mux: W beat without a granted AW in the order queue");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_sent_q <= aw_sent_q)
+  // both counts wrap, so their difference is compared modulo the counter width
+  assign w_behind = aw_sent_q - w_sent_q;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !w_behind[OutstandingW])
   else $error("rh_axi_wr_mux: more W bursts than granted AW");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) guard_valid |-> queue_ready)
