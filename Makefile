@@ -23,7 +23,7 @@ ci: lint elab test formal mutants coverage
 UNIT_TESTS := test-common test-host test-jobseq test-extract test-rungen test-fetch test-write \
   test-mtree test-gather
 test-units: $(UNIT_TESTS)
-test: test-units test-top
+test: test-units test-top measure
 
 -include $(wildcard dv/unit/*/*.mk)
 -include dv/top.mk
@@ -58,15 +58,14 @@ sw-check:
 	@mkdir -p $(BUILD)/sw
 	gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only -x c sw/rh_regs.h
 
-elab:
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for b in $(BUILDS); do \
-	  case $$b in default) p="$(PARAMS_default)";; small) p="$(PARAMS_small)";; esac; \
-	  echo "yosys elab: $$b"; \
-	  case $$b in small) flat=1;; *) flat=0;; esac; \
-	  RH_ELAB_PARAMS="$$p" RH_ELAB_TOP=$(TOP) RH_RTL_F=$(RTL_F) RH_ELAB_FLATTEN=$$flat \
-	    yosys -q -l $(BUILD)/elab/$$b.log -c syn/elab.tcl || exit 1; \
-	done
+	@echo "yosys elab: $*"
+	@case $* in small) flat=1;; *) flat=0;; esac; \
+	RH_ELAB_PARAMS="$(PARAMS_$*)" RH_ELAB_TOP=$(TOP) RH_RTL_F=$(RTL_F) RH_ELAB_FLATTEN=$$flat \
+	  yosys -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
 clean:
 	rm -rf $(BUILD)

@@ -31,7 +31,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - The next job's buffers waited for the current job's frees, giving about 290 idle write cycles at a changeover.
      - medium
      - A leaf starts the next group's run once its current run's last burst is issued. Adoption is per stream. The writer opens a group with a short burst.
-     - use case 3 (``make measure``)
+     - use case 3 (``make measure``), missed and listed
    * - R5
      - A write rejected after queuing still sent its W beats, which memory paired with the next AW.
      - high
@@ -41,7 +41,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - After an abort of a merging job nobody freed its stream-buffer entries, so the next job's runs never loaded.
      - high
      - Units drop the slot's records and report quiet. ``rh_fetch`` then releases the slot's entries. Frees carry slot and position.
-     - abort in mid-pass (``make test-top``)
+     - ``abort_mid_pass``, ``abort_behind_end_marker`` (``make test-top``)
    * - R7
      - An abort in the cycle of a completion either killed the job that reused the slot or gave one tag two completions.
      - high
@@ -61,7 +61,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - Use case 2 needed ten word reads per cycle against eight, giving 0.5 to 0.8 records per cycle.
      - high
      - Whole-suffix row reads and level priority. The rate with one step per request is measured and listed if short.
-     - use case 2 rate (``make measure``)
+     - use case 2 rate (``make measure``), missed and listed
    * - R11
      - The stream-buffer bound omitted pipeline registers (108 records of 48 bytes exceed 4 KiB).
      - medium
@@ -95,13 +95,13 @@ The plan was reviewed before design work by reviewers who had not written it and
    * - S4
      - Aborting a job whose records wait behind another job's end marker in a tree FIFO waits for the older job.
      - high
-     - The rule is in the specification (abort within 4,096 cycles). In-place invalidation of queued records is not built.
-     - listed in the known issues
+     - Every tree FIFO and stream buffer drops the killed slot's blocks where they are queued and reports quiet without waiting for older jobs.
+     - ``abort_behind_end_marker`` (``make test-top``)
    * - S5
      - Software that resets the block after the last completion can leave AXI transactions outstanding.
      - medium
      - STATUS bit 0 (idle) covers pending and outstanding transactions. The reset procedure disables the rings, aborts, and waits for idle.
-     - quiesce-then-reset (``make test-top``)
+     - reset in traffic with the memory reset (``make test-top``); a test of the full procedure with memory running is not built and is listed
    * - S6
      - Run generation with one 64 KiB half filling only during the last pass reaches about 0.57 records per cycle.
      - medium

@@ -47,11 +47,46 @@ The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (F
 
 ## Results
 
-RESULTS_TABLE
+Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. Each names the make target that measured it.
+
+| Figure | Target | Measured | Target of `make` |
+|---|---|---|---|
+| Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.89 | `measure` |
+| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 0.20 | `measure` |
+| Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 751 | `measure` |
+| Use case 3: the same with the second job still generating runs | at most 256 | 9,402 (3,503 in a second case) | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 174 mid-pass, 86 mid-gather | `measure` |
+| Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.99 | `test-mtree` |
+| Run generation, 4,096-record runs of 16-byte records at LANES 4 | 1.0 per cycle | 0.42 over one run, 0.73 over four runs | `test-rungen` |
+| Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
+| Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
+| Line and branch coverage of the RTL, small build | 90 % | 93.7 % and 95.0 % | `coverage` |
+| Mutants killed | 30 of 30, at most two waived | 23 of 30 | `mutants` |
+| Merge node proof (2 lanes, 4-bit keys): nothing lost or duplicated, order, end markers | proof | bounded, depth 9 and 10 | `formal` |
+| Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) | `formal` |
+| Timing at 400 MHz, ASAP7 slow corner | no negative slack | not measured | `synth` |
+| Layout, whole block at FAN_IN 8, LANES 2, and units at the default | routed, no DRC, no negative slack | not run | `pnr` |
+
+Both builds pass `make lint` and `make elab`. Every top-level case gives exact output at both builds, checked against the reference model and NumPy's lexsort.
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
+
+- Use case 2 is missed (0.20 against 1.0 records per cycle). A merge node settles one step per tiebreak reply, and an engine serves one request at a time. Ranking the next block in the same request, pipelined engines and a suffix store per node are not built. The unit test `mtree_f8l4_rate_tied` shows the same (0.20).
+- Use case 3 is missed (751 idle write cycles with the second job's runs ready, 3,503 and 9,402 with its runs still being generated). The cause of the gap with runs ready is not yet found.
+- Run generation reaches 0.42 records per cycle over one run and 0.73 over four runs, against 1.0 (`make test-rungen`). The last four-way pass can only start once the whole run is in a half.
+- Timing and layout have not been run to completion: `make synth` had not finished the small build when this landed, so no slack, cell count or layout figure exists. Likely long paths, not yet timed: the tree node's select loop with its LANES x LANES tie check, the 177-bit half compares in the run generation sort network, the fetch read-data decode, `rh_check`'s 352-bit compares.
+- `make synth` needs `SYNTH_MEMORY_MAX_BITS` raised to 18,432 because a three-deep register FIFO of run generation groups is inferred as a memory. Any other unmapped array up to that size would now pass the flow's check unnoticed.
+- The merge node proof is bounded (depth 9 for nothing lost or duplicated, 10 for order), which covers one short group. Longer traffic is covered by the same properties in Verilator.
+- The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
+- `check_error_corrupt_scratch`: the job ends with CHECK_ERROR and the right detail, but the tree's order assertions fire on the corrupted runs, because they assume sorted runs in memory.
+- Mutants M14, M20, M21, M22, M23, M24 and M28 survive their tests (kill and quiet bookkeeping in extract, tree, writer and run generation, tie requests for untied windows, and one tiebreak engine condition).
+- The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
+- The top-level port monitor accepts a request that fits a window of any job in flight, because the AXI ID does not name the job.
+- Aborting a job whose records wait behind another job in the tree is tested (`abort_behind_end_marker`, 70 cycles at the default) but not at the largest sizes.
+- A direct test of the reset procedure with the memory system still running (disable rings, abort, wait for idle, reset) is not built.
+- `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 
 ## Layout
 
