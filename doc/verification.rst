@@ -165,19 +165,19 @@ The hardest units have testbenches of their own, each with a model written in th
      - every validation status, window rounding for counts 1 to 17 with unaligned bases, group commands against a model, four jobs in flight, abort in every phase and the abort sweep around a completion, error kills
    * - ``test-extract``
      - ``rh_extract``
-     - every field type, size, byte order and direction, float specials, strides 1 to 65,536, only covering beats read, bus errors, kills, reset in traffic, nine builds
+     - every field type, size, byte order and direction, float specials, strides 1 to 65,536, only covering beats read, bus errors, kills including a sweep around the report cycle, reset in traffic, nine builds
    * - ``test-rungen``
      - ``rh_rungen``
-     - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills, run generation rate
+     - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills including a sweep up to the report cycle, no report or new request in a kill cycle, run generation rate
    * - ``test-fetch``
      - ``rh_fetch``
      - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, bus error, kill, scheduler choices against a model
    * - ``test-write``
      - ``rh_write``, ``rh_check``
-     - output byte-exact with strobes and burst rules, frees in run order, check details for corrupted streams
+     - output byte-exact with strobes and burst rules, frees in run order, kills at eight points of a group with exactly one quiet each and no write outstanding at quiet, check details for corrupted streams
    * - ``test-mtree``
      - ``rh_mtree``, ``rh_tiebreak``
-     - a node and an 8-way tree against a stable merge model with a behavioral engine and with ``rh_tiebreak``, duplicates across a buffer wrap, the two review cases of unresolved prefix ties, back-to-back groups, kill, root rates
+     - a node and an 8-way tree against a stable merge model with a behavioral engine and with ``rh_tiebreak``, duplicates across a buffer wrap, the two review cases of unresolved prefix ties, no tie request without a cross-window prefix tie on a long key, back-to-back groups, kill with one drain report per kill, root rates
    * - ``test-gather``
      - ``rh_gather``
      - trace lengths 240 to 65,536 at unaligned bases, reordered reads, errors, kills, reset, gather rate

@@ -41,6 +41,7 @@ module tb_rh_extract;
     bit measure = 1'b0;
 
     longint unsigned accepted_at;
+    longint unsigned reported_at;
     bit accepted = 1'b0;
     bit done = 1'b0;
     bit reported = 1'b0;
@@ -513,6 +514,7 @@ module tb_rh_extract;
       end else begin
         logic [31:0] sum;
         job.reported = 1'b1;
+        job.reported_at = now;
         if (job.kill_sent && now > job.kill_at) begin
           fail($sformatf("job %0d reported after its kill", job.id));
         end
@@ -878,6 +880,48 @@ module tb_rh_extract;
     run_jobs("kill");
   endtask
 
+  // a kill in each cycle around the report of a short job; the traffic is fixed, so the report
+  // cycle found by a first run without a kill holds for the runs that follow
+  int unsigned report_kills = 0;
+
+  function automatic Job report_job(longint unsigned base);
+    Job job;
+    job = new_job(base, 16, 8);
+    add_field(job, 0, 3, 1'b0, TypeUnsigned, 1'b0);
+    finish_schema(job);
+    return job;
+  endfunction
+
+  task automatic phase_kill_report();
+    Job probe;
+    longint unsigned base;
+    int report_after;
+    int suppressed;
+    int reported;
+    base  = longint'($urandom_range(1, 4000)) << 24;
+    probe = report_job(base);
+    pending.push_back(probe);
+    run_jobs("report timing");
+    report_after = int'(probe.reported_at - probe.accepted_at);
+    suppressed = 0;
+    reported = 0;
+    for (int d = -6; d <= 2; d++) begin
+      Job job;
+      job = report_job(base);
+      job.kill_after = report_after - 2 + d;
+      if (job.kill_after < 0) continue;
+      pending.push_back(job);
+      run_jobs("kill at report");
+      report_kills++;
+      if (job.reported) reported++;
+      else suppressed++;
+    end
+    if (reported == 0 || suppressed == 0) begin
+      fail($sformatf("kills around the report: %0d reported, %0d suppressed", reported, suppressed
+           ));
+    end
+  endtask
+
   task automatic phase_kill_idle();
     // a kill for a slot the unit does not hold
     idle_kill_slot = 2;
@@ -983,12 +1027,15 @@ module tb_rh_extract;
     set_traffic(100, 100, 0, 200, 200);
     measure(16, 4096, "rate 16 slow");
     measure(240, 1024, "rate 240 slow");
+    set_traffic(100, 100, 0, 30, 30);
+    phase_kill_report();
 
     $display(
         "checked %0d records, %0d read beats, %0d OK reports, %0d bus errors, %0d kills, %0d quiet",
         records_checked, beats_checked, reports_ok, bus_errors_seen, kills_sent, quiets_seen);
     if (bus_errors_seen != 4) fail("expected 4 bus error reports");
-    if (kills_sent != 13 || quiets_seen != kills_sent) fail("kills and quiet pulses disagree");
+    if (kills_sent != 13 + report_kills || quiets_seen != kills_sent)
+      fail("kills and quiet pulses disagree");
     if (errors != 0)
       $fatal(1, "tb_rh_extract Lanes %0d MaxKey %0d: %0d errors", Lanes, MaxKey, errors);
     $display("PASS tb_rh_extract Lanes %0d MaxKey %0d", Lanes, MaxKey);

@@ -11,6 +11,7 @@ module tb_rh_write;
   localparam int unsigned BeatBits = Lanes * 128;
   localparam int unsigned MaxBeats = 1024 / BeatBytes;
   localparam int unsigned Groups = 10;
+  localparam int unsigned KillTrials = 8;
   localparam int unsigned WatchdogCycles = 300000;
 
   logic clk_i = 1'b0;
@@ -56,6 +57,10 @@ module tb_rh_write;
   rh_check_cmd_t                                    check_cmd;
   logic                                             check_rpt_valid;
   rh_extract_report_t                               check_rpt;
+  logic                                             kill_valid;
+  logic               [  RhSlotW-1:0]               kill_slot;
+  logic                                             quiet_valid;
+  logic               [  RhSlotW-1:0]               quiet_slot;
 
   rh_write #(
       .Cfg(Cfg)
@@ -95,10 +100,10 @@ module tb_rh_write;
       .rpt_valid_o    (rpt_valid_o),
       .rpt_o          (rpt_o),
       .perf_records_o (perf_records_o),
-      .kill_valid_i   (1'b0),
-      .kill_slot_i    ('0),
-      .quiet_valid_o  (),
-      .quiet_slot_o   ()
+      .kill_valid_i   (kill_valid),
+      .kill_slot_i    (kill_slot),
+      .quiet_valid_o  (quiet_valid),
+      .quiet_slot_o   (quiet_slot)
   );
 
   rh_check #(
@@ -149,17 +154,18 @@ module tb_rh_write;
     longint unsigned out_bytes;
   } group_t;
 
-  group_t          groups       [     $];
-  longint unsigned loaded_at    [logic    [31:0]];
-  int unsigned     group_pending[Groups];
-  int              b_group      [     $];
+  group_t          groups       [                      $];
+  bit              group_killed [int];
+  longint unsigned loaded_at    [logic                     [31:0]];
+  int unsigned     group_pending[Groups + 2 * KillTrials];
+  int              b_group      [                      $];
 
   // behavioral stream buffers, absolute granule positions
-  byte unsigned    buffer       [ Banks]          [256] [16];
-  longint unsigned bank_write   [ Banks];
-  longint unsigned bank_free    [ Banks];
-  rec_t            load_queue   [ Banks]          [  $];
-  rec_t            free_expect  [ Banks]          [  $];
+  byte unsigned    buffer       [                  Banks]          [256] [16];
+  longint unsigned bank_write   [                  Banks];
+  longint unsigned bank_free    [                  Banks];
+  rec_t            load_queue   [                  Banks]          [  $];
+  rec_t            free_expect  [                  Banks]          [  $];
 
   function automatic bit rec_before(rec_t a, rec_t b, int unsigned key_len);
     for (int unsigned i = 0; i < key_len; i++) begin
@@ -277,6 +283,10 @@ module tb_rh_write;
       end
       load_buffers();
       if (!(root_valid_i && !root_ready_o)) begin
+        while (root_group < groups.size() && group_killed[root_group]) begin
+          root_group++;
+          root_pos = 0;
+        end
         root_valid_i <= 1'b0;
         if (root_group < groups.size() && $urandom_range(0, 4) != 0) begin
           group_t g;
@@ -395,7 +405,30 @@ module tb_rh_write;
           rec_t        r;
           int unsigned gran;
           b = int'(free_o[l].bank);
-          if (b >= Banks || free_expect[b].size() == 0) begin
+          // a killed group may leave some of its records unfreed, so its frees are matched by
+          // position among its own records
+          if (b < Banks && free_expect[b].size() != 0 && group_killed.exists(
+                  free_expect[b][0].index / 100000
+              )) begin
+            int unsigned killed_group;
+            bit          matched;
+            killed_group = free_expect[b][0].index / 100000;
+            matched = 1'b0;
+            for (int q = 0; q < free_expect[b].size() && !matched; q++) begin
+              r    = free_expect[b][q];
+              gran = groups[r.index/100000].rec_bytes / 16;
+              if (r.index / 100000 == killed_group &&
+                  free_o[l].seq_end == RhSeqW'(loaded_at[r.index] + gran)) begin
+                for (int d = q; d >= 0; d--) begin
+                  if (free_expect[b][d].index / 100000 == killed_group) free_expect[b].delete(d);
+                end
+                bank_free[b] = loaded_at[r.index] + gran;
+                matched = 1'b1;
+              end
+            end
+            if (!matched) fail($sformatf("free of bank %0d outside the killed group", b));
+            frees++;
+          end else if (b >= Banks || free_expect[b].size() == 0) begin
             fail($sformatf("unexpected free of bank %0d", b));
           end else begin
             r    = free_expect[b].pop_front();
@@ -590,6 +623,110 @@ module tb_rh_write;
     end
   end
 
+  // kills: one group at a time, killed a given number of cycles after its command, then a group
+  // on the same slot that must complete normally
+  int unsigned     kills_pending          [RhSlots];
+  int unsigned     quiets = 0;
+  int              killed_index = -1;
+  longint unsigned kill_cycle;
+  bit              request_waiting = 1'b0;
+
+  function automatic int owner_of(longint unsigned addr);
+    int owner;
+    owner = -1;
+    foreach (groups[g]) begin
+      if (addr + BeatBytes > longint'(groups[g].cmd.dst_base)
+          && addr < longint'(groups[g].cmd.dst_base) + groups[g].out_bytes)
+        owner = int'(g);
+    end
+    return owner;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (quiet_valid) begin
+        if (kills_pending[quiet_slot] == 0) begin
+          fail($sformatf("quiet for slot %0d without a kill", quiet_slot));
+        end else begin
+          kills_pending[quiet_slot]--;
+          quiets++;
+          if (killed_index >= 0 && group_pending[killed_index] != 0)
+            fail($sformatf(
+                 "quiet for slot %0d with %0d writes outstanding",
+                 quiet_slot,
+                 group_pending[killed_index]
+                 ));
+        end
+      end
+      if (killed_index >= 0 && cycle > kill_cycle) begin
+        if (rpt_valid_o && rpt_o.slot == groups[killed_index].cmd.slot && reports == killed_index)
+          fail($sformatf("report for group %0d after its kill", killed_index));
+        if (wr_req_valid_o && !request_waiting && owner_of(longint'(wr_req_o.addr)) == killed_index)
+          fail($sformatf("new write burst for group %0d after its kill", killed_index));
+      end
+      if (kill_valid) begin
+        kills_pending[kill_slot]++;
+      end
+    end
+    request_waiting <= rst_ni && wr_req_valid_o && !wr_req_ready_i;
+  end
+
+  task automatic kill_trial(int unsigned slot, int unsigned delay, longint unsigned dst);
+    int unsigned     index;
+    int unsigned     quiets_before;
+    longint unsigned start;
+    index = groups.size();
+    add_group(slot, 1'b0, 16 * $urandom_range(1, 3), dst);
+    start = cycle;
+    while (cmd_next <= index && cycle < start + 10000) @(posedge clk_i);
+    repeat (delay) @(posedge clk_i);
+    quiets_before = quiets;
+    kill_valid <= 1'b1;
+    kill_slot  <= RhSlotW'(slot);
+    @(posedge clk_i);
+    kill_cycle = cycle;
+    killed_index = int'(index);
+    group_killed[index] = 1'b1;
+    kill_valid <= 1'b0;
+    start = cycle;
+    while (quiets == quiets_before && cycle < start + 20000) @(posedge clk_i);
+    if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", slot));
+    if (reports > index)
+      $display(
+          "kill of slot %0d %0d cycles after its command: reported before the kill", slot, delay
+      );
+    else
+      $display(
+          "kill of slot %0d %0d cycles after its command: dropped, quiet after %0d cycles",
+          slot,
+          delay,
+          cycle - start
+      );
+    // the group is done either way, reported before the kill or dropped
+    if (reports == index) reports++;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int q = 0; q < free_expect[b].size(); q++) begin
+        if (free_expect[b][q].index / 100000 == index) begin
+          free_expect[b].delete(q);
+          q--;
+        end
+      end
+      bank_free[b] = bank_write[b];
+    end
+    repeat (20) @(posedge clk_i);
+    killed_index = -1;
+    if (quiets != quiets_before + 1)
+      fail($sformatf("%0d quiet pulses for one kill", quiets - quiets_before));
+
+    // the slot is free again
+    index = groups.size();
+    add_group(slot, 1'b0, 16 * $urandom_range(1, 3), dst + 64'h10_0000);
+    start = cycle;
+    while (reports <= index && cycle < start + 20000) @(posedge clk_i);
+    if (reports <= index)
+      fail($sformatf("group %0d after a kill of slot %0d never reported", index, slot));
+  endtask
+
   // every written byte lies in_range a group's exact output range
   task automatic check_extents();
     foreach (out_mem[a]) begin
@@ -612,12 +749,15 @@ module tb_rh_write;
       bank_write[b] = 0;
       bank_free[b]  = 0;
     end
-    root_end_i  = 1'b0;
-    root_slot_i = '0;
-    root_recs_i = '0;
-    cmd_i       = '0;
-    check_cmd   = '0;
-    dst         = 64'h4000_0000;
+    root_end_i    = 1'b0;
+    root_slot_i   = '0;
+    kill_valid    = 1'b0;
+    kill_slot     = '0;
+    kills_pending = '{default: 0};
+    root_recs_i   = '0;
+    cmd_i         = '0;
+    check_cmd     = '0;
+    dst           = 64'h4000_0000;
     for (int unsigned g = 0; g < Groups; g++) begin
       bit final_pass;
       int unsigned rec_bytes;
@@ -646,6 +786,15 @@ module tb_rh_write;
           groups.size(),
           root_group
       );
+    begin
+      int unsigned delays[KillTrials] = '{0, 1, 3, 10, 40, 100, 200, 400};
+      foreach (delays[k]) begin
+        kill_trial(k % RhSlots, delays[k], dst);
+        dst += 64'h20_0000;
+      end
+      if (quiets != KillTrials)
+        fail($sformatf("%0d quiet pulses for %0d kills", quiets, KillTrials));
+    end
     check_extents();
     begin
       longint unsigned final_records;

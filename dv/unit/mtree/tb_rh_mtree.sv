@@ -609,6 +609,75 @@ module tb_rh_mtree;
     if (use_rtl_engine) tie_requests += $countones(tie_req_valid & tie_req_ready);
   end
 
+  // a node asks for ranks only when its two windows hold a cross pair with equal 8-byte prefixes
+  // and the slot's key is longer than the prefix
+  int prefix_tie_requests;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int n = 0; n < Nodes; n++) begin
+        if (tie_req_valid[n] && tie_req_ready[n]) begin
+          bit pair_tied;
+          bit unknown;
+          pair_tied = 0;
+          unknown   = 0;
+          for (int i = 0; i < Lanes; i++) begin
+            for (int j = Lanes; j < Items; j++) begin
+              if (tie_req_items[n][i].valid && tie_req_items[n][j].valid) begin
+                int a;
+                int b;
+                a = ident[tie_req_items[n][i].run][tie_req_items[n][i].seq];
+                b = ident[tie_req_items[n][j].run][tie_req_items[n][j].seq];
+                if (a < 0 || b < 0) unknown = 1;
+                else if (rec_key[a][RhKeyW-1-:RhPrefixW] == rec_key[b][RhKeyW-1-:RhPrefixW])
+                  pair_tied = 1;
+              end
+            end
+          end
+          if (unknown) begin
+            $error("node %0d: tie request for a record not in its leaf buffer", n + 1);
+            errors++;
+          end else if (!pair_tied || slot_key_len[tie_req_hdr[n].slot] <= 8) begin
+            $error("node %0d: tie request for slot %0d without a prefix tie on a long key", n + 1,
+                   tie_req_hdr[n].slot);
+            errors++;
+          end else begin
+            prefix_tie_requests++;
+          end
+        end
+      end
+    end
+  end
+
+  // drain reports only for a killed slot, one per kill from each unit
+  int tree_kills[RhSlots];
+  int tie_kills [RhSlots];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tree_quiet_valid) begin
+        if (tree_kills[tree_quiet_slot] == 0) begin
+          $error("tree drain report for slot %0d without a kill", tree_quiet_slot);
+          errors++;
+        end else begin
+          tree_kills[tree_quiet_slot]--;
+        end
+      end
+      if (tie_quiet_valid) begin
+        if (tie_kills[tie_quiet_slot] == 0) begin
+          $error("tiebreak drain report for slot %0d without a kill", tie_quiet_slot);
+          errors++;
+        end else begin
+          tie_kills[tie_quiet_slot]--;
+        end
+      end
+      if (kill_valid) begin
+        tree_kills[kill_slot]++;
+        tie_kills[kill_slot]++;
+      end
+    end
+  end
+
   // abort one slot in mid-group, as rh_fetch would, and wait for both drain reports
   task automatic kill_group(int group_index, int after_records);
     group_c group;
@@ -671,6 +740,9 @@ module tb_rh_mtree;
     kill_slot = '0;
     tie_requests = 0;
     killed_quiet = 0;
+    prefix_tie_requests = 0;
+    tree_kills = '{default: 0};
+    tie_kills = '{default: 0};
     use_rtl_engine = $test$plusargs("rtl_engine");
     void'($value$plusargs("gaps=%d", gap_percent));
     void'($value$plusargs("stalls=%d", stall_percent));
@@ -750,7 +822,8 @@ module tb_rh_mtree;
     endcase
 
     repeat (20) @(posedge clk);
-    $display("tie requests answered: %0d", tie_requests);
+    $display("tie requests answered: %0d, %0d checked against the prefix model", tie_requests,
+             prefix_tie_requests);
     if (errors == 0) $display("PASS %s", scenario);
     else $display("FAIL %s: %0d errors", scenario, errors);
     $finish;

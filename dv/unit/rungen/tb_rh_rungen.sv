@@ -219,6 +219,8 @@ module tb_rh_rungen;
   int unsigned key_job = 0;
   longint unsigned first_key_cycle[int];
   longint unsigned last_data_cycle[int];
+  longint unsigned keys_done_cycle[int];
+  longint unsigned report_cycle[int];
 
   initial begin
     key_valid  = 1'b0;
@@ -290,6 +292,7 @@ module tb_rh_rungen;
       end
       key_valid <= 1'b0;
       key_last  <= 1'b0;
+      keys_done_cycle[key_job] = cycle;
       if (job.kill_after_keys >= 0 && !job_killed[key_job]) begin
         int unsigned waited;
         waited = 0;
@@ -499,6 +502,7 @@ module tb_rh_rungen;
         end
         check_job(index);
         job_reported[index] = 1'b1;
+        report_cycle[index] = cycle;
         slot_busy[rpt.slot] = 0;
         $display("job %0d done: slot %0d, %0d records of %0d bytes, runs of %0d, cycle %0d", index,
                  rpt.slot, job.count, rec_bytes(job.rec_code), 1 << job.run_log2, cycle);
@@ -517,6 +521,22 @@ module tb_rh_rungen;
     end
   end
 
+  // a killed slot neither reports nor starts a write burst from the cycle of its kill on; a
+  // request already waiting for ready must stay, so it is allowed
+  logic request_waiting = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && kill_valid) begin
+      if (rpt_valid && rpt.slot == kill_slot) begin
+        fail($sformatf("report for slot %0d in the cycle of its kill", kill_slot));
+      end
+      if (wr_req_valid && wr_req.slot == kill_slot && !request_waiting) begin
+        fail($sformatf("new write request for slot %0d in the cycle of its kill", kill_slot));
+      end
+    end
+    request_waiting <= rst_n && wr_req_valid && !wr_req_ready;
+  end
+
   task automatic wait_all_done();
     bit done;
     do begin
@@ -531,6 +551,8 @@ module tb_rh_rungen;
   initial begin
     int unsigned rate_job;
     int unsigned steady_job;
+    int unsigned probe_job;
+    int          report_delay;
     if (!$value$plusargs("seed=%d", seed)) seed = SeedDefault;
     void'($urandom(seed));
     for (int slot = 0; slot < RhSlots; slot++) begin
@@ -602,6 +624,21 @@ module tb_rh_rungen;
         "RATE lanes %0d: four runs of 4096 16-byte records in %0d cycles, %0.3f records per cycle",
         Lanes, last_data_cycle[steady_job] - first_key_cycle[steady_job] + 1,
         16384.0 / real'(last_data_cycle[steady_job] - first_key_cycle[steady_job] + 1));
+
+    // kills in the cycles up to the report of a short job; fixed traffic and equal keys give each
+    // job the delay from its last key to its report that a first job without a kill shows
+    rsp_latency_max = 0;
+    probe_job = next_job;
+    add_job(40, 0, 4, .partial_beats(1'b0), .duplicates(1));
+    wait_all_done();
+    report_delay = int'(report_cycle[probe_job] - keys_done_cycle[probe_job]);
+    for (int wait_cycles = report_delay - 8; wait_cycles < report_delay; wait_cycles++) begin
+      if (wait_cycles < 0) continue;
+      add_job(40, 0, 4, .kill_after_keys(wait_cycles), .partial_beats(1'b0), .duplicates(1));
+      wait_all_done();
+    end
+    $display("kills up to %0d cycles after the last key, report %0d cycles after it",
+             report_delay - 1, report_delay);
 
     repeat (50) @(posedge clk);
     if (errors != 0) begin
