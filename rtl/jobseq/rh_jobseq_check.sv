@@ -181,10 +181,8 @@ module rh_jobseq_check
       run_log2_d = RhRunLog2W'(desc_q.run_log2);
     end
     // a cap below the shortest run of 16 records acts as 16
-    if (run_cap_q != '0 && run_cap_q < 5'd4 && RhRunLog2W'(4) < run_log2_d) begin
-      run_log2_d = RhRunLog2W'(4);
-    end else if (run_cap_q != '0 && RhRunLog2W'(run_cap_q) < run_log2_d) begin
-      run_log2_d = RhRunLog2W'(run_cap_q);
+    if (run_cap_q != '0 && RhRunLog2W'(run_cap_q < 5'd4 ? 5'd4 : run_cap_q) < run_log2_d) begin
+      run_log2_d = RhRunLog2W'(run_cap_q < 5'd4 ? 5'd4 : run_cap_q);
     end
   end
 
