@@ -117,7 +117,8 @@ module rh_fetch
     logic [1:0]           resp;
   } group_t;
 
-  logic   [RhSlots-1:0] killed_q;
+  logic   [RhSlots-1:0] killed;
+  logic   [RhSlots-1:0] killing;
 
   // group table
   group_t [ Groups-1:0] group_q;
@@ -157,7 +158,7 @@ module rh_fetch
   logic          [    FanIn-1:0] desc_ready;
 
   assign cmd_ready_o = disp_state_q == DispIdle && !group_full;
-  assign disp_killed = killed_q[disp_cmd_q.slot];
+  assign disp_killed = killed[disp_cmd_q.slot];
 
   function automatic logic [BytesW-1:0] record_bytes(logic [RhCountW-1:0] count, logic [1:0] code);
     case (code)
@@ -304,7 +305,7 @@ module rh_fetch
         .desc_valid_i    (disp_state_q == DispEmit && !disp_killed && disp_leaf_q == LeafW'(i)),
         .desc_ready_o    (desc_ready[i]),
         .desc_i          (disp_desc),
-        .killed_i        (killed_q),
+        .killed_i        (killed),
         .elig_o          (leaf_elig[i]),
         .urgent_o        (leaf_urgent[i]),
         .starved_o       (leaf_starved[i]),
@@ -441,7 +442,7 @@ module rh_fetch
       end
       if (cmd_valid_i && cmd_ready_o) begin
         group_q[alloc_ptr_q[GroupW-1:0]] <= '{
-            killed: killed_q[cmd_i.slot] || kill_valid_i && kill_slot_i == cmd_i.slot,
+            killed: killing[cmd_i.slot],
             slot: cmd_i.slot,
             done: '0,
             bursts: '0,
@@ -487,8 +488,6 @@ module rh_fetch
   logic [RhSlots-1:0] slot_held;
   logic [GroupW-1:0]  group_offset;
   logic [GroupW:0]    group_live;
-  logic [RhSlots-1:0] quiet_ready;
-  logic [RhSlotW-1:0] quiet_pick;
 
   assign group_live = alloc_ptr_q - head_ptr_q;
 
@@ -510,32 +509,19 @@ module rh_fetch
     if (ar_valid_q) begin
       slot_held[ar_q.slot] = 1'b1;
     end
-    for (int unsigned s = 0; s < RhSlots; s++) begin
-      quiet_ready[s] = killed_q[s] && !slot_held[s] && !(kill_valid_i && kill_slot_i == RhSlotW'(s));
-    end
-    quiet_pick = '0;
-    for (int s = RhSlots - 1; s >= 0; s--) begin
-      if (quiet_ready[s]) begin
-        quiet_pick = RhSlotW'(s);
-      end
-    end
   end
 
-  assign quiet_valid_o = |quiet_ready;
-  assign quiet_slot_o  = quiet_pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      killed_q <= '0;
-    end else begin
-      if (quiet_valid_o) begin
-        killed_q[quiet_pick] <= 1'b0;
-      end
-      if (kill_valid_i) begin
-        killed_q[kill_slot_i] <= 1'b1;
-      end
-    end
-  end
+  rh_quiet_track u_quiet (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_valid_i (kill_valid_i),
+      .kill_slot_i  (kill_slot_i),
+      .held_i       (slot_held),
+      .killed_o     (killed),
+      .killing_o    (killing),
+      .quiet_valid_o(quiet_valid_o),
+      .quiet_slot_o (quiet_slot_o)
+  );
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net

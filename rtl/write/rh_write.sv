@@ -87,7 +87,8 @@ module rh_write
     rh_group_cmd_t cmd;
   } group_t;
 
-  logic [RhSlots-1:0] killed_q;
+  logic [RhSlots-1:0] killed;
+  logic [RhSlots-1:0] killing;
 
   // group table
   group_t [Groups-1:0] group_q;
@@ -146,7 +147,7 @@ module rh_write
   logic root_drop;
 
   // root intake
-  assign root_drop = root_valid_i && killed_q[root_slot_i];
+  assign root_drop = root_valid_i && killed[root_slot_i];
   assign root_take    = root_valid_i && !root_drop && cur_valid && !cur_entry.killed
                         && (!rq_q.valid || rq_adv);
   assign root_ready_o = root_take || root_drop;
@@ -160,7 +161,7 @@ module rh_write
   logic                           rq_killed;
 
   assign rq_granules = granules_of(group_q[rq_q.group].cmd.rec_code);
-  assign rq_killed   = killed_q[rq_q.slot];
+  assign rq_killed   = killed[rq_q.slot];
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
@@ -296,7 +297,7 @@ module rh_write
   rh_joined_t [          Lanes-1:0]              jn_joined;
 
   assign jn_entry    = group_q[jn_q.group];
-  assign jn_killed   = killed_q[jn_q.slot];
+  assign jn_killed   = killed[jn_q.slot];
   assign jn_final    = jn_entry.cmd.final_pass;
   assign jn_granules = granules_of(jn_entry.cmd.rec_code);
   assign jn_rec      = rec_q[jn_q.id];
@@ -467,7 +468,7 @@ module rh_write
       .step_group_i   (jn_q.group),
       .step_count_i   (step_count),
       .step_words_i   (step_words),
-      .killed_i       (killed_q),
+      .killed_i       (killed),
       .wr_req_valid_o (wr_req_valid_o),
       .wr_req_ready_i (wr_req_ready_i),
       .wr_req_o       (wr_req_o),
@@ -533,7 +534,7 @@ module rh_write
       end
       if (cmd_valid_i && cmd_ready_o) begin
         group_q[alloc_ptr_q[GroupW-1:0]] <= '{
-            killed: killed_q[cmd_i.slot] || kill_valid_i && kill_slot_i == cmd_i.slot,
+            killed: killing[cmd_i.slot],
             started: 1'b0,
             ended: 1'b0,
             bursts: '0,
@@ -559,8 +560,6 @@ module rh_write
 
   // kill and quiet
   logic [RhSlots-1:0] slot_held;
-  logic [RhSlots-1:0] quiet_ready;
-  logic [RhSlotW-1:0] quiet_pick;
 
   always_comb begin
     slot_held = pack_holds;
@@ -574,32 +573,19 @@ module rh_write
     if (d2_q.valid) slot_held[d2_q.slot] = 1'b1;
     if (jn_q.valid) slot_held[jn_q.slot] = 1'b1;
     if (chk_valid_o) slot_held[chk_slot_o] = 1'b1;
-    for (int unsigned s = 0; s < RhSlots; s++) begin
-      quiet_ready[s] = killed_q[s] && !slot_held[s] && !(kill_valid_i && kill_slot_i == RhSlotW'(s));
-    end
-    quiet_pick = '0;
-    for (int s = RhSlots - 1; s >= 0; s--) begin
-      if (quiet_ready[s]) begin
-        quiet_pick = RhSlotW'(s);
-      end
-    end
   end
 
-  assign quiet_valid_o = |quiet_ready;
-  assign quiet_slot_o  = quiet_pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      killed_q <= '0;
-    end else begin
-      if (quiet_valid_o) begin
-        killed_q[quiet_pick] <= 1'b0;
-      end
-      if (kill_valid_i) begin
-        killed_q[kill_slot_i] <= 1'b1;
-      end
-    end
-  end
+  rh_quiet_track u_quiet (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_valid_i (kill_valid_i),
+      .kill_slot_i  (kill_slot_i),
+      .held_i       (slot_held),
+      .killed_o     (killed),
+      .killing_o    (killing),
+      .quiet_valid_o(quiet_valid_o),
+      .quiet_slot_o (quiet_slot_o)
+  );
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net

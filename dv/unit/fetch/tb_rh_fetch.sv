@@ -209,16 +209,22 @@ module tb_rh_fetch;
   endtask
 
   // command driver
-  int unsigned cmd_next = 0;
+  int unsigned   cmd_next = 0;
+  bit            sweep_active = 1'b0;
+  bit            sweep_cmd_valid = 1'b0;
+  rh_group_cmd_t sweep_cmd;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       cmd_valid_i <= 1'b0;
     end else begin
-      if (cmd_valid_i && cmd_ready_o) begin
+      if (cmd_valid_i && cmd_ready_o && !sweep_active) begin
         cmd_next++;
       end
-      if (!(cmd_valid_i && !cmd_ready_o)) begin
+      if (sweep_active) begin
+        cmd_valid_i <= sweep_cmd_valid;
+        cmd_i       <= sweep_cmd;
+      end else if (!(cmd_valid_i && !cmd_ready_o)) begin
         if (cmd_next < groups.size() && $urandom_range(0, 3) != 0) begin
           cmd_valid_i <= 1'b1;
           cmd_i       <= groups[cmd_next].cmd;
@@ -602,7 +608,7 @@ module tb_rh_fetch;
   int unsigned reports = 0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && quiet_valid_o) begin
+    if (rst_ni && quiet_valid_o && !sweep_active) begin
       quiet_pulses++;
       if (!kill_done || quiet_slot_o != groups[kill_group].cmd.slot) fail("unexpected quiet pulse");
     end
@@ -632,6 +638,138 @@ module tb_rh_fetch;
     end
   end
 
+  // kill sweep: a second kill one cycle before, in and one cycle after the quiet cycle of a first
+  // kill, of the same slot and of another; a reference trial gives the release cycle, and a slot is
+  // expected quiet in the first cycle it is killed, released and not killed again, lowest first
+  localparam int unsigned SweepSlot = 1;
+  localparam int unsigned SweepOther = 3;
+
+  typedef enum int {
+    SweepIdle,
+    SweepSend,
+    SweepRun,
+    SweepDone
+  } sweep_e;
+
+  sweep_e                        sweep_state = SweepIdle;
+  bit                            sweep_check;
+  int                            sweep_offset;
+  int unsigned                   sweep_second;
+  longint unsigned               sweep_release;
+  longint unsigned               sweep_delay;
+  longint unsigned               sweep_kill_cycle;
+  longint unsigned               sweep_end;
+  int unsigned                   sweep_quiets;
+  int unsigned                   sweep_expected;
+  bit                            sweep_kill_valid = 1'b0;
+  logic            [RhSlotW-1:0] sweep_kill_slot = '0;
+  bit                            main_kill_valid;
+  logic            [RhSlotW-1:0] main_kill_slot;
+  bit                            model_killed            [RhSlots];
+
+  assign kill_valid_i = main_kill_valid || sweep_kill_valid;
+  assign kill_slot_i  = sweep_kill_valid ? sweep_kill_slot : main_kill_slot;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && sweep_active) begin
+      int pick;
+      pick = -1;
+      for (int s = 0; s < RhSlots; s++) begin
+        if (pick < 0 && model_killed[s] && !(kill_valid_i && kill_slot_i == RhSlotW'(s))
+            && (s != SweepSlot || cycle >= sweep_release)) begin
+          pick = s;
+        end
+      end
+      if (quiet_valid_o) sweep_quiets++;
+      if (sweep_check && (quiet_valid_o != (pick >= 0)
+          || quiet_valid_o && quiet_slot_o != RhSlotW'(pick)))
+        fail($sformatf(
+             "sweep offset %0d slot %0d: quiet %0d slot %0d in cycle %0d, expected %0d",
+             sweep_offset,
+             sweep_second,
+             quiet_valid_o,
+             quiet_slot_o,
+             cycle - sweep_kill_cycle,
+             pick
+             ));
+      if (!sweep_check && quiet_valid_o && sweep_release == 0) begin
+        sweep_release = cycle;
+      end
+      if (quiet_valid_o) model_killed[quiet_slot_o] = 1'b0;
+      if (kill_valid_i) model_killed[kill_slot_i] = 1'b1;
+
+      case (sweep_state)
+        SweepSend: begin
+          sweep_cmd_valid <= 1'b1;
+          if (cmd_valid_i && cmd_ready_o) begin
+            sweep_cmd_valid  <= 1'b0;
+            sweep_kill_valid <= 1'b1;
+            sweep_kill_slot  <= RhSlotW'(SweepSlot);
+            sweep_kill_cycle = cycle + 1;
+            sweep_end        = cycle + 60;
+            if (sweep_check) sweep_release = sweep_kill_cycle + sweep_delay;
+            sweep_state <= SweepRun;
+          end
+        end
+        SweepRun: begin
+          sweep_kill_valid <= 1'b0;
+          if (sweep_check && longint'(cycle) + 1 == longint'(sweep_release) + sweep_offset) begin
+            sweep_kill_valid <= 1'b1;
+            sweep_kill_slot  <= RhSlotW'(sweep_second);
+          end
+          if (cycle == sweep_end) sweep_state <= SweepDone;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  task automatic sweep_trial(bit check, int offset, int unsigned second);
+    sweep_check    = check;
+    sweep_offset   = offset;
+    sweep_second   = second;
+    sweep_quiets   = 0;
+    sweep_expected = !check ? 1 : second == SweepSlot && offset <= 0 ? 1 : 2;
+    if (!check) sweep_release = 0;
+    sweep_cmd            = '0;
+    sweep_cmd.slot       = RhSlotW'(SweepSlot);
+    sweep_cmd.src_base   = RhAddrW'(64'h7000_0000);
+    sweep_cmd.run_log2   = RhRunLog2W'(4);
+    sweep_cmd.runs       = (RhRunW + 1)'(FanIn);
+    sweep_cmd.last_count = RhCountW'(16);
+    sweep_cmd.total      = RhCountW'(16 * FanIn);
+    @(posedge clk_i);
+    sweep_state = SweepSend;
+    while (sweep_state != SweepDone) @(posedge clk_i);
+    sweep_state = SweepIdle;
+    if (sweep_quiets != sweep_expected)
+      fail($sformatf(
+           "sweep offset %0d slot %0d: %0d quiet pulses, expected %0d",
+           offset,
+           second,
+           sweep_quiets,
+           sweep_expected
+           ));
+    foreach (model_killed[s])
+      if (model_killed[s]) fail($sformatf("sweep offset %0d: slot %0d never quiet", offset, s));
+    if (!check) begin
+      sweep_delay = sweep_release - sweep_kill_cycle;
+      $display("kill sweep: slot %0d released %0d cycles after its kill", SweepSlot, sweep_delay);
+    end
+  endtask
+
+  task automatic kill_sweep();
+    foreach (model_killed[s]) model_killed[s] = 1'b0;
+    sweep_active = 1'b1;
+    sweep_trial(1'b0, 0, SweepSlot);
+    if (sweep_delay < 2) fail("kill sweep: the slot is released too early");
+    for (int offset = -1; offset <= 1; offset++) begin
+      sweep_trial(1'b1, offset, SweepSlot);
+      sweep_trial(1'b1, offset, SweepOther);
+    end
+    sweep_active = 1'b0;
+  endtask
+
   // stimulus
   bit finished = 1'b0;
 
@@ -643,15 +781,15 @@ module tb_rh_fetch;
       run_requested[i] = 0;
       leaf_group[i]    = 0;
     end
-    kill_valid_i = 1'b0;
-    kill_slot_i  = '0;
-    cmd_i        = '0;
-    rd_rsp_i     = '0;
-    rd_data_i    = '0;
-    free_i       = '0;
-    row_req_i    = '0;
+    main_kill_valid = 1'b0;
+    main_kill_slot  = '0;
+    cmd_i           = '0;
+    rd_rsp_i        = '0;
+    rd_data_i       = '0;
+    free_i          = '0;
+    row_req_i       = '0;
 
-    base         = 64'h10_0000;
+    base            = 64'h10_0000;
     if (Scenario == ScenarioOneSmallRun) begin
       // every record of leaf 0 sorts first, the other leaves hold full buffers meanwhile
       add_group(1, FanIn, 8, 200, 48, base, 1'b1);
@@ -689,8 +827,8 @@ module tb_rh_fetch;
       // kill one group's slot once its command was taken and its merge has started
       if (Scenario == ScenarioKill && !kill_done && cmd_next > kill_group && merge_group == kill_group
           && records_merged > 40) begin
-        kill_valid_i <= 1'b1;
-        kill_slot_i  <= groups[kill_group].cmd.slot;
+        main_kill_valid <= 1'b1;
+        main_kill_slot  <= groups[kill_group].cmd.slot;
         kill_done    = 1'b1;
         kill_cycle   = cycle;
         groups[kill_group].killed = 1'b1;
@@ -711,7 +849,7 @@ module tb_rh_fetch;
           write_queue = kept;
         end
       end else begin
-        kill_valid_i <= 1'b0;
+        main_kill_valid <= 1'b0;
       end
       for (int unsigned i = 0; i < FanIn; i++) begin
         if (expect_blocks[i].size() != 0) finished = 1'b0;
@@ -727,6 +865,7 @@ module tb_rh_fetch;
       $fatal(1, "watchdog");
     end
     repeat (20) @(posedge clk_i);
+    if (Scenario == ScenarioKill) kill_sweep();
     if (Scenario == ScenarioRandom && prefetch_reads == 0)
       fail("no read of a later group before the merge reached it");
     if (errors != 0) $fatal(1, "FAIL tb_rh_fetch: %0d errors", errors);

@@ -536,16 +536,22 @@ module tb_rh_write;
   end
 
   // commands
-  int unsigned cmd_next = 0;
-  int unsigned check_next = 0;
+  int unsigned   cmd_next = 0;
+  bit            sweep_active = 1'b0;
+  bit            sweep_cmd_valid = 1'b0;
+  rh_group_cmd_t sweep_cmd;
+  int unsigned   check_next = 0;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       cmd_valid_i     <= 1'b0;
       check_cmd_valid <= 1'b0;
     end else begin
-      if (cmd_valid_i && cmd_ready_o) cmd_next++;
-      if (!(cmd_valid_i && !cmd_ready_o)) begin
+      if (cmd_valid_i && cmd_ready_o && !sweep_active) cmd_next++;
+      if (sweep_active) begin
+        cmd_valid_i <= sweep_cmd_valid;
+        cmd_i       <= sweep_cmd;
+      end else if (!(cmd_valid_i && !cmd_ready_o)) begin
         cmd_valid_i <= cmd_next < groups.size() && $urandom_range(0, 1) != 0;
         cmd_i       <= groups[cmd_next<groups.size()?cmd_next : 0].cmd;
       end
@@ -575,7 +581,9 @@ module tb_rh_write;
   int unsigned finals = 0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && rpt_valid_o) begin
+    if (rst_ni && rpt_valid_o && sweep_active) begin
+      fail($sformatf("report for slot %0d during the kill sweep", rpt_o.slot));
+    end else if (rst_ni && rpt_valid_o) begin
       group_t g;
       g = groups[reports];
       if (rpt_o.slot != g.cmd.slot || rpt_o.status != StatusOk)
@@ -643,7 +651,7 @@ module tb_rh_write;
   endfunction
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_ni && !sweep_active) begin
       if (quiet_valid) begin
         if (kills_pending[quiet_slot] == 0) begin
           fail($sformatf("quiet for slot %0d without a kill", quiet_slot));
@@ -681,13 +689,13 @@ module tb_rh_write;
     while (cmd_next <= index && cycle < start + 10000) @(posedge clk_i);
     repeat (delay) @(posedge clk_i);
     quiets_before = quiets;
-    kill_valid <= 1'b1;
-    kill_slot  <= RhSlotW'(slot);
+    main_kill_valid <= 1'b1;
+    main_kill_slot  <= RhSlotW'(slot);
     @(posedge clk_i);
     kill_cycle = cycle;
     killed_index = int'(index);
     group_killed[index] = 1'b1;
-    kill_valid <= 1'b0;
+    main_kill_valid <= 1'b0;
     start = cycle;
     while (quiets == quiets_before && cycle < start + 20000) @(posedge clk_i);
     if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", slot));
@@ -727,6 +735,137 @@ module tb_rh_write;
       fail($sformatf("group %0d after a kill of slot %0d never reported", index, slot));
   endtask
 
+  // kill sweep: a second kill one cycle before, in and one cycle after the quiet cycle of a first
+  // kill, of the same slot and of another; a reference trial gives the release cycle, and a slot is
+  // expected quiet in the first cycle it is killed, released and not killed again, lowest first
+  localparam int unsigned SweepSlot = 1;
+  localparam int unsigned SweepOther = 3;
+
+  typedef enum int {
+    SweepIdle,
+    SweepSend,
+    SweepRun,
+    SweepDone
+  } sweep_e;
+
+  sweep_e                        sweep_state = SweepIdle;
+  bit                            sweep_check;
+  int                            sweep_offset;
+  int unsigned                   sweep_second;
+  longint unsigned               sweep_release;
+  longint unsigned               sweep_delay;
+  longint unsigned               sweep_kill_cycle;
+  longint unsigned               sweep_end;
+  int unsigned                   sweep_quiets;
+  int unsigned                   sweep_expected;
+  bit                            sweep_kill_valid = 1'b0;
+  logic            [RhSlotW-1:0] sweep_kill_slot = '0;
+  bit                            main_kill_valid;
+  logic            [RhSlotW-1:0] main_kill_slot;
+  bit                            model_killed            [RhSlots];
+
+  assign kill_valid = main_kill_valid || sweep_kill_valid;
+  assign kill_slot  = sweep_kill_valid ? sweep_kill_slot : main_kill_slot;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && sweep_active) begin
+      int pick;
+      pick = -1;
+      for (int s = 0; s < RhSlots; s++) begin
+        if (pick < 0 && model_killed[s] && !(kill_valid && kill_slot == RhSlotW'(s))
+            && (s != SweepSlot || cycle >= sweep_release)) begin
+          pick = s;
+        end
+      end
+      if (quiet_valid) sweep_quiets++;
+      if (sweep_check && (quiet_valid != (pick >= 0) || quiet_valid && quiet_slot != RhSlotW'(pick)))
+        fail($sformatf(
+             "sweep offset %0d slot %0d: quiet %0d slot %0d in cycle %0d, expected %0d",
+             sweep_offset,
+             sweep_second,
+             quiet_valid,
+             quiet_slot,
+             cycle - sweep_kill_cycle,
+             pick
+             ));
+      if (!sweep_check && quiet_valid && sweep_release == 0) begin
+        sweep_release = cycle;
+      end
+      if (wr_req_valid_o) fail("write request during the kill sweep");
+      if (quiet_valid) model_killed[quiet_slot] = 1'b0;
+      if (kill_valid) model_killed[kill_slot] = 1'b1;
+
+      case (sweep_state)
+        SweepSend: begin
+          sweep_cmd_valid <= 1'b1;
+          if (cmd_valid_i && cmd_ready_o) begin
+            sweep_cmd_valid  <= 1'b0;
+            sweep_kill_valid <= 1'b1;
+            sweep_kill_slot  <= RhSlotW'(SweepSlot);
+            sweep_kill_cycle = cycle + 1;
+            sweep_end        = cycle + 60;
+            if (sweep_check) sweep_release = sweep_kill_cycle + sweep_delay;
+            sweep_state <= SweepRun;
+          end
+        end
+        SweepRun: begin
+          sweep_kill_valid <= 1'b0;
+          if (sweep_check && longint'(cycle) + 1 == longint'(sweep_release) + sweep_offset) begin
+            sweep_kill_valid <= 1'b1;
+            sweep_kill_slot  <= RhSlotW'(sweep_second);
+          end
+          if (cycle == sweep_end) sweep_state <= SweepDone;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  task automatic sweep_trial(bit check, int offset, int unsigned second);
+    sweep_check    = check;
+    sweep_offset   = offset;
+    sweep_second   = second;
+    sweep_quiets   = 0;
+    sweep_expected = !check ? 1 : second == SweepSlot && offset <= 0 ? 1 : 2;
+    if (!check) sweep_release = 0;
+    sweep_cmd          = '0;
+    sweep_cmd.slot     = RhSlotW'(SweepSlot);
+    sweep_cmd.total    = RhCountW'(64);
+    sweep_cmd.rec_code = 2'd1;
+    sweep_cmd.key_len  = 6'd24;
+    sweep_cmd.dst_base = RhAddrW'(64'h7000_0000);
+    @(posedge clk_i);
+    sweep_state = SweepSend;
+    while (sweep_state != SweepDone) @(posedge clk_i);
+    sweep_state = SweepIdle;
+    if (sweep_quiets != sweep_expected)
+      fail($sformatf(
+           "sweep offset %0d slot %0d: %0d quiet pulses, expected %0d",
+           offset,
+           second,
+           sweep_quiets,
+           sweep_expected
+           ));
+    foreach (model_killed[s])
+      if (model_killed[s]) fail($sformatf("sweep offset %0d: slot %0d never quiet", offset, s));
+    if (!check) begin
+      sweep_delay = sweep_release - sweep_kill_cycle;
+      $display("kill sweep: slot %0d released %0d cycles after its kill", SweepSlot, sweep_delay);
+    end
+  endtask
+
+  task automatic kill_sweep();
+    foreach (model_killed[s]) model_killed[s] = 1'b0;
+    sweep_active = 1'b1;
+    sweep_trial(1'b0, 0, SweepSlot);
+    if (sweep_delay < 2) fail("kill sweep: the slot is released too early");
+    for (int offset = -1; offset <= 1; offset++) begin
+      sweep_trial(1'b1, offset, SweepSlot);
+      sweep_trial(1'b1, offset, SweepOther);
+    end
+    sweep_active = 1'b0;
+  endtask
+
   // every written byte lies in_range a group's exact output range
   task automatic check_extents();
     foreach (out_mem[a]) begin
@@ -749,15 +888,15 @@ module tb_rh_write;
       bank_write[b] = 0;
       bank_free[b]  = 0;
     end
-    root_end_i    = 1'b0;
-    root_slot_i   = '0;
-    kill_valid    = 1'b0;
-    kill_slot     = '0;
-    kills_pending = '{default: 0};
-    root_recs_i   = '0;
-    cmd_i         = '0;
-    check_cmd     = '0;
-    dst           = 64'h4000_0000;
+    root_end_i      = 1'b0;
+    root_slot_i     = '0;
+    main_kill_valid = 1'b0;
+    main_kill_slot  = '0;
+    kills_pending   = '{default: 0};
+    root_recs_i     = '0;
+    cmd_i           = '0;
+    check_cmd       = '0;
+    dst             = 64'h4000_0000;
     for (int unsigned g = 0; g < Groups; g++) begin
       bit final_pass;
       int unsigned rec_bytes;
@@ -795,6 +934,7 @@ module tb_rh_write;
       if (quiets != KillTrials)
         fail($sformatf("%0d quiet pulses for %0d kills", quiets, KillTrials));
     end
+    kill_sweep();
     check_extents();
     begin
       longint unsigned final_records;
