@@ -88,6 +88,13 @@ A job then passes through three phases:
 
 Jobs overlap: while one job merges, the next one can run its front phase. The tree serves groups in the order ``rh_jobseq`` issues them. Commands and data tokens carry the slot, and each unit adopts a job's configuration when that job's first token reaches it. ``slot_key_len`` and ``slot_rec_code`` give the tree and the engines the settings of each live slot.
 
+Changeover
+~~~~~~~~~~
+
+No unit drains between the final pass of one job and the final pass of the next. ``rh_jobseq`` loads the next job's check command into its command register and sends that job's group commands at once. It does not wait for ``rh_check`` to take the check command, which happens only when ``rh_check`` has finished the previous job. A leaf starts the next job's run as soon as the previous job's run has issued its last burst, so the new records are already in the stream buffers when the previous job's end markers pass. A merge node forwards an end marker once both of its inputs hold one, and the next job's records follow directly. ``rh_write`` opens the new index list with a one-beat burst and does not wait for the previous job's write responses.
+
+The check command register holds one command. A third final pass therefore waits until ``rh_check`` has taken the second job's check command, that is until the first job's output has been checked.
+
 Run generation
 --------------
 

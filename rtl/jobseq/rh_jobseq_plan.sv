@@ -56,7 +56,6 @@ module rh_jobseq_plan
     IssIdle,
     IssPrepare,
     IssCheckSend,
-    IssCheckWait,
     IssLimit,
     IssSize,
     IssRuns,
@@ -288,6 +287,8 @@ module rh_jobseq_plan
           end
         end
 
+        // the group commands do not wait for rh_check to take this command, so the final pass
+        // starts while rh_check still checks the previous job's output
         IssCheckSend: begin
           if (!check_valid_q) begin
             check_valid_q        <= 1'b1;
@@ -296,13 +297,7 @@ module rh_jobseq_plan
             check_cmd_q.count    <= in_count_i[slot_q];
             check_cmd_q.checksum <= in_checksum_i[slot_q];
             check_cmd_q.key_len  <= key_len_q;
-            state_q              <= IssCheckWait;
-          end
-        end
-
-        IssCheckWait: begin
-          if (!check_valid_q) begin
-            state_q <= IssLimit;
+            state_q              <= IssLimit;
           end
         end
 

@@ -417,13 +417,40 @@ module tb_rh_jobseq;
     if (pass > 0 && job.writes_done[pass-1] != job.model.pass_groups[pass-1]) begin
       fail($sformatf("job %0d pass %0d before pass %0d was written", job.id, pass + 1, pass));
     end
-    if (command.final_pass && !job.check_seen) begin
-      fail($sformatf("job %0d final pass before its check command", job.id));
+    if (command.final_pass && unit == UnitWrite) begin
+      final_order.push_back(job);
+      match_check_order();
     end
     if (unit == UnitFetch) job.fetch_index++;
     else job.write_index++;
     status = injected(job, unit, index, detail);
     schedule(unit, job, pass, status, detail, 0, 0);
+  endtask
+
+  // rh_check serves its commands in order, so check commands follow the order of final passes;
+  // a killed job may leave one of the two out
+  job_c final_order[$];
+  job_c check_order[$];
+
+  task automatic match_check_order();
+    while (final_order.size() != 0 && check_order.size() != 0) begin
+      if (final_order[0] == check_order[0]) begin
+        void'(final_order.pop_front());
+        void'(check_order.pop_front());
+      end else if (final_order[0].cause_set) begin
+        void'(final_order.pop_front());
+      end else if (check_order[0].cause_set) begin
+        void'(check_order.pop_front());
+      end else begin
+        fail($sformatf(
+             "check command of job %0d out of the order of final passes, job %0d expected",
+             check_order[0].id,
+             final_order[0].id
+             ));
+        void'(final_order.pop_front());
+        void'(check_order.pop_front());
+      end
+    end
   endtask
 
   task automatic on_check(rh_check_cmd_t command);
@@ -438,6 +465,8 @@ module tb_rh_jobseq;
       return;
     end
     job.check_seen = 1'b1;
+    check_order.push_back(job);
+    match_check_order();
     expected = '0;
     expected.slot = job.slot;
     expected.enable = job.settings.check_enable;

@@ -477,6 +477,33 @@ task automatic test_four_in_flight();
   wait_all("four in flight");
 endtask
 
+// the next job's final pass goes out while rh_check has not yet taken the previous check command
+task automatic test_check_held();
+  job_c first;
+  job_c second;
+  bit   sent;
+  $display("test_check_held");
+  defaults();
+  ready_percent[UnitCheck] = 0;
+  first  = legal_job(200, 1'b0, 4, 8);
+  second = legal_job(300, 1'b1, 4, MaxKey < 20 ? MaxKey : 20);
+  submit(first);
+  submit(second);
+  sent = 1'b0;
+  for (int c = 0; c < 20000 && !sent; c++) begin
+    @(negedge clk);
+    if (first.model != null)
+      sent = first.fetch_index == first.model.groups.size()
+          && first.write_index == first.model.groups.size();
+  end
+  if (!sent) fail("final pass held back by a check command not taken");
+  if (first.check_seen) fail("check command taken while rh_check was not ready");
+  ready_percent[UnitCheck] = 70;
+  wait_all("check held");
+  expect_status(first, StatusOk, "check held");
+  expect_status(second, StatusOk, "check held");
+endtask
+
 task automatic test_globals();
   $display("test_globals");
   defaults();
@@ -815,6 +842,7 @@ initial begin
   if (selected("plan")) test_plan();
   if (selected("four_in_flight")) test_four_in_flight();
   if (selected("globals")) test_globals();
+  if (selected("check_held")) test_check_held();
   if (selected("abort_phases")) test_abort_phases();
   if (selected("abort_sweep")) test_abort_sweep();
   if (selected("errors")) test_errors();
