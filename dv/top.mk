@@ -17,6 +17,7 @@ TB_SRC := \
   dv/tb/rh_host_model.sv \
   dv/tb/rh_axi_mem_model.sv \
   dv/tb/rh_port_monitor.sv \
+  dv/tb/rh_tb_timeline.sv \
   dv/tb/tb_top.sv
 
 # warnings are the lint target's job, this build only has to run
