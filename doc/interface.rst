@@ -44,7 +44,7 @@ The top module is ``rh_top``. Every port is synchronous to ``clk_i``.
      - logic
      - Level interrupt, high while any enabled interrupt status bit is set.
 
-The request and response types are type parameters. ``rtl/common/rh_axi_typedef.svh`` holds the macros ``RH_AXI_TYPEDEF`` and ``RH_AXIL_TYPEDEF`` that build them. The AXI4 types must use a 48-bit address, an 8-bit ID and LANES x 128 data bits.
+The request and response types are type parameters. ``rtl/common/rh_axi_typedef.svh`` holds the macros ``RH_AXI_TYPEDEF`` and ``RH_AXIL_TYPEDEF`` that build them. The AXI4 types must use a 48-bit address, a 10-bit ID (``rh_pkg::RhAxiIdW``) and LANES x 128 data bits.
 
 Parameters
 ----------
@@ -74,11 +74,38 @@ Parameters
 AXI4 master behavior
 --------------------
 
-Every request is an INCR burst of full bus beats (AxSIZE is log2 of LANES x 16) with AxCACHE 0 and AxPROT 0. A burst never crosses a 4 KiB boundary and moves at most 1 KiB. Write strobes cover only the bytes that the block means to change. The ID is the issuing client in bits 7:6 (0 host, 1 extract, 2 fetch, 3 gather on reads, 0 host, 1 run generation, 2 writer, 3 gather on writes) and a client tag in bits 5:0. Responses with different IDs may return in any order. Beats of one ID must return in request order.
+Every request is an INCR burst of full bus beats (AxSIZE is log2 of LANES x 16) with AxCACHE 0 and AxPROT 0. A burst never crosses a 4 KiB boundary and moves at most 1 KiB. Write strobes cover only the bytes that the block means to change.
 
 RREADY and BREADY are high whenever the block is out of reset. Write data follows the order of the write addresses, and AWVALID is raised only when the whole burst's data is held inside the block. A W beat can reach the port before its AW, as AXI4 allows, so the memory system must accept write data ahead of the address. The block never issues a read and a write to the same address at the same time within one job, except as described under memory ordering below.
 
 While ``rst_ni`` is low, and at the first three rising clock edges at which it is sampled high, every VALID and READY output of the block is low. From the fourth such edge RREADY and BREADY are high, and an access started at any time after reset is served normally.
+
+AXI IDs
+~~~~~~~
+
+Every AR and AW carries a 10-bit ID made of three fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 9:8
+     - slot
+     - Job slot that owns the request, 0 to 3. Descriptor reads and completion writes belong to no job and carry 0.
+   * - 7:6
+     - client
+     - Issuing client. On reads 0 host, 1 extract, 2 fetch, 3 gather. On writes 0 host, 1 run generation, 2 writer, 3 gather.
+   * - 5:0
+     - tag
+     - Tag chosen by the client.
+
+Client 0 issues only descriptor reads and completion writes. Every request of clients 1 to 3 belongs to the job in the slot named by its slot field and lies inside that job's windows. A descriptor is accepted into the lowest-numbered free slot, and STATUS bits 7:4 show the busy slots.
+
+The memory system must return RID and BID equal to the ARID and AWID of the burst, as AXI4 requires. The block routes every response by its client and tag fields and ignores the slot field. Responses with different IDs may return in any order. Beats of one ID must return in request order.
+
+At any time, the bursts of one client that are outstanding on one channel pair (AR and R, or AW, W and B) all carry the same slot. A request of a client under a new slot is issued only after every earlier burst of that client has been answered, with its last R beat or its B, or locally after a window fault. This keeps the responses of one client and tag in request order, although their IDs differ in the slot field.
 
 Registers
 ---------

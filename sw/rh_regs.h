@@ -87,6 +87,27 @@
 #define RH_CPL_CHECK_ERROR        0x12u
 #define RH_CPL_ABORTED            0x13u
 
+/* AXI ID of memory requests, slot 0 and client 0 for rings */
+#define RH_AXI_ID_BITS         10
+#define RH_AXI_ID_TAG_SHIFT    0
+#define RH_AXI_ID_TAG_MASK     (0x3Fu << RH_AXI_ID_TAG_SHIFT)
+#define RH_AXI_ID_CLIENT_SHIFT 6
+#define RH_AXI_ID_CLIENT_MASK  (0x3u << RH_AXI_ID_CLIENT_SHIFT)
+#define RH_AXI_ID_SLOT_SHIFT   8
+#define RH_AXI_ID_SLOT_MASK    (0x3u << RH_AXI_ID_SLOT_SHIFT)
+#define RH_AXI_ID_TAG(id)      (((uint32_t)(id) & RH_AXI_ID_TAG_MASK) >> RH_AXI_ID_TAG_SHIFT)
+#define RH_AXI_ID_CLIENT(id)   (((uint32_t)(id) & RH_AXI_ID_CLIENT_MASK) >> RH_AXI_ID_CLIENT_SHIFT)
+#define RH_AXI_ID_SLOT(id)     (((uint32_t)(id) & RH_AXI_ID_SLOT_MASK) >> RH_AXI_ID_SLOT_SHIFT)
+
+/* AXI ID clients */
+#define RH_AXI_CLIENT_HOST     0u
+#define RH_AXI_RD_EXTRACT      1u
+#define RH_AXI_RD_FETCH        2u
+#define RH_AXI_RD_GATHER       3u
+#define RH_AXI_WR_RUNGEN       1u
+#define RH_AXI_WR_WRITER       2u
+#define RH_AXI_WR_GATHER       3u
+
 /* descriptor in host memory, 128 bytes, little-endian */
 struct rh_desc {
   uint32_t tag;
@@ -118,5 +139,8 @@ struct rh_cpl {
 
 _Static_assert(sizeof(struct rh_desc) == 128, "descriptor size");
 _Static_assert(sizeof(struct rh_cpl) == 32, "completion size");
+_Static_assert((RH_AXI_ID_TAG_MASK | RH_AXI_ID_CLIENT_MASK | RH_AXI_ID_SLOT_MASK) ==
+                   (1u << RH_AXI_ID_BITS) - 1u,
+               "AXI ID fields");
 
 #endif

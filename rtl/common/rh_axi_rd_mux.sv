@@ -46,9 +46,9 @@ module rh_axi_rd_mux
   } entry_t;
 
   typedef struct packed {
-    logic [RhAxiIdW-1:0] id;
-    logic [RhAddrW-1:0]  addr;
-    logic [7:0]          len;
+    rh_axi_id_t         id;
+    logic [RhAddrW-1:0] addr;
+    logic [7:0]         len;
   } ar_t;
 
   // detail unit numbers of the read clients
@@ -68,6 +68,10 @@ module rh_axi_rd_mux
   logic        [             Clients-1:0]                   arb_gnt;
   logic        [           RhClientW-1:0]                   arb_idx;
   logic                                                     arb_valid;
+  logic        [             Clients-1:0][OutstandingW-1:0] open_q;
+  logic        [             Clients-1:0][     RhSlotW-1:0] open_slot_q;
+  logic        [             Clients-1:0]                   slot_ok;
+  logic        [             Clients-1:0]                   answered;
 
   logic                                                     grant_valid_q;
   logic        [           RhClientW-1:0]                   grant_client_q;
@@ -100,8 +104,31 @@ module rh_axi_rd_mux
   logic        [                     7:0]                   local_count_q;
 
   // arbitration, only while the queue has room for every granted request
-  assign arb_req     = room_q ? req_valid_i : '0;
+  assign arb_req     = room_q ? req_valid_i & slot_ok : '0;
   assign req_ready_o = arb_gnt;
+
+  // A client changes slot only when all its bursts are answered. The slot is part of the AXI ID,
+  // so bursts of one client and tag under two slots could otherwise return out of order.
+  always_comb begin
+    for (int c = 0; c < Clients; c++) begin
+      slot_ok[c]  = open_q[c] == '0 || req_i[c].slot == open_slot_q[c];
+      answered[c] = rsp_valid_o[c] && rsp_o.last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= '0;
+      open_slot_q <= '0;
+    end else begin
+      for (int c = 0; c < Clients; c++) begin
+        open_q[c] <= open_q[c] + OutstandingW'(arb_gnt[c]) - OutstandingW'(answered[c]);
+        if (arb_gnt[c]) begin
+          open_slot_q[c] <= req_i[c].slot;
+        end
+      end
+    end
+  end
 
   rh_rr_arb #(
       .N(Clients)
@@ -198,7 +225,11 @@ module rh_axi_rd_mux
 
   // address issue
   assign ar_push = head_valid && head.allow;
-  assign ar_in   = '{id: {head.client, head.req.tag}, addr: head.req.addr, len: head.req.len};
+  assign ar_in = '{
+          id: '{slot: head.req.slot, client: head.client, tag: head.req.tag},
+          addr: head.req.addr,
+          len: head.req.len
+      };
 
   rh_skid #(
       .T(ar_t)
@@ -228,9 +259,9 @@ module rh_axi_rd_mux
     end
   end
 
-  // bursts in flight per client
+  // bursts in flight per client, the slot bits of RID unused
   assign r_fire   = axi_rsp_i.r_valid && r_ready_q;
-  assign r_client = axi_rsp_i.r.id[RhAxiIdW-1-:RhClientW];
+  assign r_client = axi_rsp_i.r.id[RhTagW+:RhClientW];
 
   always_comb begin
     for (int c = 0; c < Clients; c++) begin
@@ -315,6 +346,13 @@ module rh_axi_rd_mux
   end
 
   for (genvar c = 0; c < Clients; c++) begin : gen_client_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) answered[c] |-> open_q[c] != '0)
+    else $error("rh_axi_rd_mux: open count of client %0d underflows", c);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_ready_o[c] && open_q[c] != '0 |-> req_i[c].slot == open_slot_q[c])
+    else $error("rh_axi_rd_mux: client %0d granted another slot with bursts open", c);
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_o[c] && rsp_o.last |-> open_bursts_q[c] != '0)
     else $error("rh_axi_rd_mux: last beat for client %0d without an open burst", c);
@@ -336,6 +374,10 @@ module rh_axi_rd_mux
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) guard_valid |-> queue_ready)
   else $error("rh_axi_rd_mux: queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i[RdClientHost] |-> req_i[RdClientHost].slot == '0)
+  else $error("rh_axi_rd_mux: host request with a slot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o))
   else $error("rh_axi_rd_mux: response to two clients");

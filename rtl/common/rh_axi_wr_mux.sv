@@ -59,9 +59,9 @@ module rh_axi_wr_mux
   } order_t;
 
   typedef struct packed {
-    logic [RhAxiIdW-1:0] id;
-    logic [RhAddrW-1:0]  addr;
-    logic [7:0]          len;
+    rh_axi_id_t         id;
+    logic [RhAddrW-1:0] addr;
+    logic [7:0]         len;
   } aw_t;
 
   typedef struct packed {
@@ -87,6 +87,10 @@ module rh_axi_wr_mux
   logic        [             Clients-1:0]                   arb_gnt;
   logic        [           RhClientW-1:0]                   arb_idx;
   logic                                                     arb_valid;
+  logic        [             Clients-1:0][OutstandingW-1:0] open_q;
+  logic        [             Clients-1:0][     RhSlotW-1:0] open_slot_q;
+  logic        [             Clients-1:0]                   slot_ok;
+  logic        [             Clients-1:0]                   answered;
 
   logic                                                     grant_valid_q;
   logic        [           RhClientW-1:0]                   grant_client_q;
@@ -133,8 +137,31 @@ module rh_axi_wr_mux
   logic        [             Clients-1:0][OutstandingW-1:0] pending_q;
 
   // arbitration, only while the queue has room for every granted request
-  assign arb_req     = room_q ? req_valid_i : '0;
+  assign arb_req     = room_q ? req_valid_i & slot_ok : '0;
   assign req_ready_o = arb_gnt;
+
+  // A client changes slot only when all its bursts are answered. The slot is part of the AXI ID,
+  // so bursts of one client and tag under two slots could otherwise return out of order.
+  always_comb begin
+    for (int c = 0; c < Clients; c++) begin
+      slot_ok[c]  = open_q[c] == '0 || req_i[c].slot == open_slot_q[c];
+      answered[c] = rsp_valid_o[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= '0;
+      open_slot_q <= '0;
+    end else begin
+      for (int c = 0; c < Clients; c++) begin
+        open_q[c] <= open_q[c] + OutstandingW'(arb_gnt[c]) - OutstandingW'(answered[c]);
+        if (arb_gnt[c]) begin
+          open_slot_q[c] <= req_i[c].slot;
+        end
+      end
+    end
+  end
 
   rh_rr_arb #(
       .N(Clients)
@@ -231,11 +258,15 @@ module rh_axi_wr_mux
 
   // A rejected burst gets a write order entry but no AW, so its data is drained
   // locally and never reaches the port.
-  assign head_pop   = head_valid && order_ready && (aw_ready || !head.allow);
-  assign aw_push    = head_valid && head.allow && order_ready;
+  assign head_pop = head_valid && order_ready && (aw_ready || !head.allow);
+  assign aw_push = head_valid && head.allow && order_ready;
   assign order_push = head_pop;
-  assign aw_in      = '{id: {head.client, head.req.tag}, addr: head.req.addr, len: head.req.len};
-  assign order_in   = '{client: head.client, tag: head.req.tag, drop: !head.allow};
+  assign aw_in = '{
+          id: '{slot: head.req.slot, client: head.client, tag: head.req.tag},
+          addr: head.req.addr,
+          len: head.req.len
+      };
+  assign order_in = '{client: head.client, tag: head.req.tag, drop: !head.allow};
 
   rh_skid #(
       .T(aw_t)
@@ -311,9 +342,9 @@ module rh_axi_wr_mux
     end
   end
 
-  // bursts waiting for B per client
+  // bursts waiting for B per client, the slot bits of BID unused
   assign b_fire   = axi_rsp_i.b_valid && b_ready_q;
-  assign b_client = axi_rsp_i.b.id[RhAxiIdW-1-:RhClientW];
+  assign b_client = axi_rsp_i.b.id[RhTagW+:RhClientW];
 
   always_comb begin
     for (int c = 0; c < Clients; c++) begin
@@ -398,6 +429,13 @@ module rh_axi_wr_mux
   end
 
   for (genvar c = 0; c < Clients; c++) begin : gen_client_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) answered[c] |-> open_q[c] != '0)
+    else $error("rh_axi_wr_mux: open count of client %0d underflows", c);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_ready_o[c] && open_q[c] != '0 |-> req_i[c].slot == open_slot_q[c])
+    else $error("rh_axi_wr_mux: client %0d granted another slot with bursts open", c);
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_o[c] |-> open_bursts_q[c] != '0)
     else $error("rh_axi_wr_mux: response for client %0d without an open burst", c);
@@ -438,6 +476,10 @@ module rh_axi_wr_mux
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_push |-> order_ready)
   else $error("rh_axi_wr_mux: order queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i[WrClientHost] |-> req_i[WrClientHost].slot == '0)
+  else $error("rh_axi_wr_mux: host request with a slot");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o))
   else $error("rh_axi_wr_mux: response to two clients");

@@ -34,7 +34,7 @@ package rh_pkg;
   localparam int unsigned RhWindows = 5;
   localparam int unsigned RhTagW = 6;
   localparam int unsigned RhClientW = 2;
-  localparam int unsigned RhAxiIdW = RhClientW + RhTagW;
+  localparam int unsigned RhAxiIdW = RhSlotW + RhClientW + RhTagW;
   localparam int unsigned RhMaxBurstBytes = 1024;
   localparam int unsigned RhDescBytes = 128;
   localparam int unsigned RhCplBytes = 32;
@@ -87,6 +87,13 @@ package rh_pkg;
     WrClientWrite  = 2'd2,
     WrClientGather = 2'd3
   } rh_wr_client_e;
+
+  // axi id fields, slot 0 for host requests
+  typedef struct packed {
+    logic [RhSlotW-1:0]   slot;
+    logic [RhClientW-1:0] client;
+    logic [RhTagW-1:0]    tag;
+  } rh_axi_id_t;
 
   // axi response codes
   localparam logic [1:0] AxiRespOkay = 2'b00;

@@ -154,6 +154,10 @@ module tb_rh_axi_mux
   bit               marker_seen;
   int               rd_done_count;
   int               wr_done_count;
+  int               slot_now      [      2] [  Clients];
+  int               port_open     [      2] [  Clients];
+  int               port_slot     [      2] [  Clients];
+  int               slot_changes;
 
   // memory model state
   mem_burst_c       mem_rd        [      $];
@@ -208,6 +212,41 @@ module tb_rh_axi_mux
     return 1'b0;
   endfunction
 
+  // a client stays on one slot for a while, as a unit does for one job
+  function automatic int pick_slot(bit write, int client);
+    if (client == 0) return 0;
+    if ($urandom_range(0, 7) == 0) slot_now[write][client] = $urandom_range(0, RhSlots - 1);
+    return slot_now[write][client];
+  endfunction
+
+  // AXI ID fields as the interface specification lays them out
+  function automatic int id_client(int id);
+    return (id >> RhTagW) & ((1 << RhClientW) - 1);
+  endfunction
+
+  function automatic int id_slot(int id);
+    return id >> (RhTagW + RhClientW);
+  endfunction
+
+  // the bursts of one client open at the port all carry one slot
+  function automatic void port_issue(bit write, int id);
+    int c;
+    c = id_client(id);
+    if (port_open[write][c] != 0 && port_slot[write][c] != id_slot(id))
+      fail($sformatf(
+           "%s client %0d sent slot %0d while slot %0d bursts are open",
+           write ? "AW" : "AR",
+           c,
+           id_slot(
+               id
+           ),
+           port_slot[write][c]
+           ));
+    if (port_open[write][c] == 0 && port_slot[write][c] != id_slot(id)) slot_changes++;
+    port_open[write][c]++;
+    port_slot[write][c] = id_slot(id);
+  endfunction
+
   function automatic beat_t random_beat();
     beat_t b;
     for (int i = 0; i < BeatBits / 32; i++) b[i*32+:32] = $urandom;
@@ -252,7 +291,7 @@ module tb_rh_axi_mux
     longint limit;
     b        = new();
     b.client = client;
-    b.slot   = $urandom_range(0, RhSlots - 1);
+    b.slot   = pick_slot(1'b0, client);
     b.tag    = $urandom_range(0, 3);
     b.len    = $urandom_range(0, MaxBeats - 1);
     w        = $urandom_range(0, RhWindows - 1);
@@ -281,7 +320,7 @@ module tb_rh_axi_mux
     longint limit;
     b        = new();
     b.client = client;
-    b.slot   = $urandom_range(0, RhSlots - 1);
+    b.slot   = pick_slot(1'b1, client);
     b.tag    = $urandom_range(0, 3);
     b.len    = $urandom_range(0, MaxBeats - 1);
     w        = $urandom_range(0, RhWindows - 1);
@@ -363,6 +402,11 @@ module tb_rh_axi_mux
     w_cur_strb.delete();
     mem.delete();
     ref_mem.delete();
+    for (int d = 0; d < 2; d++)
+      for (int c = 0; c < Clients; c++) begin
+        port_open[d][c] = 0;
+        port_slot[d][c] = 0;
+      end
   endtask
 
   // clients drive requests and data, at the clock edge with nonblocking updates
@@ -549,7 +593,8 @@ module tb_rh_axi_mux
         m.due = cycle + longint'($urandom_range(1, max_latency));
         m.resp = bad_page(m.addr) ? AxiRespSlverr : AxiRespOkay;
         mem_rd.push_back(m);
-        c = m.id >> RhTagW;
+        c = id_client(m.id);
+        port_issue(1'b0, m.id);
         if (rd_axi_req.ar.size != 3'($clog2(BeatBytes)) || rd_axi_req.ar.burst != 2'b01)
           fail("AR size or burst wrong");
         if (rd_port[c].size() == 0) begin
@@ -557,14 +602,15 @@ module tb_rh_axi_mux
         end else begin
           burst_c b;
           b = rd_port[c].pop_front();
-          if (b.addr != m.addr || b.len != m.len || b.tag != (m.id & 63))
+          if (b.addr != m.addr || b.len != m.len || b.tag != (m.id & 63) || b.slot != id_slot(m.id))
             fail($sformatf(
-                 "AR %h len %0d id %h, expected %h len %0d tag %0d",
+                 "AR %h len %0d id %h, expected %h len %0d slot %0d tag %0d",
                  m.addr,
                  m.len,
                  m.id,
                  b.addr,
                  b.len,
+                 b.slot,
                  b.tag
                  ));
         end
@@ -575,8 +621,8 @@ module tb_rh_axi_mux
       if (rd_axi_rsp.r_valid && !rd_axi_req.r_ready) fail("RREADY low while R is valid");
       begin
         automatic int pick[$];
-        bit seen[256];
-        for (int i = 0; i < 256; i++) seen[i] = 1'b0;
+        bit seen[1 << RhAxiIdW];
+        for (int i = 0; i < (1 << RhAxiIdW); i++) seen[i] = 1'b0;
         for (int i = 0; i < mem_rd.size(); i++) begin
           if (!seen[mem_rd[i].id] && mem_rd[i].due <= cycle) pick.push_back(i);
           seen[mem_rd[i].id] = 1'b1;
@@ -597,8 +643,12 @@ module tb_rh_axi_mux
           resp = m.resp;
           last = m.beat == m.len;
           if (resp != AxiRespOkay) data = random_beat();
-          if (last) mem_rd.delete(i);
-          else m.beat++;
+          if (last) begin
+            mem_rd.delete(i);
+            port_open[0][id_client(m.id)]--;
+          end else begin
+            m.beat++;
+          end
           rd_axi_rsp.r_valid <= 1'b1;
           rd_axi_rsp.r.id    <= id;
           rd_axi_rsp.r.data  <= data;
@@ -616,6 +666,7 @@ module tb_rh_axi_mux
         m.len = int'(wr_axi_req.aw.len);
         if (wr_axi_req.aw.size != 3'($clog2(BeatBytes)) || wr_axi_req.aw.burst != 2'b01)
           fail("AW size or burst wrong");
+        port_issue(1'b1, m.id);
         mem_aw.push_back(m);
       end
       wr_axi_rsp.aw_ready <= $urandom_range(0, 99) < aw_ready_pct;
@@ -642,7 +693,7 @@ module tb_rh_axi_mux
         m    = mem_aw.pop_front();
         data = mem_w_data.pop_front();
         strb = mem_w_strb.pop_front();
-        c    = m.id >> RhTagW;
+        c    = id_client(m.id);
         if (data.size() != m.len + 1)
           fail($sformatf("W burst of %0d beats for AW %h len %0d", data.size(), m.addr, m.len));
         if (wr_port[c].size() == 0) begin
@@ -650,14 +701,15 @@ module tb_rh_axi_mux
         end else begin
           burst_c b;
           b = wr_port[c].pop_front();
-          if (b.addr != m.addr || b.len != m.len || b.tag != (m.id & 63))
+          if (b.addr != m.addr || b.len != m.len || b.tag != (m.id & 63) || b.slot != id_slot(m.id))
             fail($sformatf(
-                 "AW %h len %0d id %h, expected %h len %0d tag %0d",
+                 "AW %h len %0d id %h, expected %h len %0d slot %0d tag %0d",
                  m.addr,
                  m.len,
                  m.id,
                  b.addr,
                  b.len,
+                 b.slot,
                  b.tag
                  ));
           for (int i = 0; i < data.size() && i <= b.len; i++) begin
@@ -681,8 +733,8 @@ module tb_rh_axi_mux
       if (wr_axi_rsp.b_valid && !wr_axi_req.b_ready) fail("BREADY low while B is valid");
       begin
         automatic int pick[$];
-        bit seen[256];
-        for (int i = 0; i < 256; i++) seen[i] = 1'b0;
+        bit seen[1 << RhAxiIdW];
+        for (int i = 0; i < (1 << RhAxiIdW); i++) seen[i] = 1'b0;
         for (int i = 0; i < mem_wr.size(); i++) begin
           if (!seen[mem_wr[i].id] && mem_wr[i].due <= cycle) pick.push_back(i);
           seen[mem_wr[i].id] = 1'b1;
@@ -695,6 +747,7 @@ module tb_rh_axi_mux
           i    = pick[$urandom_range(0, pick.size() - 1)];
           id   = RhAxiIdW'(mem_wr[i].id);
           resp = mem_wr[i].resp;
+          port_open[1][id_client(mem_wr[i].id)]--;
           mem_wr.delete(i);
           wr_axi_rsp.b_valid <= 1'b1;
           wr_axi_rsp.b.id    <= id;
@@ -809,6 +862,8 @@ module tb_rh_axi_mux
     max_latency   = 40;
     rd_done_count = 0;
     wr_done_count = 0;
+    slot_changes  = 0;
+    for (int d = 0; d < 2; d++) for (int c = 0; c < Clients; c++) slot_now[d][c] = 0;
     clear_state();
     set_windows(64'h1_0000_0000);
 
@@ -928,8 +983,10 @@ module tb_rh_axi_mux
     check_phase("after reset");
 
     if (!rd_idle || !wr_idle) fail("muxes not idle at the end");
+    if (slot_changes < 20) fail($sformatf("only %0d slot changes at the port", slot_changes));
     if (errors == 0 && checks > 100) begin
-      $display("PASS tb_rh_axi_mux lanes %0d: %0d checks", Lanes, checks);
+      $display("PASS tb_rh_axi_mux lanes %0d: %0d checks, %0d slot changes at the port", Lanes,
+               checks, slot_changes);
     end else begin
       $display("FAIL tb_rh_axi_mux lanes %0d: %0d errors, %0d checks", Lanes, errors, checks);
     end
