@@ -103,7 +103,7 @@ Every AR and AW carries a 10-bit ID made of three fields.
 
 Client 0 issues only descriptor reads and completion writes. Every request of clients 1 to 3 belongs to the job in the slot named by its slot field and lies inside that job's windows. A descriptor is accepted into the lowest-numbered free slot, and STATUS bits 7:4 show the busy slots.
 
-The memory system must return RID and BID equal to the ARID and AWID of the burst, as AXI4 requires. The block routes every response by its client and tag fields and ignores the slot field. Responses with different IDs may return in any order. Beats of one ID must return in request order.
+The memory system must return RID and BID equal to the ARID and AWID of the burst, as AXI4 requires. The block routes every response by its client and tag fields and ignores the slot field. Responses with different IDs may return in any order. Beats of one ID must return in request order. Read data of different IDs may be interleaved beat by beat, as AXI4 allows, and every read client takes interleaved data.
 
 At any time, the bursts of one client that are outstanding on one channel pair (AR and R, or AW, W and B) all carry the same slot. A request of a client under a new slot is issued only after every earlier burst of that client has been answered, with its last R beat or its B, or locally after a window fault. This keeps the responses of one client and tag in request order, although their IDs differ in the slot field.
 
