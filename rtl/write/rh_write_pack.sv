@@ -33,7 +33,7 @@ module rh_write_pack
     output logic        [ Cfg.lanes*16-1:0] wr_strb_o,
     output logic                            wr_data_last_o,
     input  logic                            wr_rsp_valid_i,
-    // one tag, so only the response code is read
+    // the tag holds only the group
     // verilator lint_off UNUSEDSIGNAL
     input  rh_wr_rsp_t                      wr_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -272,11 +272,10 @@ module rh_write_pack
   logic                      aw_skip;
   logic                      aw_fire;
   logic                      w_in_ready;
-  logic                      b_in_ready;
   wdesc_t                    w_push_desc;
 
   assign aw_skip = aw_head_valid && killed_i[aw_head.slot] && w_in_ready;
-  assign wr_req_valid_o = aw_head_valid && !killed_i[aw_head.slot] && w_in_ready && b_in_ready
+  assign wr_req_valid_o = aw_head_valid && !killed_i[aw_head.slot] && w_in_ready
                           && outstanding_q != OutstandingW'(RhWrBursts);
   assign aw_fire = wr_req_valid_o && wr_req_ready_i;
   assign aw_head_pop = aw_fire || aw_skip;
@@ -286,7 +285,7 @@ module rh_write_pack
     wr_req_o.slot = aw_head.slot;
     wr_req_o.addr = aw_head.addr;
     wr_req_o.len  = aw_head.len;
-    wr_req_o.tag  = '0;
+    wr_req_o.tag  = RhTagW'(aw_head.group);
   end
 
   assign w_push_desc  = '{len: aw_head.len, skip: aw_skip};
@@ -336,29 +335,10 @@ module rh_write_pack
     end
   end
 
-  // response channel, one tag so responses return in order
-  logic              b_head_valid;
-  logic [GroupW-1:0] b_head;
-
-  rh_fifo #(
-      .T    (logic [GroupW-1:0]),
-      .Depth(RhWrBursts)
-  ) u_b (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (aw_fire),
-      .in_ready_o (b_in_ready),
-      .in_data_i  (aw_head.group),
-      .out_valid_o(b_head_valid),
-      .out_ready_i(wr_rsp_valid_i),
-      .out_data_o (b_head),
-      // verilator lint_off PINCONNECTEMPTY
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
+  // each burst carries its group in the tag, so responses of different groups may return in any
+  // order
   assign done_valid_o = wr_rsp_valid_i;
-  assign done_group_o = b_head;
+  assign done_group_o = wr_rsp_i.tag[GroupW-1:0];
   assign done_resp_o  = wr_rsp_i.resp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -398,7 +378,7 @@ module rh_write_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q <= OutstandingW'(RhWrBursts))
   else $error("rh_write_pack: too many bursts outstanding");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> b_head_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> outstanding_q != '0)
   else $error("rh_write_pack: response without a burst");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

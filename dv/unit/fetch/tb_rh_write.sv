@@ -154,18 +154,20 @@ module tb_rh_write;
     longint unsigned out_bytes;
   } group_t;
 
-  group_t          groups       [                      $];
-  bit              group_killed [int];
-  longint unsigned loaded_at    [logic                     [31:0]];
-  int unsigned     group_pending[Groups + 2 * KillTrials];
-  int              b_group      [                      $];
+  group_t          groups                  [                      $];
+  bit              group_killed            [int];
+  longint unsigned loaded_at               [logic                     [31:0]];
+  int unsigned     group_pending           [Groups + 2 * KillTrials];
+  int              b_group                 [                      $];
+  int              b_tag                   [                      $];
+  int unsigned     responses_overtaken = 0;
 
   // behavioral stream buffers, absolute granule positions
-  byte unsigned    buffer       [                  Banks]          [256] [16];
-  longint unsigned bank_write   [                  Banks];
-  longint unsigned bank_free    [                  Banks];
-  rec_t            load_queue   [                  Banks]          [  $];
-  rec_t            free_expect  [                  Banks]          [  $];
+  byte unsigned    buffer                  [                  Banks]          [256] [16];
+  longint unsigned bank_write              [                  Banks];
+  longint unsigned bank_free               [                  Banks];
+  rec_t            load_queue              [                  Banks]          [  $];
+  rec_t            free_expect             [                  Banks]          [  $];
 
   function automatic bit rec_before(rec_t a, rec_t b, int unsigned key_len);
     for (int unsigned i = 0; i < key_len; i++) begin
@@ -494,6 +496,7 @@ module tb_rh_write;
           end
           group_pending[owner]++;
           b_group.push_back(owner);
+          b_tag.push_back(int'(wr_req_o.tag));
         end
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
@@ -521,14 +524,24 @@ module tb_rh_write;
           end
         end
       end
+      // the first due response whose tag has no older burst waiting, so tags overtake each other
       wr_rsp_valid_i <= 1'b0;
-      if (b_due.size() != 0 && b_due[0] <= cycle) begin
-        void'(b_due.pop_front());
-        group_pending[b_group.pop_front()]--;
-        wr_rsp_valid_i <= 1'b1;
-        wr_rsp_i.resp  <= AxiRespOkay;
-        wr_rsp_i.tag   <= '0;
-        outstanding--;
+      for (int k = 0; k < b_due.size(); k++) begin
+        bit older;
+        older = 1'b0;
+        for (int j = 0; j < k; j++) if (b_tag[j] == b_tag[k]) older = 1'b1;
+        if (!older && b_due[k] <= cycle) begin
+          group_pending[b_group[k]]--;
+          wr_rsp_valid_i <= 1'b1;
+          wr_rsp_i.resp  <= AxiRespOkay;
+          wr_rsp_i.tag   <= RhTagW'(b_tag[k]);
+          b_due.delete(k);
+          b_group.delete(k);
+          b_tag.delete(k);
+          outstanding--;
+          if (k != 0) responses_overtaken++;
+          break;
+        end
       end
       wr_req_ready_i  <= $urandom_range(0, 3) != 0;
       wr_data_ready_i <= $urandom_range(0, 4) != 0;
@@ -948,10 +961,11 @@ module tb_rh_write;
         fail($sformatf("bank %0d: %0d records never freed", b, free_expect[b].size()));
     end
     repeat (10) @(posedge clk_i);
+    if (responses_overtaken == 0) fail("no write response overtook an older one");
     if (errors != 0) $fatal(1, "FAIL tb_rh_write: %0d errors", errors);
     $display(
-        "PASS tb_rh_write lanes %0d: %0d groups, %0d frees, %0d row reads, max %0d bursts outstanding",
-        Lanes, groups.size(), frees, row_reads, max_outstanding);
+        "PASS tb_rh_write lanes %0d: %0d groups, %0d frees, %0d row reads, max %0d bursts outstanding, %0d responses out of order",
+        Lanes, groups.size(), frees, row_reads, max_outstanding, responses_overtaken);
     $finish;
   end
 
