@@ -191,6 +191,8 @@ module rh_fetch_leaf
   logic [   BurstW-1:0] burst;
   logic                 starved;
   logic                 fresh;
+  logic [  RhSlotW-1:0] flight_slot_q;
+  logic                 slot_clear;
 
   assign iss_killed = killed_i[ri_q[iss_entry_q].slot];
   assign start_run  = !iss_active_q && dq_valid_q[0] && !killed_i[dq_q[0].slot] && !ri_full;
@@ -205,7 +207,7 @@ module rh_fetch_leaf
     burst       = 32'(room) < 32'(full_burst) ? BurstW'(room) : full_burst;
   end
 
-  assign elig_o        = iss_active_q && !iss_killed && room != '0
+  assign elig_o        = iss_active_q && !iss_killed && room != '0 && slot_clear
                          && (32'(room) >= 32'(full_burst) || starved);
   assign burst_beats_o = burst;
   assign burst_addr_o = iss_addr_q;
@@ -438,6 +440,10 @@ module rh_fetch_leaf
     end
   end
 
+  // bursts of two slots carry different AXI IDs and may return out of order, so a run of a new
+  // slot issues only once the leaf has no burst in flight
+  assign slot_clear = inflight_q == '0 || flight_slot_q == ri_q[iss_entry_q].slot;
+
   assign starved = rq_rd_q == commit_row && !rd_pending_q && stage_count == '0 && inflight_q == '0;
   assign fresh = !(rx_valid && rx_entry == iss_entry_q && got_any_q);
   assign starved_o = starved && iss_active_q && !iss_killed && room != '0;
@@ -472,6 +478,7 @@ module rh_fetch_leaf
       last_prefix_q    <= '0;
       got_any_q        <= 1'b0;
       inflight_q       <= '0;
+      flight_slot_q    <= '0;
       rq_rd_q          <= '0;
       rd_pending_q     <= 1'b0;
       rd_pad_q         <= '0;
@@ -484,6 +491,9 @@ module rh_fetch_leaf
                           - InflightW'(beat_valid_i && beat_last_i && rx_entry == RunIdxW'(e));
       end
       inflight_q <= inflight_q + InflightW'(issue_i) - InflightW'(beat_valid_i && beat_last_i);
+      if (issue_i) begin
+        flight_slot_q <= ri_q[iss_entry_q].slot;
+      end
 
       // new run
       if (start_run) begin

@@ -307,6 +307,14 @@ module tb_rh_fetch;
           end
         end
         if (groups[b.group].cmd.slot != rd_req_o.slot) fail("request slot differs from its group");
+        // the slot is part of the AXI ID, so one leaf never has bursts of two slots in flight
+        foreach (tag_queue[leaf][k])
+        if (groups[tag_queue[leaf][k].group].cmd.slot != rd_req_o.slot)
+          fail($sformatf(
+               "leaf %0d reads for slot %0d with a burst of another slot in flight",
+               leaf,
+               rd_req_o.slot
+               ));
         b.addr = addr;
         b.beats = int'(rd_req_o.len) + 1;
         b.sent = 0;
