@@ -31,7 +31,9 @@ module rh_tb_timeline
     input logic        wr_req_ready_i,
     input rh_mem_req_t wr_req_i,
     input logic        wr_data_valid_i,
-    input logic        wr_data_ready_i
+    input logic        wr_data_ready_i,
+    input logic        wr_rsp_valid_i,
+    input rh_wr_rsp_t  wr_rsp_i
 );
 
   import rh_tb_pkg::cycle;
@@ -43,9 +45,11 @@ module rh_tb_timeline
     EvFetchCmd,
     EvWriteCmd,
     EvCheckCmd,
+    EvReadRequest,
     EvReadBurst,
     EvBufferBeat,
     EvRootRecord,
+    EvAwRequest,
     EvAw,
     EvW,
     Events
@@ -57,6 +61,7 @@ module rh_tb_timeline
   longint last_end_q[RhSlots];
   longint last_aw_q[RhSlots];
   longint last_w_q[RhSlots];
+  longint last_b_q[RhSlots];
   longint leaf_first_q[RhSlots][FanIn];
   longint leaf_last_q[RhSlots][FanIn];
   longint check_pending_q[RhSlots];
@@ -66,6 +71,7 @@ module rh_tb_timeline
   int unsigned burst_slot_q[FanIn][$];
   int unsigned aw_slot_q[$];
   int unsigned aw_beats_q[$];
+  int unsigned tag_slot_q[int unsigned];
   int unsigned w_beat_q;
 
   int last_final_slot_q;
@@ -75,10 +81,12 @@ module rh_tb_timeline
       EvFetchCmd: return "group command taken by rh_fetch";
       EvWriteCmd: return "group command taken by rh_write";
       EvCheckCmd: return "check command taken by rh_check";
-      EvReadBurst: return "first read burst";
+      EvReadRequest: return "first read burst requested";
+      EvReadBurst: return "first read burst granted";
       EvBufferBeat: return "first beat into a stream buffer";
       EvRootRecord: return "first record at the root";
-      EvAw: return "first AW of rh_write";
+      EvAwRequest: return "first AW of rh_write requested";
+      EvAw: return "first AW of rh_write granted";
       default: return "first W beat of rh_write";
     endcase
   endfunction
@@ -96,6 +104,7 @@ module rh_tb_timeline
     last_end_q[slot]  = Never;
     last_aw_q[slot]   = Never;
     last_w_q[slot]    = Never;
+    last_b_q[slot]    = Never;
     for (int unsigned l = 0; l < FanIn; l++) begin
       leaf_first_q[slot][l] = Never;
       leaf_last_q[slot][l]  = Never;
@@ -116,6 +125,7 @@ module rh_tb_timeline
     line("last read burst of the old job", last_read_q[from], origin);
     line("end marker of the old job at the root", last_end_q[from], origin);
     line("last AW of the old job", last_aw_q[from], origin);
+    line("last write response of the old job", last_b_q[from], origin);
     for (int e = 0; e < Events; e++) line(event_name(event_e'(e)), first_q[to][e], origin);
     for (int unsigned l = 0; l < FanIn; l++) begin
       if (leaf_first_q[to][l] != Never && leaf_last_q[from][l] != Never
@@ -144,6 +154,7 @@ module rh_tb_timeline
       foreach (burst_slot_q[l]) burst_slot_q[l].delete();
       aw_slot_q.delete();
       aw_beats_q.delete();
+      tag_slot_q.delete();
       w_beat_q = 0;
       last_final_slot_q = -1;
     end else begin
@@ -169,6 +180,10 @@ module rh_tb_timeline
       end
 
       // reads; a leaf has one ID, so its bursts return in order
+      // a request waits at the multiplexer while its client has bursts of another slot open
+      if (rd_req_valid_i) note(rd_req_i.slot, EvReadRequest);
+      if (wr_req_valid_i) note(wr_req_i.slot, EvAwRequest);
+
       if (rd_req_valid_i && rd_req_ready_i) begin
         automatic int unsigned leaf = int'(rd_req_i.tag) % FanIn;
         burst_slot_q[leaf].push_back(rd_req_i.slot);
@@ -201,8 +216,13 @@ module rh_tb_timeline
       if (wr_req_valid_i && wr_req_ready_i) begin
         aw_slot_q.push_back(wr_req_i.slot);
         aw_beats_q.push_back(int'(wr_req_i.len) + 1);
+        tag_slot_q[int'(wr_req_i.tag)] = wr_req_i.slot;
         note(wr_req_i.slot, EvAw);
         if (final_q[wr_req_i.slot]) last_aw_q[wr_req_i.slot] = longint'(cycle);
+      end
+      if (wr_rsp_valid_i && tag_slot_q.exists(int'(wr_rsp_i.tag))) begin
+        automatic int unsigned slot = tag_slot_q[int'(wr_rsp_i.tag)];
+        if (final_q[slot]) last_b_q[slot] = longint'(cycle);
       end
       if (wr_data_valid_i && wr_data_ready_i && aw_slot_q.size() != 0) begin
         automatic int unsigned slot = aw_slot_q[0];
@@ -255,5 +275,7 @@ bind rh_top rh_tb_timeline #(
     .wr_req_ready_i   (wr_req_ready[WrClientWrite]),
     .wr_req_i         (wr_req[WrClientWrite]),
     .wr_data_valid_i  (wr_data_valid[WrClientWrite]),
-    .wr_data_ready_i  (wr_data_ready[WrClientWrite])
+    .wr_data_ready_i  (wr_data_ready[WrClientWrite]),
+    .wr_rsp_valid_i   (wr_rsp_valid[WrClientWrite]),
+    .wr_rsp_i         (wr_rsp)
 );
