@@ -465,15 +465,40 @@ module rh_fetch
     end
   end
 
-  // row port data, two cycles after the grant
-  logic [NPorts-1:0][LeafW-1:0] port_bank_q;
-  logic [NPorts-1:0]            port_parity_q;
+  // row port data, two cycles after the grant; the source is decoded one-hot in the grant cycle,
+  // so the cycle after it holds only an and-or select over groups of eight leaves
+  localparam int unsigned GroupLeaves = FanIn < 8 ? FanIn : 8;
+  localparam int unsigned LeafGroups = FanIn / GroupLeaves;
+
+  logic [NPorts-1:0][     FanIn-1:0][         1:0] port_pick_q;
+  logic [NPorts-1:0][LeafGroups-1:0][BeatBits-1:0] port_group_data;
+  logic [NPorts-1:0][  BeatBits-1:0]               port_data;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NPorts; p++) begin
-      port_bank_q[p]   <= row_req_i[p].bank[LeafW-1:0];
-      port_parity_q[p] <= row_req_i[p].row[0];
-      row_data_o[p]    <= leaf_row_data[port_bank_q[p]][port_parity_q[p]];
+      for (int unsigned i = 0; i < FanIn; i++) begin
+        for (int unsigned q = 0; q < 2; q++) begin
+          port_pick_q[p][i][q] <= row_req_i[p].bank[LeafW-1:0] == LeafW'(i)
+                                  && row_req_i[p].row[0] == q[0];
+        end
+      end
+      row_data_o[p] <= port_data[p];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NPorts; p++) begin
+      port_data[p] = '0;
+      for (int unsigned g = 0; g < LeafGroups; g++) begin
+        port_group_data[p][g] = '0;
+        for (int unsigned k = 0; k < GroupLeaves; k++) begin
+          for (int unsigned q = 0; q < 2; q++) begin
+            port_group_data[p][g] = port_group_data[p][g]
+                | {BeatBits{port_pick_q[p][g*GroupLeaves+k][q]}} & leaf_row_data[g*GroupLeaves+k][q];
+          end
+        end
+        port_data[p] = port_data[p] | port_group_data[p][g];
+      end
     end
   end
 
