@@ -9,6 +9,7 @@ rtl/common/rh_quiet_track.sv
 rtl/common/rh_ram_1r1w.sv
 rtl/common/rh_ram_1p.sv
 rtl/common/rh_axi_guard.sv
+rtl/common/rh_axi_grant.sv
 rtl/common/rh_axi_rd_mux.sv
 rtl/common/rh_axi_wr_mux.sv
 rtl/host/rh_host_regs.sv

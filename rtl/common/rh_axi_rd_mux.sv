@@ -34,16 +34,8 @@ module rh_axi_rd_mux
 
   localparam int unsigned BeatLog2 = rh_beat_log2(Cfg);
   localparam int unsigned Clients = 4;
-  localparam int unsigned QueueDepth = 8;
-  localparam int unsigned ReservedW = $clog2(QueueDepth + 1);
   localparam int unsigned OutstandingW = 9;
   localparam logic [1:0] BurstIncr = 2'b01;
-
-  typedef struct packed {
-    logic [RhClientW-1:0] client;
-    rh_mem_req_t          req;
-    logic                 allow;
-  } entry_t;
 
   typedef struct packed {
     rh_axi_id_t         id;
@@ -51,177 +43,56 @@ module rh_axi_rd_mux
     logic [7:0]         len;
   } ar_t;
 
-  // detail unit numbers of the read clients
-  function automatic logic [3:0] unit_of(logic [RhClientW-1:0] client);
-    case (client)
-      RdClientExtract: return 4'd1;
-      RdClientFetch:   return 4'd3;
-      RdClientGather:  return 4'd5;
-      default:         return 4'd0;
-    endcase
-  endfunction
+  logic      [  Clients-1:0]                   answered;
+  logic                                        head_valid;
+  logic                                        head_pop;
+  rh_grant_t                                   head;
+  logic                                        grant_busy;
 
-  logic                                                     room_q;
-  logic        [           ReservedW-1:0]                   reserved_q;
-  logic        [           ReservedW-1:0]                   reserved_d;
-  logic        [             Clients-1:0]                   arb_req;
-  logic        [             Clients-1:0]                   arb_gnt;
-  logic        [           RhClientW-1:0]                   arb_idx;
-  logic                                                     arb_valid;
-  logic        [             Clients-1:0][OutstandingW-1:0] open_q;
-  logic        [             Clients-1:0][     RhSlotW-1:0] open_slot_q;
-  logic        [             Clients-1:0]                   slot_ok;
-  logic        [             Clients-1:0]                   answered;
+  logic                                        ar_push;
+  logic                                        ar_ready;
+  ar_t                                         ar_in;
+  logic                                        ar_valid;
+  ar_t                                         ar_out;
 
-  logic                                                     grant_valid_q;
-  logic        [           RhClientW-1:0]                   grant_client_q;
-  rh_mem_req_t                                              grant_req_q;
+  logic                                        r_ready_q;
+  logic                                        r_fire;
+  logic      [RhClientW-1:0]                   r_client;
+  logic      [  Clients-1:0][OutstandingW-1:0] outstanding_q;
+  logic      [  Clients-1:0]                   issue;
+  logic      [  Clients-1:0]                   retire;
+  logic                                        local_open;
+  logic                                        local_beat;
+  logic                                        local_last;
+  logic      [          7:0]                   local_count_q;
 
-  logic                                                     guard_valid;
-  entry_t                                                   guard_entry;
-
-  logic                                                     queue_ready;
-  logic                                                     head_valid;
-  logic                                                     head_pop;
-  entry_t                                                   head;
-  logic        [$clog2(QueueDepth+1)-1:0]                   queue_count;
-
-  logic                                                     ar_push;
-  logic                                                     ar_ready;
-  ar_t                                                      ar_in;
-  logic                                                     ar_valid;
-  ar_t                                                      ar_out;
-
-  logic                                                     r_ready_q;
-  logic                                                     r_fire;
-  logic        [           RhClientW-1:0]                   r_client;
-  logic        [             Clients-1:0][OutstandingW-1:0] outstanding_q;
-  logic        [             Clients-1:0]                   issue;
-  logic        [             Clients-1:0]                   retire;
-  logic                                                     local_open;
-  logic                                                     local_beat;
-  logic                                                     local_last;
-  logic        [                     7:0]                   local_count_q;
-
-  // arbitration, only while the queue has room for every granted request
-  assign arb_req     = room_q ? req_valid_i & slot_ok : '0;
-  assign req_ready_o = arb_gnt;
-
-  // A client changes slot only when all its bursts are answered. The slot is part of the AXI ID,
-  // so bursts of one client and tag under two slots could otherwise return out of order.
+  // grant stage
   always_comb begin
     for (int c = 0; c < Clients; c++) begin
-      slot_ok[c]  = open_q[c] == '0 || req_i[c].slot == open_slot_q[c];
       answered[c] = rsp_valid_o[c] && rsp_o.last;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q      <= '0;
-      open_slot_q <= '0;
-    end else begin
-      for (int c = 0; c < Clients; c++) begin
-        open_q[c] <= open_q[c] + OutstandingW'(arb_gnt[c]) - OutstandingW'(answered[c]);
-        if (arb_gnt[c]) begin
-          open_slot_q[c] <= req_i[c].slot;
-        end
-      end
-    end
-  end
-
-  rh_rr_arb #(
-      .N(Clients)
-  ) i_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (arb_req),
-      .take_i (arb_valid),
-      .gnt_o  (arb_gnt),
-      .idx_o  (arb_idx),
-      .valid_o(arb_valid)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_valid_q <= 1'b0;
-    end else begin
-      grant_valid_q <= arb_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (arb_valid) begin
-      grant_client_q <= arb_idx;
-      grant_req_q    <= req_i[arb_idx];
-    end
-  end
-
-  // window check
-  rh_axi_guard #(
+  rh_axi_grant #(
       .Cfg  (Cfg),
-      .Write(1'b0)
-  ) i_guard (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .in_valid_i  (grant_valid_q),
-      .in_client_i (grant_client_q),
-      .in_req_i    (grant_req_q),
-      .windows_i   (windows_i),
-      .out_valid_o (guard_valid),
-      .out_client_o(guard_entry.client),
-      .out_req_o   (guard_entry.req),
-      .out_allow_o (guard_entry.allow)
+      .Write(1'b0),
+      .Units({4'd5, 4'd3, 4'd1, 4'd0})
+  ) i_grant (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (req_valid_i),
+      .req_ready_o  (req_ready_o),
+      .req_i        (req_i),
+      .answered_i   (answered),
+      .windows_i    (windows_i),
+      .fault_valid_o(fault_valid_o),
+      .fault_slot_o (fault_slot_o),
+      .fault_unit_o (fault_unit_o),
+      .head_valid_o (head_valid),
+      .head_pop_i   (head_pop),
+      .head_o       (head),
+      .busy_o       (grant_busy)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_valid_o <= 1'b0;
-      fault_slot_o  <= '0;
-      fault_unit_o  <= '0;
-    end else begin
-      fault_valid_o <= guard_valid && !guard_entry.allow;
-      if (guard_valid && !guard_entry.allow) begin
-        fault_slot_o <= guard_entry.req.slot;
-        fault_unit_o <= unit_of(guard_entry.client);
-      end
-    end
-  end
-
-  // grant order queue, rejected requests included
-  rh_fifo #(
-      .T    (entry_t),
-      .Depth(QueueDepth)
-  ) i_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (guard_valid),
-      .in_ready_o (queue_ready),
-      .in_data_i  (guard_entry),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_pop),
-      .out_data_o (head),
-      .count_o    (queue_count)
-  );
-
-  always_comb begin
-    reserved_d = reserved_q;
-    if (arb_valid && !head_pop) begin
-      reserved_d = reserved_q + 1'b1;
-    end else if (head_pop && !arb_valid) begin
-      reserved_d = reserved_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_q <= '0;
-      room_q     <= 1'b0;
-    end else begin
-      reserved_q <= reserved_d;
-      room_q     <= reserved_d != ReservedW'(QueueDepth);
-    end
-  end
 
   // address issue
   assign ar_push = head_valid && head.allow;
@@ -327,7 +198,7 @@ module rh_axi_rd_mux
     axi_req_o.r_ready  = r_ready_q;
   end
 
-  assign idle_o = reserved_q == '0 && !ar_valid && outstanding_q == '0 && rsp_valid_o == '0;
+  assign idle_o = !grant_busy && !ar_valid && outstanding_q == '0 && rsp_valid_o == '0;
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net
@@ -346,13 +217,6 @@ module rh_axi_rd_mux
   end
 
   for (genvar c = 0; c < Clients; c++) begin : gen_client_checks
-    assert property (@(posedge clk_i) disable iff (!rst_ni) answered[c] |-> open_q[c] != '0)
-    else $error("rh_axi_rd_mux: open count of client %0d underflows", c);
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_ready_o[c] && open_q[c] != '0 |-> req_i[c].slot == open_slot_q[c])
-    else $error("rh_axi_rd_mux: client %0d granted another slot with bursts open", c);
-
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_o[c] && rsp_o.last |-> open_bursts_q[c] != '0)
     else $error("rh_axi_rd_mux: last beat for client %0d without an open burst", c);
@@ -372,28 +236,8 @@ module rh_axi_rd_mux
   ))
   else $error("rh_axi_rd_mux: AR changed while stalled");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) guard_valid |-> queue_ready)
-  else $error("rh_axi_rd_mux: queue overflow");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_i[RdClientHost] |-> req_i[RdClientHost].slot == '0)
-  else $error("rh_axi_rd_mux: host request with a slot");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o))
   else $error("rh_axi_rd_mux: response to two clients");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_pop |-> reserved_q != '0)
-  else $error("rh_axi_rd_mux: reserved count underflows");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= reserved_q)
-  else $error("rh_axi_rd_mux: queue holds more than was granted");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reserved_q <= ReservedW'(QueueDepth))
-  else $error("rh_axi_rd_mux: reserved count above the queue depth");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) guard_valid |-> guard_entry.allow ||
-                                                          guard_entry.client != RdClientHost)
-  else $error("rh_axi_rd_mux: host request rejected");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -40,17 +40,9 @@ module rh_axi_wr_mux
 
   localparam int unsigned BeatLog2 = rh_beat_log2(Cfg);
   localparam int unsigned Clients = 4;
-  localparam int unsigned QueueDepth = 8;
   localparam int unsigned OrderDepth = 8;
-  localparam int unsigned ReservedW = $clog2(QueueDepth + 1);
   localparam int unsigned OutstandingW = 9;
   localparam logic [1:0] BurstIncr = 2'b01;
-
-  typedef struct packed {
-    logic [RhClientW-1:0] client;
-    rh_mem_req_t          req;
-    logic                 allow;
-  } entry_t;
 
   typedef struct packed {
     logic [RhClientW-1:0] client;
@@ -70,191 +62,66 @@ module rh_axi_wr_mux
     logic                 last;
   } w_t;
 
-  // detail unit numbers of the write clients
-  function automatic logic [3:0] unit_of(logic [RhClientW-1:0] client);
-    case (client)
-      WrClientRungen: return 4'd2;
-      WrClientWrite:  return 4'd4;
-      WrClientGather: return 4'd5;
-      default:        return 4'd0;
-    endcase
-  endfunction
+  logic      [             Clients-1:0]                   answered;
+  logic                                                   head_valid;
+  logic                                                   head_pop;
+  rh_grant_t                                              head;
+  logic                                                   grant_busy;
 
-  logic                                                     room_q;
-  logic        [           ReservedW-1:0]                   reserved_q;
-  logic        [           ReservedW-1:0]                   reserved_d;
-  logic        [             Clients-1:0]                   arb_req;
-  logic        [             Clients-1:0]                   arb_gnt;
-  logic        [           RhClientW-1:0]                   arb_idx;
-  logic                                                     arb_valid;
-  logic        [             Clients-1:0][OutstandingW-1:0] open_q;
-  logic        [             Clients-1:0][     RhSlotW-1:0] open_slot_q;
-  logic        [             Clients-1:0]                   slot_ok;
-  logic        [             Clients-1:0]                   answered;
+  logic                                                   aw_push;
+  logic                                                   aw_ready;
+  aw_t                                                    aw_in;
+  logic                                                   aw_valid;
+  aw_t                                                    aw_out;
 
-  logic                                                     grant_valid_q;
-  logic        [           RhClientW-1:0]                   grant_client_q;
-  rh_mem_req_t                                              grant_req_q;
+  logic                                                   order_push;
+  logic                                                   order_ready;
+  order_t                                                 order_in;
+  logic                                                   order_valid;
+  logic                                                   order_pop;
+  order_t                                                 order_head;
+  logic      [$clog2(OrderDepth+1)-1:0]                   order_count;
 
-  logic                                                     guard_valid;
-  entry_t                                                   guard_entry;
+  logic                                                   w_take;
+  logic                                                   w_take_last;
+  logic                                                   w_push;
+  logic                                                   w_ready;
+  w_t                                                     w_in;
+  logic                                                   w_valid;
+  w_t                                                     w_out;
+  logic                                                   drained_q;
+  logic                                                   local_rsp;
 
-  logic                                                     queue_ready;
-  logic                                                     head_valid;
-  logic                                                     head_pop;
-  entry_t                                                   head;
-  logic        [$clog2(QueueDepth+1)-1:0]                   queue_count;
+  logic      [             Clients-1:0]                   issue;
+  logic      [             Clients-1:0]                   retire;
+  logic                                                   b_ready_q;
+  logic                                                   b_fire;
+  logic      [           RhClientW-1:0]                   b_client;
+  logic      [             Clients-1:0][OutstandingW-1:0] pending_q;
 
-  logic                                                     aw_push;
-  logic                                                     aw_ready;
-  aw_t                                                      aw_in;
-  logic                                                     aw_valid;
-  aw_t                                                      aw_out;
+  // grant stage
+  assign answered = rsp_valid_o;
 
-  logic                                                     order_push;
-  logic                                                     order_ready;
-  order_t                                                   order_in;
-  logic                                                     order_valid;
-  logic                                                     order_pop;
-  order_t                                                   order_head;
-  logic        [$clog2(OrderDepth+1)-1:0]                   order_count;
-
-  logic                                                     w_take;
-  logic                                                     w_take_last;
-  logic                                                     w_push;
-  logic                                                     w_ready;
-  w_t                                                       w_in;
-  logic                                                     w_valid;
-  w_t                                                       w_out;
-  logic                                                     drained_q;
-  logic                                                     local_rsp;
-
-  logic        [             Clients-1:0]                   issue;
-  logic        [             Clients-1:0]                   retire;
-  logic                                                     b_ready_q;
-  logic                                                     b_fire;
-  logic        [           RhClientW-1:0]                   b_client;
-  logic        [             Clients-1:0][OutstandingW-1:0] pending_q;
-
-  // arbitration, only while the queue has room for every granted request
-  assign arb_req     = room_q ? req_valid_i & slot_ok : '0;
-  assign req_ready_o = arb_gnt;
-
-  // A client changes slot only when all its bursts are answered. The slot is part of the AXI ID,
-  // so bursts of one client and tag under two slots could otherwise return out of order.
-  always_comb begin
-    for (int c = 0; c < Clients; c++) begin
-      slot_ok[c]  = open_q[c] == '0 || req_i[c].slot == open_slot_q[c];
-      answered[c] = rsp_valid_o[c];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q      <= '0;
-      open_slot_q <= '0;
-    end else begin
-      for (int c = 0; c < Clients; c++) begin
-        open_q[c] <= open_q[c] + OutstandingW'(arb_gnt[c]) - OutstandingW'(answered[c]);
-        if (arb_gnt[c]) begin
-          open_slot_q[c] <= req_i[c].slot;
-        end
-      end
-    end
-  end
-
-  rh_rr_arb #(
-      .N(Clients)
-  ) i_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (arb_req),
-      .take_i (arb_valid),
-      .gnt_o  (arb_gnt),
-      .idx_o  (arb_idx),
-      .valid_o(arb_valid)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_valid_q <= 1'b0;
-    end else begin
-      grant_valid_q <= arb_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (arb_valid) begin
-      grant_client_q <= arb_idx;
-      grant_req_q    <= req_i[arb_idx];
-    end
-  end
-
-  // window check ahead of the write order
-  rh_axi_guard #(
+  rh_axi_grant #(
       .Cfg  (Cfg),
-      .Write(1'b1)
-  ) i_guard (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .in_valid_i  (grant_valid_q),
-      .in_client_i (grant_client_q),
-      .in_req_i    (grant_req_q),
-      .windows_i   (windows_i),
-      .out_valid_o (guard_valid),
-      .out_client_o(guard_entry.client),
-      .out_req_o   (guard_entry.req),
-      .out_allow_o (guard_entry.allow)
+      .Write(1'b1),
+      .Units({4'd5, 4'd4, 4'd2, 4'd0})
+  ) i_grant (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (req_valid_i),
+      .req_ready_o  (req_ready_o),
+      .req_i        (req_i),
+      .answered_i   (answered),
+      .windows_i    (windows_i),
+      .fault_valid_o(fault_valid_o),
+      .fault_slot_o (fault_slot_o),
+      .fault_unit_o (fault_unit_o),
+      .head_valid_o (head_valid),
+      .head_pop_i   (head_pop),
+      .head_o       (head),
+      .busy_o       (grant_busy)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_valid_o <= 1'b0;
-      fault_slot_o  <= '0;
-      fault_unit_o  <= '0;
-    end else begin
-      fault_valid_o <= guard_valid && !guard_entry.allow;
-      if (guard_valid && !guard_entry.allow) begin
-        fault_slot_o <= guard_entry.req.slot;
-        fault_unit_o <= unit_of(guard_entry.client);
-      end
-    end
-  end
-
-  // grant order queue, rejected requests included
-  rh_fifo #(
-      .T    (entry_t),
-      .Depth(QueueDepth)
-  ) i_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (guard_valid),
-      .in_ready_o (queue_ready),
-      .in_data_i  (guard_entry),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_pop),
-      .out_data_o (head),
-      .count_o    (queue_count)
-  );
-
-  always_comb begin
-    reserved_d = reserved_q;
-    if (arb_valid && !head_pop) begin
-      reserved_d = reserved_q + 1'b1;
-    end else if (head_pop && !arb_valid) begin
-      reserved_d = reserved_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_q <= '0;
-      room_q     <= 1'b0;
-    end else begin
-      reserved_q <= reserved_d;
-      room_q     <= reserved_d != ReservedW'(QueueDepth);
-    end
-  end
 
   // A rejected burst gets a write order entry but no AW, so its data is drained
   // locally and never reaches the port.
@@ -402,7 +269,7 @@ module rh_axi_wr_mux
     axi_req_o.b_ready  = b_ready_q;
   end
 
-  assign idle_o = reserved_q == '0 && !order_valid && !aw_valid && !w_valid &&
+  assign idle_o = !grant_busy && !order_valid && !aw_valid && !w_valid &&
       pending_q == '0 && rsp_valid_o == '0;
 
 `ifndef SYNTHESIS
@@ -429,13 +296,6 @@ module rh_axi_wr_mux
   end
 
   for (genvar c = 0; c < Clients; c++) begin : gen_client_checks
-    assert property (@(posedge clk_i) disable iff (!rst_ni) answered[c] |-> open_q[c] != '0)
-    else $error("rh_axi_wr_mux: open count of client %0d underflows", c);
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_ready_o[c] && open_q[c] != '0 |-> req_i[c].slot == open_slot_q[c])
-    else $error("rh_axi_wr_mux: client %0d granted another slot with bursts open", c);
-
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_o[c] |-> open_bursts_q[c] != '0)
     else $error("rh_axi_wr_mux: response for client %0d without an open burst", c);
@@ -471,24 +331,11 @@ module rh_axi_wr_mux
   assert property (@(posedge clk_i) disable iff (!rst_ni) !w_behind[OutstandingW])
   else $error("rh_axi_wr_mux: more W bursts than granted AW");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) guard_valid |-> queue_ready)
-  else $error("rh_axi_wr_mux: queue overflow");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_push |-> order_ready)
   else $error("rh_axi_wr_mux: order queue overflow");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_i[WrClientHost] |-> req_i[WrClientHost].slot == '0)
-  else $error("rh_axi_wr_mux: host request with a slot");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o))
   else $error("rh_axi_wr_mux: response to two clients");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_pop |-> reserved_q != '0)
-  else $error("rh_axi_wr_mux: reserved count underflows");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count <= reserved_q)
-  else $error("rh_axi_wr_mux: queue holds more than was granted");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= ($clog2(
       OrderDepth + 1

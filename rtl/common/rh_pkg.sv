@@ -264,6 +264,13 @@ package rh_pkg;
     logic [RhTagW-1:0] tag;
   } rh_mem_req_t;
 
+  // granted request at the head of a multiplexer queue
+  typedef struct packed {
+    logic [RhClientW-1:0] client;
+    rh_mem_req_t          req;
+    logic                 allow;
+  } rh_grant_t;
+
   typedef struct packed {
     logic [RhTagW-1:0] tag;
     logic [1:0] resp;

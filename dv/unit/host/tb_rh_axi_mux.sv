@@ -259,14 +259,23 @@ module tb_rh_axi_mux
     return b;
   endfunction
 
-  // windows of one phase, each phase at fresh addresses
-  task automatic set_windows(longint base_addr);
+  // windows of one phase, each phase at fresh addresses; with straddle set every window
+  // crosses a 16 MiB boundary, where the guard splits its compares
+  task automatic set_windows(longint base_addr, bit straddle = 1'b0);
     phase_base = base_addr;
     for (int s = 0; s < RhSlots; s++) begin
       for (int w = 0; w < RhWindows; w++) begin
         longint b;
-        b = base_addr + longint'(s) * 64'h100_0000 + longint'(w) * 64'h10_0000
-            + longint'($urandom_range(0, 15)) * BeatBytes;
+        if (straddle)
+          b = base_addr + longint'(s * RhWindows + w + 1) * 64'h100_0000 - HalfSize
+              + longint'($urandom_range(
+              0, 15
+          )) * BeatBytes;
+        else
+          b = base_addr + longint'(s) * 64'h100_0000 + longint'(w) * 64'h10_0000
+              + longint'($urandom_range(
+              0, 15
+          )) * BeatBytes;
         windows[s][w].base = RhAddrW'(b);
         windows[s][w].limit = RhAddrW'(b + WindowSize + longint'($urandom_range(0, 7)) * BeatBytes);
         windows[s][w].read = w <= 3;
@@ -981,6 +990,20 @@ module tb_rh_axi_mux
     random_traffic(40, 30);
     drain("after reset");
     check_phase("after reset");
+
+    // windows across 16 MiB boundaries, random traffic and then edges one at a time
+    set_windows(64'h3_0000_0000, 1'b1);
+    random_traffic(30, 20);
+    drain("straddling windows");
+    for (int i = 0; i < 30; i++) begin
+      int c;
+      c = $urandom_range(1, 3);
+      wr_pending[c].push_back(make_write(c, 1'b1));
+      drain("straddling edges");
+      rd_pending[c].push_back(make_read(c));
+      drain("straddling edges");
+    end
+    check_phase("straddling windows");
 
     if (!rd_idle || !wr_idle) fail("muxes not idle at the end");
     if (slot_changes < 20) fail($sformatf("only %0d slot changes at the port", slot_changes));
