@@ -4,6 +4,7 @@ module rh_axi_grant
     parameter rh_cfg_t Cfg = RhCfgDefault,
     parameter bit Write = 1'b0,
     parameter logic [3:0][3:0] Units = '0,
+    parameter logic [3:0] SlotHold = '1,
     parameter int unsigned QueueDepth = 8
 ) (
     input logic clk_i,
@@ -67,11 +68,11 @@ module rh_axi_grant
       .valid_o(arb_valid)
   );
 
-  // A client changes slot only when all its bursts are answered. The slot is part of the AXI ID,
-  // so bursts of one client and tag under two slots could otherwise return out of order.
+  // A held client changes slot only when all its bursts are answered. The slot is part of the
+  // AXI ID, so bursts of one client and tag under two slots could otherwise return out of order.
   always_comb begin
     for (int c = 0; c < Clients; c++) begin
-      slot_ok[c] = open_q[c] == '0 || req_i[c].slot == open_slot_q[c];
+      slot_ok[c] = !SlotHold[c] || open_q[c] == '0 || req_i[c].slot == open_slot_q[c];
     end
   end
 
@@ -183,7 +184,7 @@ module rh_axi_grant
     else $error("rh_axi_grant: open count of client %0d underflows", c);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_ready_o[c] && open_q[c] != '0 |-> req_i[c].slot == open_slot_q[c])
+      SlotHold[c] && req_ready_o[c] && open_q[c] != '0 |-> req_i[c].slot == open_slot_q[c])
     else $error("rh_axi_grant: client %0d granted another slot with bursts open", c);
   end
 

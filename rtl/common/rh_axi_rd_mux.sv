@@ -4,6 +4,7 @@ module rh_axi_rd_mux
     parameter rh_cfg_t Cfg = RhCfgDefault,
     parameter type axi_req_t = logic,
     parameter type axi_rsp_t = logic,
+    parameter logic [3:0] SlotHold = '1,
     localparam int unsigned BeatBits = rh_beat_bits(Cfg)
 ) (
     input logic clk_i,
@@ -74,9 +75,10 @@ module rh_axi_rd_mux
   end
 
   rh_axi_grant #(
-      .Cfg  (Cfg),
+      .Cfg(Cfg),
       .Write(1'b0),
-      .Units({4'd5, 4'd3, 4'd1, 4'd0})
+      .Units({4'd5, 4'd3, 4'd1, 4'd0}),
+      .SlotHold(SlotHold)
   ) i_grant (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

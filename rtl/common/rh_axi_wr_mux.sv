@@ -4,6 +4,7 @@ module rh_axi_wr_mux
     parameter rh_cfg_t Cfg = RhCfgDefault,
     parameter type axi_req_t = logic,
     parameter type axi_rsp_t = logic,
+    parameter logic [3:0] SlotHold = '1,
     localparam int unsigned BeatBits = rh_beat_bits(Cfg),
     localparam int unsigned BeatBytes = rh_beat_bytes(Cfg)
 ) (
@@ -103,9 +104,10 @@ module rh_axi_wr_mux
   assign answered = rsp_valid_o;
 
   rh_axi_grant #(
-      .Cfg  (Cfg),
+      .Cfg(Cfg),
       .Write(1'b1),
-      .Units({4'd5, 4'd4, 4'd2, 4'd0})
+      .Units({4'd5, 4'd4, 4'd2, 4'd0}),
+      .SlotHold(SlotHold)
   ) i_grant (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -535,7 +535,8 @@ module rh_top
   rh_axi_rd_mux #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
+      .axi_rsp_t(axi_rsp_t),
+      .SlotHold (4'b1111)
   ) u_rd_mux (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -557,7 +558,8 @@ module rh_top
   rh_axi_wr_mux #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
+      .axi_rsp_t(axi_rsp_t),
+      .SlotHold (4'b1111)
   ) u_wr_mux (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),

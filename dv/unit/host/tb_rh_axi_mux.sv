@@ -260,7 +260,7 @@ module tb_rh_axi_mux
   endfunction
 
   // windows of one phase, each phase at fresh addresses; with straddle set every window
-  // crosses a 16 MiB boundary, where the guard splits its compares
+  // crosses a 16 MiB boundary, so the upper address halves of a hit can differ
   task automatic set_windows(longint base_addr, bit straddle = 1'b0);
     phase_base = base_addr;
     for (int s = 0; s < RhSlots; s++) begin
