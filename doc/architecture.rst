@@ -91,9 +91,94 @@ Jobs overlap: while one job merges, the next one can run its front phase. The tr
 Run generation
 --------------
 
-``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). A pipelined 16-record odd-even merge sort network takes ``lanes`` records per cycle and closes a partial last group with pads that never reach memory. The sorted 16-record blocks then pass through three stages of four-way merging: a premerge into 64-record blocks, and two block-merge stages into 256 and 1,024-record blocks, each stage with its own ping-pong RAMs. The last four-way pass runs out of one of the two 64 KiB halves and streams to the write client while the next run fills the other half.
+``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). A pipelined 16-record odd-even merge sort network takes ``lanes`` records per cycle and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
 
-Every four-way merge is a tree of three two-input merge nodes. A node precomputes, one cycle ahead, the 64-bit-slice greater and equal flags of the pairs that can be current in the next cycle, so its loop holds only the combine of those flags, the pop decision and the window shift. A 353-bit key compare therefore never sits in a one-cycle loop.
+Each group from the sort network is one 16-record block. A register stage holds the next group, and a second one holds the group being cut into single records, each marked when it ends its block or its run. Two credits cover the network and the waiting group.
+
+Runs in flight carry a 2-bit tag into a table of four entries, which holds the slot, the record size, the run address and the job-last flag. The front takes an entry with the first group of a run and stalls while none is free. The entry is released when the run's last record leaves the cascade, so the table bounds the runs inside the cascade to four.
+
+Merge cascade
+~~~~~~~~~~~~~
+
+Stage ``k`` (0 to 4) merges pairs of consecutive blocks of one run. It has two stores, A and B, each of 256 x 2^k bytes, granule-packed like the halves and used as circular buffers with one write and one read per cycle. The first block of a pair is written to A and the second to B, and a run with an odd number of blocks ends with a lone block in A. A reader per store prefetches records into a four-entry queue as soon as they are written, so the second block is merged while it streams in. A pair merger compares the two heads and emits the smaller, and its output forms one block of the next stage.
+
+A stage merges only when its blocks fit its stores. Stage ``k`` merges records of size code ``c`` (0, 1, 2 for 16, 32, 48 bytes) when ``k`` >= ``c``. In the other stages every block is a lone pair, and the stage passes it through store A as a queue. A full run therefore reaches the half as eight blocks at every record size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Run
+     - Merging stages
+     - Block into the half
+     - Largest block in a store
+   * - 16 bytes
+     - 4,096
+     - 0 to 4
+     - 512 records, 8 KiB
+     - 4 KiB in stage 4 (4 KiB store)
+   * - 32 bytes
+     - 2,048
+     - 1 to 4
+     - 256 records, 8 KiB
+     - 4 KiB in stage 4 (4 KiB store)
+   * - 48 bytes
+     - 1,024
+     - 2 to 4
+     - 128 records, 6 KiB
+     - 3 KiB in stage 4 (4 KiB store), 768 bytes in stage 2 (1 KiB store)
+
+A store holds at most four blocks. Each block has a queue entry with its tag and, once its last record is written, its end pointer, so the reader marks the record that ends the block. A pair queue of four entries holds each pair's tag, whether it is lone and whether it ends the run. The writer adds a pair when the first block starts. A pair becomes lone when its first block ends its run, or at once in a stage that does not merge that size. The merger waits with a record of A until B has a head or the pair is known to be lone, so a lone block never meets a block of the next run.
+
+The pair merger keeps a window of four records per side and, like the merge nodes of the tree, compares 64-bit slices one cycle ahead for the pairs of heads that can be current in the next cycle (both heads, A's second against B's head, A's head against B's second). Its loop holds only the combine of those flags, the pop and the window shift. Once one side has given its last record of the pair, the other side pops without a compare. The flags for the next pair are the ones already computed, because the side that finished first already shows the next pair's head. No cycle is spent between pairs or between runs.
+
+Halves and the drain
+~~~~~~~~~~~~~~~~~~~~
+
+A half is claimed by the first record of a run that leaves the cascade, provided it is free. The fill writes the run's records in order and notes where each of its blocks starts. When the run's last record is written the half is full. The drain starts on the older full half when the previous drain is done. Eight leaves read their blocks through the half's read port, one record per cycle in round robin among leaves with room in their four-entry queues. An empty leaf sends only its end marker. A tree of seven merge nodes (two four-way trees and a root) delivers the run to the run writer, and the half is free again after the root's end marker.
+
+Records of a killed job are dropped where they stand: at the half fill, which also frees a half that the run was filling or that holds it full, in the drain, whose leaves send their end markers at once, and in the run writer. Inside the cascade they flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. When the front was in the middle of a run, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. That group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held after the table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
+
+Run generation budget
+~~~~~~~~~~~~~~~~~~~~~
+
+The figures are for ``lanes`` 4 and a full run. Each stage after the sort network takes one record per cycle, so a run occupies every stage for as many cycles as it has records, plus the latency given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles per 4,096-record run (16 bytes)
+     - Latency before its first record
+     - Comparators (353-bit at ``max_key`` 40)
+   * - sort network
+     - 1,024 at four records per cycle
+     - 20 cycles
+     - 63, each split into two 177-bit halves over two cycles
+   * - group cut
+     - 4,096
+     - 1 cycle
+     - none
+   * - cascade stage ``k``
+     - 4,096
+     - the first block of a pair (16 x 2^k records at 16 bytes) and about 6 cycles
+     - 3 per stage, 15 in all, in 64-bit slices
+   * - half fill
+     - 4,096
+     - 1 cycle
+     - none
+   * - drain
+     - 4,096 and about 12 for the leaves, the tree and its end marker
+     - after the whole run is in the half
+     - 21 in seven nodes, in 64-bit slices
+   * - run writer
+     - 4,096 (1,024 beats, 64 bursts)
+     - one 1 KiB burst
+     - none
+
+The fill of run ``r`` + 1 overlaps the drain of run ``r``, so a run completes every 4,096 cycles and some dozen, just under one record per cycle. The cascade holds about 500 records before the first reaches a half, and the first fill is not overlapped. Measured from the first key to the last write of ``N`` runs the rate is therefore at most ``N`` / (``N`` + 1), 0.87 for eight runs of 16-byte records after the latency. At 32 and 48 bytes a run has 2,048 and 1,024 records and the same bound holds, above the 0.80 records per cycle that extraction delivers at a 240-byte header stride. Reaching more than one record per cycle would need mergers that retire two records per cycle in the cascade and in the drain. ``make test-rungen`` prints the rate over one run, over eight runs of each record size and the steady-state rate between the first and the last run completion.
+
+Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 
 Merge phase
 -----------
@@ -169,9 +254,12 @@ Storage
    * - run generation halves
      - 2 x 64 KiB
      - one write, one read
-   * - run generation block-merge stages
-     - 110 KiB at ``max_key`` 40
+   * - run generation cascade stores
+     - 2 x (256 + 512 + 1,024 + 2,048 + 4,096) bytes, 15.5 KiB
      - one write, one read
+   * - run generation group registers and queues
+     - 2 groups of 16 records, 5 x 2 + 8 queues of 4 records, 5 x 8 + 7 x 8 window records, all as registers
+     - registers
    * - stream buffers
      - ``fan_in`` x 4 KiB in two sub-banks each
      - one write, one read per sub-bank
