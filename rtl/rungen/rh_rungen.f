@@ -3,15 +3,16 @@ rtl/common/rh_fifo.sv
 rtl/common/rh_fifo_ram.sv
 rtl/common/rh_ram_1r1w.sv
 rtl/common/rh_rr_arb.sv
+rtl/common/rh_quiet_track.sv
 rtl/rungen/rh_rungen_cmp_exch.sv
 rtl/rungen/rh_rungen_node.sv
 rtl/rungen/rh_rungen_tree4.sv
 rtl/rungen/rh_rungen_sort16.sv
 rtl/rungen/rh_rungen_pack.sv
 rtl/rungen/rh_rungen_unpack.sv
-rtl/rungen/rh_rungen_premerge.sv
-rtl/rungen/rh_rungen_blockmerge.sv
-rtl/rungen/rh_rungen_half.sv
+rtl/rungen/rh_rungen_store.sv
+rtl/rungen/rh_rungen_pair.sv
+rtl/rungen/rh_rungen_stage.sv
 rtl/rungen/rh_rungen_merge.sv
 rtl/rungen/rh_rungen_writer.sv
 rtl/rungen/rh_rungen.sv

@@ -42,13 +42,16 @@ module rh_rungen
   localparam int unsigned KeyBytes = Cfg.max_key <= 8 ? 8 : (Cfg.max_key <= 24 ? 24 : 40);
   localparam int unsigned KeyBits = 8 * KeyBytes;
   localparam int unsigned Records = 16;
+  localparam int unsigned RecordW = $clog2(Records);
   localparam int unsigned FillW = $clog2(Records + Lanes);
   localparam int unsigned PosW = $clog2(RhHalfBytes / RhGranuleBytes);
-  localparam int unsigned GroupCredits = 3;
-  localparam int unsigned CreditW = $clog2(GroupCredits + 1);
+  localparam int unsigned GroupSlots = 3;
+  localparam int unsigned GroupSlotW = $clog2(GroupSlots);
+  localparam int unsigned CreditW = $clog2(GroupSlots + 1);
   localparam int unsigned CmdDepth = 2;
-  localparam int unsigned PremergeLog2 = 6;
-  localparam int unsigned BlockStages = 2;
+  localparam int unsigned Tags = 4;
+  localparam int unsigned TagW = $clog2(Tags);
+  localparam int unsigned Stages = 5;
 
   typedef struct packed {
     logic                pad;
@@ -57,19 +60,29 @@ module rh_rungen
   } rec_t;
 
   typedef struct packed {
-    logic [RhSlotW-1:0] slot;
-    logic [1:0]         rec_code;
-    logic [4:0]         count;
-    logic               run_first;
-    logic               run_last;
-    logic               job_last;
-    logic [RhAddrW-1:0] run_addr;
+    logic [TagW-1:0] tag;
+    logic [4:0]      count;
+    logic            run_last;
   } info_t;
 
   typedef struct packed {
     info_t              info;
     rec_t [Records-1:0] recs;
   } group_t;
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    logic            run_last;
+    logic            last;
+    rec_t            rec;
+  } item_t;
+
+  typedef struct packed {
+    logic [RhSlotW-1:0] slot;
+    logic [1:0]         rec_code;
+    logic [RhAddrW-1:0] run_addr;
+    logic               job_last;
+  } tag_info_t;
 
   typedef struct packed {
     logic [RhSlotW-1:0] slot;
@@ -79,23 +92,27 @@ module rh_rungen
     logic [PosW:0]      count;
   } run_t;
 
-  // kills stay visible until the slot gets a new command
-  logic [RhSlots-1:0] killed_q;
+  // kill and quiet bookkeeping
   logic [RhSlots-1:0] killed;
-  logic [RhSlots-1:0] quiet_pending_q;
-  logic [RhSlots-1:0] quiet_pick;
   logic [RhSlots-1:0] holds;
   logic [RhSlots-1:0] merge_holds;
   logic [RhSlots-1:0] writer_holds;
-  logic               quiet_valid_q;
-  logic [RhSlotW-1:0] quiet_slot_q;
 
-  always_comb begin
-    killed = killed_q;
-    if (kill_valid_i) begin
-      killed[kill_slot_i] = 1'b1;
-    end
-  end
+  rh_quiet_track #(
+      .Slots(RhSlots)
+  ) u_quiet (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_valid_i (kill_valid_i),
+      .kill_slot_i  (kill_slot_i),
+      .held_i       (holds),
+      // verilator lint_off PINCONNECTEMPTY
+      .killed_o     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .killing_o    (killed),
+      .quiet_valid_o(quiet_valid_o),
+      .quiet_slot_o (quiet_slot_o)
+  );
 
   // commands
   logic                              cmd_push;
@@ -126,31 +143,64 @@ module rh_rungen
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // group assembly
-  rec_t  [Records-1:0]              fill_q;
-  logic  [  FillW-1:0]              fill_count_q;
-  logic                             flush_q;
-  logic                             job_fresh_q;
-  logic  [     PosW:0]              in_run_q;
-  logic  [RhAddrW-1:0]              run_addr_q;
-  logic  [CreditW-1:0]              credits_used_q;
-  logic  [RhSlots-1:0][CreditW-1:0] slot_groups_q;
+  // run tags
+  logic      [Tags-1:0]      tag_valid_q;
+  logic      [Tags-1:0]      tag_dead_q;
+  tag_info_t [Tags-1:0]      tag_info_q;
+  logic      [Tags-1:0]      tag_dead;
+  logic      [Tags-1:0][1:0] tag_code;
+  logic                      tag_any_free;
+  logic      [TagW-1:0]      tag_pick;
+  logic                      tag_free;
+  logic      [TagW-1:0]      tag_free_tag;
 
-  rec_t  [  Lanes-1:0]              lane_recs;
-  logic  [  LaneW-1:0]              lane_count;
-  logic                             job_killed;
-  logic                             credit_ok;
-  logic                             beat_drop;
-  logic                             beat_take;
-  logic  [  FillW-1:0]              total;
-  logic                             emit;
-  logic                             job_end;
-  rec_t  [Records-1:0]              emit_recs;
-  info_t                            emit_info;
-  logic  [     PosW:0]              run_len;
-  logic  [     PosW:0]              run_filled;
-  logic  [RhAddrW-1:0]              run_bytes;
-  logic  [RhAddrW-1:0]              run_addr;
+  always_comb begin
+    tag_any_free = 1'b0;
+    tag_pick     = '0;
+    for (int tag = Tags - 1; tag >= 0; tag--) begin
+      if (!tag_valid_q[tag]) begin
+        tag_any_free = 1'b1;
+        tag_pick     = TagW'(tag);
+      end
+    end
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      tag_dead[tag] = tag_dead_q[tag] || (tag_valid_q[tag] && killed[tag_info_q[tag].slot]);
+      tag_code[tag] = tag_info_q[tag].rec_code;
+    end
+  end
+
+  // group assembly
+  rec_t  [Records-1:0] fill_q;
+  logic  [  FillW-1:0] fill_count_q;
+  logic                flush_q;
+  logic                job_fresh_q;
+  logic  [     PosW:0] in_run_q;
+  logic  [RhAddrW-1:0] run_addr_q;
+  logic  [   TagW-1:0] run_tag_q;
+  logic                close_pending_q;
+  logic  [   TagW-1:0] close_tag_q;
+  logic  [CreditW-1:0] credits_used_q;
+
+  rec_t  [  Lanes-1:0] lane_recs;
+  logic  [  LaneW-1:0] lane_count;
+  logic                job_killed;
+  logic                credit_ok;
+  logic                emit_ok;
+  logic                beat_drop;
+  logic                beat_take;
+  logic  [  FillW-1:0] total;
+  logic                emit;
+  logic                emit_close;
+  logic                job_end;
+  rec_t  [Records-1:0] emit_recs;
+  info_t               emit_info;
+  logic                run_first;
+  logic                run_open;
+  logic  [     PosW:0] run_len;
+  logic  [     PosW:0] run_filled;
+  logic  [RhAddrW-1:0] run_bytes;
+  logic  [RhAddrW-1:0] run_addr;
+  logic                group_release;
 
   // key bytes past the configured maximum are zero, so a narrow build drops them
   // verilator lint_off UNUSEDSIGNAL
@@ -182,19 +232,31 @@ module rh_rungen
     end
   end
 
+  assign run_len = (PosW + 1)'(1) << job.run_log2;
+  assign run_bytes = RhAddrW'(job.rec_code + 2'd1) << (job.run_log2 + 4);
+  assign run_filled = job_fresh_q ? '0 : in_run_q;
+  assign run_addr = job_fresh_q ? job.dst_base : run_addr_q;
+  assign run_first = run_filled == '0;
+  assign run_open = !job_fresh_q && in_run_q != '0;
+
+  // a group that opens a run needs a free tag
   assign job_killed = job_valid && killed[job.slot];
-  assign credit_ok = 32'(credits_used_q) < GroupCredits;
+  assign credit_ok = 32'(credits_used_q) < GroupSlots;
+  assign emit_ok = credit_ok && !close_pending_q && (!run_first || tag_any_free);
   assign beat_drop = killed[key_slot_i];
   assign key_ready_o = beat_drop ||
-      (job_valid && !job_killed && !flush_q && credit_ok && key_slot_i == job.slot);
+      (job_valid && !job_killed && !flush_q && emit_ok && key_slot_i == job.slot);
   assign beat_take = key_valid_i && key_ready_o && !beat_drop;
   assign total = fill_count_q + FillW'(lane_count);
 
-  assign emit    = !job_killed && ((flush_q && credit_ok) ||
+  assign emit    = !job_killed && emit_ok && (flush_q ||
       (beat_take && (32'(total) >= Records || key_last_i)));
-  assign job_end = !job_killed && ((flush_q && credit_ok) ||
+  assign job_end = !job_killed && emit_ok && (flush_q ||
       (beat_take && key_last_i && 32'(total) <= Records));
   assign job_pop = job_end || job_killed;
+
+  // a run cut short by a kill is closed with one pad, so every stage sees its end
+  assign emit_close = close_pending_q && credit_ok;
 
   // positions below the fill count come from the held records, then from the beat
   always_comb begin
@@ -213,50 +275,66 @@ module rh_rungen
     end
   end
 
-  assign run_len    = (PosW + 1)'(1) << job.run_log2;
-  assign run_bytes  = RhAddrW'(job.rec_code + 2'd1) << (job.run_log2 + 4);
-  assign run_filled = job_fresh_q ? '0 : in_run_q;
-  assign run_addr   = job_fresh_q ? job.dst_base : run_addr_q;
-
   always_comb begin
-    emit_info.slot = job.slot;
-    emit_info.rec_code = job.rec_code;
-    emit_info.count     = flush_q ? 5'(fill_count_q) :
+    emit_info.tag = run_first ? tag_pick : run_tag_q;
+    emit_info.count    = flush_q ? 5'(fill_count_q) :
         (32'(total) >= Records ? 5'(Records) : 5'(total));
-    emit_info.run_first = run_filled == '0;
-    emit_info.job_last = job_end;
     emit_info.run_last = job_end || run_filled + (PosW + 1)'(emit_info.count) == run_len;
-    emit_info.run_addr = run_addr;
+    if (emit_close) begin
+      emit_info.tag      = close_tag_q;
+      emit_info.count    = 5'd1;
+      emit_info.run_last = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_count_q <= '0;
-      flush_q      <= 1'b0;
-      job_fresh_q  <= 1'b1;
-      in_run_q     <= '0;
-      run_addr_q   <= '0;
-    end else if (job_pop) begin
-      fill_count_q <= '0;
-      flush_q      <= 1'b0;
-      job_fresh_q  <= 1'b1;
+      fill_count_q    <= '0;
+      flush_q         <= 1'b0;
+      job_fresh_q     <= 1'b1;
+      in_run_q        <= '0;
+      run_addr_q      <= '0;
+      run_tag_q       <= '0;
+      close_pending_q <= 1'b0;
+      close_tag_q     <= '0;
     end else begin
-      if (emit) begin
-        job_fresh_q <= 1'b0;
-        if (emit_info.run_last) begin
-          in_run_q   <= '0;
-          run_addr_q <= run_addr + run_bytes;
-        end else begin
-          in_run_q   <= run_filled + (PosW + 1)'(emit_info.count);
-          run_addr_q <= run_addr;
-        end
+      if (emit_close) begin
+        close_pending_q <= 1'b0;
       end
-      if (beat_take) begin
-        if (32'(total) >= Records) begin
-          fill_count_q <= total - FillW'(Records);
-          flush_q      <= key_last_i && 32'(total) > Records;
-        end else begin
-          fill_count_q <= total;
+      if (job_killed) begin
+        fill_count_q <= '0;
+        flush_q      <= 1'b0;
+        job_fresh_q  <= 1'b1;
+        if (run_open) begin
+          close_pending_q <= 1'b1;
+          close_tag_q     <= run_tag_q;
+        end
+      end else if (job_end) begin
+        fill_count_q <= '0;
+        flush_q      <= 1'b0;
+        job_fresh_q  <= 1'b1;
+        in_run_q     <= '0;
+      end else begin
+        if (emit) begin
+          job_fresh_q <= 1'b0;
+          if (run_first) begin
+            run_tag_q <= tag_pick;
+          end
+          if (emit_info.run_last) begin
+            in_run_q   <= '0;
+            run_addr_q <= run_addr + run_bytes;
+          end else begin
+            in_run_q   <= run_filled + (PosW + 1)'(emit_info.count);
+            run_addr_q <= run_addr;
+          end
+        end
+        if (beat_take) begin
+          if (32'(total) >= Records) begin
+            fill_count_q <= total - FillW'(Records);
+            flush_q      <= key_last_i && 32'(total) > Records;
+          end else begin
+            fill_count_q <= total;
+          end
         end
       end
     end
@@ -279,15 +357,45 @@ module rh_rungen
     end
   end
 
-  // sort network and its output buffer
-  logic                 sorted_valid;
-  rec_t   [Records-1:0] sorted_recs;
-  info_t                sorted_info;
-  group_t               sorted_group;
-  logic                 group_valid;
-  logic                 group_in_ready;
-  logic                 group_ready;
-  group_t               group;
+  // tag table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_valid_q <= '0;
+      tag_dead_q  <= '0;
+      tag_info_q  <= '0;
+    end else begin
+      tag_dead_q <= tag_dead;
+      if (tag_free) begin
+        tag_valid_q[tag_free_tag] <= 1'b0;
+      end
+      if (emit && run_first) begin
+        tag_valid_q[tag_pick]         <= 1'b1;
+        tag_dead_q[tag_pick]          <= 1'b0;
+        tag_info_q[tag_pick].slot     <= job.slot;
+        tag_info_q[tag_pick].rec_code <= job.rec_code;
+        tag_info_q[tag_pick].run_addr <= run_addr;
+      end
+      if (emit && emit_info.run_last) begin
+        tag_info_q[emit_info.tag].job_last <= job_end;
+      end
+    end
+  end
+
+  // sort network
+  logic                sorted_valid;
+  rec_t  [Records-1:0] sorted_recs;
+  info_t               sorted_info;
+  rec_t  [Records-1:0] sort_recs;
+
+  always_comb begin
+    sort_recs = emit_recs;
+    if (emit_close) begin
+      for (int unsigned position = 0; position < Records; position++) begin
+        sort_recs[position]     = '0;
+        sort_recs[position].pad = 1'b1;
+      end
+    end
+  end
 
   rh_rungen_sort16 #(
       .rec_t (rec_t),
@@ -295,123 +403,105 @@ module rh_rungen
   ) u_sort (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (emit),
-      .in_recs_i  (emit_recs),
+      .in_valid_i (emit || emit_close),
+      .in_recs_i  (sort_recs),
       .in_info_i  (emit_info),
       .out_valid_o(sorted_valid),
       .out_recs_o (sorted_recs),
       .out_info_o (sorted_info)
   );
 
-  assign sorted_group.info = sorted_info;
-  assign sorted_group.recs = sorted_recs;
+  // sorted groups wait in named registers and are cut into records one per cycle
+  group_t [GroupSlots-1:0] group_q;
+  logic   [GroupSlotW-1:0] group_write_q;
+  logic   [GroupSlotW-1:0] group_read_q;
+  logic   [   CreditW-1:0] group_count_q;
+  logic   [   RecordW-1:0] cut_index_q;
+  logic                    cut_valid_q;
+  item_t                   cut_item_q;
+  logic                    cut_ready;
+  logic                    cut_take;
+  group_t                  cut_group;
 
-  rh_fifo #(
-      .T    (group_t),
-      .Depth(GroupCredits)
-  ) u_group (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (sorted_valid),
-      .in_ready_o (group_in_ready),
-      .in_data_i  (sorted_group),
-      .out_valid_o(group_valid),
-      .out_ready_i(group_ready),
-      .out_data_o (group),
-      // verilator lint_off PINCONNECTEMPTY
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
+  function automatic logic [GroupSlotW-1:0] next_slot(logic [GroupSlotW-1:0] slot);
+    return slot == GroupSlotW'(GroupSlots - 1) ? '0 : slot + 1'b1;
+  endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credits_used_q <= '0;
-      slot_groups_q  <= '0;
-      cmd_count_q    <= '0;
-    end else begin
-      credits_used_q <= credits_used_q + CreditW'(emit) - CreditW'(group_valid && group_ready);
-      for (int unsigned slot = 0; slot < RhSlots; slot++) begin
-        slot_groups_q[slot] <= slot_groups_q[slot] +
-            CreditW'(emit && job.slot == slot[RhSlotW-1:0]) -
-            CreditW'(group_valid && group_ready && group.info.slot == slot[RhSlotW-1:0]);
-        cmd_count_q[slot] <= cmd_count_q[slot] +
-            2'(cmd_push && cmd_i.slot == slot[RhSlotW-1:0]) -
-            2'(job_pop && job.slot == slot[RhSlotW-1:0]);
+  for (genvar slot = 0; slot < GroupSlots; slot++) begin : gen_group
+    always_ff @(posedge clk_i) begin
+      if (sorted_valid && group_write_q == GroupSlotW'(slot)) begin
+        group_q[slot].info <= sorted_info;
+        group_q[slot].recs <= sorted_recs;
       end
     end
   end
 
-  // groups merged by four on the way into a half
-  logic fill_valid;
-  logic fill_ready;
-  rec_t fill_rec;
-  info_t fill_info;
-  logic fill_first;
-  logic fill_last;
-  logic [RhSlots-1:0] premerge_holds;
+  assign cut_group     = group_q[group_read_q];
+  assign cut_take      = group_count_q != '0 && (!cut_valid_q || cut_ready);
+  assign group_release = cut_take && 32'(cut_index_q) + 1 == 32'(cut_group.info.count);
 
-  rh_rungen_premerge #(
-      .rec_t (rec_t),
-      .info_t(info_t)
-  ) u_premerge (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .group_valid_i(group_valid),
-      .group_ready_o(group_ready),
-      .group_recs_i (group.recs),
-      .group_info_i (group.info),
-      .out_valid_o  (fill_valid),
-      .out_ready_i  (fill_ready),
-      .out_rec_o    (fill_rec),
-      .out_info_o   (fill_info),
-      .out_first_o  (fill_first),
-      .out_last_o   (fill_last),
-      .killed_i     (killed),
-      .holds_o      (premerge_holds)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_write_q  <= '0;
+      group_read_q   <= '0;
+      group_count_q  <= '0;
+      credits_used_q <= '0;
+      cut_index_q    <= '0;
+      cut_valid_q    <= 1'b0;
+      cut_item_q     <= '0;
+    end else begin
+      credits_used_q <= credits_used_q + CreditW'(emit || emit_close) - CreditW'(group_release);
+      group_count_q  <= group_count_q + CreditW'(sorted_valid) - CreditW'(group_release);
+      if (sorted_valid) begin
+        group_write_q <= next_slot(group_write_q);
+      end
+      if (cut_ready) begin
+        cut_valid_q <= 1'b0;
+      end
+      if (cut_take) begin
+        cut_valid_q         <= 1'b1;
+        cut_item_q.tag      <= cut_group.info.tag;
+        cut_item_q.rec      <= cut_group.recs[cut_index_q];
+        cut_item_q.last     <= group_release;
+        cut_item_q.run_last <= group_release && cut_group.info.run_last;
+        cut_index_q         <= group_release ? '0 : cut_index_q + 1'b1;
+        if (group_release) begin
+          group_read_q <= next_slot(group_read_q);
+        end
+      end
+    end
+  end
 
-  // blocks merged by four twice more, so the halves start from blocks of 1,024
-  logic  [  BlockStages:0]              block_valid;
-  logic  [  BlockStages:0]              block_ready;
-  rec_t  [  BlockStages:0]              block_rec;
-  info_t [  BlockStages:0]              block_info;
-  logic  [  BlockStages:0]              block_first;
-  logic  [  BlockStages:0]              block_last;
-  logic  [BlockStages-1:0][RhSlots-1:0] blockmerge_holds;
+  // merge cascade
+  logic  [Stages:0] stage_valid;
+  logic  [Stages:0] stage_ready;
+  item_t [Stages:0] stage_item;
 
-  assign block_valid[0] = fill_valid;
-  assign fill_ready     = block_ready[0];
-  assign block_rec[0]   = fill_rec;
-  assign block_info[0]  = fill_info;
-  assign block_first[0] = fill_first;
-  assign block_last[0]  = fill_last;
+  assign stage_valid[0] = cut_valid_q;
+  assign cut_ready      = stage_ready[0];
+  assign stage_item[0]  = cut_item_q;
 
-  for (genvar stage = 0; stage < BlockStages; stage++) begin : gen_blockmerge
-    rh_rungen_blockmerge #(
-        .rec_t    (rec_t),
-        .info_t   (info_t),
-        .BlockLog2(PremergeLog2 + 2 * stage)
-    ) u_blockmerge (
+  for (genvar stage = 0; stage < Stages; stage++) begin : gen_stage
+    rh_rungen_stage #(
+        .rec_t   (rec_t),
+        .item_t  (item_t),
+        .KeyBytes(KeyBytes),
+        .Tags    (Tags),
+        .Stage   (stage)
+    ) u_stage (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (block_valid[stage]),
-        .in_ready_o (block_ready[stage]),
-        .in_rec_i   (block_rec[stage]),
-        .in_info_i  (block_info[stage]),
-        .in_first_i (block_first[stage]),
-        .in_last_i  (block_last[stage]),
-        .out_valid_o(block_valid[stage+1]),
-        .out_ready_i(block_ready[stage+1]),
-        .out_rec_o  (block_rec[stage+1]),
-        .out_info_o (block_info[stage+1]),
-        .out_first_o(block_first[stage+1]),
-        .out_last_o (block_last[stage+1]),
-        .killed_i   (killed),
-        .holds_o    (blockmerge_holds[stage])
+        .in_valid_i (stage_valid[stage]),
+        .in_ready_o (stage_ready[stage]),
+        .in_item_i  (stage_item[stage]),
+        .tag_code_i (tag_code),
+        .out_valid_o(stage_valid[stage+1]),
+        .out_ready_i(stage_ready[stage+1]),
+        .out_item_o (stage_item[stage+1])
     );
   end
 
-  // local merge and run writes
+  // halves, drain and run writes
   logic merge_valid;
   logic merge_ready;
   rec_t merge_rec;
@@ -420,28 +510,30 @@ module rh_rungen
   logic merge_last;
 
   rh_rungen_merge #(
-      .rec_t    (rec_t),
-      .info_t   (info_t),
-      .run_t    (run_t),
-      .KeyBytes (KeyBytes),
-      .BlockLog2(PremergeLog2 + 2 * BlockStages)
+      .rec_t     (rec_t),
+      .item_t    (item_t),
+      .tag_info_t(tag_info_t),
+      .run_t     (run_t),
+      .KeyBytes  (KeyBytes),
+      .Tags      (Tags)
   ) u_merge (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .fill_valid_i(block_valid[BlockStages]),
-      .fill_ready_o(block_ready[BlockStages]),
-      .fill_rec_i  (block_rec[BlockStages]),
-      .fill_info_i (block_info[BlockStages]),
-      .fill_first_i(block_first[BlockStages]),
-      .fill_last_i (block_last[BlockStages]),
-      .out_valid_o (merge_valid),
-      .out_ready_i (merge_ready),
-      .out_rec_o   (merge_rec),
-      .out_run_o   (merge_run),
-      .out_first_o (merge_first),
-      .out_last_o  (merge_last),
-      .killed_i    (killed),
-      .holds_o     (merge_holds)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_valid_i    (stage_valid[Stages]),
+      .in_ready_o    (stage_ready[Stages]),
+      .in_item_i     (stage_item[Stages]),
+      .tag_info_i    (tag_info_q),
+      .tag_dead_i    (tag_dead),
+      .tag_free_o    (tag_free),
+      .tag_free_tag_o(tag_free_tag),
+      .out_valid_o   (merge_valid),
+      .out_ready_i   (merge_ready),
+      .out_rec_o     (merge_rec),
+      .out_run_o     (merge_run),
+      .out_first_o   (merge_first),
+      .out_last_o    (merge_last),
+      .killed_i      (killed),
+      .holds_o       (merge_holds)
   );
 
   rh_rungen_writer #(
@@ -474,53 +566,24 @@ module rh_rungen
       .holds_o        (writer_holds)
   );
 
-  // quiet once nothing of a killed slot is left
-  always_comb begin
-    for (int unsigned slot = 0; slot < RhSlots; slot++) begin
-      holds[slot] = cmd_count_q[slot] != '0 || slot_groups_q[slot] != '0 ||
-          premerge_holds[slot] || merge_holds[slot] || writer_holds[slot];
-      for (int unsigned stage = 0; stage < BlockStages; stage++) begin
-        holds[slot] = holds[slot] || blockmerge_holds[stage][slot];
-      end
-    end
-  end
-
-  always_comb begin
-    quiet_pick = '0;
-    for (int slot = RhSlots - 1; slot >= 0; slot--) begin
-      if (quiet_pending_q[slot] && !holds[slot]) begin
-        quiet_pick       = '0;
-        quiet_pick[slot] = 1'b1;
-      end
-    end
-  end
-
+  // records inside the cascade belong to tags, which a kill marks dead, so they hold no slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      killed_q        <= '0;
-      quiet_pending_q <= '0;
-      quiet_valid_q   <= 1'b0;
-      quiet_slot_q    <= '0;
+      cmd_count_q <= '0;
     end else begin
-      quiet_valid_q <= quiet_pick != '0;
       for (int unsigned slot = 0; slot < RhSlots; slot++) begin
-        if (quiet_pick[slot]) begin
-          quiet_slot_q          <= slot[RhSlotW-1:0];
-          quiet_pending_q[slot] <= 1'b0;
-        end
-        if (cmd_push && cmd_i.slot == slot[RhSlotW-1:0]) begin
-          killed_q[slot] <= 1'b0;
-        end
-        if (kill_valid_i && kill_slot_i == slot[RhSlotW-1:0]) begin
-          killed_q[slot]        <= 1'b1;
-          quiet_pending_q[slot] <= 1'b1;
-        end
+        cmd_count_q[slot] <= cmd_count_q[slot] +
+            2'(cmd_push && cmd_i.slot == slot[RhSlotW-1:0]) -
+            2'(job_pop && job.slot == slot[RhSlotW-1:0]);
       end
     end
   end
 
-  assign quiet_valid_o = quiet_valid_q;
-  assign quiet_slot_o  = quiet_slot_q;
+  always_comb begin
+    for (int unsigned slot = 0; slot < RhSlots; slot++) begin
+      holds[slot] = cmd_count_q[slot] != '0 || merge_holds[slot] || writer_holds[slot];
+    end
+  end
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
@@ -538,11 +601,22 @@ module rh_rungen
   else $error("rh_rungen: key beat withdrawn");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sorted_valid |-> group_in_ready && 32'(credits_used_q) != 0)
+    sorted_valid |-> 32'(group_count_q) < GroupSlots)
+  else $error("rh_rungen: sorted group without a register");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (emit || emit_close) |-> 32'(credits_used_q) < GroupSlots)
   else $error("rh_rungen: group without a credit");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_push |-> !quiet_pending_q[cmd_i.slot])
-  else $error("rh_rungen: command for a slot still draining");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && run_first |-> tag_any_free)
+  else $error("rh_rungen: run opened without a tag");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_free |-> tag_valid_q[tag_free_tag])
+  else $error("rh_rungen: release of a free tag");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    emit && !run_first |-> tag_valid_q[run_tag_q])
+  else $error("rh_rungen: group of a run whose tag was released");
   // verilator lint_on SYNCASYNCNET
 `endif
 

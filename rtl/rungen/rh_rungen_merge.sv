@@ -1,24 +1,25 @@
 module rh_rungen_merge
   import rh_pkg::*;
 #(
-    parameter type         rec_t     = logic,
-    parameter type         info_t    = logic,
-    parameter type         run_t     = logic,
-    parameter int unsigned KeyBytes  = 40,
-    parameter int unsigned BlockLog2 = 8
+    parameter  type         rec_t      = logic,
+    parameter  type         item_t     = logic,
+    parameter  type         tag_info_t = logic,
+    parameter  type         run_t      = logic,
+    parameter  int unsigned KeyBytes   = 40,
+    parameter  int unsigned Tags       = 4,
+    localparam int unsigned TagW       = $clog2(Tags)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic  fill_valid_i,
-    output logic  fill_ready_o,
-    input  rec_t  fill_rec_i,
-    // group counts and flags are replaced by the record flags here
-    // verilator lint_off UNUSEDSIGNAL
-    input  info_t fill_info_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic  fill_first_i,
-    input  logic  fill_last_i,
+    input  logic  in_valid_i,
+    output logic  in_ready_o,
+    input  item_t in_item_i,
+
+    input  tag_info_t [Tags-1:0] tag_info_i,
+    input  logic      [Tags-1:0] tag_dead_i,
+    output logic                 tag_free_o,
+    output logic      [TagW-1:0] tag_free_tag_o,
 
     output logic out_valid_o,
     input  logic out_ready_i,
@@ -32,10 +33,10 @@ module rh_rungen_merge
 );
 
   localparam int unsigned Halves = 2;
-  localparam int unsigned Ways = 4;
+  localparam int unsigned Ways = 8;
   localparam int unsigned WayW = $clog2(Ways);
   localparam int unsigned PosW = $clog2(RhHalfBytes / RhGranuleBytes);
-  localparam int unsigned SpanW = PosW + 2;
+  localparam int unsigned BlockCountW = $clog2(Ways + 1);
   localparam int unsigned SeqDepth = 4;
   localparam int unsigned SeqCountW = $clog2(SeqDepth + 1);
 
@@ -43,180 +44,204 @@ module rh_rungen_merge
     HalfFree,
     HalfFill,
     HalfFull,
-    HalfMerge
+    HalfDrain
   } half_state_e;
-
-  typedef enum logic [1:0] {
-    MergeIdle,
-    MergeSetup,
-    MergeRun
-  } merge_state_e;
 
   typedef struct packed {
     logic marker;
     rec_t rec;
-  } item_t;
+  } seq_item_t;
 
-  half_state_e  [Halves-1:0]                half_state_q;
-  run_t         [Halves-1:0]                half_run_q;
+  // first granule of a record
+  function automatic logic [PosW-1:0] granule_of(logic [PosW-1:0] pos, logic [1:0] code);
+    unique case (code)
+      Rec32:   return {pos[PosW-2:0], 1'b0};
+      Rec48:   return {pos[PosW-2:0], 1'b0} + pos;
+      default: return pos;
+    endcase
+  endfunction
 
-  // half ports
-  logic         [Halves-1:0]                half_write;
-  logic         [Halves-1:0][     PosW-1:0] half_write_pos;
-  rec_t         [Halves-1:0]                half_write_rec;
-  logic         [Halves-1:0]                half_read;
-  rec_t         [Halves-1:0]                half_read_rec;
+  half_state_e [Halves-1:0]                          half_state_q;
+  run_t        [Halves-1:0]                          half_run_q;
+  logic        [Halves-1:0][       Ways-1:0][PosW:0] half_start_q;
+  logic        [Halves-1:0][BlockCountW-1:0]         half_blocks_q;
+  logic                                              younger_q;
 
-  // filler
-  logic                                     fill_active_q;
-  logic                                     fill_half_q;
-  logic         [  PosW-1:0]                fill_pos_q;
-  logic                                     fill_claim;
-  logic                                     fill_claim_half;
-  logic                                     fill_write;
-  logic                                     fill_drop;
+  logic        [Halves-1:0]                          half_write;
+  logic        [Halves-1:0]                          half_read;
+  rec_t        [Halves-1:0]                          half_read_rec;
+  logic        [Halves-1:0]                          half_killed;
 
-  // merger
-  merge_state_e                             merge_state_q;
-  logic                                     merge_src_q;
-  logic                                     merge_final_q;
-  logic         [       3:0]                seq_log2_q;
-  logic         [ SpanW-1:0]                group_start_q;
-  logic         [  PosW-1:0]                out_pos_q;
-  run_t                                     run_q;
+  // fill
+  logic                                              fill_active_q;
+  logic                                              fill_half_q;
+  logic        [  PosW-1:0]                          fill_pos_q;
+  logic                                              fill_block_start_q;
 
-  logic         [  Ways-1:0][    SpanW-1:0] read_pos_q;
-  logic         [  Ways-1:0][    SpanW-1:0] read_end_q;
-  logic         [  Ways-1:0]                marker_sent_q;
+  tag_info_t                                         in_info;
+  logic                                              in_dead;
+  logic                                              fill_drop;
+  logic                                              claim_ok;
+  logic                                              claim_half;
+  logic                                              fill_go;
+  logic                                              fill_half;
+  logic        [  PosW-1:0]                          fill_pos;
+  logic                                              block_start;
 
-  logic                                     read_valid_q;
-  logic         [  WayW-1:0]                read_way_q;
-  logic                                     read_marker_q;
+  // leaves
+  logic                                              reading_q;
+  logic                                              read_half_q;
+  run_t                                              read_run_q;
+  logic                                              read_from_q;
+  logic        [  Ways-1:0][         PosW:0]         read_pos_q;
+  logic        [  Ways-1:0][         PosW:0]         read_end_q;
+  logic        [  Ways-1:0]                          marker_sent_q;
+  logic                                              read_valid_q;
+  logic        [  WayW-1:0]                          read_way_q;
 
-  logic         [  Ways-1:0]                read_real;
-  logic         [  Ways-1:0]                seq_in_valid;
-  logic         [  Ways-1:0]                seq_in_ready;
-  item_t                                    seq_in_item;
-  logic         [  Ways-1:0]                seq_out_valid;
-  logic         [  Ways-1:0]                seq_out_ready;
-  item_t        [  Ways-1:0]                seq_out_item;
-  logic         [  Ways-1:0]                seq_out_marker;
-  rec_t         [  Ways-1:0]                seq_out_rec;
-  logic         [  Ways-1:0][SeqCountW-1:0] seq_count;
-  logic         [  Ways-1:0]                read_request;
-  logic         [  Ways-1:0]                read_grant;
-  logic         [  WayW-1:0]                read_grant_way;
-  logic                                     read_any;
-  logic                                     read_issue;
+  logic                                              read_killed;
+  logic                                              leaves_done;
+  logic        [  Ways-1:0]                          read_real;
+  logic        [  Ways-1:0]                          read_arrive;
+  logic        [  Ways-1:0]                          marker_push;
+  logic        [  Ways-1:0]                          read_request;
+  logic        [  Ways-1:0]                          read_grant;
+  logic        [  WayW-1:0]                          read_grant_way;
+  logic                                              read_issue;
+  logic        [  Ways-1:0]                          seq_in_valid;
+  logic        [  Ways-1:0]                          seq_in_ready;
+  seq_item_t   [  Ways-1:0]                          seq_in_item;
+  logic        [  Ways-1:0]                          seq_out_valid;
+  logic        [  Ways-1:0]                          seq_out_ready;
+  seq_item_t   [  Ways-1:0]                          seq_out_item;
+  logic        [  Ways-1:0]                          seq_out_marker;
+  rec_t        [  Ways-1:0]                          seq_out_rec;
+  logic        [  Ways-1:0][  SeqCountW-1:0]         seq_count;
 
-  logic                                     root_valid;
-  logic                                     root_ready;
-  logic                                     root_marker;
-  rec_t                                     root_rec;
-  logic                                     group_done;
-  logic                                     emit;
-  logic                                     sink_ready;
-  logic                                     run_killed;
+  logic                                              load;
+  logic                                              load_half;
+  logic        [  Ways-1:0][         PosW:0]         load_start;
+  logic        [  Ways-1:0][         PosW:0]         load_end;
 
-  logic                                     out_valid_q;
-  rec_t                                     out_rec_q;
-  run_t                                     out_run_q;
-  logic                                     out_first_q;
-  logic                                     out_last_q;
+  // root
+  logic                                              root_active_q;
+  run_t                                              root_run_q;
+  logic                                              root_next_q;
+  logic                                              root_take;
+  logic        [    PosW:0]                          out_pos_q;
+  logic                                              root_valid;
+  logic                                              root_ready;
+  logic                                              root_marker;
+  rec_t                                              root_rec;
+  logic                                              root_killed;
+  logic                                              group_done;
+  logic                                              sink_ready;
+  logic                                              emit;
 
-  // halves
+  logic                                              out_valid_q;
+  rec_t                                              out_rec_q;
+  run_t                                              out_run_q;
+  logic                                              out_first_q;
+  logic                                              out_last_q;
+
   for (genvar half = 0; half < Halves; half++) begin : gen_half
-    rh_rungen_half #(
+    assign half_killed[half] = killed_i[half_run_q[half].slot];
+    assign half_write[half]  = fill_go && fill_half == half[0];
+    assign half_read[half]   = read_issue && read_half_q == half[0];
+
+    rh_rungen_store #(
         .rec_t   (rec_t),
         .KeyBytes(KeyBytes)
     ) u_half (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .write_i     (half_write[half]),
-        .write_pos_i (half_write_pos[half]),
-        .write_code_i(half_run_q[half].rec_code),
-        .write_rec_i (half_write_rec[half]),
-        .read_i      (half_read[half]),
-        .read_pos_i  (PosW'(read_pos_q[read_grant_way])),
-        .read_code_i (half_run_q[half].rec_code),
-        .read_rec_o  (half_read_rec[half])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .write_i        (half_write[half]),
+        .write_granule_i(granule_of(fill_pos, in_info.rec_code)),
+        .write_code_i   (in_info.rec_code),
+        .write_rec_i    (in_item_i.rec),
+        .read_i         (half_read[half]),
+        .read_granule_i (granule_of(read_pos_q[read_grant_way][PosW-1:0], read_run_q.rec_code)),
+        .read_code_i    (read_run_q.rec_code),
+        .read_rec_o     (half_read_rec[half])
     );
   end
 
-  // half writes from the filler or the merger
-  always_comb begin
-    for (int unsigned half = 0; half < Halves; half++) begin
-      half_read[half] = read_issue && read_real[read_grant_way] && merge_src_q == half[0];
-      if (fill_active_q && fill_half_q == half[0]) begin
-        half_write[half]     = fill_write;
-        half_write_pos[half] = fill_pos_q;
-        half_write_rec[half] = fill_rec_i;
-      end else begin
-        half_write[half]     = emit && !merge_final_q && merge_src_q != half[0];
-        half_write_pos[half] = out_pos_q;
-        half_write_rec[half] = root_rec;
-      end
-    end
-  end
+  // fill, dropping the records of dead runs
+  assign in_info   = tag_info_i[in_item_i.tag];
+  assign in_dead   = tag_dead_i[in_item_i.tag];
+  assign fill_drop = in_valid_i && in_dead;
 
-  // filler
   always_comb begin
-    fill_claim      = 1'b0;
-    fill_claim_half = 1'b0;
+    claim_ok   = 1'b0;
+    claim_half = 1'b0;
     for (int half = Halves - 1; half >= 0; half--) begin
-      if (half_state_q[half] == HalfFree &&
-          (half_state_q[1-half] == HalfFree ||
-           (merge_state_q != MergeIdle && merge_final_q && merge_src_q == 1'(1 - half)))) begin
-        fill_claim      = 1'b1;
-        fill_claim_half = half[0];
+      if (half_state_q[half] == HalfFree) begin
+        claim_ok   = 1'b1;
+        claim_half = half[0];
       end
     end
   end
 
-  assign fill_drop    = fill_valid_i && killed_i[fill_info_i.slot];
-  assign fill_write   = fill_active_q && fill_valid_i && !fill_drop;
-  assign fill_ready_o = fill_drop || fill_write;
+  assign fill_go        = in_valid_i && !in_dead && (fill_active_q || claim_ok);
+  assign fill_half      = fill_active_q ? fill_half_q : claim_half;
+  assign fill_pos       = fill_active_q ? fill_pos_q : '0;
+  assign block_start    = !fill_active_q || fill_block_start_q;
+  assign in_ready_o     = fill_drop || fill_go;
+  assign tag_free_o     = in_valid_i && in_ready_o && in_item_i.run_last;
+  assign tag_free_tag_o = in_item_i.tag;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_active_q <= 1'b0;
-      fill_half_q   <= 1'b0;
-      fill_pos_q    <= '0;
-    end else begin
-      if (fill_active_q && killed_i[half_run_q[fill_half_q].slot]) begin
-        fill_active_q <= 1'b0;
-      end else if (!fill_active_q) begin
-        if (fill_valid_i && !fill_drop && fill_claim) begin
-          fill_active_q <= 1'b1;
-          fill_half_q   <= fill_claim_half;
-          fill_pos_q    <= '0;
-        end
-      end else if (fill_write) begin
-        fill_pos_q <= fill_pos_q + 1'b1;
-        if (fill_last_i) begin
-          fill_active_q <= 1'b0;
-        end
+  // leaves take the older full half once every leaf has queued its end marker
+  assign leaves_done    = reading_q && marker_sent_q == '1;
+
+  always_comb begin
+    load      = 1'b0;
+    load_half = 1'b0;
+    for (int half = Halves - 1; half >= 0; half--) begin
+      if (half_state_q[half] == HalfFull && !half_killed[half] &&
+          (half_state_q[1-half] != HalfFull || younger_q != half[0])) begin
+        load      = 1'b1;
+        load_half = half[0];
+      end
+    end
+    if ((reading_q && !leaves_done) || root_next_q) begin
+      load = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      load_start[way] = half_run_q[load_half].count;
+      load_end[way]   = half_run_q[load_half].count;
+      if (way < 32'(half_blocks_q[load_half])) begin
+        load_start[way] = half_start_q[load_half][way];
+      end
+      if (way + 1 < 32'(half_blocks_q[load_half])) begin
+        load_end[way] = half_start_q[load_half][way+1];
       end
     end
   end
 
-  // sequence buffers, each closed by an end marker
-  assign seq_in_item.marker = read_marker_q;
-  assign seq_in_item.rec    = half_read_rec[merge_src_q];
+  // sequence buffers, each closed by an end marker that needs no read
+  assign read_killed = killed_i[read_run_q.slot];
 
   for (genvar way = 0; way < Ways; way++) begin : gen_way
-    assign seq_in_valid[way] = read_valid_q && read_way_q == way[WayW-1:0];
-    assign read_real[way]    = read_pos_q[way] != read_end_q[way] && !run_killed;
+    assign read_arrive[way] = read_valid_q && read_way_q == way[WayW-1:0];
+    assign read_real[way] = reading_q && read_pos_q[way] != read_end_q[way] && !read_killed;
+    assign marker_push[way] = reading_q && !marker_sent_q[way] && !read_real[way] &&
+        !read_arrive[way] && 32'(seq_count[way]) < SeqDepth;
+    assign seq_in_valid[way] = read_arrive[way] || marker_push[way];
+    assign seq_in_item[way].marker = marker_push[way];
+    assign seq_in_item[way].rec = half_read_rec[read_from_q];
 
     rh_fifo #(
-        .T    (item_t),
+        .T    (seq_item_t),
         .Depth(SeqDepth)
     ) u_seq (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (seq_in_valid[way]),
         .in_ready_o (seq_in_ready[way]),
-        .in_data_i  (seq_in_item),
+        .in_data_i  (seq_in_item[way]),
         .out_valid_o(seq_out_valid[way]),
         .out_ready_i(seq_out_ready[way]),
         .out_data_o (seq_out_item[way]),
@@ -225,8 +250,8 @@ module rh_rungen_merge
 
     assign seq_out_marker[way] = seq_out_item[way].marker;
     assign seq_out_rec[way] = seq_out_item[way].rec;
-    assign read_request[way] = merge_state_q == MergeRun && !marker_sent_q[way] &&
-        32'(seq_count[way]) + 32'(seq_in_valid[way]) < SeqDepth;
+    assign read_request[way] = read_real[way] &&
+        32'(seq_count[way]) + 32'(read_arrive[way]) < SeqDepth;
   end
 
   rh_rr_arb #(
@@ -238,21 +263,41 @@ module rh_rungen_merge
       .take_i (read_issue),
       .gnt_o  (read_grant),
       .idx_o  (read_grant_way),
-      .valid_o(read_any)
+      .valid_o(read_issue)
   );
 
-  assign read_issue = read_any;
+  // eight-way select, ways in block order
+  logic [1:0] quad_valid;
+  logic [1:0] quad_ready;
+  logic [1:0] quad_marker;
+  rec_t [1:0] quad_rec;
 
-  // four-way select
-  rh_rungen_tree4 #(
+  for (genvar quad = 0; quad < 2; quad++) begin : gen_quad
+    rh_rungen_tree4 #(
+        .rec_t(rec_t)
+    ) u_tree (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .in_valid_i  (seq_out_valid[4*quad+:4]),
+        .in_ready_o  (seq_out_ready[4*quad+:4]),
+        .in_marker_i (seq_out_marker[4*quad+:4]),
+        .in_rec_i    (seq_out_rec[4*quad+:4]),
+        .out_valid_o (quad_valid[quad]),
+        .out_ready_i (quad_ready[quad]),
+        .out_marker_o(quad_marker[quad]),
+        .out_rec_o   (quad_rec[quad])
+    );
+  end
+
+  rh_rungen_node #(
       .rec_t(rec_t)
-  ) u_tree (
+  ) u_root (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .in_valid_i  (seq_out_valid),
-      .in_ready_o  (seq_out_ready),
-      .in_marker_i (seq_out_marker),
-      .in_rec_i    (seq_out_rec),
+      .in_valid_i  (quad_valid),
+      .in_ready_o  (quad_ready),
+      .in_marker_i (quad_marker),
+      .in_rec_i    (quad_rec),
       .out_valid_o (root_valid),
       .out_ready_i (root_ready),
       .out_marker_o(root_marker),
@@ -260,173 +305,117 @@ module rh_rungen_merge
   );
 
   // a killed run drains through the tree and is dropped here
-  assign run_killed = merge_state_q != MergeIdle && killed_i[run_q.slot];
-  assign sink_ready = !merge_final_q || !out_valid_q || out_ready_i;
-  assign root_ready = root_marker || run_killed || sink_ready;
-  assign group_done = root_valid && root_marker;
-  assign emit       = root_valid && !root_marker && !run_killed && sink_ready;
-
-  // merger control
-  logic [SpanW-1:0]            seq_len;
-  logic [SpanW-1:0]            group_len;
-  logic [SpanW-1:0]            next_group_start;
-  logic [SpanW-1:0]            run_count;
-  logic                        run_start;
-  logic                        run_start_half;
-  logic                        next_final;
-  logic [ Ways-1:0][SpanW-1:0] seq_start;
-  logic [ Ways-1:0][SpanW-1:0] seq_stop;
-
-  assign seq_len          = SpanW'(1) << seq_log2_q;
-  assign group_len        = seq_len << 2;
-  assign next_group_start = group_start_q + group_len;
-  assign run_count        = SpanW'(run_q.count);
-  assign next_final       = run_count <= (group_len << 2);
-
-  // sequence bounds of the next group
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      seq_start[way] = group_start_q + (SpanW'(way) << seq_log2_q);
-      seq_stop[way]  = seq_start[way] + seq_len;
-      if (seq_start[way] >= run_count) begin
-        seq_start[way] = run_count;
-        seq_stop[way]  = run_count;
-      end else if (seq_stop[way] > run_count) begin
-        seq_stop[way] = run_count;
-      end
-    end
-  end
-
-  always_comb begin
-    run_start      = 1'b0;
-    run_start_half = 1'b0;
-    for (int half = Halves - 1; half >= 0; half--) begin
-      if (half_state_q[half] == HalfFull && !killed_i[half_run_q[half].slot] &&
-          (32'(half_run_q[half].count) <= (32'd4 << BlockLog2) ||
-           half_state_q[1-half] == HalfFree)) begin
-        run_start      = 1'b1;
-        run_start_half = half[0];
-      end
-    end
-    if (merge_state_q != MergeIdle) begin
-      run_start = 1'b0;
-    end
-  end
+  assign root_killed = killed_i[root_run_q.slot];
+  assign sink_ready  = !out_valid_q || out_ready_i;
+  assign root_ready  = root_marker || root_killed || sink_ready;
+  assign group_done  = root_valid && root_marker;
+  assign emit        = root_valid && !root_marker && !root_killed && sink_ready;
+  assign root_take   = load && (!root_active_q || group_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_state_q <= MergeIdle;
-      merge_src_q   <= 1'b0;
-      merge_final_q <= 1'b0;
-      seq_log2_q    <= '0;
-      group_start_q <= '0;
-      out_pos_q     <= '0;
-      run_q         <= '0;
-      read_pos_q    <= '0;
-      read_end_q    <= '0;
-      marker_sent_q <= '0;
-      read_valid_q  <= 1'b0;
-      read_way_q    <= '0;
-      read_marker_q <= 1'b0;
-      half_state_q  <= {HalfFree, HalfFree};
-      half_run_q    <= '0;
+      half_state_q       <= {HalfFree, HalfFree};
+      half_run_q         <= '0;
+      half_start_q       <= '0;
+      half_blocks_q      <= '0;
+      younger_q          <= 1'b0;
+      fill_active_q      <= 1'b0;
+      fill_half_q        <= 1'b0;
+      fill_pos_q         <= '0;
+      fill_block_start_q <= 1'b0;
+      reading_q          <= 1'b0;
+      read_half_q        <= 1'b0;
+      read_run_q         <= '0;
+      read_from_q        <= 1'b0;
+      read_pos_q         <= '0;
+      read_end_q         <= '0;
+      marker_sent_q      <= '0;
+      read_valid_q       <= 1'b0;
+      read_way_q         <= '0;
+      root_active_q      <= 1'b0;
+      root_run_q         <= '0;
+      root_next_q        <= 1'b0;
+      out_pos_q          <= '0;
     end else begin
-      read_valid_q  <= read_issue;
-      read_way_q    <= read_grant_way;
-      read_marker_q <= !read_real[read_grant_way];
-      if (read_issue) begin
-        if (read_real[read_grant_way]) begin
-          read_pos_q[read_grant_way] <= read_pos_q[read_grant_way] + 1'b1;
-        end else begin
-          marker_sent_q[read_grant_way] <= 1'b1;
+      // fill
+      if (fill_go) begin
+        fill_pos_q         <= fill_pos + 1'b1;
+        fill_block_start_q <= in_item_i.last;
+        if (!fill_active_q) begin
+          fill_active_q                   <= 1'b1;
+          fill_half_q                     <= claim_half;
+          younger_q                       <= claim_half;
+          half_state_q[claim_half]        <= HalfFill;
+          half_run_q[claim_half].slot     <= in_info.slot;
+          half_run_q[claim_half].rec_code <= in_info.rec_code;
+          half_run_q[claim_half].run_addr <= in_info.run_addr;
+          half_run_q[claim_half].job_last <= 1'b0;
+          half_run_q[claim_half].count    <= '0;
+          half_blocks_q[claim_half]       <= BlockCountW'(1);
+          half_start_q[claim_half][0]     <= '0;
+        end else if (block_start) begin
+          half_start_q[fill_half][half_blocks_q[fill_half][WayW-1:0]] <= (PosW + 1)'(fill_pos);
+          half_blocks_q[fill_half] <= half_blocks_q[fill_half] + 1'b1;
+        end
+        if (in_item_i.run_last) begin
+          fill_active_q                  <= 1'b0;
+          half_state_q[fill_half]        <= HalfFull;
+          half_run_q[fill_half].count    <= (PosW + 1)'(fill_pos) + 1'b1;
+          half_run_q[fill_half].job_last <= in_info.job_last;
         end
       end
-
-      if (emit) begin
-        out_pos_q <= out_pos_q + 1'b1;
-      end
-
-      unique case (merge_state_q)
-        MergeIdle: begin
-          if (run_start) begin
-            merge_state_q <= MergeSetup;
-            merge_src_q <= run_start_half;
-            merge_final_q <= 32'(half_run_q[run_start_half].count) <= (32'd4 << BlockLog2);
-            seq_log2_q <= 4'(BlockLog2);
-            group_start_q <= '0;
-            out_pos_q <= '0;
-            run_q <= half_run_q[run_start_half];
-            half_state_q[run_start_half] <= HalfMerge;
-            if (32'(half_run_q[run_start_half].count) > (32'd4 << BlockLog2)) begin
-              half_state_q[!run_start_half] <= HalfMerge;
-              half_run_q[!run_start_half]   <= half_run_q[run_start_half];
-            end
-          end
-        end
-        MergeSetup: begin
-          read_pos_q    <= seq_start;
-          read_end_q    <= seq_stop;
-          marker_sent_q <= '0;
-          merge_state_q <= MergeRun;
-        end
-        MergeRun: begin
-          if (group_done) begin
-            if (next_group_start < run_count) begin
-              group_start_q <= next_group_start;
-              merge_state_q <= MergeSetup;
-            end else if (merge_final_q) begin
-              half_state_q[merge_src_q] <= HalfFree;
-              merge_state_q             <= MergeIdle;
-            end else begin
-              merge_src_q   <= !merge_src_q;
-              seq_log2_q    <= seq_log2_q + 4'd2;
-              group_start_q <= '0;
-              out_pos_q     <= '0;
-              merge_final_q <= next_final;
-              if (next_final) begin
-                half_state_q[merge_src_q] <= HalfFree;
-              end
-              half_run_q[!merge_src_q] <= run_q;
-              merge_state_q <= MergeSetup;
-            end
-          end
-        end
-        default: ;
-      endcase
-
-      // a killed run stops at a group boundary, where the tree is empty
-      if (run_killed && (merge_state_q == MergeSetup || group_done)) begin
-        merge_state_q <= MergeIdle;
-        for (int unsigned half = 0; half < Halves; half++) begin
-          if (half_state_q[half] == HalfMerge) begin
-            half_state_q[half] <= HalfFree;
-          end
-        end
-      end
-
-      // filler ownership
-      if (!fill_active_q && fill_valid_i && !fill_drop && fill_claim) begin
-        half_state_q[fill_claim_half]        <= HalfFill;
-        half_run_q[fill_claim_half].slot     <= fill_info_i.slot;
-        half_run_q[fill_claim_half].rec_code <= fill_info_i.rec_code;
-        half_run_q[fill_claim_half].run_addr <= fill_info_i.run_addr;
-        half_run_q[fill_claim_half].job_last <= fill_info_i.job_last;
-        half_run_q[fill_claim_half].count    <= '0;
-      end
-      if (fill_write && fill_last_i) begin
-        half_state_q[fill_half_q]        <= HalfFull;
-        half_run_q[fill_half_q].job_last <= fill_info_i.job_last;
-      end
-      if (fill_write) begin
-        half_run_q[fill_half_q].count <= half_run_q[fill_half_q].count + 1'b1;
-      end
-      if (fill_active_q && killed_i[half_run_q[fill_half_q].slot]) begin
+      if (fill_active_q && half_killed[fill_half_q]) begin
+        fill_active_q             <= 1'b0;
         half_state_q[fill_half_q] <= HalfFree;
       end
       for (int unsigned half = 0; half < Halves; half++) begin
-        if (half_state_q[half] == HalfFull && killed_i[half_run_q[half].slot]) begin
+        if (half_state_q[half] == HalfFull && half_killed[half]) begin
           half_state_q[half] <= HalfFree;
         end
+      end
+
+      // leaves, freeing their half once every end marker is queued
+      read_valid_q <= read_issue;
+      read_way_q   <= read_grant_way;
+      read_from_q  <= read_half_q;
+      if (read_issue) begin
+        read_pos_q[read_grant_way] <= read_pos_q[read_grant_way] + 1'b1;
+      end
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (marker_push[way]) begin
+          marker_sent_q[way] <= 1'b1;
+        end
+      end
+      if (leaves_done) begin
+        reading_q                 <= 1'b0;
+        half_state_q[read_half_q] <= HalfFree;
+      end
+      if (load) begin
+        reading_q               <= 1'b1;
+        read_half_q             <= load_half;
+        read_run_q              <= half_run_q[load_half];
+        read_pos_q              <= load_start;
+        read_end_q              <= load_end;
+        marker_sent_q           <= '0;
+        half_state_q[load_half] <= HalfDrain;
+      end
+
+      // root, at most one run behind the leaves
+      if (emit) begin
+        out_pos_q <= out_pos_q + 1'b1;
+      end
+      if (group_done) begin
+        out_pos_q <= '0;
+      end
+      if (root_take) begin
+        root_active_q <= 1'b1;
+        root_run_q    <= half_run_q[load_half];
+      end else if (load) begin
+        root_next_q <= 1'b1;
+      end else if (group_done) begin
+        root_active_q <= root_next_q;
+        root_run_q    <= read_run_q;
+        root_next_q   <= 1'b0;
       end
     end
   end
@@ -443,12 +432,12 @@ module rh_rungen_merge
       if (out_ready_i) begin
         out_valid_q <= 1'b0;
       end
-      if (emit && merge_final_q) begin
+      if (emit) begin
         out_valid_q <= 1'b1;
         out_rec_q   <= root_rec;
-        out_run_q   <= run_q;
+        out_run_q   <= root_run_q;
         out_first_q <= out_pos_q == '0;
-        out_last_q  <= SpanW'(out_pos_q) + 1'b1 == run_count;
+        out_last_q  <= out_pos_q + 1'b1 == root_run_q.count;
       end
     end
   end
@@ -467,8 +456,8 @@ module rh_rungen_merge
         holds_o[half_run_q[half].slot] = 1'b1;
       end
     end
-    if (merge_state_q != MergeIdle) begin
-      holds_o[run_q.slot] = 1'b1;
+    if (root_active_q) begin
+      holds_o[root_run_q.slot] = 1'b1;
     end
     if (out_valid_q) begin
       holds_o[out_run_q.slot] = 1'b1;
@@ -492,13 +481,16 @@ module rh_rungen_merge
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit && check_any_q |-> check_last_q < root_rec)
-  else $error("rh_rungen_merge: group output out of order");
+  else $error("rh_rungen_merge: run output out of order");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) root_valid |-> merge_state_q == MergeRun)
-  else $error("rh_rungen_merge: tree output outside a group");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) root_valid |-> root_active_q)
+  else $error("rh_rungen_merge: tree output without a run");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    emit && merge_final_q && out_valid_q |-> out_ready_i)
+    reading_q |-> half_state_q[read_half_q] == HalfDrain)
+  else $error("rh_rungen_merge: leaves read a half they do not own");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && out_valid_q |-> out_ready_i)
   else $error("rh_rungen_merge: output overwritten");
 
   for (genvar way = 0; way < Ways; way++) begin : gen_seq_check
@@ -512,16 +504,12 @@ module rh_rungen_merge
   else $error("rh_rungen_merge: read without a grant");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_write |-> half_state_q[fill_half_q] == HalfFill)
+    fill_go && fill_active_q |-> half_state_q[fill_half_q] == HalfFill)
   else $error("rh_rungen_merge: fill into a half it does not own");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(half_state_q[0] == HalfFull && half_state_q[1] == HalfFull))
-  else $error("rh_rungen_merge: both halves full");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid_i && !fill_active_q && !fill_drop && fill_claim |-> fill_first_i)
-  else $error("rh_rungen_merge: run starts without its first group");
+    fill_go && block_start && fill_active_q |-> 32'(half_blocks_q[fill_half]) < Ways)
+  else $error("rh_rungen_merge: more than eight blocks in a run");
   // verilator lint_on SYNCASYNCNET
 `endif
 

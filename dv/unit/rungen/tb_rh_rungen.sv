@@ -74,6 +74,10 @@ module tb_rh_rungen;
   rh_report_t                      rpt;
   logic                            kill_valid;
   logic            [  RhSlotW-1:0] kill_slot;
+  logic                            stream_kill_valid;
+  logic            [  RhSlotW-1:0] stream_kill_slot;
+  logic                            timed_kill_valid;
+  logic            [  RhSlotW-1:0] timed_kill_slot;
   logic                            quiet_valid;
   logic            [  RhSlotW-1:0] quiet_slot;
 
@@ -110,6 +114,9 @@ module tb_rh_rungen;
   );
 
   always #5 clk = !clk;
+
+  assign kill_valid = stream_kill_valid || timed_kill_valid;
+  assign kill_slot  = timed_kill_valid ? timed_kill_slot : stream_kill_slot;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -223,13 +230,13 @@ module tb_rh_rungen;
   longint unsigned report_cycle[int];
 
   initial begin
-    key_valid  = 1'b0;
-    key_recs   = '0;
-    key_mask   = '0;
-    key_slot   = '0;
-    key_last   = 1'b0;
-    kill_valid = 1'b0;
-    kill_slot  = '0;
+    key_valid = 1'b0;
+    key_recs = '0;
+    key_mask = '0;
+    key_slot = '0;
+    key_last = 1'b0;
+    stream_kill_valid = 1'b0;
+    stream_kill_slot = '0;
     wait (rst_n);
     while (1) begin
       int unsigned sent;
@@ -244,12 +251,17 @@ module tb_rh_rungen;
       while (sent < job.count) begin
         int unsigned take;
         if (job.kill_after_beats >= 0 && beats == job.kill_after_beats) begin
-          key_valid  <= 1'b0;
-          kill_valid <= 1'b1;
-          kill_slot  <= RhSlotW'(job.slot);
+          key_valid         <= 1'b0;
+          stream_kill_valid <= 1'b1;
+          stream_kill_slot  <= RhSlotW'(job.slot);
           job_killed[key_job] = 1'b1;
           @(posedge clk);
-          kill_valid <= 1'b0;
+          stream_kill_valid <= 1'b0;
+          break;
+        end
+        // a job killed by a timed kill stops its key stream, as extraction does
+        if (job_killed[key_job]) begin
+          key_valid <= 1'b0;
           break;
         end
         take = Lanes;
@@ -285,7 +297,7 @@ module tb_rh_rungen;
             key_mask[lane] <= 1'b0;
           end
         end
-        do @(posedge clk); while (!key_ready);
+        do @(posedge clk); while (!key_ready && !job_killed[key_job]);
         if (beats == 0) first_key_cycle[key_job] = cycle;
         sent += take;
         beats++;
@@ -300,13 +312,64 @@ module tb_rh_rungen;
           @(posedge clk);
           waited++;
         end
-        kill_valid <= 1'b1;
-        kill_slot  <= RhSlotW'(job.slot);
+        stream_kill_valid <= 1'b1;
+        stream_kill_slot  <= RhSlotW'(job.slot);
         job_killed[key_job] = 1'b1;
         @(posedge clk);
-        kill_valid <= 1'b0;
+        stream_kill_valid <= 1'b0;
       end
       key_job++;
+    end
+  end
+
+  // timed kills: after a number of cycles from another job's kill
+  longint unsigned kill_cycle[int];
+  longint unsigned last_kill_cycle[int];
+  longint unsigned quiet_cycle[int];
+  int timed_kill_job = -1;
+  int timed_kill_after_job = -1;
+  int timed_kill_delay = 0;
+  bit timed_kill_from_key = 1'b0;
+  bit timed_kill_again = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && kill_valid) begin
+      if (stream_kill_valid && timed_kill_valid) fail("two kills in one cycle");
+      for (int index = 0; index < jobs.size(); index++) begin
+        if (job_killed[index] && jobs[index].slot == kill_slot && !job_quiet[index] &&
+            !job_reported[index]) begin
+          if (!kill_cycle.exists(index)) kill_cycle[index] = cycle;
+          last_kill_cycle[index] = cycle;
+        end
+      end
+    end
+  end
+
+  // the reference is another job's first kill, or its first key
+  function automatic bit timed_reference_known();
+    return timed_kill_from_key ? first_key_cycle.exists(timed_kill_after_job) :
+        kill_cycle.exists(timed_kill_after_job);
+  endfunction
+
+  function automatic longint unsigned timed_reference();
+    return timed_kill_from_key ? first_key_cycle[timed_kill_after_job] :
+        kill_cycle[timed_kill_after_job];
+  endfunction
+
+  initial begin
+    timed_kill_valid = 1'b0;
+    timed_kill_slot  = '0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      timed_kill_valid <= 1'b0;
+      if (timed_kill_job >= 0 && timed_reference_known() &&
+          cycle + 1 == timed_reference() + timed_kill_delay) begin
+        timed_kill_valid <= 1'b1;
+        timed_kill_slot  <= RhSlotW'(jobs[timed_kill_job].slot);
+        if (!timed_kill_again) job_killed[timed_kill_job] = 1'b1;
+        timed_kill_job = -1;
+      end
     end
   end
 
@@ -320,6 +383,8 @@ module tb_rh_rungen;
   int unsigned requests_of_slot[RhSlots];
   int unsigned responses_of_slot[RhSlots];
   int unsigned max_burst_seen = 0;
+  longint unsigned run_done_cycle[int][int];
+  longint unsigned first_request_cycle[int];
 
   function automatic int job_of_slot(int unsigned slot);
     return slot_job[slot];
@@ -352,6 +417,7 @@ module tb_rh_rungen;
           burst.resp = AxiRespSlverr;
         end
         bursts_of_job[index]++;
+        if (!first_request_cycle.exists(index)) first_request_cycle[index] = cycle;
         requests_of_slot[wr_req.slot]++;
         if (job_quiet[index]) fail("request after quiet");
         if (wr_req.tag[RhSlotW-1:0] != wr_req.slot) fail("tag does not carry the slot");
@@ -383,6 +449,11 @@ module tb_rh_rungen;
             if (wr_strb[b]) begin
               memory[address] = wr_data[8*b+:8];
               written[address]++;
+              if (address >= jobs[burst.job].dst_base) begin
+                run_done_cycle[burst.job][
+                    int'((address-jobs[burst.job].dst_base)/
+                         (rec_bytes(jobs[burst.job].rec_code)<<jobs[burst.job].run_log2))] = cycle;
+              end
             end
           end
           last_data_cycle[burst.job] = cycle;
@@ -514,6 +585,7 @@ module tb_rh_rungen;
           fail($sformatf("unexpected quiet for slot %0d", quiet_slot));
         end else begin
           job_quiet[index]      = 1'b1;
+          quiet_cycle[index]    = cycle;
           slot_busy[quiet_slot] = 0;
           $display("job %0d killed and quiet at cycle %0d", index, cycle);
         end
@@ -548,11 +620,75 @@ module tb_rh_rungen;
     end while (!done);
   endtask
 
+  // rate over runs of one record size: first key to last write, and run completion to completion
+  task automatic measure_runs(int unsigned rec_code, int unsigned runs, int unsigned run_log2);
+    int unsigned     index;
+    int unsigned     run_len;
+    longint unsigned total;
+    longint unsigned steady;
+    string           label;
+    run_len = 1 << run_log2;
+    label   = run_log2 == 12 - rec_code ? "" : $sformatf(" runs%0d", run_len);
+    index   = next_job;
+    add_job(runs * run_len, rec_code, run_log2, .partial_beats(1'b0), .duplicates(256));
+    wait_all_done();
+    total  = last_data_cycle[index] - first_key_cycle[index] + 1;
+    steady = run_done_cycle[index][runs-1] - run_done_cycle[index][0];
+    $display("RATE lanes %0d rec%0d%s: %0d runs of %0d in %0d cycles, %0.3f records per cycle",
+             Lanes, rec_bytes(rec_code), label, runs, run_len, total,
+             real'(runs * run_len) / real'(total));
+    $display(
+        "RATE lanes %0d rec%0d%s steady: %0d runs of %0d, one every %0.1f cycles, %0.4f records per cycle",
+        Lanes, rec_bytes(rec_code), label, runs - 1, run_len, real'(steady) / real'(runs - 1),
+        real'((runs - 1) * run_len) / real'(steady));
+  endtask
+
+  // a kill of another slot, or the same slot again, around a job's quiet cycle
+  task automatic kill_near_quiet(int quiet_delay, int offset, bit same_slot);
+    int unsigned     first;
+    longint unsigned expected;
+    first = next_job;
+    add_job(2 * 4096, 0, 12, .kill_after_keys(1500), .partial_beats(1'b0), .duplicates(1));
+    if (!same_slot) add_job(2000, 1, 11, .partial_beats(1'b0), .duplicates(1));
+    timed_kill_after_job = first;
+    timed_kill_delay     = quiet_delay + offset;
+    timed_kill_again     = same_slot;
+    timed_kill_job       = same_slot ? first : first + 1;
+    wait_all_done();
+    if (timed_kill_job >= 0) fail("timed kill never sent");
+    if (!job_quiet[first]) fail($sformatf("job %0d not quiet", first));
+    expected = kill_cycle[first] + longint'(quiet_delay + offset);
+    if (same_slot) begin
+      if (last_kill_cycle[first] != expected) begin
+        fail($sformatf(
+             "job %0d: second kill at %0d, expected %0d", first, last_kill_cycle[first], expected));
+      end
+      if (quiet_cycle[first] <= last_kill_cycle[first]) begin
+        fail($sformatf(
+             "job %0d quiet at %0d, not after its second kill at %0d",
+             first,
+             quiet_cycle[first],
+             last_kill_cycle[first]
+             ));
+      end
+    end else begin
+      if (!job_quiet[first+1]) fail($sformatf("job %0d not quiet", first + 1));
+      if (!kill_cycle.exists(first + 1) || kill_cycle[first+1] != expected) begin
+        fail($sformatf("job %0d: kill not at %0d", first + 1, expected));
+      end
+    end
+    $display("kill of %s %0d cycles after the first kill, quiet %0d cycles after the first kill",
+             same_slot ? "the same slot" : "another slot", quiet_delay + offset,
+             quiet_cycle[first] - kill_cycle[first]);
+  endtask
+
   initial begin
     int unsigned rate_job;
     int unsigned steady_job;
     int unsigned probe_job;
     int          report_delay;
+    int          quiet_delay;
+    int          drain_delay;
     if (!$value$plusargs("seed=%d", seed)) seed = SeedDefault;
     void'($urandom(seed));
     for (int slot = 0; slot < RhSlots; slot++) begin
@@ -639,6 +775,84 @@ module tb_rh_rungen;
     end
     $display("kills up to %0d cycles after the last key, report %0d cycles after it",
              report_delay - 1, report_delay);
+
+    // a run and one record, and a job ending inside a block, under the usual traffic
+    key_gap_percent    = 20;
+    req_ready_percent  = 70;
+    data_ready_percent = 70;
+    rsp_latency_max    = 40;
+    add_job(4097, 0, 12);
+    add_job(2048 + 9, 1, 11);
+    add_job(1024 + 40, 2, 10);
+    wait_all_done();
+
+    // eight runs of each record size at full speed
+    key_gap_percent    = 0;
+    req_ready_percent  = 100;
+    data_ready_percent = 100;
+    rsp_latency_max    = 4;
+    for (int unsigned rec_code = 0; rec_code < 3; rec_code++) begin
+      measure_runs(rec_code, 8, 12 - rec_code);
+    end
+
+    // short runs of the larger records, where a run costs its handover more often
+    for (int unsigned rec_code = 1; rec_code < 3; rec_code++) begin
+      measure_runs(rec_code, 64, 4);
+      measure_runs(rec_code, 32, 5);
+    end
+
+    // kills in the quiet cycle of a killed job and one cycle either side
+    rsp_latency_max = 0;
+    probe_job = next_job;
+    add_job(2 * 4096, 0, 12, .kill_after_keys(1500), .partial_beats(1'b0), .duplicates(1));
+    wait_all_done();
+    quiet_delay = int'(quiet_cycle[probe_job] - kill_cycle[probe_job]);
+    $display("killed job quiet %0d cycles after its kill", quiet_delay);
+    for (int offset = -1; offset <= 1; offset++) begin
+      kill_near_quiet(quiet_delay, offset, 1'b0);
+    end
+    for (int offset = -1; offset <= 0; offset++) begin
+      kill_near_quiet(quiet_delay, offset, 1'b1);
+    end
+
+    // kills at every beat of a group's entry, a quarter of them in the beat that ends a run, each
+    // with another job right behind
+    rsp_latency_max = 4;
+    for (int unsigned run_log2 = 4; run_log2 <= 5; run_log2++) begin
+      for (int beats = 8; beats < 16; beats++) begin
+        add_job(300, 0, run_log2, .kill_after_beats(beats), .partial_beats(1'b0));
+        add_job(50, 2, 4, .partial_beats(1'b0));
+      end
+    end
+    wait_all_done();
+
+    // short runs across a change of record size, with a kill while several runs are in flight
+    add_job(200, 0, 4, .kill_after_keys(3), .partial_beats(1'b0));
+    add_job(200, 2, 4, .partial_beats(1'b0));
+    add_job(150, 1, 4, .partial_beats(1'b0));
+    add_job(150, 0, 4, .partial_beats(1'b0));
+    wait_all_done();
+
+    // kills around the start of a run's drain and during it, with another job's run right behind
+    probe_job = next_job;
+    add_job(2 * 4096, 0, 12, .partial_beats(1'b0), .duplicates(256));
+    wait_all_done();
+    drain_delay = int'(first_request_cycle[probe_job] - first_key_cycle[probe_job]);
+    $display("first write request %0d cycles after the first key", drain_delay);
+    for (int offset = -96; offset <= 2000; offset += offset < -60 ? 3 : 1000) begin
+      int unsigned first;
+      first = next_job;
+      add_job(2 * 4096, 0, 12, .partial_beats(1'b0), .duplicates(256));
+      add_job(3000, 1, 11, .partial_beats(1'b0));
+      timed_kill_after_job = first;
+      timed_kill_delay     = drain_delay + offset;
+      timed_kill_again     = 1'b0;
+      timed_kill_from_key  = 1'b1;
+      timed_kill_job       = first;
+      wait_all_done();
+      if (timed_kill_job >= 0) fail("timed kill never sent");
+    end
+    timed_kill_from_key = 1'b0;
 
     repeat (50) @(posedge clk);
     if (errors != 0) begin

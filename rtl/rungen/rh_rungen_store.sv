@@ -1,45 +1,38 @@
-module rh_rungen_half
+module rh_rungen_store
   import rh_pkg::*;
 #(
-    parameter type         rec_t    = logic,
-    parameter int unsigned KeyBytes = 40,
-    parameter int unsigned PosW     = $clog2(RhHalfBytes / RhGranuleBytes)
+    parameter type         rec_t        = logic,
+    parameter int unsigned KeyBytes     = 40,
+    parameter int unsigned Bytes        = RhHalfBytes,
+    parameter int unsigned GranuleAddrW = $clog2(Bytes / RhGranuleBytes)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic            write_i,
-    input logic [PosW-1:0] write_pos_i,
-    input logic [     1:0] write_code_i,
-    input rec_t            write_rec_i,
+    input logic                    write_i,
+    input logic [GranuleAddrW-1:0] write_granule_i,
+    input logic [             1:0] write_code_i,
+    input rec_t                    write_rec_i,
 
-    input  logic            read_i,
-    input  logic [PosW-1:0] read_pos_i,
-    input  logic [     1:0] read_code_i,
-    output rec_t            read_rec_o
+    input  logic                    read_i,
+    input  logic [GranuleAddrW-1:0] read_granule_i,
+    input  logic [             1:0] read_code_i,
+    output rec_t                    read_rec_o
 );
 
   localparam int unsigned GranuleW = 128;
   localparam int unsigned Banks = 4;
   localparam int unsigned BankW = $clog2(Banks);
-  localparam int unsigned Granules = RhHalfBytes / RhGranuleBytes;
-  localparam int unsigned GranuleAddrW = $clog2(Granules);
+  localparam int unsigned Granules = Bytes / RhGranuleBytes;
   localparam int unsigned Rows = Granules / Banks;
   localparam int unsigned RowW = $clog2(Rows);
   localparam int unsigned RecGranules = (KeyBytes + 8) / 16;
 
-  // first granule of a record
-  function automatic logic [GranuleAddrW-1:0] granule_of(logic [PosW-1:0] pos, logic [1:0] code);
-    unique case (code)
-      Rec32:   return GranuleAddrW'({pos, 1'b0});
-      Rec48:   return GranuleAddrW'({pos, 1'b0}) + GranuleAddrW'(pos);
-      default: return GranuleAddrW'(pos);
-    endcase
-  endfunction
+  if (Granules != 1 << GranuleAddrW || Rows < 2) begin : gen_bad_size
+    $error("rh_rungen_store needs a power-of-two size of at least 128 bytes");
+  end
 
   logic [RecGranules*GranuleW-1:0]               write_image;
-  logic [        GranuleAddrW-1:0]               write_granule;
-  logic [        GranuleAddrW-1:0]               read_granule;
   logic [               BankW-1:0]               read_rotate_q;
   logic [                     1:0]               read_code_q;
   logic [               Banks-1:0][GranuleW-1:0] bank_rdata;
@@ -54,10 +47,7 @@ module rh_rungen_half
       .image_o   (write_image)
   );
 
-  assign write_granule = granule_of(write_pos_i, write_code_i);
-  assign read_granule  = granule_of(read_pos_i, read_code_i);
-
-  // granule j of a record sits in bank (first + j) mod 4
+  // granule j of a record sits in bank (first + j) mod 4, and addresses wrap at the end
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
     logic [   BankW-1:0] write_part;
     logic [   BankW-1:0] read_part;
@@ -66,10 +56,10 @@ module rh_rungen_half
     logic                bank_write;
     logic [GranuleW-1:0] bank_wdata;
 
-    assign write_part = BankW'(bank) - write_granule[BankW-1:0];
-    assign read_part  = BankW'(bank) - read_granule[BankW-1:0];
-    assign write_row  = RowW'((write_granule + GranuleAddrW'(write_part)) >> BankW);
-    assign read_row   = RowW'((read_granule + GranuleAddrW'(read_part)) >> BankW);
+    assign write_part = BankW'(bank) - write_granule_i[BankW-1:0];
+    assign read_part  = BankW'(bank) - read_granule_i[BankW-1:0];
+    assign write_row  = RowW'((write_granule_i + GranuleAddrW'(write_part)) >> BankW);
+    assign read_row   = RowW'((read_granule_i + GranuleAddrW'(read_part)) >> BankW);
 
     always_comb begin
       bank_write = 1'b0;
@@ -101,7 +91,7 @@ module rh_rungen_half
       read_rotate_q <= '0;
       read_code_q   <= '0;
     end else if (read_i) begin
-      read_rotate_q <= read_granule[BankW-1:0];
+      read_rotate_q <= read_granule_i[BankW-1:0];
       read_code_q   <= read_code_i;
     end
   end
