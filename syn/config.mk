@@ -11,11 +11,6 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
-# the run generator's group FIFO (3 entries of 16 records) is inferred as a memory of
-# 10,980 bits at FAN_IN 8, LANES 2 and about 17,200 at the default, though it is a
-# register stage, so the flow's limit on flop memories is raised to let it through
-export SYNTH_MEMORY_MAX_BITS = 18432
-
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export CORNER = WC
