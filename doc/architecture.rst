@@ -93,14 +93,14 @@ Run generation
 
 ``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). A pipelined 16-record odd-even merge sort network takes ``lanes`` records per cycle and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
 
-Each group from the sort network is one 16-record block. A register stage holds the next group, and a second one holds the group being cut into single records, each marked when it ends its block or its run. Two credits cover the network and the waiting group.
+Each group from the sort network is one 16-record block. Three group registers take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 20 cycles in the network and only 16 in the cut.
 
-Runs in flight carry a 2-bit tag into a table of four entries, which holds the slot, the record size, the run address and the job-last flag. The front takes an entry with the first group of a run and stalls while none is free. The entry is released when the run's last record leaves the cascade, so the table bounds the runs inside the cascade to four.
+Runs in flight carry a 2-bit tag into a table of four entries, which holds the slot, the record size, the run address and the job-last flag. The front takes an entry with the first group of a run and stalls while none is free. The entry is released when the run's last record reaches the half fill, which latches the slot, size, address and job-last flag into the half when it claims it. The drain and the run writer use that copy, so a released tag can be reused at once.
 
 Merge cascade
 ~~~~~~~~~~~~~
 
-Stage ``k`` (0 to 4) merges pairs of consecutive blocks of one run. It has two stores, A and B, each of 256 x 2^k bytes, granule-packed like the halves and used as circular buffers with one write and one read per cycle. The first block of a pair is written to A and the second to B, and a run with an odd number of blocks ends with a lone block in A. A reader per store prefetches records into a four-entry queue as soon as they are written, so the second block is merged while it streams in. A pair merger compares the two heads and emits the smaller, and its output forms one block of the next stage.
+Stage ``k`` (0 to 4) merges pairs of consecutive blocks of one run. It has two stores, A and B, each of 256 x 2^k bytes, granule-packed like the halves and used as circular buffers with one write and one read per cycle. The first block of a pair is written to A and the second to B, and a run with an odd number of blocks ends with a lone block in A. A reader per store reads a record as soon as it is written and its side of the pair merger has room, so the second block is merged while it streams in. The pair merger compares the two heads and emits the smaller, and its output forms one block of the next stage.
 
 A stage merges only when its blocks fit its stores. Stage ``k`` merges records of size code ``c`` (0, 1, 2 for 16, 32, 48 bytes) when ``k`` >= ``c``. In the other stages every block is a lone pair, and the stage passes it through store A as a queue. A full run therefore reaches the half as eight blocks at every record size.
 
@@ -135,9 +135,11 @@ The pair merger keeps a window of four records per side and, like the merge node
 Halves and the drain
 ~~~~~~~~~~~~~~~~~~~~
 
-A half is claimed by the first record of a run that leaves the cascade, provided it is free. The fill writes the run's records in order and notes where each of its blocks starts. When the run's last record is written the half is full. The drain starts on the older full half when the previous drain is done. Eight leaves read their blocks through the half's read port, one record per cycle in round robin among leaves with room in their four-entry queues. An empty leaf sends only its end marker. A tree of seven merge nodes (two four-way trees and a root) delivers the run to the run writer, and the half is free again after the root's end marker.
+A half is claimed by the first record of a run that leaves the cascade, provided it is free, and that record is written in the same cycle. The fill writes the run's records in order and notes where each of its blocks starts. When the run's last record is written the half is full. Eight leaves read their blocks through the half's read port, one record per cycle in round robin among leaves with room in their four-entry queues. A leaf whose block is exhausted queues its end marker without a read, so an empty leaf costs no read cycle. A tree of seven merge nodes (two four-way trees and a root) delivers the run to the run writer.
 
-Records of a killed job are dropped where they stand: at the half fill, which also frees a half that the run was filling or that holds it full, in the drain, whose leaves send their end markers at once, and in the run writer. Inside the cascade they flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. When the front was in the middle of a run, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. That group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held after the table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
+The half is free again as soon as every leaf has queued its end marker, and in the same cycle the leaves can start on the older full half. The records still in the queues and the tree carry their run's copy of the half's settings, so the root is at most one run behind the leaves and the end marker and the next run's first reads overlap the previous run's last records.
+
+Records of a killed job are dropped where they stand: at the half fill, in the drain, whose leaves queue their end markers at once and whose root discards the run, and in the run writer. The half fill frees a half that the run was filling or that holds it full and waiting. A half that the leaves are reading is freed only by the leaves, and the leaves never start on a half whose slot is being killed in that cycle. Inside the cascade the records flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. A group still being assembled is dropped. If the front has already sent a group of the run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held once its table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
 
 Run generation budget
 ~~~~~~~~~~~~~~~~~~~~~
@@ -161,14 +163,14 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
      - none
    * - cascade stage ``k``
      - 4,096
-     - the first block of a pair (16 x 2^k records at 16 bytes) and about 6 cycles
+     - the first block of a pair (16 x 2^k records at 16 bytes) and about 5 cycles
      - 3 per stage, 15 in all, in 64-bit slices
    * - half fill
      - 4,096
-     - 1 cycle
+     - none
      - none
    * - drain
-     - 4,096 and about 12 for the leaves, the tree and its end marker
+     - 4,096 and the root's end marker
      - after the whole run is in the half
      - 21 in seven nodes, in 64-bit slices
    * - run writer
@@ -176,7 +178,9 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
      - one 1 KiB burst
      - none
 
-The fill of run ``r`` + 1 overlaps the drain of run ``r``, so a run completes every 4,096 cycles and some dozen, just under one record per cycle. The cascade holds about 500 records before the first reaches a half, and the first fill is not overlapped. Measured from the first key to the last write of ``N`` runs the rate is therefore at most ``N`` / (``N`` + 1), 0.87 for eight runs of 16-byte records after the latency. At 32 and 48 bytes a run has 2,048 and 1,024 records and the same bound holds, above the 0.80 records per cycle that extraction delivers at a 240-byte header stride. Reaching more than one record per cycle would need mergers that retire two records per cycle in the cascade and in the drain. ``make test-rungen`` prints the rate over one run, over eight runs of each record size and the steady-state rate between the first and the last run completion.
+The fill of run ``r`` + 1 overlaps the drain of run ``r``. A half changes hands twice per run (drain to fill and fill to drain), and each handover costs a cycle or two, so a run completes every 4,096 cycles plus those handovers and any bubble of the cascade or the drain, just under one record per cycle. Reaching one record per cycle or more would need stages that retire two records per cycle in the cascade, the half ports and the drain. The cascade holds about 500 records before the first reaches a half, and the first fill is not overlapped, so from the first key to the last write of ``N`` runs the rate is at most ``N`` / (``N`` + 1), 0.87 for eight runs of 16-byte records. At 32 and 48 bytes a run has 2,048 and 1,024 records and the same bounds hold, above the 0.80 records per cycle that extraction delivers at a 240-byte header stride. ``make test-rungen`` prints, for each record size, the rate over eight runs from the first key and the steady-state rate between the first and the last run completion, and checks the steady-state rate. It also measures runs of 16 and 32 records of 32 and 48 bytes, where the handovers recur every few dozen cycles.
+
+The stores take 15.5 KiB of RAM beside the halves. Records are also held in registers, at 353 bits each at ``max_key`` 40: three groups of 16 (16,944 bits), the cascade windows and output registers (45 records, 15,930 bits), and the drain's leaf queues, windows and output registers (95 records, 33,630 bits), about 8.1 KiB in all. None of them is inferred as a memory above 4,096 bits.
 
 Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 
@@ -257,8 +261,8 @@ Storage
    * - run generation cascade stores
      - 2 x (256 + 512 + 1,024 + 2,048 + 4,096) bytes, 15.5 KiB
      - one write, one read
-   * - run generation group registers and queues
-     - 2 groups of 16 records, 5 x 2 + 8 queues of 4 records, 5 x 8 + 7 x 8 window records, all as registers
+   * - run generation group registers, windows and leaf queues
+     - 188 records in registers, about 8.1 KiB at ``max_key`` 40
      - registers
    * - stream buffers
      - ``fan_in`` x 4 KiB in two sub-banks each

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in ``doc/verification.rst``. Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, and a review of the redesigned run generation added G1 to G6. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in ``doc/verification.rst``. Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -105,5 +105,35 @@ The plan was reviewed before design work by reviewers who had not written it and
    * - S6
      - Run generation with one 64 KiB half filling only during the last pass reaches about 0.57 records per cycle.
      - medium
-     - Two block-merge stages ahead of the halves, so that only the last pass uses a half and filling overlaps it. The rate over one run and over four runs is in the README, and the one-record target is listed while it is missed.
-     - run generation rate (``make test-rungen``)
+     - The merge passes that read and write the halves are gone. Sorted 16-record blocks are merged by a cascade of streaming two-way stages while they arrive, each half receives a run as at most eight blocks, and one eight-way pass drains it while the other half fills.
+     - run generation rates, eight runs of each record size (``make test-rungen``)
+   * - G1
+     - Eight 4,096-record runs of 16-byte records: every stage moves one record per cycle, and a half changes hands twice per run, so the steady state stays just under one record per cycle and the rate from the first key is about 0.87.
+     - high
+     - None in this design. Stages that retire two records per cycle in the cascade, the half ports and the drain would be needed. The measured figures are in the README and the miss is listed.
+     - steady-state rate of eight runs of 16-byte records (``make test-rungen``), listed in the known issues
+   * - G2
+     - A kill of a job whose run is being drained, with the job's next run filling the other half and another job's run behind: the fill frees both halves, the next job claims the drained half, and the drain frees it again under the new run.
+     - high
+     - The fill frees only a half that it is filling or that waits full. A half being drained is freed only by its leaves, and the leaves never start on a half whose slot is killed in that cycle.
+     - kills swept over the start of a drain and during it, with another job's run right behind (``make test-rungen``)
+   * - G3
+     - Counting registers, record storage beside the halves is 15.5 KiB of RAM and about 8.1 KiB of registers, past 16 KiB in all.
+     - medium
+     - The limit is read as RAM beside the halves, which the stores meet. The registers are listed in the architecture's storage table.
+     - storage table in the architecture; the area of ``make synth`` when it has run
+   * - G4
+     - Runs of 16 or 32 records of 48-byte records: a half was freed only after the root's end marker, so every run paid the tree's latency and fell below extraction's 0.80 records per cycle.
+     - medium
+     - A half is freed when every leaf has queued its end marker, end markers need no read, and the leaves start the next run while the tree still carries the previous one.
+     - rates of 16- and 32-record runs of 32- and 48-byte records (``make test-rungen``)
+   * - G5
+     - Runs of 16 records: a tag released at the half fill is reused while its run waits in a half, so a drain that looked up the address by tag would write the run elsewhere.
+     - low
+     - The half latches slot, record size, run address and job-last flag when it is claimed, and the drain and the run writer use that copy.
+     - 16-record runs across a change of record size with a kill while several runs are in flight (``make test-rungen``)
+   * - G6
+     - A kill while a group is being assembled, or in the cycle of a run's last group, was not specified.
+     - low
+     - A group being assembled is dropped. A run that has sent a group but not its last is closed with one pad record marked as its end, and no closing group follows a run that has ended.
+     - kills at every beat of a group, some in the beat that ends a run, each with another job behind (``make test-rungen``)
