@@ -49,7 +49,7 @@ module rh_rungen
   localparam int unsigned GroupSlotW = $clog2(GroupSlots);
   localparam int unsigned CreditW = $clog2(GroupSlots + 1);
   localparam int unsigned CmdDepth = 2;
-  localparam int unsigned Tags = 4;
+  localparam int unsigned Tags = 8;
   localparam int unsigned TagW = $clog2(Tags);
   localparam int unsigned Stages = 5;
 

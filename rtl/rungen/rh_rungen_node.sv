@@ -66,6 +66,8 @@ module rh_rungen_node #(
   flags_t                   head_flags;
   flags_t                   next_a_flags;
   flags_t                   next_b_flags;
+  flags_t                   arrive_a_flags;
+  flags_t                   arrive_b_flags;
   logic                     both_markers;
   logic                     a_greater;
   logic                     fire;
@@ -83,6 +85,10 @@ module rh_rungen_node #(
   assign head_flags = compare(item_q[0][0], item_q[1][0]);
   assign next_a_flags = compare(item_q[0][1], item_q[1][0]);
   assign next_b_flags = compare(item_q[0][0], item_q[1][1]);
+
+  // an item arriving at a side that is empty after this cycle becomes its head
+  assign arrive_a_flags = compare({in_marker_i[0], in_rec_i[0]}, item_q[1][0]);
+  assign arrive_b_flags = compare(item_q[0][0], {in_marker_i[1], in_rec_i[1]});
 
   // select, input a first on a tie
   assign both_markers = head_marker[0] && head_marker[1];
@@ -103,16 +109,22 @@ module rh_rungen_node #(
       end
 
       if (pop[0] && !pop[1]) begin
-        flags_q    <= next_a_flags;
-        flags_ok_q <= 32'(count_q[0]) >= 2;
+        flags_q    <= 32'(count_q[0]) >= 2 ? next_a_flags : arrive_a_flags;
+        flags_ok_q <= 32'(count_q[0]) >= 2 || push[0];
       end else if (pop[1] && !pop[0]) begin
-        flags_q    <= next_b_flags;
-        flags_ok_q <= 32'(count_q[1]) >= 2;
+        flags_q    <= 32'(count_q[1]) >= 2 ? next_b_flags : arrive_b_flags;
+        flags_ok_q <= 32'(count_q[1]) >= 2 || push[1];
       end else if (pop[0] && pop[1]) begin
         flags_ok_q <= 1'b0;
-      end else begin
+      end else if (head_valid[0] && head_valid[1]) begin
         flags_q    <= head_flags;
-        flags_ok_q <= head_valid[0] && head_valid[1];
+        flags_ok_q <= 1'b1;
+      end else if (head_valid[0]) begin
+        flags_q    <= arrive_b_flags;
+        flags_ok_q <= push[1];
+      end else begin
+        flags_q    <= arrive_a_flags;
+        flags_ok_q <= push[0] && head_valid[1];
       end
     end
   end

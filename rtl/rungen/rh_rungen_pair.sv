@@ -75,6 +75,8 @@ module rh_rungen_pair #(
   flags_t                   head_flags;
   flags_t                   next_a_flags;
   flags_t                   next_b_flags;
+  flags_t                   arrive_a_flags;
+  flags_t                   arrive_b_flags;
   logic                     compare_needed;
   logic                     take_a;
   logic                     fire;
@@ -91,6 +93,11 @@ module rh_rungen_pair #(
   assign head_flags = compare(item_q[0][0].rec, item_q[1][0].rec);
   assign next_a_flags = compare(item_q[0][1].rec, item_q[1][0].rec);
   assign next_b_flags = compare(item_q[0][0].rec, item_q[1][1].rec);
+
+  // a record arriving at a side that is empty after this cycle becomes its head, so the flags
+  // against it are taken from the input to keep a thin window at one record per cycle
+  assign arrive_a_flags = compare(in_rec_i[0], item_q[1][0].rec);
+  assign arrive_b_flags = compare(item_q[0][0].rec, in_rec_i[1]);
 
   // a side that gave its last record, or an absent second block, pops no more in this pair
   assign finished[0] = done_q[0];
@@ -136,14 +143,20 @@ module rh_rungen_pair #(
       end
 
       if (pop[0]) begin
-        flags_q    <= next_a_flags;
-        flags_ok_q <= 32'(count_q[0]) >= 2 && head_valid[1];
+        flags_q    <= 32'(count_q[0]) >= 2 ? next_a_flags : arrive_a_flags;
+        flags_ok_q <= (32'(count_q[0]) >= 2 || in_valid_i[0]) && head_valid[1];
       end else if (pop[1]) begin
-        flags_q    <= next_b_flags;
-        flags_ok_q <= 32'(count_q[1]) >= 2 && head_valid[0];
-      end else begin
+        flags_q    <= 32'(count_q[1]) >= 2 ? next_b_flags : arrive_b_flags;
+        flags_ok_q <= (32'(count_q[1]) >= 2 || in_valid_i[1]) && head_valid[0];
+      end else if (head_valid[0] && head_valid[1]) begin
         flags_q    <= head_flags;
-        flags_ok_q <= head_valid[0] && head_valid[1];
+        flags_ok_q <= 1'b1;
+      end else if (head_valid[0]) begin
+        flags_q    <= arrive_b_flags;
+        flags_ok_q <= in_valid_i[1];
+      end else begin
+        flags_q    <= arrive_a_flags;
+        flags_ok_q <= in_valid_i[0] && head_valid[1];
       end
     end
   end
