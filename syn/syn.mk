@@ -2,10 +2,12 @@
 FLOW_HOME ?= /opt/orfs/flow
 SYN_BUILD := $(BUILD)/syn
 SYN_CORES ?= 2
-SYN_FILES = $(shell $(PYTHON) syn/flist.py $(REPO) $(RTL_F))
+# the host wrapper binds the AXI struct types for the unit run of rh_host and the multiplexers
+SYN_FILES = $(shell $(PYTHON) syn/flist.py $(REPO) $(RTL_F)) $(REPO)/syn/rh_syn_host.sv
 SYN_PLATFORM := $(FLOW_HOME)/platforms/asap7
 
-PNR_UNITS := rh_jobseq rh_extract rh_rungen rh_fetch rh_mtree_node rh_tiebreak rh_write rh_check rh_gather
+PNR_UNITS := rh_syn_host rh_jobseq rh_extract rh_rungen rh_fetch rh_mtree_node rh_tiebreak rh_write \
+  rh_check rh_gather
 
 # one flow target in build/syn/<name>: $(1) name, $(2) top, $(3) parameters, $(4) flow target
 define syn_run
@@ -26,7 +28,7 @@ define syn_sta
 	@tail -n 4 $(SYN_BUILD)/$(1)/sta_wc.txt
 endef
 
-.PHONY: synth synth-small synth-default sta-small sta-default pnr pnr-top pnr-units
+.PHONY: synth synth-small synth-default sta-small sta-default synth-units pnr pnr-top pnr-units
 synth: synth-small synth-default sta-small sta-default
 
 synth-small:
@@ -44,6 +46,11 @@ sta-default:
 pnr-top:
 	$(call syn_run,top_small,rh_top_flat,FanIn 8 Lanes 2 MaxKey 24,finish)
 
+synth-units:
+	@for u in $(PNR_UNITS); do \
+	  $(MAKE) -s syn-unit-synth-$$u || exit 1; \
+	done
+
 pnr-units:
 	@for u in $(PNR_UNITS); do \
 	  $(MAKE) -s syn-unit-$$u || exit 1; \
@@ -51,5 +58,10 @@ pnr-units:
 
 syn-unit-%:
 	$(call syn_run,$*,$*,,finish)
+
+# one unit through synthesis only, then slow-corner timing of its netlist
+syn-unit-synth-%:
+	$(call syn_run,$*,$*,,synth)
+	$(call syn_sta,$*,$*)
 
 pnr: pnr-units pnr-top
