@@ -64,7 +64,7 @@ module rh_check
   logic          [          31:0] sum_q;
   logic                           finish_q;
 
-  logic          [   RhSlots-1:0] killed_q;
+  logic          [   RhSlots-1:0] killed;
   logic                           pipe_busy;
 
   function automatic order_t order_of(rh_joined_t rec);
@@ -72,11 +72,11 @@ module rh_check
   endfunction
 
   // command and stream acceptance
-  assign killed_cmd = cmd_loaded_q && killed_q[cmd_q.slot];
+  assign killed_cmd = cmd_loaded_q && killed[cmd_q.slot];
   assign cmd_ready_o = !cmd_loaded_q && !finish_q;
   assign take_cmd = cmd_valid_i && cmd_ready_o;
 
-  assign drop_block = chk_valid_i && killed_q[chk_slot_i];
+  assign drop_block = chk_valid_i && killed[chk_slot_i];
   assign take_block = chk_valid_i && !drop_block && cmd_loaded_q && !killed_cmd
                       && chk_slot_i == cmd_q.slot && !finish_q && !(s1_valid_q && s1_last_q);
   assign chk_ready_o = take_block || drop_block;
@@ -189,7 +189,7 @@ module rh_check
   assign detail_bits[CheckDetailChecksum] = sum_q != cmd_q.checksum;
 
   always_comb begin
-    rpt_valid_o    = finish_q && !killed_q[cmd_q.slot];
+    rpt_valid_o    = finish_q && !killed[cmd_q.slot];
     rpt_o          = '0;
     rpt_o.slot     = cmd_q.slot;
     rpt_o.count    = count_q;
@@ -203,39 +203,31 @@ module rh_check
 
   // kill and quiet
   logic [RhSlots-1:0] slot_held;
-  logic [RhSlots-1:0] quiet_ready;
-  logic [RhSlotW-1:0] quiet_pick;
 
   assign pipe_busy = s1_valid_q || s2_valid_q || finish_q;
 
   always_comb begin
     for (int unsigned s = 0; s < RhSlots; s++) begin
-      slot_held[s]   = cmd_loaded_q && cmd_q.slot == RhSlotW'(s);
-      quiet_ready[s] = killed_q[s] && !slot_held[s];
-    end
-    quiet_pick = '0;
-    for (int s = RhSlots - 1; s >= 0; s--) begin
-      if (quiet_ready[s]) begin
-        quiet_pick = RhSlotW'(s);
-      end
+      slot_held[s] = cmd_loaded_q && cmd_q.slot == RhSlotW'(s);
     end
   end
 
-  assign quiet_valid_o = |quiet_ready;
-  assign quiet_slot_o  = quiet_pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      killed_q <= '0;
-    end else begin
-      if (quiet_valid_o) begin
-        killed_q[quiet_pick] <= 1'b0;
-      end
-      if (kill_valid_i) begin
-        killed_q[kill_slot_i] <= 1'b1;
-      end
-    end
-  end
+  // blocks and reports of a slot stop on the registered kill, so the kill of this cycle is not needed
+  // verilator lint_off PINCONNECTEMPTY
+  rh_quiet_track #(
+      .Slots(RhSlots)
+  ) u_quiet (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_valid_i (kill_valid_i),
+      .kill_slot_i  (kill_slot_i),
+      .held_i       (slot_held),
+      .killed_o     (killed),
+      .killing_o    (),
+      .quiet_valid_o(quiet_valid_o),
+      .quiet_slot_o (quiet_slot_o)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net

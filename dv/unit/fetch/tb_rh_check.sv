@@ -72,6 +72,35 @@ module tb_rh_check;
     if (rst_ni && quiet_valid_o) quiets_seen++;
   end
 
+  // every kill leaves one quiet owed for its slot, and a quiet never shares a cycle with a kill
+  // of its own slot, because that kill would then go unanswered
+  int unsigned cycle = 0;
+  int unsigned kill_cycle = 0;
+  int unsigned quiet_cycle = 0;
+  bit          quiet_owed      [RhSlots];
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (quiet_valid_o) begin
+        if (kill_valid_i && kill_slot_i == quiet_slot_o) begin
+          $display("FAIL quiet of slot %0d in the cycle of its kill", quiet_slot_o);
+          errors++;
+        end
+        if (!quiet_owed[quiet_slot_o]) begin
+          $display("FAIL quiet of slot %0d without a kill", quiet_slot_o);
+          errors++;
+        end
+        quiet_owed[quiet_slot_o] = 1'b0;
+        quiet_cycle = cycle;
+      end
+      if (kill_valid_i) begin
+        quiet_owed[kill_slot_i] = 1'b1;
+        kill_cycle = cycle;
+      end
+    end
+    cycle++;
+  end
+
   // sorted records; a few distinct key values make equal keys common
   task automatic make_records(ref rh_joined_t recs[$], input int unsigned count,
                               input int unsigned key_len);
@@ -252,6 +281,56 @@ module tb_rh_check;
     end
   endtask
 
+  // a second kill lands offset cycles from the quiet of the first one; the probe run has none
+  task automatic run_quiet_kill(int unsigned slot, int unsigned other_slot, int offset, bit probe,
+                                inout int unsigned delay);
+    rh_joined_t    recs[$];
+    rh_check_cmd_t cmd;
+    make_records(recs, 3 * Lanes, 8);
+    cmd       = '0;
+    cmd.slot  = RhSlotW'(slot);
+    cmd.count = RhCountW'(recs.size());
+    cmd_valid_i <= 1'b1;
+    cmd_i       <= cmd;
+    @(posedge clk_i);
+    while (!cmd_ready_o) @(posedge clk_i);
+    cmd_valid_i <= 1'b0;
+
+    chk_valid_i <= 1'b1;
+    chk_slot_i  <= RhSlotW'(slot);
+    chk_mask_i  <= '1;
+    chk_last_i  <= 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) chk_recs_i[l] <= recs[l];
+    @(posedge clk_i);
+    while (!chk_ready_o) @(posedge clk_i);
+    chk_valid_i  <= 1'b0;
+    kill_valid_i <= 1'b1;
+    kill_slot_i  <= RhSlotW'(slot);
+    @(posedge clk_i);
+    kill_valid_i <= 1'b0;
+    if (probe) begin
+      for (int unsigned w = 0; w < 40 && quiet_owed[slot]; w++) @(posedge clk_i);
+      delay = quiet_cycle - kill_cycle;
+      if (quiet_owed[slot] || delay < 2) begin
+        $display("FAIL quiet probe: no quiet two or more cycles after the kill");
+        errors++;
+      end
+    end else begin
+      repeat (int'(delay) + offset - 1) @(posedge clk_i);
+      kill_valid_i <= 1'b1;
+      kill_slot_i  <= RhSlotW'(other_slot);
+      @(posedge clk_i);
+      kill_valid_i <= 1'b0;
+    end
+    repeat (30) @(posedge clk_i);
+    for (int unsigned s = 0; s < RhSlots; s++) begin
+      if (quiet_owed[s]) begin
+        $display("FAIL kill of slot %0d at offset %0d from the quiet never answered", s, offset);
+        errors++;
+      end
+    end
+  endtask
+
   initial begin
     repeat (200000) @(posedge clk_i);
     $fatal(1, "FAIL tb_rh_check: watchdog");
@@ -274,6 +353,17 @@ module tb_rh_check;
     for (int unsigned round = 0; round < 20; round++) begin
       for (int unsigned kind = 0; kind <= CaseKill; kind++) begin
         run_case(case_e'(kind));
+      end
+    end
+
+    // kill of the same slot and of another one around the quiet cycle
+    begin
+      int unsigned delay;
+      delay = 0;
+      run_quiet_kill(1, 1, 0, 1'b1, delay);
+      for (int offset = -1; offset <= 1; offset++) begin
+        run_quiet_kill(1, 1, offset, 1'b0, delay);
+        run_quiet_kill(1, 2, offset, 1'b0, delay);
       end
     end
     if (errors != 0) $fatal(1, "FAIL tb_rh_check: %0d errors", errors);
