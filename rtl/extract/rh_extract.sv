@@ -58,10 +58,9 @@ module rh_extract
 
   // job bookkeeping per slot
   logic                 [       RhSlots-1:0]                     present_q;
-  logic                 [       RhSlots-1:0]                     killed_q;
+  logic                 [       RhSlots-1:0]                     killed;
   logic                 [       RhSlots-1:0]                     failed_q;
-  logic                 [       RhSlots-1:0]                     quiet_ready;
-  logic                 [       RhSlots-1:0]                     killed_now;
+  logic                 [       RhSlots-1:0]                     killing;
 
   // request side
   logic                                                          drop_valid;
@@ -148,7 +147,7 @@ module rh_extract
       .cmd_valid_i   (cmd_valid_i),
       .cmd_ready_o   (cmd_ready_o),
       .cmd_i         (cmd_i),
-      .stop_i        (killed_q | failed_q),
+      .stop_i        (killed | failed_q),
       .drop_valid_o  (drop_valid),
       .drop_slot_o   (drop_slot),
       .job_valid_o   (next_valid),
@@ -219,7 +218,7 @@ module rh_extract
       .beat_ready_o       (beat_ready),
       .beat_i             (beat),
       .beat_data_i        (beat_data),
-      .killed_i           (killed_q),
+      .killed_i           (killed),
       .space_i            (space),
       .group_valid_o      (s1_valid),
       .group_slot_o       (s1_slot),
@@ -326,7 +325,7 @@ module rh_extract
   );
 
   // tokens and records of killed slots leave without a handshake
-  assign drop_head = out_valid && (killed_q[head.slot] || head.mask == '0);
+  assign drop_head = out_valid && (killed[head.slot] || head.mask == '0);
   assign key_valid_o = out_valid && !drop_head;
   assign out_ready = drop_head || key_ready_i;
   assign sent = key_valid_o && key_ready_i;
@@ -412,7 +411,7 @@ module rh_extract
       rpt_valid_o <= 1'b0;
       rpt_o       <= '0;
     end else begin
-      rpt_valid_o <= exit_valid && !killed_now[exit_slot];
+      rpt_valid_o <= exit_valid && !killing[exit_slot];
       if (exit_valid) begin
         rpt_o.slot     <= exit_slot;
         rpt_o.count    <= red_count_q[Levels];
@@ -423,36 +422,27 @@ module rh_extract
     end
   end
 
-  // slots held, killed and failed
-  always_comb begin
-    quiet_ready = killed_q & ~present_q;
-    killed_now  = killed_q;
-    if (kill_valid_i) begin
-      killed_now[kill_slot_i] = 1'b1;
-    end
-  end
+  // slots killed and quiet
+  rh_quiet_track #(
+      .Slots(RhSlots)
+  ) u_quiet (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_valid_i (kill_valid_i),
+      .kill_slot_i  (kill_slot_i),
+      .held_i       (present_q),
+      .killed_o     (killed),
+      .killing_o    (killing),
+      .quiet_valid_o(quiet_valid_o),
+      .quiet_slot_o (quiet_slot_o)
+  );
 
+  // slots held and failed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      present_q     <= '0;
-      killed_q      <= '0;
-      failed_q      <= '0;
-      quiet_valid_o <= 1'b0;
-      quiet_slot_o  <= '0;
+      present_q <= '0;
+      failed_q  <= '0;
     end else begin
-      quiet_valid_o <= 1'b0;
-      for (int unsigned s = 0; s < RhSlots; s++) begin
-        if (quiet_ready[s] && !quiet_valid_o) begin
-          quiet_valid_o <= 1'b1;
-          quiet_slot_o  <= RhSlotW'(s);
-          killed_q[s]   <= 1'b0;
-          break;
-        end
-      end
-
-      if (kill_valid_i) begin
-        killed_q[kill_slot_i] <= 1'b1;
-      end
       if (fail_valid) begin
         failed_q[fail_slot] <= 1'b1;
       end

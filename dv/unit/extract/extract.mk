@@ -12,6 +12,7 @@ EXTRACT_VFLAGS := --binary --timing --assert -j 2 --x-assign unique --x-initial 
 EXTRACT_RUN_FLAGS := +verilator+seed+11 +verilator+rand+reset+2
 
 EXTRACT_RTL := $(REPO)/rtl/common/rh_pkg.sv $(REPO)/rtl/common/rh_ram_1r1w.sv \
+  $(REPO)/rtl/common/rh_quiet_track.sv \
   $(REPO)/rtl/common/rh_fifo.sv $(REPO)/rtl/common/rh_fifo_ram.sv \
   $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/extract/rh_extract.f))
 

@@ -48,6 +48,7 @@ module tb_rh_extract;
     bit kill_sent = 1'b0;
     longint unsigned kill_at;
     bit quiet_seen = 1'b0;
+    longint unsigned quiet_at;
     bit error_seen = 1'b0;
     int unsigned received = 0;
     int unsigned beats_returned = 0;
@@ -130,6 +131,14 @@ module tb_rh_extract;
   int unsigned reports_ok = 0;
   bit idle_kill = 1'b0;
   int unsigned idle_kill_slot = 0;
+
+  // a second kill placed a fixed distance after the kill of one job
+  Job extra_kill_job = null;
+  int unsigned extra_kill_delta = 0;
+  bit extra_kill_other = 1'b0;
+  longint unsigned extra_kill_at = 0;
+  int unsigned extra_kill_slot = 0;
+  int unsigned merged_kills = 0;
   byte unsigned overrides[longint unsigned];
   longint unsigned mem_seed = 64'h1234_5678_9abc_def0;
 
@@ -572,6 +581,9 @@ module tb_rh_extract;
     if (rst_ni && quiet_valid_o) begin
       Job job;
       last_progress = now;
+      if (kill_valid_i && kill_slot_i == quiet_slot_o) begin
+        fail($sformatf("quiet for slot %0d in the cycle of its kill", quiet_slot_o));
+      end
       if (!slot_kill_pending[quiet_slot_o]) begin
         fail($sformatf("quiet for slot %0d without a kill", quiet_slot_o));
       end
@@ -586,9 +598,19 @@ module tb_rh_extract;
       job = live[quiet_slot_o];
       if (job != null && !job.done) begin
         job.quiet_seen = 1'b1;
+        job.quiet_at = now;
         job.done = 1'b1;
         slot_busy[job.slot] = 1'b0;
       end
+    end
+  end
+
+  // a kill that finds its slot still owing a quiet is answered by that quiet
+  always @(posedge clk_i) begin
+    if (rst_ni && kill_valid_i && extra_kill_at != 0 && now == extra_kill_at) begin
+      if (slot_kill_pending[kill_slot_i]) merged_kills++;
+      slot_kill_pending[kill_slot_i] = 1'b1;
+      extra_kill_at = 0;
     end
   end
 
@@ -644,6 +666,10 @@ module tb_rh_extract;
         slot_kill_pending[idle_kill_slot] = 1'b1;
         idle_kill = 1'b0;
         kills_sent++;
+      end else if (extra_kill_at != 0 && now + 1 == extra_kill_at) begin
+        kill_valid_i <= 1'b1;
+        kill_slot_i  <= RhSlotW'(extra_kill_slot);
+        kills_sent++;
       end else
         for (int unsigned s = 0; s < RhSlots; s++) begin
           Job job;
@@ -656,6 +682,10 @@ module tb_rh_extract;
             job.kill_at   = now + 1;
             kills_sent++;
             slot_kill_pending[s] = 1'b1;
+            if (job == extra_kill_job) begin
+              extra_kill_at   = job.kill_at + longint'(extra_kill_delta);
+              extra_kill_slot = extra_kill_other ? (s + 1) % RhSlots : s;
+            end
             break;
           end
         end
@@ -922,6 +952,58 @@ module tb_rh_extract;
     end
   endtask
 
+  // a second kill lands in the cycle that would carry the quiet of the first one, or one cycle
+  // either side, for the same slot and for another one; the probe measures that cycle
+  int unsigned quiet_kills = 0;
+
+  task automatic phase_kill_quiet();
+    Job probe;
+    longint unsigned base;
+    int unsigned delay;
+    base = longint'($urandom_range(1, 4000)) << 24;
+    probe = report_job(base);
+    probe.kill_after = 10;
+    pending.push_back(probe);
+    run_jobs("quiet timing");
+    quiet_kills++;
+    delay = int'(probe.quiet_at - probe.kill_at);
+    if (!probe.quiet_seen || delay < 2) fail($sformatf("quiet %0d cycles after the kill", delay));
+    for (int other = 0; other <= 1; other++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        Job job;
+        int unsigned merged_before;
+        merged_before = merged_kills;
+        job = report_job(base);
+        job.kill_after = 10;
+        extra_kill_job = job;
+        extra_kill_delta = delay + offset;
+        extra_kill_other = other != 0;
+        pending.push_back(job);
+        run_jobs("kill at quiet");
+        quiet_kills += 2;
+        if (other == 0 && offset < 1) begin
+          // the kill that meets the quiet holds it back one cycle
+          if (merged_kills != merged_before + 1 ||
+              job.quiet_at != job.kill_at + longint'(delay + (offset == 0 ? 1 : 0))) begin
+            fail($sformatf(
+                 "second kill at offset %0d: quiet %0d cycles after the first",
+                 offset,
+                 job.quiet_at - job.kill_at
+                 ));
+          end
+        end else if (merged_kills != merged_before || job.quiet_at != job.kill_at + delay) begin
+          fail($sformatf(
+               "second kill of slot %0d at offset %0d: quiet %0d cycles after the first",
+               extra_kill_slot,
+               offset,
+               job.quiet_at - job.kill_at
+               ));
+        end
+      end
+    end
+    extra_kill_job = null;
+  endtask
+
   task automatic phase_kill_idle();
     // a kill for a slot the unit does not hold
     idle_kill_slot = 2;
@@ -1029,12 +1111,13 @@ module tb_rh_extract;
     measure(240, 1024, "rate 240 slow");
     set_traffic(100, 100, 0, 30, 30);
     phase_kill_report();
+    phase_kill_quiet();
 
     $display(
         "checked %0d records, %0d read beats, %0d OK reports, %0d bus errors, %0d kills, %0d quiet",
         records_checked, beats_checked, reports_ok, bus_errors_seen, kills_sent, quiets_seen);
     if (bus_errors_seen != 4) fail("expected 4 bus error reports");
-    if (kills_sent != 13 + report_kills || quiets_seen != kills_sent)
+    if (kills_sent != 13 + report_kills + quiet_kills || quiets_seen != kills_sent - merged_kills)
       fail("kills and quiet pulses disagree");
     if (errors != 0)
       $fatal(1, "tb_rh_extract Lanes %0d MaxKey %0d: %0d errors", Lanes, MaxKey, errors);
