@@ -57,12 +57,11 @@ module rh_gather
   logic                             start_q;
   rh_gather_cmd_t                   cmd_q;
   logic                             cmd_fire;
-  logic                             killed_q;
+  logic                             killed;
   logic                             error_q;
   logic           [            1:0] error_resp_q;
   logic                             stop;
   logic                             kill_now;
-  logic                             kill_new;
   logic                             finish;
   logic                             all_idle;
   logic           [     ReadsW-1:0] reads_q;
@@ -70,9 +69,9 @@ module rh_gather
   logic                             rpt_valid_q;
   rh_report_t                       rpt_q;
   logic                             rpt_killed;
-  logic           [    RhSlots-1:0] quiet_pending_q;
-  logic           [    RhSlots-1:0] quiet_set;
-  logic           [    RhSlots-1:0] quiet_take;
+  logic           [    RhSlots-1:0] slot_held;
+  logic           [    RhSlots-1:0] slot_killed;
+  logic           [    RhSlots-1:0] slot_killing;
 
   // index reader
   logic                             index_req_valid;
@@ -124,18 +123,17 @@ module rh_gather
   assign cmd_ready_o = ready_q;
   assign cmd_fire    = cmd_valid_i && ready_q;
   assign busy_d      = cmd_fire || (busy_q && !finish);
-  assign stop        = killed_q || error_q;
+  assign stop        = killed || error_q;
 
   // a kill is seen in its own cycle, so no request of the slot leaves after it
   assign kill_now    = kill_valid_i && busy_q && kill_slot_i == cmd_q.slot;
-  assign kill_new    = kill_valid_i && cmd_fire && kill_slot_i == cmd_i.slot;
+  assign killed      = busy_q && slot_killed[cmd_q.slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q       <= 1'b0;
       ready_q      <= 1'b0;
       start_q      <= 1'b0;
-      killed_q     <= 1'b0;
       error_q      <= 1'b0;
       error_resp_q <= '0;
     end else begin
@@ -143,13 +141,9 @@ module rh_gather
       busy_q  <= busy_d;
       ready_q <= !busy_d;
       if (cmd_fire) begin
-        killed_q     <= kill_new;
         error_q      <= 1'b0;
         error_resp_q <= '0;
       end else if (busy_q && !finish) begin
-        if (kill_now) begin
-          killed_q <= 1'b1;
-        end
         if (!error_q && rd_rsp_valid_i && rd_rsp_i.resp != AxiRespOkay) begin
           error_q      <= 1'b1;
           error_resp_q <= rd_rsp_i.resp;
@@ -334,7 +328,7 @@ module rh_gather
       rpt_valid_q <= 1'b0;
       rpt_q       <= '0;
     end else begin
-      rpt_valid_q <= finish && !killed_q && !kill_now;
+      rpt_valid_q <= finish && !killed && !kill_now;
       if (finish) begin
         rpt_q.slot   <= cmd_q.slot;
         rpt_q.status <= error_q ? StatusBusError : StatusOk;
@@ -344,37 +338,32 @@ module rh_gather
   end
 
   // a kill that meets the report in the same cycle wins
-  assign rpt_killed  = rpt_valid_q && kill_valid_i && kill_slot_i == rpt_q.slot;
+  assign rpt_killed  = rpt_valid_q && slot_killing[rpt_q.slot];
   assign rpt_valid_o = rpt_valid_q && !rpt_killed;
   assign rpt_o       = rpt_q;
 
-  // quiet, one slot per cycle
+  // the slot of the command being taken already counts as held, so a kill in that cycle is kept
+  // and stops the command
   always_comb begin
-    quiet_set = '0;
-    if (finish && (killed_q || kill_now)) begin
-      quiet_set[cmd_q.slot] = 1'b1;
+    for (int slot = 0; slot < RhSlots; slot++) begin
+      slot_held[slot] = busy_q && cmd_q.slot == RhSlotW'(slot) ||
+                        cmd_fire && cmd_i.slot == RhSlotW'(slot);
     end
-    if (kill_valid_i && !kill_now && !kill_new) begin
-      quiet_set[kill_slot_i] = 1'b1;
-    end
-    quiet_take = quiet_pending_q & ~(quiet_pending_q - 1'b1);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quiet_pending_q <= '0;
-      quiet_valid_o   <= 1'b0;
-      quiet_slot_o    <= '0;
-    end else begin
-      quiet_pending_q <= (quiet_pending_q & ~quiet_take) | quiet_set;
-      quiet_valid_o   <= quiet_pending_q != '0;
-      for (int slot = 0; slot < RhSlots; slot++) begin
-        if (quiet_take[slot]) begin
-          quiet_slot_o <= RhSlotW'(slot);
-        end
-      end
-    end
-  end
+  rh_quiet_track #(
+      .Slots(RhSlots)
+  ) u_quiet (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_valid_i (kill_valid_i),
+      .kill_slot_i  (kill_slot_i),
+      .held_i       (slot_held),
+      .killed_o     (slot_killed),
+      .killing_o    (slot_killing),
+      .quiet_valid_o(quiet_valid_o),
+      .quiet_slot_o (quiet_slot_o)
+  );
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net
@@ -387,7 +376,7 @@ module rh_gather
   else $error("rh_gather: read response without a burst");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_o || wr_req_valid_o |-> busy_q && !killed_q)
+    rd_req_valid_o || wr_req_valid_o |-> busy_q && !killed)
   else $error("rh_gather: request while idle or killed");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> !busy_q)

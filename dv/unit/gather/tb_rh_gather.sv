@@ -341,6 +341,28 @@ module tb_rh_gather
     end
   end
 
+  // every kill leaves one quiet owed for its slot, and a quiet never shares a cycle with a kill
+  // of its own slot, because that kill would then go unanswered
+  bit              quiet_owed [RhSlots];
+  longint unsigned quiet_cycle[RhSlots];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < RhSlots; s++) quiet_owed[s] = 1'b0;
+    end else begin
+      if (quiet_valid_o) begin
+        if (kill_valid_i && kill_slot_i == quiet_slot_o) begin
+          fail($sformatf("quiet of slot %0d in the cycle of its kill", quiet_slot_o));
+        end
+        if (!quiet_owed[quiet_slot_o])
+          fail($sformatf("quiet of slot %0d without a kill", quiet_slot_o));
+        quiet_owed[quiet_slot_o]  = 1'b0;
+        quiet_cycle[quiet_slot_o] = cycle;
+      end
+      if (kill_valid_i) quiet_owed[kill_slot_i] = 1'b1;
+    end
+  end
+
   // nothing is offered or accepted while the unit is in reset
   always @(posedge clk_i) begin
     if (!rst_ni && (cmd_ready_o || rd_req_valid_o || wr_req_valid_o || wr_data_valid_o ||
@@ -601,6 +623,78 @@ module tb_rh_gather
     active = 1'b0;
   endtask
 
+  // a second kill lands in the cycle that would carry the quiet of a killed command, or one cycle
+  // either side, for the same slot and for another one; the first run measures that cycle
+  task automatic run_kill_at_quiet();
+    int unsigned indexes[$];
+    int unsigned delay;
+    delay = 0;
+    set_fixed_memory(20);
+    build_command(2, 1023, 4, indexes);
+    for (int run = 0; run < 7; run++) begin
+      int              offset;
+      int unsigned     other_slot;
+      int unsigned     quiets_before[RhSlots];
+      longint unsigned first_kill;
+      longint unsigned start;
+      offset        = (run + 2) % 3 - 1;
+      other_slot    = run >= 4 ? 3 : 2;
+      quiets_before = quiets;
+      written.delete();
+      start_command();
+      wait_cycles(30);
+      kill_valid_i <= 1'b1;
+      kill_slot_i  <= 2'd2;
+      @(posedge clk_i);
+      first_kill = cycle;
+      killed = 1'b1;
+      kill_valid_i <= 1'b0;
+      if (run > 0) begin
+        repeat (int'(delay) + offset - 1) @(posedge clk_i);
+        kill_valid_i <= 1'b1;
+        kill_slot_i  <= RhSlotW'(other_slot);
+        @(posedge clk_i);
+        kill_valid_i <= 1'b0;
+      end
+      start = cycle;
+      while (quiet_owed[2] || quiet_owed[other_slot]) begin
+        @(posedge clk_i);
+        if (cycle - start > Watchdog) begin
+          fail("watchdog: kill around the quiet never answered");
+          return;
+        end
+      end
+      wait_cycles(20);
+      if (reports != 0) fail("report after a kill");
+      if (run == 0) begin
+        delay = int'(quiet_cycle[2] - first_kill);
+        if (delay < 2) fail($sformatf("quiet %0d cycles after the kill", delay));
+      end else if (other_slot == 2 && offset < 1) begin
+        // the kill that meets the quiet holds it back one cycle
+        if (quiets[2] != quiets_before[2] + 1 ||
+            quiet_cycle[2] != first_kill + longint'(delay) + longint'(offset == 0)) begin
+          fail($sformatf(
+               "second kill at offset %0d: %0d quiet pulses, the last %0d cycles after the first kill",
+               offset,
+               quiets[2] - quiets_before[2],
+               quiet_cycle[2] - first_kill
+               ));
+        end
+      end else begin
+        int unsigned gained;
+        gained = quiets[2] - quiets_before[2];
+        if (other_slot != 2) gained += quiets[other_slot] - quiets_before[other_slot];
+        if (gained != 2) begin
+          fail($sformatf(
+               "second kill of slot %0d at offset %0d: %0d quiet pulses", other_slot, offset, gained
+               ));
+        end
+      end
+      active = 1'b0;
+    end
+    set_random_memory();
+  endtask
+
   task automatic run_idle_kill();
     int unsigned quiet_count = quiets[3];
     kill_valid_i <= 1'b1;
@@ -740,6 +834,8 @@ module tb_rh_gather
     run_foreign_kill();
     run_kill_at_accept();
     run_copy(3, 256, 2);
+    run_kill_at_quiet();
+    run_copy(0, 240, 2);
 
     // reset under traffic
     run_reset();
