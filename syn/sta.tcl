@@ -20,9 +20,42 @@ set report [open $::env(RH_REPORT) w]
 puts $report "netlist $::env(RH_NETLIST)"
 close $report
 
+# leaf cells, flops and macro bits over the whole hierarchy
+set cells 0
+set flops 0
+set macros 0
+set macro_bits 0
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  incr cells
+  set ref [get_property $cell ref_name]
+  if {[regexp {^(DFF|DHL|DLL|SDF|ASYNC_DFF)} $ref]} {
+    incr flops
+  }
+  if {[regexp {^fake[a-z]*7?_(\d+)x(\d+)} $ref -> words width]} {
+    incr macros
+    incr macro_bits [expr {$words * $width}]
+  }
+}
+set report [open $::env(RH_REPORT) a]
+puts $report "cells $cells flops $flops macros $macros macro_bits $macro_bits"
+close $report
+
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -fields {fanout} \
   -digits 1 >> $::env(RH_REPORT)
 report_checks -path_delay min -group_path_count 5 -digits 1 >> $::env(RH_REPORT)
+# worst setup slack between flops alone, since the port budgets of a unit run are only estimates
+set internal [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -group_path_count 1]
+set report [open $::env(RH_REPORT) a]
+if {[llength $internal] > 0} {
+  puts $report [format "flop to flop worst slack max %.1f" [get_property [lindex $internal 0] slack]]
+} else {
+  puts $report "flop to flop worst slack max none"
+}
+close $report
 report_tns -digits 1 >> $::env(RH_REPORT)
 report_worst_slack -max -digits 1 >> $::env(RH_REPORT)
 report_worst_slack -min -digits 1 >> $::env(RH_REPORT)

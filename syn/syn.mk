@@ -65,3 +65,5 @@ syn-unit-synth-%:
 	$(call syn_sta,$*,$*)
 
 pnr: pnr-units pnr-top
+
+-include dv/gate/gate.mk
