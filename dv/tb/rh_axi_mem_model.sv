@@ -13,9 +13,10 @@ module rh_axi_mem_model
 
   localparam int unsigned BeatLog2 = $clog2(BeatBytes);
   localparam int unsigned DataW = 8 * BeatBytes;
+  localparam int unsigned IdW = $bits(req_i.ar.id);
 
   typedef struct {
-    logic [7:0] id;
+    logic [IdW-1:0] id;
     longint unsigned addr;
     int unsigned len;
     int unsigned beat;
@@ -58,11 +59,11 @@ module rh_axi_mem_model
     return candidates[$urandom%candidates.size()];
   endfunction
 
-  function automatic void check_request(string channel, logic [7:0] id, longint unsigned addr,
+  function automatic void check_request(string channel, logic [IdW-1:0] id, longint unsigned addr,
                                         int unsigned len, int unsigned size, int unsigned burst,
                                         int unsigned cache, int unsigned prot);
     longint unsigned bytes = longint'(len + 1) << size;
-    string where = $sformatf("%s id=%02h addr=%012h len=%0d", channel, id, addr, len);
+    string where = $sformatf("%s id=%03h addr=%012h len=%0d", channel, id, addr, len);
     if (burst != 1) tb_error("AXI_BURST", {where, $sformatf(" burst=%0d", burst)});
     if (size != BeatLog2) tb_error("AXI_SIZE", {where, $sformatf(" size=%0d", size)});
     if (bytes > 1024) tb_error("AXI_LEN", where);
@@ -104,11 +105,13 @@ module rh_axi_mem_model
       end
       next.ar_ready = !stall(mem_cfg.stall_ar);
 
-      // read data, one burst at a time
+      // read data, a whole burst at a time unless beats of different ids interleave
       if (rsp_o.r_valid && req_i.r_ready) begin
         reads[current].beat++;
         if (reads[current].beat > reads[current].len) begin
           reads.delete(current);
+          current = -1;
+        end else if (mem_cfg.interleave) begin
           current = -1;
         end
       end
@@ -158,7 +161,7 @@ module rh_axi_mem_model
         automatic bit expect_last = head.beat == head.len;
         if (item.last != expect_last)
           tb_error("AXI_WLAST", $sformatf(
-                   "id=%02h addr=%012h beat=%0d len=%0d wlast=%0d",
+                   "id=%03h addr=%012h beat=%0d len=%0d wlast=%0d",
                    head.id,
                    head.addr,
                    head.beat,
@@ -189,6 +192,8 @@ module rh_axi_mem_model
       end
 
       rsp_o <= next;
+      env.mem_outstanding = reads.size() + writes.size() + wdata.size() + responses.size()
+          + int'(next.r_valid) + int'(next.b_valid);
     end
   end
 

@@ -12,9 +12,10 @@ module rh_port_monitor
 );
 
   localparam int unsigned DataW = 8 * BeatBytes;
+  localparam int unsigned IdW = $bits(req_i.ar.id);
 
   typedef struct {
-    logic [7:0] id;
+    logic [IdW-1:0] id;
     longint unsigned addr;
     int unsigned beats;
     int unsigned beat;
@@ -64,10 +65,31 @@ module rh_port_monitor
     return (value + BeatBytes - 1) / BeatBytes * BeatBytes;
   endfunction
 
-  function automatic void check_request(bit is_write, logic [7:0] id, longint unsigned lo,
+  // windows of one job that hold the range, and whether one of them suits the client
+  function automatic bit job_fits(job_t job, bit is_write, logic [1:0] client, longint unsigned lo,
+                                  longint unsigned hi, output bit client_ok, input bit count);
+    bit found = 0;
+    client_ok = 0;
+    foreach (job.windows[w]) begin
+      window_t win = job.windows[w];
+      if ((is_write ? win.write : win.read) && lo >= win.round_lo && hi <= win.round_hi) begin
+        found = 1;
+        if (count) begin
+          win.events++;
+          if (is_write) win.write_events++;
+          else win.read_events++;
+        end
+        if (client_allowed(is_write, client, win.kind)) client_ok = 1;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic void check_request(bit is_write, logic [IdW-1:0] id, longint unsigned lo,
                                         longint unsigned hi);
     logic [1:0] client = id[7:6];
-    string where = $sformatf("%s id=%02h range=%012h..%012h", is_write ? "AW" : "AR", id, lo, hi);
+    int slot = IdW > 8 ? int'(id >> 8) : -1;
+    string where = $sformatf("%s id=%03h range=%012h..%012h", is_write ? "AW" : "AR", id, lo, hi);
     if (client == 2'd0) begin
       bit contained = 0;
       if (is_write) begin
@@ -82,24 +104,44 @@ module rh_port_monitor
           contained = 1;
       end
       if (!contained) env.violation("VIOL_RING", where);
+      if (slot > 0) env.violation("VIOL_SLOT", {where, " host request with a nonzero slot"});
+    end else if (slot >= 0 && env.slot_job[slot] != null) begin
+      // the slot already names its job, so only that job's windows count
+      job_t job = env.slot_job[slot];
+      bit   client_ok;
+      if (!job_fits(job, is_write, client, lo, hi, client_ok, 1))
+        env.violation("VIOL_SLOT_WINDOW", $sformatf(
+                      "%s outside the windows of job %0d in slot %0d", where, job.uid, slot));
+      else if (!client_ok) env.violation("VIOL_CLIENT", where);
     end else begin
-      bit found = 0;
-      bit client_ok = 0;
+      job_t owner = null;
+      int   owners = 0;
+      bit   client_ok = 0;
       foreach (env.jobs[j]) begin
+        bit ok;
         if (!env.jobs[j].active) continue;
-        foreach (env.jobs[j].windows[w]) begin
-          window_t win = env.jobs[j].windows[w];
-          if ((is_write ? win.write : win.read) && lo >= win.round_lo && hi <= win.round_hi) begin
-            found = 1;
-            win.events++;
-            if (is_write) win.write_events++;
-            else win.read_events++;
-            if (client_allowed(is_write, client, win.kind)) client_ok = 1;
-          end
+        if (job_fits(env.jobs[j], is_write, client, lo, hi, ok, 1)) begin
+          owner = env.jobs[j];
+          owners++;
+          if (ok) client_ok = 1;
         end
       end
-      if (!found) env.violation("VIOL_WINDOW", where);
-      else if (!client_ok) env.violation("VIOL_CLIENT", where);
+      if (owners == 0) begin
+        env.violation("VIOL_WINDOW", where);
+      end else if (!client_ok) begin
+        env.violation("VIOL_CLIENT", where);
+      end else if (slot >= 0) begin
+        // first request of a slot binds it to the one job whose windows hold the range
+        if (owners > 1) begin
+          env.violation("VIOL_SLOT", {where, " fits windows of several jobs"});
+        end else begin
+          foreach (env.slot_job[s])
+          if (env.slot_job[s] == owner)
+            env.violation("VIOL_SLOT", $sformatf(
+                          "%s job %0d already runs in slot %0d", where, owner.uid, s));
+          env.slot_job[slot] = owner;
+        end
+      end
     end
   endfunction
 
@@ -135,7 +177,7 @@ module rh_port_monitor
     end
     if (bad >= 0)
       env.violation("VIOL_STROBE", $sformatf(
-                    "id=%02h beat addr=%012h first bad byte %012h", aw.id, base, base + bad));
+                    "id=%03h beat addr=%012h first bad byte %012h", aw.id, base, base + bad));
 
     // index-list output rate
     if (index_job != null) begin
@@ -162,6 +204,7 @@ module rh_port_monitor
           job_t job = env.find_active_tag(tag);
           tb_note($sformatf("CPLWRITE %0d %08h", cycle, tag));
           if (job != null) begin
+            env.release_job(job);
             job.active = 0;
             job.done = 1;
             job.done_cycle = cycle;
@@ -175,6 +218,7 @@ module rh_port_monitor
     if (!rst_ni) begin
       aw_queue.delete();
       w_queue.delete();
+      foreach (env.slot_job[s]) env.slot_job[s] = null;
     end else begin
       if (req_i.ar_valid && rsp_i.ar_ready) begin
         automatic longint unsigned lo = longint'(req_i.ar.addr);

@@ -96,6 +96,7 @@ package rh_tb_pkg;
     int unsigned write_lat_min = 1;
     int unsigned write_lat_max = 1;
     bit reorder = 0;
+    bit interleave = 0;
     int unsigned stall_ar = 0;
     int unsigned stall_r = 0;
     int unsigned stall_aw = 0;
@@ -195,6 +196,9 @@ package rh_tb_pkg;
     longint unsigned violations;
     longint unsigned ar_count;
     longint unsigned aw_count;
+    int unsigned mem_outstanding;
+    // job bound to each slot of the AXI ID, from its first request to its completion entry
+    job_t slot_job[4];
 
     function job_t find_uid(int uid);
       foreach (jobs[i]) if (jobs[i].uid == uid) return jobs[i];
@@ -205,6 +209,10 @@ package rh_tb_pkg;
     function job_t find_active_tag(int unsigned tag);
       foreach (jobs[i]) if (jobs[i].active && jobs[i].tag == tag) return jobs[i];
       return null;
+    endfunction
+
+    function void release_job(job_t job);
+      foreach (slot_job[s]) if (slot_job[s] == job) slot_job[s] = null;
     endfunction
 
     function void violation(string kind, string msg);

@@ -19,9 +19,10 @@ module tb_top;
   localparam rh_cfg_t Cfg = '{fan_in: `RH_FAN_IN, lanes: `RH_LANES, max_key: `RH_MAX_KEY};
   localparam int unsigned BeatBytes = Cfg.lanes * 16;
 
-  `RH_AXI_TYPEDEF(rh_axi, 48, 8, Cfg.lanes * 128)
+  `RH_AXI_TYPEDEF(rh_axi, 48, RhAxiIdW, Cfg.lanes * 128)
 
   logic clk;
+  logic mem_rst_n;
   rh_axi_req_t axi_req;
   rh_axi_rsp_t axi_rsp;
 
@@ -49,7 +50,7 @@ module tb_top;
       .BeatBytes(BeatBytes)
   ) u_mem (
       .clk_i (clk),
-      .rst_ni(tbif.rst_n),
+      .rst_ni(mem_rst_n),
       .req_i (axi_req),
       .rsp_o (axi_rsp)
   );
@@ -141,9 +142,14 @@ module tb_top;
     return (value + BeatBytes - 1) / BeatBytes * BeatBytes;
   endfunction
 
-  task automatic apply_reset(int unsigned low_cycles);
+  // a block reset alone leaves the memory running, so nothing may be outstanding in it
+  task automatic apply_reset(int unsigned low_cycles, bit block_only = 0);
     @(negedge clk);
+    if (block_only && env.mem_outstanding != 0)
+      tb_error("RESET_OUTSTANDING", $sformatf(
+               "%0d transactions outstanding in the memory at a block reset", env.mem_outstanding));
     tbif.rst_n = 1'b0;
+    if (!block_only) mem_rst_n = 1'b0;
     host.reset_state();
     host.drive();
     repeat (low_cycles) @(tbif.cb);
@@ -152,6 +158,7 @@ module tb_top;
     env.cpl_valid  = 0;
     @(tbif.cb);
     #1 tbif.rst_n = 1'b1;
+    mem_rst_n = 1'b1;
     @(tbif.cb);
   endtask
 
@@ -216,6 +223,10 @@ module tb_top;
       "REORDER": begin
         code = $fscanf(case_fd, "%d", a);
         mem_cfg.reorder = a != 0;
+      end
+      "INTERLEAVE": begin
+        code = $fscanf(case_fd, "%d", a);
+        mem_cfg.interleave = a != 0;
       end
       "ERR": begin
         code = $fscanf(case_fd, "%h %h %d %d", a, b, c, d);
@@ -314,6 +325,30 @@ module tb_top;
         code = $fscanf(case_fd, "%d %d", a, b);
         host.wait_completions(int'(a), b);
       end
+      "WAITHEAD": begin
+        logic [31:0] value;
+        longint unsigned start = cycle;
+        code = $fscanf(case_fd, "%d %d", a, b);
+        forever begin
+          host.read(host.ring_reg(int'(a), 'hC), value);
+          if (value % (1 << host.ring_log2[a]) == host.ring_tail[a]) break;
+          if (cycle - start > b) tb_watchdog($sformatf("ring %0d HEAD stays at %0d", a, value));
+          host.tick(16);
+        end
+      end
+      "POLL": begin
+        logic [31:0] value;
+        longint unsigned start = cycle;
+        code = $fscanf(case_fd, "%h %h %h %d", a, b, c, d);
+        forever begin
+          host.read(12'(a), value);
+          if ((value & 32'(b)) == 32'(c)) break;
+          if (cycle - start > d)
+            tb_watchdog($sformatf("register %03h stays at %08h under mask %08h", a, value, b));
+          host.tick(8);
+        end
+        tb_note($sformatf("POLL %03h %08h %0d", a[11:0], value, cycle));
+      end
       "WAITCYC": begin
         code = $fscanf(case_fd, "%d", a);
         host.tick(int'(a));
@@ -354,6 +389,11 @@ module tb_top;
       "RESET": begin
         code = $fscanf(case_fd, "%d", a);
         apply_reset(int'(a));
+        tb_note($sformatf("RESET %0d", cycle));
+      end
+      "RESETBLOCK": begin
+        code = $fscanf(case_fd, "%d", a);
+        apply_reset(int'(a), 1);
         tb_note($sformatf("RESET %0d", cycle));
       end
       "RESETREAD": begin
@@ -433,8 +473,10 @@ module tb_top;
     $assertoff;
     powered = 1'b0;
     tbif.rst_n = 1'b1;
+    mem_rst_n = 1'b1;
     tbif.req = '0;
     #1 tbif.rst_n = 1'b0;
+    mem_rst_n = 1'b0;
     fork
       begin
         @(posedge clk);
@@ -450,6 +492,7 @@ module tb_top;
     tb_note($sformatf("CONFIG %0d %0d %0d", Cfg.fan_in, Cfg.lanes, Cfg.max_key));
     repeat (5) @(tbif.cb);
     #1 tbif.rst_n = 1'b1;
+    mem_rst_n = 1'b1;
     repeat (3) @(tbif.cb);
     run_case(case_path);
     repeat (20) @(tbif.cb);
