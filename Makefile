@@ -4,7 +4,8 @@ RTL_F := rtl/rh_top.f
 TOP := rh_top_flat
 PYTHON ?= python3
 VERILATOR ?= verilator
-JOBS ?= 2
+NPROC ?= $(shell nproc 2>/dev/null || echo 2)
+JOBS ?= $(shell n=$(NPROC); echo $$(( n >= 8 ? n / 4 : 1 )))
 
 # shipped builds
 BUILDS := default small
