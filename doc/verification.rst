@@ -16,10 +16,10 @@ The testbench is plain SystemVerilog for Verilator 5.052, built with ``--binary 
      - Function
    * - ``tb_top``
      - ``dv/tb/tb_top.sv``
-     - Instantiates ``rh_top`` with the configuration given by ``RH_FAN_IN``, ``RH_LANES`` and ``RH_MAX_KEY``, drives clock and reset, runs the case script, dumps results and prints measurements. It also holds the reset checks and the cycle watchdog.
+     - Instantiates ``rh_top`` with the configuration given by ``RH_FAN_IN``, ``RH_LANES`` and ``RH_MAX_KEY``, drives clock and reset, runs the case script, dumps results and prints measurements. It also holds the reset checks and the cycle watchdog. The memory model has a reset of its own, so that the block can be reset alone while the memory keeps running.
    * - ``rh_axi_mem_model``
      - ``dv/tb/rh_axi_mem_model.sv``
-     - AXI4 slave over a sparse byte memory. Random or fixed latency per burst, reordering across IDs with order kept within an ID, random stalls on AR, R, AW, W and B, SLVERR or DECERR injection by address range or rate, for reads, writes or both, and a patch of up to 64 bytes that is written into memory when the first read overlapping a given range is accepted. It checks INCR bursts of full, beat-aligned beats, at most 1 KiB, no 4 KiB crossing, WLAST on the last beat, AxCACHE and AxPROT zero, and stable payload while VALID waits for READY.
+     - AXI4 slave over a sparse byte memory. Random or fixed latency per burst, reordering across IDs with order kept within an ID, read data of different IDs interleaved beat by beat as an option, random stalls on AR, R, AW, W and B, SLVERR or DECERR injection by address range or rate, for reads, writes or both, and a patch of up to 64 bytes that is written into memory when the first read overlapping a given range is accepted. It checks INCR bursts of full, beat-aligned beats, at most 1 KiB, no 4 KiB crossing, WLAST on the last beat, AxCACHE and AxPROT zero, and stable payload while VALID waits for READY.
    * - ``rh_host_model``
      - ``dv/tb/rh_host_model.sv``
      - AXI4-Lite register driver, descriptor ring writer and completion ring reader. Completions are serviced on ``irq_o``, with a poll every 256 cycles as a fallback.
@@ -55,10 +55,12 @@ The testbench knows the windows of every job it submitted, computed by the refer
      - The window belongs to the issuing client: extract reads the header window, fetch reads scratch, gather reads the trace and index windows, run generation writes scratch, the writer writes scratch or the index list, gather writes the trace output.
    * - Ring accesses
      - Reads from client 0 lie inside a descriptor ring area and writes from client 0 inside the completion ring area, rounded to beats.
+   * - Slot
+     - A request of a bound slot lies inside a window of the slot's job. Host requests carry slot 0.
    * - Write strobes
      - Every strobed byte lies inside the exact extent of a write window of a job in flight, or inside the exact completion ring area for client 0.
 
-The monitor cannot tell which job issued a request, so a request is accepted when it fits a window of any job in flight. Cases place the jobs of one case apart by at least 4 KiB, so a request of one job cannot fit another job's window by accident.
+The AXI ID carries the job's slot in bits 9:8 above the client and its tag. The monitor binds a slot to the job whose windows hold the slot's first request, and from then on checks every request of that slot against that job's windows alone. The binding ends when the job's completion entry is written, so a request of an aborted or failed job after its completion entry fails the check, because it either fits no job in flight or binds the slot to a job whose windows do not hold it. A request that fits windows of two jobs, a job bound to two slots and a host request with a nonzero slot are errors too. Cases place the jobs of one case apart by at least 4 KiB, so the first request of a slot names exactly one job. With an 8-bit ID, which has no slot, a request is accepted when it fits a window of any job in flight.
 
 Reference model and independent check
 -------------------------------------
@@ -142,6 +144,77 @@ Test plan
      - Two-pass jobs whose region 0 the memory alters after run generation wrote it, at the first read of the altered beat. One record of the first job gets the trace index of its neighbour, so the checksum fails (detail 0x4). The second job has its two smallest keys swapped at the head of run 0, so the key order fails (detail 0x1). Both must end with CHECK_ERROR, the detail and the index list that an order-keeping merge of the altered runs gives.
    * - ``abort_behind_end_marker``
      - A one-pass job of 4,096 records (8,192 at the default configuration) whose runs hold nearly disjoint key ranges, so that leaves finish one after another, followed by a small job. The small job is aborted at its first scratch read, which must come while the large job is still in flight. The pair is then run again and the small job is aborted after the large one has issued eight index-list bursts. Each abort must complete within 4,096 cycles and the large jobs must be exact.
+
+   * - ``reset_procedure_idle``
+     - The reset procedure with the memory still running. After a job has completed, two jobs run and both descriptor rings are disabled, both jobs are aborted, their completions are awaited and STATUS is polled until the idle bit is set. The block is then reset alone. The memory must hold no transaction at that point. The registers must read their reset values, and a new job with gather must be exact.
+   * - ``random_amber``, ``random_basalt``, ``random_cobalt``
+     - Random multi-job cases at the small configuration, described below.
+
+Random cases
+~~~~~~~~~~~~
+
+A case with a ``random`` entry is drawn from its name and build by ``rh_case_gen.py``. It runs two or three batches of two to four jobs through both rings. Each job has a random schema of one to eight fields whose sizes add up to a key length drawn from 1 to MAX_KEY, with every size, type, byte order and direction and random offsets that may overlap. Field values are random, heavily tied, constant, equal but for the low byte, in sequence, or special integers and floats. Counts range from 0 through small counts that are not multiples of LANES up to a few thousand, trace lengths from 240 to 65,536 including odd ones, and run_log2 is 0 or 4 to 12. About a third of the jobs gather, when their traces take at most 300,000 bytes. Between batches the case waits until both rings are drained into slots and then may write GLOBAL with a new run cap, and sometimes with the output check disabled. The memory latency, the stall rate of each channel, reordering and the interleaving of read beats are drawn once per case.
+
+About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a header beat holding key bytes, an index-list write, a region 0 read or write, a trace read or a trace-output write) and must end with BUS_ERROR and the unit and response that the beat implies. About a quarter are aborted once they have made a drawn number of accesses to their scratch, header or trace-output window. Such a job must end with ABORTED within 4,096 cycles of the ABORT write, or exactly as the model predicts when its completion entry was written before the ABORT write ended. Every other job must match the model and lexsort, and every request is checked by the monitor.
+
+``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cases
+     - Configurations
+     - Result
+   * - ``test-random``
+     - RANDOM_COUNT
+     - small, default
+     - RANDOM_RESULT
+
+Configuration range
+~~~~~~~~~~~~~~~~~~~
+
+``make test-range`` builds the testbench at three more configurations and runs the list ``range`` on each. Together with the shipped builds they reach both ends of every parameter range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - FAN_IN
+     - LANES
+     - MAX_KEY
+   * - ``wide``
+     - 64
+     - 8
+     - 40
+   * - ``shortkey``
+     - 16
+     - 8
+     - 8
+   * - ``narrow``
+     - 64
+     - 2
+     - 16
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - ``range_one_pass``
+     - One-pass jobs with two signed fields, a count of 1,001 and five binary64 specials.
+   * - ``range_multi_pass``
+     - Two passes at every build through run_log2 = 4, with 2,100 and 1,500 records.
+   * - ``range_long_keys``
+     - 40, 16 and 8-byte keys whose leading bytes tie for every record. Keys longer than MAX_KEY end with KEY_TOO_LONG.
+   * - ``range_gather``
+     - Gather with trace lengths 240, 241 and 4,097.
+   * - ``range_abort``
+     - An abort in mid-pass while two other jobs run and an abort in mid-gather, each completed within 4,096 cycles.
+   * - ``range_bus_error``
+     - SLVERR on an index-list write, DECERR on a run generation write and SLVERR on a header read, while a fourth job runs.
+
+RANGE_RESULTS
 
 Unit testbenches
 ----------------

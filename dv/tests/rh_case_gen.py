@@ -18,6 +18,9 @@ import rh_model as model  # noqa: E402
 CONFIGS = {
     "default": model.Cfg(32, 4, 40),
     "small": model.Cfg(8, 2, 24),
+    "wide": model.Cfg(64, 8, 40),
+    "shortkey": model.Cfg(16, 8, 8),
+    "narrow": model.Cfg(64, 2, 16),
 }
 
 REGISTERS = {
@@ -55,8 +58,9 @@ def seed_of(name):
 
 
 def per_cfg(value, cfg_name):
+    """A value given per build, with the default build's value for builds the case does not name."""
     if isinstance(value, dict):
-        return value.get(cfg_name, value.get("any"))
+        return value.get(cfg_name, value.get("any", value.get("default")))
     return value
 
 
@@ -144,6 +148,173 @@ def field_values(rng, spec, count, size, run_len):
     raise ValueError(f"unknown value kind {kind}")
 
 
+# random multi-job cases
+
+SIZES = (1, 2, 4, 8)
+
+
+def random_sizes(rng, key_len):
+    """Field sizes that add up to key_len, in one to eight fields."""
+    low = -(-key_len // 8)
+    high = min(8, key_len)
+    for _ in range(200):
+        fields = int(rng.integers(low, high + 1))
+        sizes = []
+        left = key_len
+        for slot in range(fields, 0, -1):
+            fits = [s for s in SIZES if s <= left - (slot - 1) and left - s <= 8 * (slot - 1)]
+            if not fits:
+                break
+            size = int(rng.choice(fits))
+            sizes.append(size)
+            left -= size
+        if left == 0 and len(sizes) == fields:
+            return sizes
+    raise ValueError(f"no field sizes for a {key_len}-byte key")
+
+
+def random_field(rng, size, limit):
+    ftype = "u"
+    if rng.random() < 0.35:
+        ftype = "s"
+    if size in (4, 8) and rng.random() < 0.3:
+        ftype = "f"
+    spec = {"offset": int(rng.integers(0, limit - size + 1)), "size": size, "type": ftype,
+            "endian": "big" if rng.random() < 0.5 else "little",
+            "desc": bool(rng.random() < 0.3)}
+    pick = rng.random()
+    if ftype == "f" and pick < 0.5:
+        spec["values"] = "float_special"
+    elif ftype == "s" and pick < 0.4:
+        spec["values"] = "signed_special"
+    elif pick < 0.6:
+        spec["values"] = "random"
+    elif pick < 0.75:
+        spec["values"] = f"small:{int(rng.integers(2, 24))}"
+    elif pick < 0.82:
+        spec["values"] = "const"
+    elif pick < 0.9:
+        spec["values"] = "lowbyte"
+    else:
+        spec["values"] = "sequence" if rng.random() < 0.5 else "reverse"
+    return spec
+
+
+def random_count(rng, cfg, budget):
+    pick = rng.random()
+    if pick < 0.06:
+        return 0
+    if pick < 0.25:
+        return int(rng.integers(1, 3 * cfg.lanes + 1))
+    if pick < 0.6:
+        return int(rng.integers(16, 700))
+    return int(rng.integers(700, max(701, budget)))
+
+
+def random_job(rng, cfg, uid, settings):
+    key_len = int(rng.integers(1, cfg.max_key + 1))
+    sizes = random_sizes(rng, key_len)
+    stride = int(rng.integers(max(sizes), 300)) if rng.random() < 0.85 else int(rng.integers(300, 4000))
+    limit = min(stride, 256)
+    fields = [random_field(rng, size, limit) for size in sizes]
+    count = random_count(rng, cfg, settings.get("max_count", 3000))
+    if stride > 1000:
+        count = min(count, 300)
+    # the trace length only matters to validation unless gather is on
+    trace_len = int(rng.choice([240, 241, 243, 255, 256, 1000, 1021, 4096, 4097, 65535, 65536,
+                                int(rng.integers(240, 65537))]))
+    gather = bool(rng.random() < settings.get("gather", 0.3)) and count * trace_len <= 300_000
+    run_log2 = 0 if rng.random() < 0.4 else int(rng.integers(4, 13))
+    spec = {"count": count, "stride": stride, "trace_len": trace_len, "gather": gather,
+            "run_log2": run_log2, "ring": "high" if rng.random() < 0.4 else "normal",
+            "fields": fields}
+    if count and rng.random() < 0.35:
+        spec["scratch"] = "spare:" + str(int(rng.integers(1, 4)))
+    return spec
+
+
+def random_error(rng, spec, uid, cfg):
+    """One bus error on a beat that the job must access, and the completion it gives."""
+    places = [("header", "read", "extract"), ("index", "write", "writer"),
+              ("scratch", "read", "fetch"), ("scratch", "write", "rungen")]
+    if spec["gather"]:
+        places += [("trace", "read", "gather"), ("trace_out", "write", "gather")]
+    window, access, unit = places[int(rng.integers(0, len(places)))]
+    resp = int(rng.choice([2, 3]))
+    at = round(float(rng.uniform(0.0, 0.999)), 3)
+    step = {"do": "error", "job": uid, "window": window, "access": access, "at": at,
+            "resp": resp}
+    return step, f"bus_error:{unit}:{resp}"
+
+
+def expand_random(case, cfg_name):
+    """A multi-job case drawn from the case name: jobs, memory, errors, aborts and GLOBAL."""
+    cfg = CONFIGS[cfg_name]
+    settings = case["random"]
+    rng = np.random.default_rng(seed_of("random/" + case.get("seed", case["name"]) + "/" + cfg_name))
+    read_low = int(rng.integers(1, 30))
+    write_low = int(rng.integers(1, 15))
+    memory = {
+        "latency": [read_low, read_low + int(rng.integers(0, 200)),
+                    write_low, write_low + int(rng.integers(0, 60))],
+        "stall": [int(rng.integers(0, 35)) for _ in range(5)],
+        "reorder": bool(rng.random() < 0.8),
+        "interleave": bool(settings.get("interleave", rng.random() < 0.5)),
+    }
+    jobs = []
+    script = [{"do": "setup"}]
+    global_reg = 1
+    batches = int(rng.integers(2, 4))
+    for batch in range(batches):
+        if batch:
+            if rng.random() < 0.7:
+                cap = int(rng.choice([0, 0, 1, 4, 5, 6, 7, 9, 12]))
+                check = 0 if rng.random() < 0.15 else 1
+                new_global = (cap << 8) | check
+                if new_global != global_reg:
+                    script += [{"do": "wait_head", "ring": "high"},
+                               {"do": "wait_head", "ring": "normal"},
+                               {"do": "write", "reg": "GLOBAL", "value": new_global}]
+                    global_reg = new_global
+        first = len(jobs)
+        for _ in range(int(rng.integers(2, settings.get("batch", 4) + 1))):
+            spec = random_job(rng, cfg, len(jobs), settings)
+            spec["global"] = global_reg
+            jobs.append(spec)
+        uids = list(range(first, len(jobs)))
+        events = []
+        for uid in uids:
+            spec = jobs[uid]
+            if not spec["count"]:
+                continue
+            pick = rng.random()
+            if pick < settings.get("errors", 0.2):
+                step, expect = random_error(rng, spec, uid, cfg)
+                spec["expect"] = expect
+                events.append(("error", step))
+            elif pick < settings.get("errors", 0.2) + settings.get("aborts", 0.25):
+                spec["expect"] = "abort_any"
+                window = "scratch" if rng.random() < 0.7 else "header"
+                if spec["gather"] and rng.random() < 0.5:
+                    window = "trace_out"
+                access = {"scratch": "any", "header": "r", "trace_out": "w"}[window]
+                events.append(("abort", [
+                    {"do": "await", "job": uid, "window": window, "access": access,
+                     "events": int(rng.integers(1, 40)), "limit": 3_000_000},
+                    {"do": "abort", "job": uid}]))
+        script += [step for kind, step in events if kind == "error"]
+        script.append({"do": "submit", "jobs": uids})
+        for kind, steps in events:
+            if kind == "abort":
+                script += steps
+    script.append({"do": "wait", "limit": 3_000_000})
+    script.append({"do": "read", "reg": "STATUS", "expect": "0x1", "mask": "0xFF"})
+    expanded = dict(case)
+    expanded.update({"jobs": jobs, "script": script, "memory": memory,
+                     "watchdog": settings.get("watchdog", 4_000_000)})
+    return expanded
+
+
 class CaseBuilder:
     def __init__(self, case, cfg_name, out_dir):
         self.case = case
@@ -194,9 +365,10 @@ class CaseBuilder:
                                 hdr_stride=stride, trace_len=trace_len, fields=words[:8])
 
         # headers
+        global_reg = int(spec.get("global", self.global_reg))
         headers = self.rng.integers(0, 256, (count, max(stride, 1)), dtype=np.uint8)
         probe = model.Descriptor(**{**desc.__dict__})
-        plan = model.plan_job(probe, cfg, self.global_reg)
+        plan = model.plan_job(probe, cfg, global_reg)
         for field, fspec in fields:
             if field.offset + field.size > headers.shape[1]:
                 continue
@@ -218,6 +390,8 @@ class CaseBuilder:
             desc.scratch_size = need
         elif scratch_mode == "short":
             desc.scratch_size = max(0, need - 4096)
+        elif scratch_mode.startswith("spare:"):
+            desc.scratch_size = need + 4096 * int(scratch_mode[6:])
         else:
             desc.scratch_size = int(scratch_mode)
         desc.scratch_base = self.alloc.take(max(desc.scratch_size, 4096), align=4096, skew=False)
@@ -244,14 +418,14 @@ class CaseBuilder:
             traces = self.rng.integers(0, 256, (count, trace_len), dtype=np.uint8)
             self.mem(desc.trace_base, traces.tobytes())
 
-        status = model.validate(desc, cfg, self.global_reg)
+        status = model.validate(desc, cfg, global_reg)
         intent = per_cfg(spec.get("intent"), self.cfg_name)
         if intent is not None and status != int(intent):
             raise ValueError(f"job {uid} validates to {status:#x}, the case means {int(intent):#x}")
         windows = model.job_windows(desc, cfg) if status == model.OK else []
         self.jobs[uid] = {
             "uid": uid, "tag": desc.tag, "ring": RINGS[spec.get("ring", "normal")],
-            "desc": desc.pack().hex(), "global": self.global_reg,
+            "desc": desc.pack().hex(), "global": global_reg,
             "expect": spec.get("expect", "model"),
             "windows": [[w.name, w.lo, w.hi, int(w.read), int(w.write)] for w in windows],
             "dump_scratch": bool(spec.get("dump_scratch", True)),
@@ -299,6 +473,7 @@ class CaseBuilder:
         self.emit("LAT", *latency)
         self.emit("STALL", *memory.get("stall", [15, 15, 15, 15, 15]))
         self.emit("REORDER", int(memory.get("reorder", True)))
+        self.emit("INTERLEAVE", int(memory.get("interleave", False)))
         if "global" in case:
             value = per_cfg(case["global"], self.cfg_name)
             self.global_reg = int(value, 0) if isinstance(value, str) else value
@@ -324,11 +499,22 @@ class CaseBuilder:
                                  if j["submitted"] and j["expect"] != "none")
                 completions = max(completions, target)
                 self.emit("WAITCPL", completions, int(step.get("limit", 1_500_000)))
+            elif action == "wait_head":
+                self.emit("WAITHEAD", RINGS[step["ring"]], int(step.get("limit", 3_000_000)))
+            elif action == "poll":
+                mask = step.get("mask", "0xFFFFFFFF")
+                self.emit("POLL", f"{self.reg_addr(step['reg']):x}", f"{int(mask, 0):x}",
+                          f"{int(str(step['expect']), 0):x}", int(step.get("limit", 100_000)))
+            elif action == "reset_block":
+                self.emit("RESETBLOCK", int(step.get("low", 4)))
+                completions = 0
             elif action == "cycles":
                 self.emit("WAITCYC", int(step["n"]))
             elif action == "write":
                 value = step["value"]
                 value = int(value, 0) if isinstance(value, str) else value
+                if step["reg"] == "GLOBAL":
+                    self.global_reg = value
                 self.emit("W", f"{self.reg_addr(step['reg']):x}", f"{value & 0xFFFFFFFF:x}")
             elif action == "read":
                 self.emit("R", f"{self.reg_addr(step['reg']):x}")
@@ -405,6 +591,11 @@ class CaseBuilder:
             desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
             record = int(desc.count * float(step.get("at", 0.5)))
             point = lo + record * desc.hdr_stride + desc.used_fields()[0].offset
+        elif step["window"] == "scratch":
+            # inside region 0, which run generation writes and the first pass reads
+            desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
+            plan = model.plan_job(desc, self.cfg, job["global"])
+            point = lo + int(desc.count * plan.rec_bytes * float(step.get("at", 0.5)))
         else:
             point = lo + int((hi - lo) * float(step.get("at", 0.5)))
         point = point // self.cfg.beat * self.cfg.beat
@@ -446,7 +637,7 @@ class CaseBuilder:
 
     def dump_outputs(self):
         for uid, job in self.jobs.items():
-            if not job["submitted"] or job["expect"] not in ("model", "check_error"):
+            if not job["submitted"] or job["expect"] not in ("model", "check_error", "abort_any"):
                 continue
             desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
             if model.validate(desc, self.cfg, job["global"]) != model.OK or desc.count == 0:
@@ -481,7 +672,10 @@ def main():
     parser.add_argument("--cfg", default="default", choices=sorted(CONFIGS))
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    builder = CaseBuilder(load_case(args.case), args.cfg, args.out)
+    case = load_case(args.case)
+    if "random" in case:
+        case = expand_random(case, args.cfg)
+    builder = CaseBuilder(case, args.cfg, args.out)
     builder.run()
     builder.write()
 

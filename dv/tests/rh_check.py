@@ -14,7 +14,7 @@ sys.path.insert(0, str(HERE.parent / "model"))
 import rh_lexsort as lexsort  # noqa: E402
 import rh_model as model  # noqa: E402
 
-CONFIGS = {"default": model.Cfg(32, 4, 40), "small": model.Cfg(8, 2, 24)}
+from rh_case_gen import CONFIGS  # noqa: E402
 
 
 class Results:
@@ -82,7 +82,7 @@ class Results:
                     self.watchdog = raw.strip()
                 elif tag == "END":
                     self.ended = True
-                elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET"):
+                elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET", "POLL"):
                     pass
                 else:
                     self.unparsed.append(raw.strip())
@@ -212,6 +212,26 @@ class Checker:
                 self.fail(f"{name}: expected ABORTED with count 0, seen status {entry['status']:02x} "
                           f"count {entry['count']} checksum {entry['checksum']:08x}")
             return
+        if expect == "abort_any":
+            # an abort that meets the job's end may find it finished, and then the job is exact
+            abort = next((a for a in self.results.aborts if a[0] == job["tag"]), None)
+            write = next((w for w in self.results.cpl_writes if w[1] == job["tag"]), None)
+            if abort is None:
+                self.fail(f"{name}: abort was never issued")
+                return
+            if entry["status"] == model.ABORTED:
+                if entry["count"] or entry["checksum"]:
+                    self.fail(f"{name}: ABORTED with count {entry['count']} checksum "
+                              f"{entry['checksum']:08x}")
+                if write is not None and write[0] - abort[1] > 4096:
+                    self.fail(f"{name}: completion written {write[0] - abort[1]} cycles after the "
+                              f"ABORT write, more than 4096")
+                return
+            if write is None or write[0] > abort[1]:
+                self.fail(f"{name}: status {entry['status']:02x} after the ABORT write, "
+                          f"expected ABORTED")
+                return
+            expect = "model"
         if expect.startswith("bus_error"):
             parts = expect.split(":")
             unit = {"host": 0, "extract": 1, "rungen": 2, "fetch": 3, "writer": 4, "gather": 5}[parts[1]]

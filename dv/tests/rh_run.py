@@ -43,11 +43,19 @@ def known_failure(name, cfg, text, issues):
     return "; ".join(sorted(reasons))
 
 
+RANGE_BUILDS = ["wide", "shortkey", "narrow"]
+
+
 def cases_for(list_name, cfg):
+    """Cases of a list that run on a build. Cases of the list range also run on the range builds."""
     names = []
     for path in sorted((HERE / "cases").glob("*.json")):
         case = json.loads(path.read_text())
-        if list_name in case.get("lists", []) and cfg in case.get("configs", ["default", "small"]):
+        lists = case.get("lists", [])
+        builds = case.get("configs", ["default", "small"])
+        if "range" in lists:
+            builds = builds + RANGE_BUILDS
+        if list_name in lists and cfg in builds:
             names.append(path.stem)
     return names
 

@@ -36,7 +36,9 @@ The test command is `make ci`, which `.ci/run` calls after installing the Python
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and the small build, Verible format check, register header check |
 | `make elab` | Yosys elaboration of both builds: no latch, no combinational loop, no undriven or multiply driven net |
-| `make test` | unit testbenches and the top-level tests at both builds |
+| `make test` | unit testbenches and the top-level tests at both builds, with three random multi-job cases |
+| `make test-random` | every named random multi-job case at the small and default builds, outside CI |
+| `make test-range` | a short case list at three more builds (64/8/40, 16/8/8, 64/2/16), outside CI |
 | `make formal` | SymbiYosys proofs of the merge node and the refill bound, and the same properties as SVA in Verilator |
 | `make mutants` | the mutant table of deliberate test bugs, each applied to a copy and run against its test |
 | `make coverage` | line coverage of the RTL from the top-level tests |
@@ -84,10 +86,9 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Mutant M22 (a tiebreak engine leaving its drain state one cycle early) is waived as equivalent by argument, not by an eqy or mcy proof.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
 - No top-level case can provoke WINDOW_FAULT from the ports, so that cover bin is missed. The guard's rejection path is tested in `make test-host`.
-- The top-level port monitor accepts a request that fits a window of any job in flight, because the AXI ID does not name the job.
+- The top-level port monitor accepts a request that fits a window of any job in flight while the AXI ID is 8 bits wide. With the slot in ID bits 9:8 it checks each request against its own job's windows.
 - Aborting a job whose records wait behind another job in the tree is tested (`abort_behind_end_marker`, 70 cycles at the default) but not at the largest sizes.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records rests on the rule that a tie request needs only the two windows. `make test-fetch` runs one run holding the smallest keys at 64/8 without ties, and no tied test at that size is built.
-- A direct test of the reset procedure with the memory system still running (disable rings, abort, wait for idle, reset) is not built.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 
 ## Layout
