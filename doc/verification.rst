@@ -57,10 +57,12 @@ The testbench knows the windows of every job it submitted, computed by the refer
      - Reads from client 0 lie inside a descriptor ring area and writes from client 0 inside the completion ring area, rounded to beats.
    * - Slot
      - A request of a bound slot lies inside a window of the slot's job. Host requests carry slot 0.
+   * - Slot order
+     - A client issues a burst under one slot only while none of its bursts under another slot is outstanding on the same channel pair. A burst is outstanding from its AR until its last R beat, or from its AW until its B. Every R last beat and B answers an outstanding burst of its ID.
    * - Write strobes
      - Every strobed byte lies inside the exact extent of a write window of a job in flight, or inside the exact completion ring area for client 0.
 
-The AXI ID carries the job's slot in bits 9:8 above the client and its tag. The monitor binds a slot to the job whose windows hold the slot's first request, and from then on checks every request of that slot against that job's windows alone. The binding ends when the job's completion entry is written, so a request of an aborted or failed job after its completion entry fails the check, because it either fits no job in flight or binds the slot to a job whose windows do not hold it. A request that fits windows of two jobs, a job bound to two slots and a host request with a nonzero slot are errors too. Cases place the jobs of one case apart by at least 4 KiB, so the first request of a slot names exactly one job. With an 8-bit ID, which has no slot, a request is accepted when it fits a window of any job in flight.
+The AXI ID carries the job's slot in bits 9:8 above the client and its tag. The monitor binds a slot to the job whose windows hold the slot's first request, and from then on checks every request of that slot against that job's windows alone. The binding ends when the job's completion entry is written, so a request of an aborted or failed job after its completion entry fails the check, because it either fits no job in flight or binds the slot to a job whose windows do not hold it. A request that fits windows of two jobs, a job bound to two slots and a host request with a nonzero slot are errors too. Cases place the jobs of one case apart by at least 4 KiB, so the first request of a slot names exactly one job.
 
 Reference model and independent check
 -------------------------------------

@@ -27,7 +27,10 @@ module rh_port_monitor
   } w_t;
 
   aw_t aw_queue[$];
-  w_t  w_queue [$];
+  w_t w_queue[$];
+
+  // outstanding bursts per direction, client and slot
+  int unsigned outstanding[2][4][4];
 
   function automatic string kind_name(win_kind_e kind);
     case (kind)
@@ -214,21 +217,52 @@ module rh_port_monitor
     end
   endfunction
 
+  // the outstanding bursts of one client on one channel pair all carry one slot
+  function automatic void issue(bit is_write, logic [IdW-1:0] id);
+    int client = int'(id[7:6]);
+    int slot = IdW > 8 ? int'(id >> 8) : 0;
+    for (int other = 0; other < 4; other++)
+    if (other != slot && outstanding[is_write][client][other] != 0)
+      env.violation("VIOL_SLOT_ORDER", $sformatf(
+                    "%s id=%03h issued while %0d bursts of client %0d in slot %0d are outstanding",
+                    is_write ? "AW" : "AR",
+                    id,
+                    outstanding[is_write][client][other],
+                    client,
+                    other
+                    ));
+    outstanding[is_write][client][slot]++;
+  endfunction
+
+  function automatic void answer(bit is_write, logic [IdW-1:0] id);
+    int client = int'(id[7:6]);
+    int slot = IdW > 8 ? int'(id >> 8) : 0;
+    if (outstanding[is_write][client][slot] == 0)
+      env.violation("VIOL_RESPONSE", $sformatf(
+                    "%s id=%03h with no burst outstanding", is_write ? "B" : "R", id));
+    else outstanding[is_write][client][slot]--;
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_queue.delete();
       w_queue.delete();
       foreach (env.slot_job[s]) env.slot_job[s] = null;
+      foreach (outstanding[d, c, s]) outstanding[d][c][s] = 0;
     end else begin
+      if (rsp_i.r_valid && req_i.r_ready && rsp_i.r.last) answer(0, rsp_i.r.id);
+      if (rsp_i.b_valid && req_i.b_ready) answer(1, rsp_i.b.id);
       if (req_i.ar_valid && rsp_i.ar_ready) begin
         automatic longint unsigned lo = longint'(req_i.ar.addr);
         env.ar_count++;
+        issue(0, req_i.ar.id);
         check_request(0, req_i.ar.id, lo, lo + (longint'(req_i.ar.len) + 1) * (1 << req_i.ar.size));
       end
       if (req_i.aw_valid && rsp_i.aw_ready) begin
         aw_t item;
         automatic longint unsigned lo = longint'(req_i.aw.addr);
         env.aw_count++;
+        issue(1, req_i.aw.id);
         check_request(1, req_i.aw.id, lo, lo + (longint'(req_i.aw.len) + 1) * (1 << req_i.aw.size));
         item.id = req_i.aw.id;
         item.addr = lo;

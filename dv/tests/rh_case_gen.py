@@ -259,7 +259,7 @@ def expand_random(case, cfg_name):
                     write_low, write_low + int(rng.integers(0, 60))],
         "stall": [int(rng.integers(0, 35)) for _ in range(5)],
         "reorder": bool(rng.random() < 0.8),
-        "interleave": bool(settings.get("interleave", rng.random() < 0.5)),
+        "interleave": bool(settings.get("interleave", True)),
     }
     jobs = []
     script = [{"do": "setup"}]

@@ -86,7 +86,6 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Mutant M22 (a tiebreak engine leaving its drain state one cycle early) is waived as equivalent by argument, not by an eqy or mcy proof.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
 - No top-level case can provoke WINDOW_FAULT from the ports, so that cover bin is missed. The guard's rejection path is tested in `make test-host`.
-- The top-level port monitor accepts a request that fits a window of any job in flight while the AXI ID is 8 bits wide. With the slot in ID bits 9:8 it checks each request against its own job's windows.
 - Aborting a job whose records wait behind another job in the tree is tested (`abort_behind_end_marker`, 70 cycles at the default) but not at the largest sizes.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records rests on the rule that a tie request needs only the two windows. `make test-fetch` runs one run holding the smallest keys at 64/8 without ties, and no tied test at that size is built.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
