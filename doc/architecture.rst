@@ -104,9 +104,7 @@ The refill scheduler picks, among leaves with data left and room for a burst, th
 
 Each merge node keeps a window of the next ``lanes`` records of each input. Its one-cycle select compares window A's record i with window B's record ``lanes`` - 1 - i, counts the records that A contributes (k), and advances A by k and B by ``lanes`` - k. Both windows then enter a ``lanes`` + ``lanes`` odd-even merge network that is pipelined outside the loop, and the lower ``lanes`` records go up to the parent's input FIFO.
 
-A node checks every pair of records across its two windows for a prefix tie. When one exists and the key is longer than 8 bytes, the node holds its step and asks a tiebreak engine to rank all real records of both windows. The step that follows uses the ranks in every comparison. Records from the same input that tie on their prefix are never reordered, because the node orders them by window position. A request covers only the two windows, so a waiting node holds fewer than ``lanes`` records on a starved input. This keeps the stream-buffer bound below.
-
-``rh_tiebreak`` has four engines. Requests from higher tree levels win. An engine reads each record's suffix from the stream buffer through the banked row port and returns the rank of every record in the total order.
+When the key is longer than 8 bytes and prefixes tie, the node settles its order through ``rh_tiebreak`` as described under Tie path below.
 
 ``rh_write`` reads the whole record of each real root record through the banked port, joins it, frees its buffer entries in run order with slot and sequence, and packs records (intermediate pass) or 4-byte indexes (final pass) into bursts. It raises AWVALID only with the whole burst buffered, keeps up to 16 bursts outstanding, and opens each group with a short burst.
 
@@ -115,10 +113,182 @@ Banked row port
 
 Each stream buffer is split by row parity into two sub-banks, each serving one row read per cycle. ``rh_write`` owns the lowest-numbered ports and always wins, so write progress never depends on the engines. Every port that asks for the same row in the same cycle is granted with the winner. Read data appears two cycles after the grant.
 
+Tie path
+~~~~~~~~
+
+A node settles prefix ties by requests to ``rh_tiebreak``. A request carries the handles (run id and sequence) of up to ``w`` = 2 x ``lanes`` records of each input, taken in input order from the first record whose order is not yet settled, and whatever records are present up to that cap. The engine reads each record's key from its stream buffer, compares every A record with every B record, and returns the position of each record in the merged order of the request, together with the number of records of each input that are settled. Because each input is already in order, the merged order of A[0..NA-1] and B[0..NB-1] fixes the first m outputs of the true merge, where m is the number of records that come before both last records (an input that ends inside the request counts as having no last record). The node then takes every step that lies inside the settled records, and it sends its next request as soon as the reply arrives, so its steps overlap the next round trip.
+
+Node side
+^^^^^^^^^
+
+Each input keeps a staging of 4 x ``lanes`` records behind its input FIFO, which holds two request windows. Settled records always form the head of each staging (``settled_a`` and ``settled_b`` records). Every settled record carries a rank, which is its position in the node's own count of settled records, kept modulo 8 x ``lanes``. A reply for a request gives its settled records the ranks ``next`` + position, and ``next`` advances by m. A step subtracts ``consumed`` (the count of settled records that have left the node) from the ranks in the two windows, so the select and the network compare small relative ranks.
+
+The compare key of a record in the select and the network is, from the top: beyond the held records, pad, prefix, not settled, relative rank (run id for keys of at most 8 bytes), input, window position. Settled records come before every record that is not settled, because a request settles a prefix of the true merge of everything the node still holds. Records of one input keep their order by window position.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Condition
+   * - step
+     - Both windows full or ended, room above, and either ``settled_a`` + ``settled_b`` >= ``lanes``, or no request outstanding and no cross pair of unsettled real records in the two windows with equal prefixes on a long key.
+   * - request
+     - Key longer than 8 bytes, no request outstanding, both windows full or ended, at least one unsettled real record on each input, a cross prefix tie among the unsettled records of the windows or a tie seen by the engine in the previous request, and on each input either the input ended inside the request, ``lanes`` unsettled records present, or fewer than ``lanes`` settled records in the node.
+   * - apply a reply
+     - The records at staging positions ``settled_a`` onwards (``settled_b`` for B) take their ranks. Steps taken while a request is outstanding consume only settled records, so the request's first record is still at the settled count when the reply arrives.
+
+A node never waits for more records than its two windows. With both windows full, every reply settles at least one record, and a request with ``lanes`` unsettled records on each input settles at least ``lanes``, so a node whose windows are full always steps within a bounded number of round trips.
+
+Requests and replies
+^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``node``
+     - 7
+     - Heap index of the requesting node.
+   * - ``slot``, ``key_len``, ``rec_code``
+     - 2, 6, 2
+     - Job slot of the node's group, its key length and record size.
+   * - ``a_ended``, ``b_ended``
+     - 1 each
+     - The input's last real record is inside the request.
+   * - items
+     - 2 x ``w`` x 16
+     - Valid, run id and sequence, A items first. Valid items form a prefix of each half.
+   * - reply ``rank``
+     - 2 x ``w`` x 6
+     - Position of each valid item in the merged order of the request.
+   * - reply ``settled_a``, ``settled_b``
+     - 6 each
+     - Settled items of each half (a prefix of each half).
+   * - reply ``tied``
+     - 1
+     - Some cross pair of the request had equal prefixes.
+
+A and B never hold records of the same run, so a cross pair that ties on all key bytes is ordered by run id. The sequence orders records of one run, which only meet inside one input.
+
+Engines
+^^^^^^^
+
+``rh_tiebreak`` has four engines. Each engine has one compare array and two request contexts, so it accepts a request while its other context is reading or comparing. At most one request is accepted per cycle, from the highest tree level that asks, round robin inside a level, into a free context. A request of a slot killed in the same cycle is not accepted.
+
+A context reads the rows that hold bytes 0 to ``key_len`` - 1 of each item (one or two rows per record). The 12 engine row ports (``RhEnginePorts`` = 3 per engine) are shared by all contexts. Items 2j and 2j + 1 of a context form a pair that always uses one port, the port (j + c x ``w``) mod 12 for context c, so every key byte has one source port and no crossbar is needed. When both items of a pair sit in the same row, one read serves both. Each port serves, every cycle, the pending read of the context whose node is at the highest level. Each port has two aligners that rotate the arriving row to the start of the pair's two records, and each item stores its key bytes (5 words at ``max_key`` 40) as they arrive.
+
+Once all keys of a context are in, the engine's array compares them word-serially, 8 bytes per cycle, most significant word first, over ceil(``key_len`` / 8) cycles. The array holds ``w`` x ``w`` cross comparators of 64 bits with a decided and a less flag per pair. Bytes past ``key_len`` are masked. In the next cycle the co-rank of A[i] (the B items before it) is the count of zeros in row i of the less matrix, and likewise for B. A[i] is at position i plus its co-rank. The settled counts follow from the last items of both halves and the two ended flags. The reply is registered and goes to every node on the engine's reply port.
+
+Kill and changes of job
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A kill marks the slot's contexts. Their granted reads still arrive and are dropped, they send no reply, and the context is freed. A reply in the cycle of a kill of its slot is suppressed. ``rh_quiet_track`` reports quiet for the slot once no context holds it. A node clears its settled counts, ranks and outstanding request when its group dies, and ignores replies while it has no request outstanding. Every request carries its own key length and record size, and never spans an end marker, so groups of different jobs and key lengths can be tied in the tree at the same time.
+
+Row ports and rh_write
+^^^^^^^^^^^^^^^^^^^^^^
+
+``rh_write`` holds the lowest-numbered ports, so the engines never refuse it a bank. A write port can only lose to a lower write port on the same sub-bank with another row. Since the lowest pending write port is granted every cycle, a write port is refused for at most 2 x ``lanes`` - 1 consecutive cycles. An engine read refused by a bank is retried in the next cycle, and ``rh_write`` stops reading once the root FIFO is empty, so every engine read is granted.
+
+Budget at use case 2
+^^^^^^^^^^^^^^^^^^^^
+
+The budget is worked at the default (``lanes`` 4, ``w`` 8, 16 items) with 24-byte keys (3 words), 32-byte records (two per 64-byte row), five levels, and a root rate of 1.25 records per cycle. Random suffixes interleave the two halves of a request at random, so a full request settles 16 minus the last run of one input, about 14.1 records on average and never fewer than 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Runs per input
+     - Requests per cycle
+     - Row reads per request
+     - Row reads per cycle
+   * - 0 (root)
+     - 16
+     - 0.089
+     - 15.75
+     - 1.40
+   * - 1
+     - 8
+     - 0.089
+     - 15.5
+     - 1.37
+   * - 2
+     - 4
+     - 0.089
+     - 15.0
+     - 1.33
+   * - 3
+     - 2
+     - 0.089
+     - 14.0
+     - 1.24
+   * - 4
+     - 1
+     - 0.089
+     - 12.0
+     - 1.06
+   * - total
+     -
+     - 0.44
+     -
+     - 6.4
+
+Each level moves 1.25 records per cycle, so it sends 1.25 / 14.1 requests per cycle. Every request reads all 16 items, including the about 1.9 records that the previous request left unsettled, and a pair shares one read when its two records are adjacent in one run and in one row. The 6.4 reads per cycle load the 12 engine ports to 53 %. ``rh_write`` adds 1.25 reads per cycle on its own ports, and the 64 sub-banks see about 0.12 reads per cycle each.
+
+The root round trip, with the root first on every port and array:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - Request valid at the root, accepted into a context.
+   * - 1, 2
+     - Row reads for the 8 pairs, two per port.
+   * - 3, 4
+     - Rows arrive and are aligned into the key store.
+   * - 5 to 7
+     - Word compares (prefix and two suffix words).
+   * - 8
+     - Co-ranks, positions and settled counts into the reply register.
+   * - 9
+     - Reply at the root, ranks applied.
+   * - 10
+     - Next request valid.
+
+So the root settles 14.1 records per 10-cycle round trip, 1.41 records per cycle, against 1.25 needed. Four contexts are busy on average (0.44 requests per cycle for 9 cycles each) out of eight, and the arrays compare for 3 cycles per request, a third of their time. With 40-byte keys the compare takes 5 cycles and half of the 48-byte records span two rows, so the root round trip is 12 to 14 cycles.
+
+Comparators and storage at the default:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - cross comparators
+     - 4 arrays x 64 pairs x 64 bits, with a 6-bit run id compare per pair
+   * - engine contexts
+     - 8 x 16 items x (40 key bytes, handle and read flags), about 44 kbit
+   * - reply registers
+     - 4 x 116 bits
+   * - request register per node
+     - 16 items x 16 bits and the header, about 0.3 kbit
+   * - node input FIFOs
+     - 2 x 6 blocks of 323 bits, 3.9 kbit per node
+   * - node staging
+     - 2 x 16 records of 80 bits and a 6-bit rank state, 2.8 kbit per node
+   * - all 31 nodes
+     - about 215 kbit
+
+The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The staging of two request windows per input is the node's elasticity and what the overlap of requests needs. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
+
 Stream-buffer bound
 ~~~~~~~~~~~~~~~~~~~
 
-In a stalled tree every node on the path from a starved run to the root waits on its input towards that run, so that input holds fewer than ``lanes`` records, and every pipeline on the path drains into the FIFO above it. The run's records in the tree are then fewer than levels x ``lanes`` plus the FIFO contents on the path. At ``fan_in`` 64, ``lanes`` 8 and 48-byte records this is 6 x 7 x 48 = 2,016 bytes plus one 128-byte beat, within 4 KiB.
+In a stalled tree every node on the path from a starved run to the root waits on its input towards that run, so that input holds fewer than ``lanes`` records, and every pipeline on the path drains into the FIFO above it. Ties do not change this, because a tied node requests with the records present and steps within a bounded number of replies once both windows are full. The run's records in the tree are then fewer than levels x ``lanes`` plus the FIFO contents on the path. At ``fan_in`` 64, ``lanes`` 8 and 48-byte records this is 6 x 7 x 48 = 2,016 bytes plus one 128-byte beat, within 4 KiB.
 
 Memory traffic
 --------------
@@ -149,7 +319,7 @@ Budgets
      - the read bus carries four 16-byte records per beat, so it must be 90 % busy; 12.8 KB in flight is 13 of the 32 bursts
    * - use case 2
      - 1.0 record per cycle with every prefix tied
-     - every step of every node needs one tiebreak request
+     - requests settle up to two blocks per input and overlap the node's steps, 1.41 records per cycle at the root by the tie path budget
    * - use case 3
      - at most 256 idle write cycles between jobs
      - the next job's runs are buffered behind the current job's end markers and the tree does not flush
