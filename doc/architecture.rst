@@ -175,7 +175,7 @@ A and B never hold records of the same run, so a cross pair that ties on all key
 Engines
 ^^^^^^^
 
-``rh_tiebreak`` has four engines. Each engine has one compare array and two request contexts, so it accepts a request while its other context is reading or comparing. At most one request is accepted per cycle, from the highest tree level that asks, round robin inside a level, into a free context. A request of a slot killed in the same cycle is not accepted.
+``rh_tiebreak`` has four engines. Each engine has one compare array and two request contexts, so it accepts a request while its other context is reading or comparing. At most one request is accepted per cycle, from the highest tree level that asks, round robin inside a level. It goes to a context of an idle engine if there is one, otherwise to any free context. An array finishes the context it is comparing before it starts the other one, with the context of the higher level first. A request of a slot killed in the same cycle is not accepted.
 
 A context reads the rows that hold bytes 0 to ``key_len`` - 1 of each item (one or two rows per record). The 12 engine row ports (``RhEnginePorts`` = 3 per engine) are shared by all contexts. Items 2j and 2j + 1 of a context form a pair that always uses one port, the port (j + c x ``w``) mod 12 for context c, so every key byte has one source port and no crossbar is needed. When both items of a pair sit in the same row, one read serves both. Each port serves, every cycle, the pending read of the context whose node is at the highest level. Each port has two aligners that rotate the arriving row to the start of the pair's two records, and each item stores its key bytes (5 words at ``max_key`` 40) as they arrive.
 
@@ -237,7 +237,7 @@ The budget is worked at the default (``lanes`` 4, ``w`` 8, 16 items) with 24-byt
 
 Each level moves 1.25 records per cycle, so it sends 1.25 / 14.1 requests per cycle. Every request reads all 16 items, including the about 1.9 records that the previous request left unsettled, and a pair shares one read when its two records are adjacent in one run and in one row. The 6.4 reads per cycle load the 12 engine ports to 53 %. ``rh_write`` adds 1.25 reads per cycle on its own ports, and the 64 sub-banks see about 0.12 reads per cycle each.
 
-The root round trip, with the root first on every port and array:
+The root round trip, with the root first on every port and an idle engine:
 
 .. list-table::
    :header-rows: 1
