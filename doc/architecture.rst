@@ -116,14 +116,14 @@ Each stream buffer is split by row parity into two sub-banks, each serving one r
 Tie path
 ~~~~~~~~
 
-A node settles prefix ties by requests to ``rh_tiebreak``. A request carries the handles (run id and sequence) of up to ``w`` = 2 x ``lanes`` records of each input, taken in input order from the first record whose order is not yet settled, and whatever records are present up to that cap. The engine reads each record's key from its stream buffer, compares every A record with every B record, and returns the position of each record in the merged order of the request, together with the number of records of each input that are settled. Because each input is already in order, the merged order of A[0..NA-1] and B[0..NB-1] fixes the first m outputs of the true merge, where m is the number of records that come before both last records (an input that ends inside the request counts as having no last record). The node then takes every step that lies inside the settled records, and it sends its next request as soon as the reply arrives, so its steps overlap the next round trip.
+A node settles prefix ties by requests to ``rh_tiebreak``. A request carries the handles (run id and sequence) of up to ``w`` = 3 x ``lanes`` records of each input, taken in input order from the first record whose order is not yet settled, and whatever records are present up to that cap. The engine reads each record's key from its stream buffer, compares every A record with every B record, and returns the position of each record in the merged order of the request, together with the number of records of each input that are settled. Because each input is already in order, the merged order of A[0..NA-1] and B[0..NB-1] fixes the first m outputs of the true merge, where m is the number of records that come before both last records (an input that ends inside the request counts as having no last record). The node then takes every step that lies inside the settled records, and it sends its next request as soon as the reply arrives, so its steps overlap the next round trip.
 
 Node side
 ^^^^^^^^^
 
-Each input keeps a staging of 4 x ``lanes`` records behind its input FIFO, which holds two request windows. Settled records always form the head of each staging (``settled_a`` and ``settled_b`` records). Every settled record carries a rank, which is its position in the node's own count of settled records, kept modulo 8 x ``lanes``. A reply for a request gives its settled records the ranks ``next`` + position, and ``next`` advances by m. A step subtracts ``consumed`` (the count of settled records that have left the node) from the ranks in the two windows, so the select and the network compare small relative ranks.
+Each input keeps a staging of 2 x ``w`` + ``lanes`` - 1 records behind its input FIFO: fewer than ``lanes`` settled records left from an earlier reply, ``w`` settled by the last reply and ``w`` for the next request. The staging, the windows, the unsettled counts, the request items and the cross-tie check only ever hold records of the current group, because the staging takes no block past the input's end marker until the group closes. Settled records always form the head of each staging (``settled_a`` and ``settled_b`` records). Only settled records carry a rank, which is their position in the node's own count of settled records, kept modulo the next power of two above 2 x the staging size. A reply gives the items it settles the ranks ``next`` + position, and ``next`` advances by m. Items that the reply leaves unsettled take no rank. The select and the network compare the rank minus ``consumed`` (the count of settled records that have left the node), which is small and never wraps.
 
-The compare key of a record in the select and the network is, from the top: beyond the held records, pad, prefix, not settled, relative rank (run id for keys of at most 8 bytes), input, window position. Settled records come before every record that is not settled, because a request settles a prefix of the true merge of everything the node still holds. Records of one input keep their order by window position.
+The compare key of a record in the select and the network is, from the top: beyond the held records, pad, not settled, then for a settled record its relative rank and for any other record its prefix followed by the run id (keys of at most 8 bytes only), then input and window position. Settled records come before every record that is not settled, because a request settles a prefix of the true merge of everything the node still holds, and this holds in the key even for runs that are out of order in memory, so a step never takes a record of an outstanding request. Unsettled records of one input keep their order by window position, so each window stays sorted by the key.
 
 .. list-table::
    :header-rows: 1
@@ -131,11 +131,11 @@ The compare key of a record in the select and the network is, from the top: beyo
    * - Rule
      - Condition
    * - step
-     - Both windows full or ended, room above, and either ``settled_a`` + ``settled_b`` >= ``lanes``, or no request outstanding and no cross pair of unsettled real records in the two windows with equal prefixes on a long key.
+     - Both windows full or ended, room above, and either ``settled_a`` + ``settled_b`` >= ``lanes``, or no request outstanding or raised in this cycle and no cross pair of unsettled real records in the two windows with equal prefixes on a long key.
    * - request
-     - Key longer than 8 bytes, no request outstanding, both windows full or ended, at least one unsettled real record on each input, a cross prefix tie among the unsettled records of the windows or a tie seen by the engine in the previous request, and on each input either the input ended inside the request, ``lanes`` unsettled records present, or fewer than ``lanes`` settled records in the node.
+     - Key longer than 8 bytes, no request outstanding, both windows full or ended, at least one unsettled real record on each input, a cross prefix tie among the unsettled records of the windows or a tie seen by the engine in the previous request, and on each input either the input ended inside the request, ``w`` unsettled records present, or fewer than ``lanes`` settled records in the node. Its items are the records after the settled ones, which a step in the same cycle cannot take.
    * - apply a reply
-     - The records at staging positions ``settled_a`` onwards (``settled_b`` for B) take their ranks. Steps taken while a request is outstanding consume only settled records, so the request's first record is still at the settled count when the reply arrives.
+     - The reply must carry the node's slot and the tag of its outstanding request. The ``settled_a`` items of A take ranks at staging positions from the current ``settled_a`` onwards, and likewise for B. Steps taken while a request is outstanding consume only settled records, so the request's first record is still at the settled count when the reply arrives.
 
 A node never waits for more records than its two windows. With both windows full, every reply settles at least one record, and a request with ``lanes`` unsettled records on each input settles at least ``lanes``, so a node whose windows are full always steps within a bounded number of round trips.
 
@@ -156,7 +156,10 @@ Requests and replies
      - Job slot of the node's group, its key length and record size.
    * - ``a_ended``, ``b_ended``
      - 1 each
-     - The input's last real record is inside the request.
+     - The input's last real record of the group is inside the request.
+   * - ``tag``
+     - 1
+     - Toggles with every request of the node, returned in the reply.
    * - items
      - 2 x ``w`` x 16
      - Valid, run id and sequence, A items first. Valid items form a prefix of each half.
@@ -169,6 +172,9 @@ Requests and replies
    * - reply ``tied``
      - 1
      - Some cross pair of the request had equal prefixes.
+   * - reply ``node``, ``slot``, ``tag``
+     - 7, 2, 1
+     - Copied from the request.
 
 A and B never hold records of the same run, so a cross pair that ties on all key bytes is ordered by run id. The sequence orders records of one run, which only meet inside one input.
 
@@ -177,14 +183,14 @@ Engines
 
 ``rh_tiebreak`` has four engines. Each engine has one compare array and two request contexts, so it accepts a request while its other context is reading or comparing. At most one request is accepted per cycle, from the highest tree level that asks, round robin inside a level. It goes to a context of an idle engine if there is one, otherwise to any free context. An array finishes the context it is comparing before it starts the other one, with the context of the higher level first. A request of a slot killed in the same cycle is not accepted.
 
-A context reads the rows that hold bytes 0 to ``key_len`` - 1 of each item (one or two rows per record). The 12 engine row ports (``RhEnginePorts`` = 3 per engine) are shared by all contexts. Items 2j and 2j + 1 of a context form a pair that always uses one port, the port (j + c x ``w``) mod 12 for context c, so every key byte has one source port and no crossbar is needed. When both items of a pair sit in the same row, one read serves both. Each port serves, every cycle, the pending read of the context whose node is at the highest level. Each port has two aligners that rotate the arriving row to the start of the pair's two records, and each item stores its key bytes (5 words at ``max_key`` 40) as they arrive.
+A context reads the rows that hold bytes 0 to ``key_len`` - 1 of each item (one or two rows per record). The 12 engine row ports (``RhEnginePorts`` = 3 per engine) are shared by all contexts. At the default a context has 12 pairs, one on each port. Items 2j and 2j + 1 of a context form a pair that always uses one port, the port (j + c x ``w``) mod 12 for context c, so every key byte has one source port and no crossbar is needed. When both items of a pair sit in the same row, one read serves both. Each port serves, every cycle, the pending read of the context whose node is at the highest level. Each port has two aligners that rotate the arriving row to the start of the pair's two records, and each item stores its key bytes (5 words at ``max_key`` 40) as they arrive.
 
-Once all keys of a context are in, the engine's array compares them word-serially, 8 bytes per cycle, most significant word first, over ceil(``key_len`` / 8) cycles. The array holds ``w`` x ``w`` cross comparators of 64 bits with a decided and a less flag per pair. Bytes past ``key_len`` are masked. In the next cycle the co-rank of A[i] (the B items before it) is the count of zeros in row i of the less matrix, and likewise for B. A[i] is at position i plus its co-rank. The settled counts follow from the last items of both halves and the two ended flags. The reply is registered and goes to every node on the engine's reply port.
+Once all keys of a context are in, the engine's array compares them word-serially, 8 bytes per cycle, most significant word first, over ceil(``key_len`` / 8) cycles. The array holds ``w`` x ``w`` (144) cross comparators of 64 bits with a decided and a less flag per pair. Bytes past ``key_len`` are masked. In the next cycle the co-rank of A[i] (the B items before it) is the count of zeros in row i of the less matrix, and likewise for B. A[i] is at position i plus its co-rank. The settled counts follow from the last items of both halves and the two ended flags. The reply is registered and goes to every node on the engine's reply port.
 
 Kill and changes of job
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-A kill marks the slot's contexts. Their granted reads still arrive and are dropped, they send no reply, and the context is freed. A reply in the cycle of a kill of its slot is suppressed. ``rh_quiet_track`` reports quiet for the slot once no context holds it. A node clears its settled counts, ranks and outstanding request when its group dies, and ignores replies while it has no request outstanding. Every request carries its own key length and record size, and never spans an end marker, so groups of different jobs and key lengths can be tied in the tree at the same time.
+A kill marks the slot's contexts. Their granted reads still arrive and are dropped, they send no reply, and the context is freed once no read is in flight. A kill in the cycle in which a context's reply register would load blocks the load, and a reply register that is already loaded is not driven in the cycle of a kill of its slot. ``rh_quiet_track`` reports quiet for the slot once no context holds it. A node clears its settled counts, ranks and outstanding request when its group dies, and ignores replies while it has no request outstanding. A node applies a reply only when it has a request outstanding and the reply's slot and tag match it, so a reply of an older request can never land in a later group. Every request carries its own key length and record size, and never spans an end marker, so groups of different jobs and key lengths can be tied in the tree at the same time.
 
 Row ports and rh_write
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -194,7 +200,7 @@ Row ports and rh_write
 Budget at use case 2
 ^^^^^^^^^^^^^^^^^^^^
 
-The budget is worked at the default (``lanes`` 4, ``w`` 8, 16 items) with 24-byte keys (3 words), 32-byte records (two per 64-byte row), five levels, and a root rate of 1.25 records per cycle. Random suffixes interleave the two halves of a request at random, so a full request settles 16 minus the last run of one input, about 14.1 records on average and never fewer than 8.
+The budget is worked at the default (``lanes`` 4, ``w`` 12, 24 items) with 24-byte keys (3 words), 32-byte records (two per 64-byte row), five levels, and a root rate of 1.25 records per cycle. With random suffixes each next record of the merge comes from A or B with equal chance, and a full request settles records until one input reaches its last item. The expected settled count is the sum over x = 0 to ``w`` - 1 of 2 C(``w`` - 1 + x, x) 2^-(``w`` + x) (``w`` + x), which is 20.1 for ``w`` = 12 (12.9 for ``w`` = 8, which does not close). A request is never smaller than ``w`` settled records when both inputs hold ``w`` unsettled records.
 
 .. list-table::
    :header-rows: 1
@@ -206,36 +212,36 @@ The budget is worked at the default (``lanes`` 4, ``w`` 8, 16 items) with 24-byt
      - Row reads per cycle
    * - 0 (root)
      - 16
-     - 0.089
-     - 15.75
-     - 1.40
+     - 0.062
+     - 23.6
+     - 1.47
    * - 1
      - 8
-     - 0.089
-     - 15.5
-     - 1.37
+     - 0.062
+     - 23.3
+     - 1.45
    * - 2
      - 4
-     - 0.089
-     - 15.0
-     - 1.33
+     - 0.062
+     - 22.5
+     - 1.40
    * - 3
      - 2
-     - 0.089
-     - 14.0
-     - 1.24
+     - 0.062
+     - 21.0
+     - 1.31
    * - 4
      - 1
-     - 0.089
-     - 12.0
-     - 1.06
+     - 0.062
+     - 18.0
+     - 1.12
    * - total
      -
-     - 0.44
+     - 0.31
      -
-     - 6.4
+     - 6.8
 
-Each level moves 1.25 records per cycle, so it sends 1.25 / 14.1 requests per cycle. Every request reads all 16 items, including the about 1.9 records that the previous request left unsettled, and a pair shares one read when its two records are adjacent in one run and in one row. The 6.4 reads per cycle load the 12 engine ports to 53 %. ``rh_write`` adds 1.25 reads per cycle on its own ports, and the 64 sub-banks see about 0.12 reads per cycle each.
+Each level moves 1.25 records per cycle, so it sends 1.25 / 20.1 requests per cycle if its requests are full. Nodes below the root are held back by room above, so they hold ``lanes`` settled records most of the time and, by the request rule, wait for ``w`` unsettled records per input. Every request reads all 24 items, including the about 4 records that the previous request left unsettled, and a pair shares one read when its two records are adjacent in one run and in one row. The 6.8 reads per cycle load the 12 engine ports to 57 %. Requests that are not full raise the request rate and lower the reads per request, and the tied rate tests in ``make test-mtree`` and use case 2 in ``make measure`` measure the result. ``rh_write`` adds 1.25 reads per cycle on its own ports, and the 64 sub-banks see about 0.13 reads per cycle each.
 
 The root round trip, with the root first on every port and an idle engine:
 
@@ -247,7 +253,7 @@ The root round trip, with the root first on every port and an idle engine:
    * - 0
      - Request valid at the root, accepted into a context.
    * - 1, 2
-     - Row reads for the 8 pairs, two per port.
+     - Row reads for the 12 pairs, at most two per port.
    * - 3, 4
      - Rows arrive and are aligned into the key store.
    * - 5 to 7
@@ -259,7 +265,7 @@ The root round trip, with the root first on every port and an idle engine:
    * - 10
      - Next request valid.
 
-So the root settles 14.1 records per 10-cycle round trip, 1.41 records per cycle, against 1.25 needed. Four contexts are busy on average (0.44 requests per cycle for 9 cycles each) out of eight, and the arrays compare for 3 cycles per request, a third of their time. With 40-byte keys the compare takes 5 cycles and half of the 48-byte records span two rows, so the root round trip is 12 to 14 cycles.
+So the root settles 20.1 records per 10-cycle round trip, 2.0 records per cycle. Two sub-bank conflicts among the root's reads, a write-port conflict or an engine whose array is busy each add a cycle, and at 12 cycles the root still gives 1.68 records per cycle against 1.25 needed. About three contexts are busy on average (0.31 requests per cycle for 10 cycles each) out of eight, and the arrays compare for 3 cycles per request. With 40-byte keys the compare takes 5 cycles and half of the 48-byte records span two rows, so the root round trip is 12 to 14 cycles.
 
 Comparators and storage at the default:
 
@@ -269,21 +275,21 @@ Comparators and storage at the default:
    * - Item
      - Size
    * - cross comparators
-     - 4 arrays x 64 pairs x 64 bits, with a 6-bit run id compare per pair
+     - 4 arrays x 144 pairs x 64 bits, with a 6-bit run id compare per pair
    * - engine contexts
-     - 8 x 16 items x (40 key bytes, handle and read flags), about 44 kbit
+     - 8 x 24 items x (40 key bytes, handle and read flags), about 65 kbit
    * - reply registers
-     - 4 x 116 bits
+     - 4 x 167 bits
    * - request register per node
-     - 16 items x 16 bits and the header, about 0.3 kbit
+     - 24 items x 16 bits and the header, about 0.4 kbit
    * - node input FIFOs
      - 2 x 6 blocks of 323 bits, 3.9 kbit per node
    * - node staging
-     - 2 x 16 records of 80 bits and a 6-bit rank state, 2.8 kbit per node
+     - 2 x 27 records of 80 bits and a 7-bit rank state, 4.7 kbit per node
    * - all 31 nodes
-     - about 215 kbit
+     - about 280 kbit
 
-The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The staging of two request windows per input is the node's elasticity and what the overlap of requests needs. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
+The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The staging of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
 
 Stream-buffer bound
 ~~~~~~~~~~~~~~~~~~~
@@ -319,7 +325,7 @@ Budgets
      - the read bus carries four 16-byte records per beat, so it must be 90 % busy; 12.8 KB in flight is 13 of the 32 bursts
    * - use case 2
      - 1.0 record per cycle with every prefix tied
-     - requests settle up to two blocks per input and overlap the node's steps, 1.41 records per cycle at the root by the tie path budget
+     - requests settle up to three blocks per input and overlap the node's steps, 1.68 to 2.0 records per cycle at the root by the tie path budget
    * - use case 3
      - at most 256 idle write cycles between jobs
      - the next job's runs are buffered behind the current job's end markers and the tree does not flush

@@ -107,3 +107,28 @@ The plan was reviewed before design work by reviewers who had not written it and
      - medium
      - Two block-merge stages ahead of the halves, so that only the last pass uses a half and filling overlaps it. The rate over one run and over four runs is in the README, and the one-record target is listed while it is missed.
      - run generation rate (``make test-rungen``)
+   * - T1
+     - The tie path budget counted 14.1 settled records per full request of 2 x 8 items. The expected count is 12.9, and with staging of 16 the root gave 1.03 to 1.24 records per cycle at 10 to 12-cycle round trips.
+     - medium
+     - Requests of 3 x ``lanes`` records per input (20.1 settled on average) and staging of 2 x ``w`` + ``lanes`` - 1. Nodes wait for ``w`` unsettled records per input unless they would stall. Budget tables recomputed.
+     - use case 2 rate (``make measure``), tied rate of the 8-way tree (``make test-mtree``)
+   * - T2
+     - A step that ignored ranks in the cycle in which a request was raised took records of that request, and the reply then ranked records that were never in it.
+     - high
+     - Such a step is allowed only with no request outstanding or raised in that cycle. Settled records sort before all others in the compare key, so a step with a request outstanding takes only settled records.
+     - node assertion that no step takes an item of an outstanding request, directed case ``review t2`` (``make test-mtree``)
+   * - T3
+     - Unsettled items that took a rank could sort behind fresh records of the same input, so a window reached the merge network out of order.
+     - high
+     - Only settled items take a rank. Unsettled records order by prefix and window position.
+     - node assertion that both windows are sorted by the compare key at every step, directed case ``review t3`` (``make test-mtree``)
+   * - T4
+     - A reply loaded in the cycle of a kill could reach a node that had started a new group and raised a new request.
+     - low
+     - A kill blocks the reply load in its own cycle. Replies carry the slot and a request tag that the node checks.
+     - kill swept over each cycle of a root round trip with the next group queued (``make test-mtree``)
+   * - T5
+     - The rules did not say whether windows and requests count records behind the current group's end marker.
+     - low
+     - Stated in the architecture. The staging takes no block past an end marker until the group closes.
+     - back-to-back groups of different key lengths with the root stalled 70 % of the time (``make test-mtree``)
