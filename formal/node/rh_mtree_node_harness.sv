@@ -28,17 +28,17 @@ module rh_mtree_node_harness
   localparam int unsigned Reserve = Stages + 2;
   localparam int unsigned Depth = Reserve + 3;
 
-  logic         [        1:0]              in_ready;
-  logic         [        1:0][RhSlotW-1:0] in_slot;
-  logic         [        1:0]              in_room;
-  logic                                    out_valid;
-  logic                                    out_end;
-  logic         [RhSlotW-1:0]              out_slot;
-  rh_tree_rec_t [  Lanes-1:0]              out_recs;
-  logic                                    tie_req_valid;
-  rh_tie_hdr_t                             tie_req_hdr;
-  rh_tie_item_t [2*Lanes-1:0]              tie_req_items;
-  logic         [RhSlots-1:0]              holds;
+  logic         [                  1:0]              in_ready;
+  logic         [                  1:0][RhSlotW-1:0] in_slot;
+  logic         [                  1:0]              in_room;
+  logic                                              out_valid;
+  logic                                              out_end;
+  logic         [          RhSlotW-1:0]              out_slot;
+  rh_tree_rec_t [            Lanes-1:0]              out_recs;
+  logic                                              tie_req_valid;
+  rh_tie_hdr_t                                       tie_req_hdr;
+  rh_tie_item_t [rh_tie_items(Cfg)-1:0]              tie_req_items;
+  logic         [          RhSlots-1:0]              holds;
 
   assign in_slot = {slot_i, slot_i};
 
@@ -56,12 +56,12 @@ module rh_mtree_node_harness
 
   rh_mtree_node #(
       .Cfg    (Cfg),
-      .Heap   (1),
       .Depth  (Depth),
       .Reserve(Reserve)
   ) u_node (
       .clk_i,
       .rst_ni,
+      .node_id_i      (RhNodeW'(1)),
       .in_valid_i     (in_valid_i),
       .in_ready_o     (in_ready),
       .in_end_i       (in_end_i),
@@ -80,7 +80,7 @@ module rh_mtree_node_harness
       .tie_req_hdr_o  (tie_req_hdr),
       .tie_req_items_o(tie_req_items),
       .tie_rsp_valid_i('0),
-      .tie_rsp_node_i ('0),
+      .tie_rsp_i      ('0),
       .tie_rsp_rank_i ('0),
       .holds_o        (holds)
   );

@@ -20,31 +20,31 @@ module tb_rh_formal_props
   always #5 clk = !clk;
 
   // merge node
-  logic         [        1:0]              in_valid;
-  logic         [        1:0]              in_ready;
-  logic         [        1:0]              in_end;
-  logic         [        1:0][RhSlotW-1:0] in_slot;
-  rh_tree_rec_t [        1:0][  Lanes-1:0] in_recs;
-  logic         [        1:0]              in_room;
-  logic                                    out_valid;
-  logic                                    out_end;
-  logic         [RhSlotW-1:0]              out_slot;
-  rh_tree_rec_t [  Lanes-1:0]              out_recs;
-  logic                                    out_room;
-  logic         [RhSlots-1:0][        5:0] slot_key_len;
-  logic                                    tie_req_valid;
-  rh_tie_hdr_t                             tie_req_hdr;
-  rh_tie_item_t [2*Lanes-1:0]              tie_req_items;
-  logic         [RhSlots-1:0]              holds;
+  logic         [                  1:0]              in_valid;
+  logic         [                  1:0]              in_ready;
+  logic         [                  1:0]              in_end;
+  logic         [                  1:0][RhSlotW-1:0] in_slot;
+  rh_tree_rec_t [                  1:0][  Lanes-1:0] in_recs;
+  logic         [                  1:0]              in_room;
+  logic                                              out_valid;
+  logic                                              out_end;
+  logic         [          RhSlotW-1:0]              out_slot;
+  rh_tree_rec_t [            Lanes-1:0]              out_recs;
+  logic                                              out_room;
+  logic         [          RhSlots-1:0][        5:0] slot_key_len;
+  logic                                              tie_req_valid;
+  rh_tie_hdr_t                                       tie_req_hdr;
+  rh_tie_item_t [rh_tie_items(Cfg)-1:0]              tie_req_items;
+  logic         [          RhSlots-1:0]              holds;
 
   rh_mtree_node #(
       .Cfg    (Cfg),
-      .Heap   (1),
       .Depth  (Depth),
       .Reserve(Reserve)
   ) u_node (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .node_id_i      (RhNodeW'(1)),
       .in_valid_i     (in_valid),
       .in_ready_o     (in_ready),
       .in_end_i       (in_end),
@@ -63,7 +63,7 @@ module tb_rh_formal_props
       .tie_req_hdr_o  (tie_req_hdr),
       .tie_req_items_o(tie_req_items),
       .tie_rsp_valid_i('0),
-      .tie_rsp_node_i ('0),
+      .tie_rsp_i      ('0),
       .tie_rsp_rank_i ('0),
       .holds_o        (holds)
   );

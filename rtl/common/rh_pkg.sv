@@ -30,7 +30,7 @@ package rh_pkg;
   localparam int unsigned RhRdBursts = 32;
   localparam int unsigned RhWrBursts = 16;
   localparam int unsigned RhEngines = 4;
-  localparam int unsigned RhEnginePorts = 2;
+  localparam int unsigned RhEnginePorts = 3;
   localparam int unsigned RhWindows = 5;
   localparam int unsigned RhTagW = 6;
   localparam int unsigned RhClientW = 2;
@@ -360,13 +360,21 @@ package rh_pkg;
   } rh_free_t;
 
   // tie request and reply
-  localparam int unsigned RhRankW = 4;
+  localparam int unsigned RhRankW = 6;
+
+  // records of each input in one request, and items of a request
+  function automatic int unsigned rh_tie_window(rh_cfg_t cfg);
+    return 3 * cfg.lanes;
+  endfunction
+
+  function automatic int unsigned rh_tie_items(rh_cfg_t cfg);
+    return 6 * cfg.lanes;
+  endfunction
 
   typedef struct packed {
     logic valid;
     logic [RhRunW-1:0] run;
     logic [RhSeqW-1:0] seq;
-    logic [RhPrefixW-1:0] prefix;
   } rh_tie_item_t;
 
   typedef struct packed {
@@ -374,7 +382,19 @@ package rh_pkg;
     logic [RhSlotW-1:0] slot;
     logic [5:0] key_len;
     logic [1:0] rec_code;
+    logic a_ended;
+    logic b_ended;
+    logic tag;
   } rh_tie_hdr_t;
+
+  typedef struct packed {
+    logic [RhNodeW-1:0] node;
+    logic [RhSlotW-1:0] slot;
+    logic tag;
+    logic [RhRankW-1:0] settled_a;
+    logic [RhRankW-1:0] settled_b;
+    logic tied;
+  } rh_tie_rsp_t;
 
   // joined record at the write side, to rh_check
   typedef struct packed {

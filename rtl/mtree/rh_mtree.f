@@ -1,5 +1,6 @@
 rtl/common/rh_pkg.sv
 rtl/common/rh_fifo.sv
+rtl/common/rh_quiet_track.sv
 rtl/mtree/rh_mtree_select.sv
 rtl/mtree/rh_mtree_network.sv
 rtl/mtree/rh_mtree_window.sv

@@ -3,7 +3,8 @@ module rh_mtree
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
     localparam int unsigned Lanes = Cfg.lanes,
-    localparam int unsigned FanIn = Cfg.fan_in
+    localparam int unsigned FanIn = Cfg.fan_in,
+    localparam int unsigned Items = rh_tie_items(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,14 +23,14 @@ module rh_mtree
 
     input logic [RhSlots-1:0][5:0] slot_key_len_i,
 
-    output logic         [FanIn-2:0]              tie_req_valid_o,
-    input  logic         [FanIn-2:0]              tie_req_ready_i,
-    output rh_tie_hdr_t  [FanIn-2:0]              tie_req_hdr_o,
-    output rh_tie_item_t [FanIn-2:0][2*Lanes-1:0] tie_req_items_o,
+    output logic         [FanIn-2:0]            tie_req_valid_o,
+    input  logic         [FanIn-2:0]            tie_req_ready_i,
+    output rh_tie_hdr_t  [FanIn-2:0]            tie_req_hdr_o,
+    output rh_tie_item_t [FanIn-2:0][Items-1:0] tie_req_items_o,
 
-    input logic [RhEngines-1:0]                           tie_rsp_valid_i,
-    input logic [RhEngines-1:0][RhNodeW-1:0]              tie_rsp_node_i,
-    input logic [RhEngines-1:0][2*Lanes-1:0][RhRankW-1:0] tie_rsp_rank_i,
+    input logic        [RhEngines-1:0]                         tie_rsp_valid_i,
+    input rh_tie_rsp_t [RhEngines-1:0]                         tie_rsp_i,
+    input logic        [RhEngines-1:0][Items-1:0][RhRankW-1:0] tie_rsp_rank_i,
 
     input  logic               kill_valid_i,
     input  logic [RhSlotW-1:0] kill_slot_i,
@@ -39,7 +40,7 @@ module rh_mtree
 
   localparam int unsigned Stages = $clog2(2 * Lanes);
   localparam int unsigned Reserve = Stages + 2;
-  localparam int unsigned Depth = Reserve + 3;
+  localparam int unsigned Depth = Reserve + 1;
   localparam int unsigned RootCountW = $clog2(Depth + 1);
   localparam int unsigned KillAge = 3;
 
@@ -60,10 +61,12 @@ module rh_mtree
   logic         [  FanIn-1:0][RhSlots-1:0] node_holds;
   // verilator lint_on UNUSEDSIGNAL
 
+  // the killed flags are kept inside the quiet tracker, the tree only needs them with the kill
+  // verilator lint_off UNUSEDSIGNAL
   logic         [RhSlots-1:0]              dead_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic         [RhSlots-1:0]              dead;
   logic         [RhSlots-1:0]              holds_q;
-  logic         [RhSlots-1:0]              quiet;
   logic         [RhSlots-1:0]              age_zero;
   logic         [RhSlots-1:0][        1:0] age_q;
 
@@ -97,12 +100,12 @@ module rh_mtree
 
     rh_mtree_node #(
         .Cfg    (Cfg),
-        .Heap   (n),
         .Depth  (Depth),
         .Reserve(Reserve)
     ) u_node (
         .clk_i,
         .rst_ni,
+        .node_id_i      (RhNodeW'(n)),
         .in_valid_i     (in_valid),
         .in_ready_o     (in_ready),
         .in_end_i       (in_end),
@@ -121,7 +124,7 @@ module rh_mtree
         .tie_req_hdr_o  (tie_req_hdr_o[n-1]),
         .tie_req_items_o(tie_req_items_o[n-1]),
         .tie_rsp_valid_i(tie_rsp_valid_i),
-        .tie_rsp_node_i (tie_rsp_node_i),
+        .tie_rsp_i      (tie_rsp_i),
         .tie_rsp_rank_i (tie_rsp_rank_i),
         .holds_o        (node_holds[n])
     );
@@ -174,53 +177,42 @@ module rh_mtree
   assign up_room[0]    = 1'b0;
   assign node_holds[0] = '0;
 
-  // kill and drain
-  always_comb begin
-    dead = dead_q;
-    if (kill_valid_i) begin
-      dead[kill_slot_i] = 1'b1;
-    end
-  end
+  // kill and drain; the age covers the registered holds and the node pipelines
+  logic [RhSlots-1:0] held;
 
-  always_comb begin
-    quiet_valid_o = 1'b0;
-    quiet_slot_o  = '0;
-    quiet         = '0;
-    for (int s = RhSlots - 1; s >= 0; s--) begin
-      if (dead_q[s] && age_zero[s] && !holds_q[s]) begin
-        quiet_valid_o = 1'b1;
-        quiet_slot_o  = RhSlotW'(s);
-      end
-    end
-    if (quiet_valid_o) begin
-      quiet[quiet_slot_o] = 1'b1;
-    end
-  end
+  rh_quiet_track u_quiet (
+      .clk_i,
+      .rst_ni,
+      .kill_valid_i (kill_valid_i),
+      .kill_slot_i  (kill_slot_i),
+      .held_i       (held),
+      .killed_o     (dead_q),
+      .killing_o    (dead),
+      .quiet_valid_o(quiet_valid_o),
+      .quiet_slot_o (quiet_slot_o)
+  );
 
   for (genvar s = 0; s < RhSlots; s++) begin : gen_slot
-    logic held;
+    logic held_now;
 
     always_comb begin
-      held = 1'b0;
+      held_now = 1'b0;
       for (int n = 1; n < FanIn; n++) begin
-        held = held || node_holds[n][s];
+        held_now = held_now || node_holds[n][s];
       end
     end
 
     assign age_zero[s] = age_q[s] == '0;
+    assign held[s]     = holds_q[s] || !age_zero[s];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        dead_q[s]  <= 1'b0;
         age_q[s]   <= '0;
         holds_q[s] <= 1'b0;
       end else begin
-        holds_q[s] <= held;
+        holds_q[s] <= held_now;
         if (kill_valid_i && kill_slot_i == RhSlotW'(s)) begin
-          dead_q[s] <= 1'b1;
-          age_q[s]  <= 2'(KillAge);
-        end else if (quiet[s]) begin
-          dead_q[s] <= 1'b0;
+          age_q[s] <= 2'(KillAge);
         end else if (!age_zero[s]) begin
           age_q[s] <= age_q[s] - 1'b1;
         end

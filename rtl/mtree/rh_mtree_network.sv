@@ -83,10 +83,27 @@ module rh_mtree_network #(
   end
 
 `ifndef SYNTHESIS
+  // the output is in order only when both halves came in order, which corrupt runs break
   // verilator lint_off SYNCASYNCNET
+  logic [Stages:0] halves_sorted_q;
+  logic            halves_sorted;
+
+  always_comb begin
+    halves_sorted = 1'b1;
+    for (int i = 0; i + 1 < Lanes; i++) begin
+      if (in_keys_i[i+1] < in_keys_i[i] || in_keys_i[Lanes+i+1] < in_keys_i[Lanes+i]) begin
+        halves_sorted = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    halves_sorted_q <= {halves_sorted_q[Stages-1:0], halves_sorted};
+  end
+
   for (genvar i = 0; i + 1 < Lanes; i++) begin : gen_sorted
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[Stages] |-> keys_q[Stages][i] < keys_q[Stages][i+1])
+      valid_q[Stages] && halves_sorted_q[Stages] |-> keys_q[Stages][i] < keys_q[Stages][i+1])
     else $error("rh_mtree_network: output out of order");
   end
   // verilator lint_on SYNCASYNCNET

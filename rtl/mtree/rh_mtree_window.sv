@@ -2,10 +2,13 @@ module rh_mtree_window
   import rh_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
-    parameter int unsigned Depth = 8,
+    parameter int unsigned Depth = 6,
     parameter int unsigned Reserve = 5,
     localparam int unsigned Lanes = Cfg.lanes,
-    localparam int unsigned CountW = $clog2(3 * Lanes + 1),
+    localparam int unsigned Window = rh_tie_window(Cfg),
+    localparam int unsigned Staging = 2 * Window + Lanes - 1,
+    localparam int unsigned CountW = $clog2(Staging + 1),
+    localparam int unsigned RankW = $clog2(2 * Staging),
     localparam int unsigned TakeW = $clog2(Lanes + 1)
 ) (
     input logic clk_i,
@@ -21,23 +24,32 @@ module rh_mtree_window
     input logic [RhSlots-1:0]      dead_i,
     input logic [RhSlots-1:0][5:0] slot_key_len_i,
 
-    output rh_tree_rec_t [  Lanes-1:0] recs_o,
-    output logic         [ CountW-1:0] count_o,
-    output logic                       ended_o,
-    output logic                       started_o,
-    output logic         [RhSlotW-1:0] slot_o,
-    output logic                       long_key_o,
-    output logic                       append_o,
+    output rh_tree_rec_t [  Lanes-1:0]            recs_o,
+    output logic         [  Lanes-1:0]            ranked_o,
+    output logic         [  Lanes-1:0][RankW-1:0] rank_o,
+    output rh_tree_rec_t [ Window-1:0]            ahead_o,
+    output logic         [ CountW-1:0]            count_o,
+    output logic         [ CountW-1:0]            settled_o,
+    output logic                                  ended_o,
+    output logic                                  started_o,
+    output logic         [RhSlotW-1:0]            slot_o,
+    output logic                                  long_key_o,
+    output logic                                  append_o,
+    output logic                                  disordered_o,
 
-    input logic             take_i,
-    input logic [TakeW-1:0] take_count_i,
-    input logic             close_i,
+    input  logic                         take_i,
+    input  logic [ TakeW-1:0]            take_count_i,
+    output logic [ TakeW-1:0]            taken_settled_o,
+    input  logic                         close_i,
+    input  logic                         settle_i,
+    input  logic [CountW-1:0]            settle_count_i,
+    input  logic [Window-1:0][RankW-1:0] settle_ranks_i,
 
     output logic [RhSlots-1:0] holds_o
 );
 
-  localparam int unsigned Staging = 3 * Lanes;
   localparam int unsigned FifoCountW = $clog2(Depth + 1);
+  localparam int unsigned RecW = $bits(rh_tree_rec_t);
 
   typedef struct packed {
     logic                     last;
@@ -45,24 +57,30 @@ module rh_mtree_window
     rh_tree_rec_t [Lanes-1:0] recs;
   } token_t;
 
-  token_t                        in_token;
-  token_t                        head;
-  logic                          head_valid;
-  logic                          head_pop;
-  logic         [FifoCountW-1:0] fifo_count;
-  logic                          head_dead;
-  logic                          group_dead;
-  logic                          take_end;
-  logic                          append;
+  token_t                                   in_token;
+  token_t                                   head;
+  logic                                     head_valid;
+  logic                                     head_pop;
+  logic         [FifoCountW-1:0]            fifo_count;
+  logic                                     head_dead;
+  logic                                     group_dead;
+  logic                                     take_end;
+  logic                                     append;
 
-  rh_tree_rec_t [   Staging-1:0] staging_q;
-  rh_tree_rec_t [   Staging-1:0] extended;
-  rh_tree_rec_t [   Staging-1:0] staging_d;
-  logic         [    CountW-1:0] count_q;
-  logic         [    CountW-1:0] count_d;
-  logic                          ended_q;
-  logic         [   RhSlotW-1:0] slot_q;
-  logic                          long_key_q;
+  rh_tree_rec_t [   Staging-1:0]            staging_q;
+  rh_tree_rec_t [   Staging-1:0]            extended;
+  rh_tree_rec_t [   Staging-1:0]            staging_d;
+  logic         [   Staging-1:0][RankW-1:0] rank_q;
+  logic         [   Staging-1:0][RankW-1:0] rank_set;
+  logic         [   Staging-1:0][RankW-1:0] rank_d;
+  logic         [    CountW-1:0]            count_q;
+  logic         [    CountW-1:0]            count_d;
+  logic         [    CountW-1:0]            settled_q;
+  logic         [    CountW-1:0]            settled_sum;
+  logic         [    CountW-1:0]            settled_d;
+  logic                                     ended_q;
+  logic         [   RhSlotW-1:0]            slot_q;
+  logic                                     long_key_q;
 
   // input queue
   assign in_token = '{last: in_end_i, slot: in_slot_i, recs: in_recs_i};
@@ -84,17 +102,15 @@ module rh_mtree_window
 
   assign room_o = fifo_count <= FifoCountW'(Depth - Reserve);
 
-  // tokens of killed slots are dropped at the head
+  // tokens of killed slots are dropped at the head; nothing past an end marker enters the staging
   assign head_dead = head_valid && dead_i[head.slot];
   assign group_dead = (count_q != '0 || ended_q) && dead_i[slot_q];
   assign take_end = head_valid && !head_dead && head.last && !ended_q;
   assign append     = head_valid && !head_dead && !head.last && !ended_q &&
-                      count_q <= CountW'(2 * Lanes);
+                      count_q <= CountW'(Staging - Lanes);
   assign head_pop = head_dead || take_end || append;
 
   // staging with the head block placed behind the held records
-  localparam int unsigned RecW = $bits(rh_tree_rec_t);
-
   logic [Staging*RecW-1:0] placed;
   logic [Staging*RecW-1:0] held_mask;
 
@@ -102,8 +118,23 @@ module rh_mtree_window
   assign placed    = (Staging * RecW)'(head.recs) << (count_q * RecW);
   assign extended  = append ? (staging_q & held_mask) | (placed & ~held_mask) : staging_q;
 
+  // settled records are the head of the staging, and the ranks of newly settled items land
+  // behind them
+  logic [Staging-1:0] settle_mask;
+  logic [Staging*RankW-1:0] settle_placed;
+
+  assign settle_mask   = settle_i ? ~({Staging{1'b1}} << settle_count_i) << settled_q : '0;
+  assign settle_placed = (Staging * RankW)'(settle_ranks_i) << (settled_q * RankW);
+
+  always_comb begin
+    for (int p = 0; p < Staging; p++) begin
+      rank_set[p] = settle_mask[p] ? settle_placed[p*RankW+:RankW] : rank_q[p];
+    end
+  end
+
   // window shift
   assign staging_d = take_i ? extended >> (take_count_i * RecW) : extended;
+  assign rank_d    = take_i ? rank_set >> (take_count_i * RankW) : rank_set;
 
   always_comb begin
     count_d = count_q;
@@ -115,21 +146,45 @@ module rh_mtree_window
     end
   end
 
+  // settled records stay a head of the staging; the clamp only matters for runs out of order
+  assign settled_sum = settled_q + (settle_i ? settle_count_i : '0);
+
+  always_comb begin
+    taken_settled_o = '0;
+    settled_d = settled_sum;
+    if (take_i) begin
+      if (settled_sum > CountW'(take_count_i)) begin
+        taken_settled_o = take_count_i;
+        settled_d = settled_sum - CountW'(take_count_i);
+      end else begin
+        taken_settled_o = TakeW'(settled_sum);
+        settled_d = '0;
+      end
+    end
+    if (settled_d > count_d) begin
+      settled_d = count_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     staging_q <= staging_d;
+    rank_q    <= rank_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q    <= '0;
+      settled_q  <= '0;
       ended_q    <= 1'b0;
       slot_q     <= '0;
       long_key_q <= 1'b0;
     end else if (group_dead) begin
-      count_q <= '0;
-      ended_q <= 1'b0;
+      count_q   <= '0;
+      settled_q <= '0;
+      ended_q   <= 1'b0;
     end else begin
-      count_q <= count_d;
+      count_q   <= count_d;
+      settled_q <= settled_d;
       if (take_end) begin
         ended_q <= 1'b1;
       end else if (close_i) begin
@@ -162,8 +217,22 @@ module rh_mtree_window
     assign holds_o[s] = queued_q != '0 || ((count_q != '0 || ended_q) && slot_q == RhSlotW'(s));
   end
 
-  assign recs_o     = staging_q[Lanes-1:0];
+  // records from the first unsettled one, for a request
+  // only the first window of the shifted staging goes into a request
+  // verilator lint_off UNUSEDSIGNAL
+  rh_tree_rec_t [Staging-1:0] ahead_all;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ahead_all = staging_q >> (settled_q * RecW);
+  assign ahead_o   = ahead_all[Window-1:0];
+
+  assign recs_o    = staging_q[Lanes-1:0];
+  for (genvar i = 0; i < Lanes; i++) begin : gen_ranked
+    assign ranked_o[i] = CountW'(i) < settled_q;
+  end
+  assign rank_o     = rank_q[Lanes-1:0];
   assign count_o    = count_q;
+  assign settled_o  = settled_q;
   assign ended_o    = ended_q;
   assign started_o  = count_q != '0 || ended_q;
   assign slot_o     = slot_q;
@@ -171,7 +240,43 @@ module rh_mtree_window
   assign append_o   = append && !group_dead;
 
 `ifndef SYNTHESIS
+  // a group whose records came in out of prefix order, as from corrupt runs in memory
   // verilator lint_off SYNCASYNCNET
+  logic                 disorder_q;
+  logic                 last_valid_q;
+  logic [RhPrefixW-1:0] last_prefix_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disorder_q   <= 1'b0;
+      last_valid_q <= 1'b0;
+    end else if (group_dead || close_i) begin
+      disorder_q   <= 1'b0;
+      last_valid_q <= 1'b0;
+    end else if (append) begin
+      logic                 disorder;
+      logic                 last_valid;
+      logic [RhPrefixW-1:0] last_prefix;
+      disorder    = disorder_q;
+      last_valid  = last_valid_q;
+      last_prefix = last_prefix_q;
+      for (int i = 0; i < Lanes; i++) begin
+        if (!head.recs[i].pad) begin
+          if (last_valid && head.recs[i].prefix < last_prefix) begin
+            disorder = 1'b1;
+          end
+          last_valid  = 1'b1;
+          last_prefix = head.recs[i].prefix;
+        end
+      end
+      disorder_q    <= disorder;
+      last_valid_q  <= last_valid;
+      last_prefix_q <= last_prefix;
+    end
+  end
+
+  assign disordered_o = disorder_q;
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     take_i |-> 32'(take_count_i) <= 32'(count_q))
   else $error("rh_mtree_window: took past the held records");
@@ -186,7 +291,17 @@ module rh_mtree_window
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     append && started_o |-> head.slot == slot_q)
   else $error("rh_mtree_window: block of another slot inside a group");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q <= count_q)
+  else $error("rh_mtree_window: more settled records than held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    settle_i |-> 32'(settled_q) + 32'(settle_count_i) <= 32'(count_q))
+  else $error("rh_mtree_window: ranks for records not held");
+
   // verilator lint_on SYNCASYNCNET
+`else
+  assign disordered_o = 1'b0;
 `endif
 
 endmodule

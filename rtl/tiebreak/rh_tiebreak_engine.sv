@@ -2,317 +2,267 @@ module rh_tiebreak_engine
   import rh_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
-    localparam int unsigned Lanes = Cfg.lanes,
-    localparam int unsigned Items = 2 * Lanes,
-    localparam int unsigned BeatBits = Cfg.lanes * 128
+    localparam int unsigned Items = rh_tie_items(Cfg),
+    localparam int unsigned Window = rh_tie_window(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                     req_valid_i,
-    output logic                     req_ready_o,
-    input  rh_tie_hdr_t              req_hdr_i,
-    input  rh_tie_item_t [Items-1:0] req_items_i,
+    input  logic         [1:0]                  context_loaded_i,
+    input  logic         [1:0]                  context_dead_i,
+    input  rh_tie_hdr_t  [1:0]                  context_hdr_i,
+    input  rh_tie_item_t [1:0][Items-1:0]       context_items_i,
+    input  logic         [1:0][Items-1:0][63:0] context_word_i,
+    output logic         [1:0]                  context_shift_o,
+    output logic         [1:0]                  context_release_o,
 
-    output logic        [RhEnginePorts-1:0]               row_req_valid_o,
-    output rh_row_req_t [RhEnginePorts-1:0]               row_req_o,
-    input  logic        [RhEnginePorts-1:0]               row_gnt_i,
-    input  logic        [RhEnginePorts-1:0][BeatBits-1:0] row_data_i,
+    input logic               kill_valid_i,
+    input logic [RhSlotW-1:0] kill_slot_i,
 
-    output logic                            rsp_valid_o,
-    output logic [RhNodeW-1:0]              rsp_node_o,
-    output logic [  Items-1:0][RhRankW-1:0] rsp_rank_o,
-
-    input  logic               kill_valid_i,
-    input  logic [RhSlotW-1:0] kill_slot_i,
-    output logic               busy_o,
-    output logic [RhSlotW-1:0] busy_slot_o
+    output logic                                   rsp_valid_o,
+    output rh_tie_rsp_t                            rsp_o,
+    output logic        [  Items-1:0][RhRankW-1:0] rsp_rank_o,
+    output logic                                   busy_o,
+    output logic        [RhSlotW-1:0]              busy_slot_o
 );
 
-  localparam int unsigned RowBytes = Lanes * 16;
-  localparam int unsigned RowLog2 = $clog2(RowBytes);
-  localparam int unsigned RowWords = RowBytes / 8;
-  localparam int unsigned SuffixWords = Cfg.max_key > 16 ? (Cfg.max_key - 1) / 8 : 1;
-  localparam int unsigned SuffixBytes = 8 * SuffixWords;
-  localparam int unsigned Chunks = SuffixWords + 2;
-  localparam int unsigned ItemW = $clog2(Items);
-  localparam int unsigned OffsetW = $clog2(RhBufBytes);
+  localparam int unsigned CountW = $clog2(Window + 1);
 
-  typedef enum logic [2:0] {
-    Idle,
-    Read,
-    Drain,
-    Chunk,
-    Order,
-    Count,
-    Reply
-  } state_e;
+  logic                                  active_q;
+  logic                                  current_q;
+  logic        [       2:0]              word_q;
+  logic                                  finish_q;
+  logic                                  finish_context_q;
+  logic        [Window-1:0][ Window-1:0] decided_q;
+  logic        [Window-1:0][ Window-1:0] less_q;
+  logic                                  tied_q;
 
-  typedef struct packed {
-    logic             valid;
-    logic [ItemW-1:0] item;
-  } arrival_t;
+  logic                                  start;
+  logic                                  start_context;
+  logic                                  last_word;
+  logic        [       2:0]              words;
+  logic                                  abort;
 
-  state_e                                                          state_q;
-  // the record size code in the header is not needed to find a suffix
-  // verilator lint_off UNUSEDSIGNAL
-  rh_tie_hdr_t                                                     hdr_q;
-  // verilator lint_on UNUSEDSIGNAL
-  rh_tie_item_t [        Items-1:0]                                items_q;
-  logic         [        Items-1:0]                                pending_q;
-  logic         [        Items-1:0][RhEnginePorts-1:0]             got_q;
-  logic         [        Items-1:0][  SuffixBytes-1:0][       7:0] suffix_q;
-  arrival_t     [RhEnginePorts-1:0][ RhRowLatency-1:0]             arrival_q;
+  logic                                  rsp_valid_q;
+  rh_tie_rsp_t                           rsp_q;
+  logic        [ Items-1:0][RhRankW-1:0] rank_q;
 
-  logic         [        Items-1:0][      OffsetW-1:0]             start_byte;
-  logic         [        Items-1:0][RhEnginePorts-1:0][RhRowW-1:0] item_row;
-  logic         [        Items-1:0][RhEnginePorts-1:0]             item_needs;
+  // the array takes a loaded context once the last word of the one precedes is compared, the
+  // higher tree level first
+  logic        [       1:0]              candidate;
 
-  logic                                                            kill_hit;
-  logic                                                            any_pending;
-  logic         [        ItemW-1:0]                                current;
-  logic                                                            arrivals_pending;
-
-  logic         [        Items-1:0][        Items-1:0][Chunks-1:0] less_q;
-  logic         [        Items-1:0][        Items-1:0][Chunks-1:0] equal_q;
-  logic         [        Items-1:0][        Items-1:0]             before_q;
-  logic         [        Items-1:0][      RhRankW-1:0]             rank_q;
-
-  assign kill_hit    = kill_valid_i && state_q != Idle && kill_slot_i == hdr_q.slot;
-  assign req_ready_o = state_q == Idle;
-  assign busy_o      = state_q != Idle;
-  assign busy_slot_o = hdr_q.slot;
-
-  // suffix position of each item in the circular buffer
-  for (genvar i = 0; i < Items; i++) begin : gen_place
-    logic [OffsetW-1:0] end_byte;
-
-    assign start_byte[i]    = {items_q[i].seq[7:0], 4'h0} + OffsetW'(8);
-    assign end_byte         = start_byte[i] + OffsetW'(hdr_q.key_len) - OffsetW'(9);
-
-    assign item_row[i][0]   = RhRowW'(start_byte[i] >> RowLog2);
-    assign item_row[i][1]   = RhRowW'(end_byte >> RowLog2);
-    assign item_needs[i][0] = 1'b1;
-    assign item_needs[i][1] = item_row[i][1] != item_row[i][0];
+  always_comb begin
+    candidate = context_loaded_i;
+    if (finish_q) begin
+      candidate[finish_context_q] = 1'b0;
+    end
+    if (active_q) begin
+      candidate[current_q] = 1'b0;
+    end
+    start         = (!active_q || abort) && |candidate;
+    start_context = &candidate ? context_hdr_i[1].node < context_hdr_i[0].node : candidate[1];
   end
 
-  // lowest item still to read
+  assign words     = 3'((context_hdr_i[current_q].key_len + 6'd7) >> 3);
+  assign last_word = active_q && !abort && word_q + 1'b1 == words;
+  assign abort     = active_q && context_dead_i[current_q];
+
+  // word compares over every cross pair, most significant word first
+  logic [Window-1:0][Window-1:0] word_less;
+  logic [Window-1:0][Window-1:0] word_differ;
+  logic [ Items-1:0][      63:0] word;
+  logic                          word_tied;
+
+  assign word = context_word_i[start?start_context : current_q];
+
   always_comb begin
-    any_pending = |pending_q;
-    current     = '0;
-    for (int i = Items - 1; i >= 0; i--) begin
-      if (pending_q[i]) begin
-        current = ItemW'(i);
+    word_tied = 1'b0;
+    for (int i = 0; i < Window; i++) begin
+      for (int j = 0; j < Window; j++) begin
+        word_less[i][j]   = word[i] < word[Window+j];
+        word_differ[i][j] = word[i] != word[Window+j];
+        if (context_items_i[start ? start_context : current_q][i].valid &&
+            context_items_i[start ? start_context : current_q][Window+j].valid && !word_differ[i][j]) begin
+          word_tied = 1'b1;
+        end
       end
     end
   end
 
-  // row requests, both rows of one item together
-  for (genvar p = 0; p < RhEnginePorts; p++) begin : gen_port
-    assign row_req_valid_o[p] = state_q == Read && any_pending &&
-                                item_needs[current][p] && !got_q[current][p];
-    assign row_req_o[p] = '{bank: items_q[current].run, row: item_row[current][p]};
-  end
-
-  always_comb begin
-    arrivals_pending = 1'b0;
-    for (int p = 0; p < RhEnginePorts; p++) begin
-      for (int d = 0; d < RhRowLatency; d++) begin
-        arrivals_pending = arrivals_pending || arrival_q[p][d].valid;
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      decided_q <= word_differ;
+      less_q    <= word_less;
+      tied_q    <= word_tied;
+    end else if (active_q) begin
+      for (int i = 0; i < Window; i++) begin
+        for (int j = 0; j < Window; j++) begin
+          if (!decided_q[i][j]) begin
+            decided_q[i][j] <= word_differ[i][j];
+            less_q[i][j]    <= word_less[i][j];
+          end
+        end
       end
     end
   end
 
-  // control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= Idle;
-      hdr_q     <= '0;
-      pending_q <= '0;
-      got_q     <= '0;
-      arrival_q <= '0;
-    end else if (kill_hit) begin
-      state_q   <= Idle;
-      pending_q <= '0;
-      got_q     <= '0;
-      arrival_q <= '0;
+      active_q         <= 1'b0;
+      current_q        <= 1'b0;
+      word_q           <= '0;
+      finish_q         <= 1'b0;
+      finish_context_q <= 1'b0;
     end else begin
-      for (int p = 0; p < RhEnginePorts; p++) begin
-        arrival_q[p][0] <= '{valid: row_req_valid_o[p] && row_gnt_i[p], item: current};
-        for (int d = 1; d < RhRowLatency; d++) begin
-          arrival_q[p][d] <= arrival_q[p][d-1];
-        end
+      finish_q         <= last_word;
+      finish_context_q <= current_q;
+      if (start) begin
+        active_q  <= 1'b1;
+        current_q <= start_context;
+        word_q    <= 3'd1;
+      end else if (last_word || abort) begin
+        active_q <= 1'b0;
+      end else if (active_q) begin
+        word_q <= word_q + 1'b1;
       end
+    end
+  end
 
-      unique case (state_q)
-        Idle: begin
-          if (req_valid_i) begin
-            state_q <= Read;
-            hdr_q   <= req_hdr_i;
-            got_q   <= '0;
-            for (int i = 0; i < Items; i++) begin
-              pending_q[i] <= req_items_i[i].valid && req_hdr_i.key_len > 6'd8;
-            end
-          end
-        end
-        Read: begin
-          if (any_pending) begin
-            logic done;
-            done = 1'b1;
-            for (int p = 0; p < RhEnginePorts; p++) begin
-              if (row_req_valid_o[p] && row_gnt_i[p]) begin
-                got_q[current][p] <= 1'b1;
-              end else if (row_req_valid_o[p]) begin
-                done = 1'b0;
-              end
-            end
-            if (done) begin
-              pending_q[current] <= 1'b0;
-            end
-          end else begin
-            state_q <= Drain;
-          end
-        end
-        Drain: begin
-          if (!arrivals_pending) begin
-            state_q <= Chunk;
-          end
-        end
-        Chunk:   state_q <= Order;
-        Order:   state_q <= Count;
-        Count:   state_q <= Reply;
-        Reply:   state_q <= Idle;
-        default: state_q <= Idle;
-      endcase
+  always_comb begin
+    context_shift_o = '0;
+    if (start) begin
+      context_shift_o[start_context] = 1'b1;
+    end else if (active_q && !abort) begin
+      context_shift_o[current_q] = 1'b1;
+    end
+  end
+
+  // co-ranks, positions and settled counts; a full key tie between runs goes to run id
+  // key length and record size are not needed once the words are compared
+  // verilator lint_off UNUSEDSIGNAL
+  rh_tie_hdr_t                            finish_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+  rh_tie_item_t [ Items-1:0]              finish_items;
+  logic         [Window-1:0][ Window-1:0] precedes;
+  logic         [Window-1:0][ CountW-1:0] co_a;
+  logic         [Window-1:0][ CountW-1:0] co_b;
+  logic         [CountW-1:0]              count_a;
+  logic         [CountW-1:0]              count_b;
+  logic         [CountW-1:0]              last_a;
+  logic         [CountW-1:0]              last_b;
+  rh_tie_rsp_t                            finish_rsp;
+  logic         [ Items-1:0][RhRankW-1:0] finish_rank;
+  logic                                   finish_ok;
+
+  assign finish_hdr   = context_hdr_i[finish_context_q];
+  assign finish_items = context_items_i[finish_context_q];
+  assign finish_ok    = finish_q && !context_dead_i[finish_context_q];
+
+  always_comb begin
+    for (int i = 0; i < Window; i++) begin
+      for (int j = 0; j < Window; j++) begin
+        precedes[i][j] = decided_q[i][j] ? less_q[i][j] :
+            finish_items[i].run < finish_items[Window+j].run;
+      end
+    end
+    count_a = '0;
+    count_b = '0;
+    for (int i = 0; i < Window; i++) begin
+      count_a = count_a + CountW'(finish_items[i].valid);
+      count_b = count_b + CountW'(finish_items[Window+i].valid);
+    end
+    last_a = count_a - 1'b1;
+    last_b = count_b - 1'b1;
+    for (int i = 0; i < Window; i++) begin
+      co_a[i] = '0;
+      co_b[i] = '0;
+      for (int j = 0; j < Window; j++) begin
+        co_a[i] = co_a[i] + CountW'(finish_items[Window+j].valid && !precedes[i][j]);
+        co_b[i] = co_b[i] + CountW'(finish_items[j].valid && precedes[j][i]);
+      end
+    end
+    finish_rank = '0;
+    for (int i = 0; i < Window; i++) begin
+      if (finish_items[i].valid) begin
+        finish_rank[i] = RhRankW'(i) + RhRankW'(co_a[i]);
+      end
+      if (finish_items[Window+i].valid) begin
+        finish_rank[Window+i] = RhRankW'(i) + RhRankW'(co_b[i]);
+      end
+    end
+    finish_rsp      = '0;
+    finish_rsp.node = finish_hdr.node;
+    finish_rsp.slot = finish_hdr.slot;
+    finish_rsp.tag  = finish_hdr.tag;
+    finish_rsp.tied = tied_q;
+    if (finish_hdr.a_ended && finish_hdr.b_ended) begin
+      finish_rsp.settled_a = RhRankW'(count_a);
+      finish_rsp.settled_b = RhRankW'(count_b);
+    end else if (finish_hdr.b_ended || (!finish_hdr.a_ended && precedes[last_a][last_b])) begin
+      finish_rsp.settled_a = RhRankW'(count_a);
+      finish_rsp.settled_b = RhRankW'(co_a[last_a]);
+    end else begin
+      finish_rsp.settled_a = RhRankW'(co_b[last_b]);
+      finish_rsp.settled_b = RhRankW'(count_b);
+    end
+  end
+
+  always_comb begin
+    context_release_o = '0;
+    if (finish_q) begin
+      context_release_o[finish_context_q] = 1'b1;
+    end
+  end
+
+  // reply register, not loaded or driven in the cycle of a kill of its slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= finish_ok;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == Idle && req_valid_i) begin
-      items_q <= req_items_i;
+    if (finish_ok) begin
+      rsp_q  <= finish_rsp;
+      rank_q <= finish_rank;
     end
   end
 
-  // rows land in the suffix bytes they cover
-  always_ff @(posedge clk_i) begin
-    if (state_q == Idle && req_valid_i) begin
-      suffix_q <= '0;
-    end
-    for (int p = 0; p < RhEnginePorts; p++) begin
-      arrival_t arrival;
-      arrival = arrival_q[p][RhRowLatency-1];
-      if (arrival.valid) begin
-        int unsigned offset;
-        offset = 32'(start_byte[arrival.item][RowLog2-1:0]);
-        for (int q = 0; q < SuffixBytes; q++) begin
-          for (int w = 0; w < RowWords; w++) begin
-            if (offset == 8 * w) begin
-              if (p == 0 && q + 8 * w < RowBytes) begin
-                suffix_q[arrival.item][q] <= row_data_i[p][8*(q+8*w)+:8];
-              end
-              if (p == 1 && q + 8 * w >= RowBytes && q + 8 * w < 2 * RowBytes) begin
-                suffix_q[arrival.item][q] <= row_data_i[p][8*(q+8*w-RowBytes)+:8];
-              end
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // chunk compares over every ordered pair
-  logic [Items-1:0][Chunks-1:1][63:0] chunk_value;
-
-  for (genvar i = 0; i < Items; i++) begin : gen_chunks
-    assign chunk_value[i][Chunks-1] = items_q[i].prefix;
-    for (genvar w = 0; w < SuffixWords; w++) begin : gen_word
-      for (genvar b = 0; b < 8; b++) begin : gen_byte
-        assign chunk_value[i][Chunks-2-w][63-8*b-:8] =
-            32'(8 + 8 * w + b) < 32'(hdr_q.key_len) ? suffix_q[i][8*w+b] : 8'h00;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == Chunk) begin
-      for (int i = 0; i < Items; i++) begin
-        for (int j = 0; j < Items; j++) begin
-          for (int c = 1; c < Chunks; c++) begin
-            less_q[i][j][c]  <= chunk_value[i][c] < chunk_value[j][c];
-            equal_q[i][j][c] <= chunk_value[i][c] == chunk_value[j][c];
-          end
-          less_q[i][j][0] <= items_q[i].run < items_q[j].run ||
-              (items_q[i].run == items_q[j].run && seq_before(
-              items_q[i].seq, items_q[j].seq
-          ));
-          equal_q[i][j][0] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  function automatic logic seq_before(logic [RhSeqW-1:0] a, logic [RhSeqW-1:0] b);
-    logic [RhSeqW-1:0] diff;
-    diff = b - a;
-    return diff != '0 && !diff[RhSeqW-1];
-  endfunction
-
-  // lexicographic order
-  always_ff @(posedge clk_i) begin
-    if (state_q == Order) begin
-      for (int i = 0; i < Items; i++) begin
-        for (int j = 0; j < Items; j++) begin
-          logic decided;
-          logic result;
-          decided = 1'b0;
-          result  = 1'b0;
-          for (int c = Chunks - 1; c >= 0; c--) begin
-            if (!decided && !equal_q[i][j][c]) begin
-              decided = 1'b1;
-              result  = less_q[i][j][c];
-            end
-          end
-          before_q[i][j] <= result;
-        end
-      end
-    end
-  end
-
-  // rank is the count of valid items before
-  always_ff @(posedge clk_i) begin
-    if (state_q == Count) begin
-      for (int i = 0; i < Items; i++) begin
-        logic [RhRankW-1:0] rank;
-        rank = '0;
-        for (int j = 0; j < Items; j++) begin
-          if (j != i && items_q[j].valid && before_q[j][i]) begin
-            rank = rank + 1'b1;
-          end
-        end
-        rank_q[i] <= rank;
-      end
-    end
-  end
-
-  assign rsp_valid_o = state_q == Reply && !kill_hit;
-  assign rsp_node_o  = hdr_q.node;
+  assign rsp_valid_o = rsp_valid_q && !(kill_valid_i && kill_slot_i == rsp_q.slot);
+  assign rsp_o       = rsp_q;
   assign rsp_rank_o  = rank_q;
+  assign busy_o      = rsp_valid_q;
+  assign busy_slot_o = rsp_q.slot;
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> req_ready_o)
-  else $error("rh_tiebreak_engine: request while busy");
+  // with both halves in order every row of the precedes matrix is a thermometer code
+  logic ordered;
 
-  for (genvar i = 0; i < Items; i++) begin : gen_distinct
-    for (genvar j = 0; j < Items; j++) begin : gen_pair
-      if (i != j) begin : gen_other
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-          state_q == Count && items_q[i].valid && items_q[j].valid |->
-            before_q[i][j] != before_q[j][i])
-        else $error("rh_tiebreak_engine: items %0d and %0d not strictly ordered", i, j);
+  always_comb begin
+    ordered = 1'b1;
+    for (int i = 0; i < Window; i++) begin
+      for (int j = 0; j + 1 < Window; j++) begin
+        if (finish_items[i].valid && finish_items[Window+j+1].valid && precedes[i][j] &&
+            !precedes[i][j+1]) begin
+          ordered = 1'b0;
+        end
       end
     end
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    finish_ok && ordered |-> 32'(finish_rsp.settled_a) + 32'(finish_rsp.settled_b) >=
+      (32'(count_a) < 32'(count_b) ? 32'(count_a) : 32'(count_b)))
+  else $error("rh_tiebreak_engine: fewer records settled than the shorter half");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> context_hdr_i[start_context].key_len > 6'd8)
+  else $error("rh_tiebreak_engine: request for a key of one word");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish_q |-> !active_q || current_q != finish_context_q)
+  else $error("rh_tiebreak_engine: context compared again precedes its reply");
   // verilator lint_on SYNCASYNCNET
 `endif
 

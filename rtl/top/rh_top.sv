@@ -26,7 +26,7 @@ module rh_top
   localparam int unsigned WritePorts = 2 * Lanes;
   localparam int unsigned EnginePorts = RhEngines * RhEnginePorts;
   localparam int unsigned RowPorts = WritePorts + EnginePorts;
-  localparam int unsigned TieItems = 2 * Lanes;
+  localparam int unsigned TieItems = rh_tie_items(Cfg);
 
   // quiet report order
   localparam int unsigned QuietExtract = 0;
@@ -160,7 +160,7 @@ module rh_top
   rh_tie_hdr_t        [    Nodes-1:0]                             tie_req_hdr;
   rh_tie_item_t       [    Nodes-1:0][ TieItems-1:0]              tie_req_items;
   logic               [RhEngines-1:0]                             tie_rsp_valid;
-  logic               [RhEngines-1:0][  RhNodeW-1:0]              tie_rsp_node;
+  rh_tie_rsp_t        [RhEngines-1:0]                             tie_rsp;
   logic               [RhEngines-1:0][ TieItems-1:0][RhRankW-1:0] tie_rsp_rank;
 
   // banked row port
@@ -403,7 +403,7 @@ module rh_top
       .tie_req_hdr_o  (tie_req_hdr),
       .tie_req_items_o(tie_req_items),
       .tie_rsp_valid_i(tie_rsp_valid),
-      .tie_rsp_node_i (tie_rsp_node),
+      .tie_rsp_i      (tie_rsp),
       .tie_rsp_rank_i (tie_rsp_rank),
       .kill_valid_i   (kill_valid),
       .kill_slot_i    (kill_slot),
@@ -421,7 +421,7 @@ module rh_top
       .tie_req_hdr_i  (tie_req_hdr),
       .tie_req_items_i(tie_req_items),
       .tie_rsp_valid_o(tie_rsp_valid),
-      .tie_rsp_node_o (tie_rsp_node),
+      .tie_rsp_o      (tie_rsp),
       .tie_rsp_rank_o (tie_rsp_rank),
       .slot_rec_code_i(slot_rec_code),
       .row_req_valid_o(row_req_valid[RowPorts-1:WritePorts]),
@@ -433,6 +433,28 @@ module rh_top
       .quiet_valid_o  (quiet_valid[QuietTiebreak]),
       .quiet_slot_o   (quiet_slot[QuietTiebreak])
   );
+
+`ifndef SYNTHESIS
+  // rh_write holds the lowest row ports, so only a lower write port can refuse it, and the lowest
+  // pending write port is granted every cycle
+  for (genvar p = 0; p < WritePorts; p++) begin : gen_write_refusal
+    int unsigned refused_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        refused_q <= 0;
+      end else if (row_req_valid[p] && !row_gnt[p]) begin
+        refused_q <= refused_q + 1;
+      end else begin
+        refused_q <= 0;
+      end
+    end
+
+    a_write_row_refusal_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_n) refused_q < WritePorts)
+    else $error("rh_top: write row port %0d refused for %0d cycles", p, refused_q);
+  end
+`endif
 
   rh_write #(
       .Cfg(Cfg)

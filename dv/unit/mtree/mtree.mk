@@ -16,12 +16,13 @@ MTREE_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal --x-assign unique --x
 # fan-in and lane count of each build; the 32-way build compiles for about an hour here, so it is
 # left out of test-mtree and the 32-way tree runs in the top-level tests instead
 MTREE_CONFIGS := f2l4 f8l2 f8l4 f8l8
-MTREE_CONFIGS_ALL := $(MTREE_CONFIGS) f32l4
+MTREE_CONFIGS_ALL := $(MTREE_CONFIGS) f32l4 f64l8
 f2l4_PARAMS := -GFanIn=2 -GLanes=4
 f8l2_PARAMS := -GFanIn=8 -GLanes=2
 f8l4_PARAMS := -GFanIn=8 -GLanes=4
 f8l8_PARAMS := -GFanIn=8 -GLanes=8
 f32l4_PARAMS := -GFanIn=32 -GLanes=4
+f64l8_PARAMS := -GFanIn=64 -GLanes=8
 
 # named seeds
 MTREE_SEED_first := 1
@@ -54,6 +55,14 @@ test-mtree-$(1): $(MTREE_BUILD)/$(1)/tb_rh_mtree
 	    else cat $$$$log; echo "FAIL mtree $(1) mixed $$$$engine $$$$seed"; exit 1; fi; \
 	  done; \
 	done
+	@for run in "kill_timing +rtl_engine" "review" "review +rtl_engine" "mixed +latency_max=60" \
+	  "mixed +rtl_engine +stalls=70"; do \
+	  name=$$$$(echo $$$$run | tr ' +=' '___'); \
+	  log=$(MTREE_BUILD)/$(1)/$$$$name.log; \
+	  $(MTREE_BUILD)/$(1)/tb_rh_mtree +scenario=$$$$run +verilator+seed+$(MTREE_SEED_first) > $$$$log 2>&1; \
+	  if grep -q '^PASS' $$$$log; then echo "PASS mtree $(1) $$$$run"; \
+	  else cat $$$$log; echo "FAIL mtree $(1) $$$$run"; exit 1; fi; \
+	done
 endef
 
 $(foreach c,$(MTREE_CONFIGS_ALL),$(eval $(call MTREE_CONFIG_RULES,$(c))))
@@ -82,3 +91,28 @@ endef
 
 $(eval $(call MTREE_RATE_RULE,short,,$(MTREE_RATE_SHORT)))
 $(eval $(call MTREE_RATE_RULE,tied,+rtl_engine,$(MTREE_RATE_TIED)))
+
+# every prefix tied, 48-byte records and one run holding the smallest keys at 64/8, against the
+# 4 KiB stream buffer that the leaf driver models
+.PHONY: test-mtree-bound
+test-mtree-bound: $(MTREE_BUILD)/f64l8/tb_rh_mtree
+	@log=$(MTREE_BUILD)/f64l8/buffer_bound.log; \
+	$(MTREE_BUILD)/f64l8/tb_rh_mtree +scenario=buffer_bound +rtl_engine \
+	  +verilator+seed+$(MTREE_SEED_first) > $$log 2>&1; \
+	if grep -q '^PASS' $$log; then echo "PASS mtree_f64l8_buffer_bound"; \
+	else cat $$log; echo "FAIL mtree_f64l8_buffer_bound"; exit 1; fi
+
+test-mtree: test-mtree-bound
+
+# the same tied rate with 40-byte keys, a figure without a target
+.PHONY: test-mtree-rate-tied-long
+test-mtree-rate-tied-long: $(MTREE_BUILD)/f8l4/tb_rh_mtree
+	@log=$(MTREE_BUILD)/f8l4/rate_tied_long.log; \
+	$(MTREE_BUILD)/f8l4/tb_rh_mtree +scenario=rate_tied_long +rtl_engine +gaps=0 +stalls=0 \
+	  +verilator+seed+$(MTREE_SEED_first) > $$log 2>&1; \
+	rate=$$(awk '/records per cycle/ {print $$(NF-3)}' $$log); \
+	if grep -q '^PASS' $$log && [ -n "$$rate" ]; then \
+	  echo "FIGURE mtree_f8l4_rate_tied_long: $$rate records per cycle"; \
+	else cat $$log; echo "FAIL mtree_f8l4_rate_tied_long"; exit 1; fi
+
+test-mtree: test-mtree-rate-tied-long

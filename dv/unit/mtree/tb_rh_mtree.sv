@@ -3,10 +3,12 @@ module tb_rh_mtree;
 
   parameter int unsigned FanIn = 8;
   parameter int unsigned Lanes = 4;
+  parameter int unsigned MaxKey = 40;
 
-  localparam rh_cfg_t Cfg = '{fan_in: FanIn, lanes: Lanes, max_key: 40};
+  localparam rh_cfg_t Cfg = '{fan_in: FanIn, lanes: Lanes, max_key: MaxKey};
   localparam int unsigned Nodes = FanIn - 1;
-  localparam int unsigned Items = 2 * Lanes;
+  localparam int unsigned Window = rh_tie_window(Cfg);
+  localparam int unsigned Items = rh_tie_items(Cfg);
   localparam int unsigned BeatBits = Lanes * 128;
   localparam int unsigned RowBytes = Lanes * 16;
   localparam int unsigned RowPorts = RhEngines * RhEnginePorts;
@@ -54,16 +56,16 @@ module tb_rh_mtree;
   rh_tie_hdr_t  [    Nodes-1:0]                            tie_req_hdr;
   rh_tie_item_t [    Nodes-1:0][   Items-1:0]              tie_req_items;
   logic         [RhEngines-1:0]                            tie_rsp_valid;
-  logic         [RhEngines-1:0][ RhNodeW-1:0]              tie_rsp_node;
+  rh_tie_rsp_t  [RhEngines-1:0]                            tie_rsp;
   logic         [RhEngines-1:0][   Items-1:0][RhRankW-1:0] tie_rsp_rank;
 
   logic         [    Nodes-1:0]                            rtl_req_ready;
   logic         [RhEngines-1:0]                            rtl_rsp_valid;
-  logic         [RhEngines-1:0][ RhNodeW-1:0]              rtl_rsp_node;
+  rh_tie_rsp_t  [RhEngines-1:0]                            rtl_rsp;
   logic         [RhEngines-1:0][   Items-1:0][RhRankW-1:0] rtl_rsp_rank;
   logic         [    Nodes-1:0]                            model_req_ready;
   logic         [RhEngines-1:0]                            model_rsp_valid;
-  logic         [RhEngines-1:0][ RhNodeW-1:0]              model_rsp_node;
+  rh_tie_rsp_t  [RhEngines-1:0]                            model_rsp;
   logic         [RhEngines-1:0][   Items-1:0][RhRankW-1:0] model_rsp_rank;
 
   logic         [ RowPorts-1:0]                            row_req_valid;
@@ -99,7 +101,7 @@ module tb_rh_mtree;
       .tie_req_hdr_o  (tie_req_hdr),
       .tie_req_items_o(tie_req_items),
       .tie_rsp_valid_i(tie_rsp_valid),
-      .tie_rsp_node_i (tie_rsp_node),
+      .tie_rsp_i      (tie_rsp),
       .tie_rsp_rank_i (tie_rsp_rank),
       .kill_valid_i   (kill_valid),
       .kill_slot_i    (kill_slot),
@@ -117,7 +119,7 @@ module tb_rh_mtree;
       .tie_req_hdr_i  (tie_req_hdr),
       .tie_req_items_i(tie_req_items),
       .tie_rsp_valid_o(rtl_rsp_valid),
-      .tie_rsp_node_o (rtl_rsp_node),
+      .tie_rsp_o      (rtl_rsp),
       .tie_rsp_rank_o (rtl_rsp_rank),
       .slot_rec_code_i(slot_rec_code),
       .row_req_valid_o(row_req_valid),
@@ -133,7 +135,7 @@ module tb_rh_mtree;
   bit use_rtl_engine;
   assign tie_req_ready = use_rtl_engine ? rtl_req_ready : model_req_ready;
   assign tie_rsp_valid = use_rtl_engine ? rtl_rsp_valid : model_rsp_valid;
-  assign tie_rsp_node  = use_rtl_engine ? rtl_rsp_node : model_rsp_node;
+  assign tie_rsp       = use_rtl_engine ? rtl_rsp : model_rsp;
   assign tie_rsp_rank  = use_rtl_engine ? rtl_rsp_rank : model_rsp_rank;
 
   // records and groups
@@ -141,6 +143,7 @@ module tb_rh_mtree;
   int           rec_leaf       [    $];
   int           rec_j          [    $];
   int           rec_gran       [    $];
+  int           rec_grp        [    $];
   bit           rec_pushed     [    $];
   bit           rec_freed      [    $];
   group_c       groups         [    $];
@@ -209,6 +212,7 @@ module tb_rh_mtree;
         rec_leaf.push_back(r);
         rec_j.push_back(j);
         rec_gran.push_back(gran);
+        rec_grp.push_back(groups.size());
         rec_pushed.push_back(0);
         rec_freed.push_back(0);
         run_ids[r].push_back(rec_key.size() - 1);
@@ -467,14 +471,78 @@ module tb_rh_mtree;
     end
   end
 
-  // behavioral tie engines: ranks from the full keys
+  // behavioral tie engines: merged positions and settled counts from the full keys
   typedef struct {
     int node;
     int slot;
     longint due;
+    rh_tie_rsp_t rsp;
     logic [Items-1:0][RhRankW-1:0] ranks;
   } reply_t;
   reply_t replies[$];
+  int latency_min;
+  int latency_max;
+
+  function automatic int item_id(rh_tie_item_t item);
+    return ident[item.run][item.seq];
+  endfunction
+
+  function automatic bit prefix_equal(int a, int b);
+    return rec_key[a][RhKeyW-1-:RhPrefixW] == rec_key[b][RhKeyW-1-:RhPrefixW];
+  endfunction
+
+  // reference reply: positions in the merged order, and the records before both last records
+  function automatic reply_t model_reply(rh_tie_hdr_t hdr, rh_tie_item_t [Items-1:0] items);
+    reply_t reply;
+    int     a_ids           [$];
+    int     b_ids           [$];
+    int     a_before_last_b;
+    int     b_before_last_a;
+    bit     a_first;
+    reply.rsp   = '0;
+    reply.ranks = '0;
+    for (int i = 0; i < Window; i++) begin
+      if (items[i].valid) a_ids.push_back(item_id(items[i]));
+      if (items[Window+i].valid) b_ids.push_back(item_id(items[Window+i]));
+    end
+    foreach (a_ids[i]) begin
+      int ahead_count;
+      ahead_count = 0;
+      foreach (b_ids[j]) begin
+        if (key_before(b_ids[j], a_ids[i])) ahead_count++;
+        if (prefix_equal(a_ids[i], b_ids[j])) reply.rsp.tied = 1'b1;
+      end
+      reply.ranks[i] = RhRankW'(i + ahead_count);
+    end
+    foreach (b_ids[j]) begin
+      int ahead_count;
+      ahead_count = 0;
+      foreach (a_ids[i]) if (key_before(a_ids[i], b_ids[j])) ahead_count++;
+      reply.ranks[Window+j] = RhRankW'(j + ahead_count);
+    end
+    a_before_last_b = 0;
+    b_before_last_a = 0;
+    a_first = 0;
+    if (a_ids.size() > 0 && b_ids.size() > 0) begin
+      foreach (a_ids[i]) if (key_before(a_ids[i], b_ids[b_ids.size()-1])) a_before_last_b++;
+      foreach (b_ids[j]) if (key_before(b_ids[j], a_ids[a_ids.size()-1])) b_before_last_a++;
+      a_first = key_before(a_ids[a_ids.size()-1], b_ids[b_ids.size()-1]);
+    end
+    if (hdr.a_ended && hdr.b_ended) begin
+      reply.rsp.settled_a = RhRankW'(a_ids.size());
+      reply.rsp.settled_b = RhRankW'(b_ids.size());
+    end else if (hdr.b_ended || (!hdr.a_ended && a_first)) begin
+      reply.rsp.settled_a = RhRankW'(a_ids.size());
+      reply.rsp.settled_b = RhRankW'(b_before_last_a);
+    end else begin
+      reply.rsp.settled_a = RhRankW'(a_before_last_b);
+      reply.rsp.settled_b = RhRankW'(b_ids.size());
+    end
+    reply.rsp.node = hdr.node;
+    reply.rsp.slot = hdr.slot;
+    reply.rsp.tag  = hdr.tag;
+    return reply;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,31 +562,16 @@ module tb_rh_mtree;
         if (tie_req_valid[n] && model_req_ready[n] && !use_rtl_engine &&
             !(kill_valid && kill_slot == tie_req_hdr[n].slot)) begin
           reply_t reply;
+          reply = model_reply(tie_req_hdr[n], tie_req_items[n]);
           reply.node = n + 1;
           reply.slot = int'(tie_req_hdr[n].slot);
           tie_requests++;
-          reply.due = cycle + $urandom_range(2, 12);
-          for (int i = 0; i < Items; i++) begin
-            int rank;
-            rank = 0;
-            if (tie_req_items[n][i].valid) begin
-              int a;
-              a = ident[tie_req_items[n][i].run][tie_req_items[n][i].seq];
-              for (int j = 0; j < Items; j++) begin
-                if (j != i && tie_req_items[n][j].valid) begin
-                  int b;
-                  b = ident[tie_req_items[n][j].run][tie_req_items[n][j].seq];
-                  if (key_before(b, a)) rank++;
-                end
-              end
-            end
-            reply.ranks[i] = RhRankW'(rank);
-          end
+          reply.due = cycle + $urandom_range(latency_min, latency_max);
           replies.push_back(reply);
         end
       end
       for (int n = 0; n < Nodes; n++) begin
-        model_req_ready[n] <= replies.size() < RhEngines && $urandom_range(0, 3) != 0;
+        model_req_ready[n] <= replies.size() < 2 * RhEngines && $urandom_range(0, 3) != 0;
       end
       begin
         int port;
@@ -526,12 +579,68 @@ module tb_rh_mtree;
         for (int q = 0; q < replies.size() && port < RhEngines; q++) begin
           if (replies[q].due <= cycle) begin
             model_rsp_valid[port] <= 1'b1;
-            model_rsp_node[port]  <= RhNodeW'(replies[q].node);
+            model_rsp[port]       <= replies[q].rsp;
             model_rsp_rank[port]  <= replies[q].ranks;
             replies.delete(q);
             q--;
             port++;
           end
+        end
+      end
+    end
+  end
+
+  // every reply, from the model or the engines, against the reference
+  typedef struct {
+    rh_tie_hdr_t hdr;
+    rh_tie_item_t [Items-1:0] items;
+  } asked_t;
+  asked_t asked           [Nodes];
+  bit     asking          [Nodes];
+  bit     last_tied       [Nodes];
+  int     replies_checked;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < RhEngines; e++) begin
+        if (tie_rsp_valid[e]) begin
+          int n;
+          n = int'(tie_rsp[e].node) - 1;
+          if (n < 0 || n >= Nodes || !asking[n]) begin
+            $error("tie reply to node %0d without a request", n + 1);
+            errors++;
+          end else begin
+            reply_t wanted;
+            wanted = model_reply(asked[n].hdr, asked[n].items);
+            if (wanted.rsp != tie_rsp[e]) begin
+              $error("node %0d: reply settled %0d/%0d tied %0d, expected %0d/%0d tied %0d", n + 1,
+                     tie_rsp[e].settled_a, tie_rsp[e].settled_b, tie_rsp[e].tied,
+                     wanted.rsp.settled_a, wanted.rsp.settled_b, wanted.rsp.tied);
+              errors++;
+            end
+            for (int i = 0; i < Items; i++) begin
+              if (asked[n].items[i].valid && wanted.ranks[i] != tie_rsp_rank[e][i]) begin
+                $error("node %0d: item %0d rank %0d, expected %0d", n + 1, i, tie_rsp_rank[e][i],
+                       wanted.ranks[i]);
+                errors++;
+              end
+            end
+            asking[n] = 0;
+            last_tied[n] = tie_rsp[e].tied;
+            replies_checked++;
+          end
+        end
+      end
+      for (int n = 0; n < Nodes; n++) begin
+        if (tie_req_valid[n] && tie_req_ready[n]) begin
+          asked[n].hdr = tie_req_hdr[n];
+          asked[n].items = tie_req_items[n];
+          asking[n] = 1;
+        end
+      end
+      if (kill_valid) begin
+        for (int n = 0; n < Nodes; n++) begin
+          if (asking[n] && asked[n].hdr.slot == kill_slot) asking[n] = 0;
         end
       end
     end
@@ -609,9 +718,27 @@ module tb_rh_mtree;
     if (use_rtl_engine) tie_requests += $countones(tie_req_valid & tie_req_ready);
   end
 
-  // a node asks for ranks only when its two windows hold a cross pair with equal 8-byte prefixes
-  // and the slot's key is longer than the prefix
+  // a node asks for ranks only on a long key, when the request holds a cross pair with equal
+  // 8-byte prefixes or the reply to its previous request reported one; an ended flag must mean
+  // that no later record of that input exists in the group
   int prefix_tie_requests;
+
+  function automatic bit in_subtree(int leaf, int heap);
+    int h;
+    h = FanIn + leaf;
+    while (h > heap) h = h >> 1;
+    return h == heap;
+  endfunction
+
+  // the group's reference order, scanned from its end for the input's last record
+  function automatic bit last_of_input(int id, int heap);
+    group_c group;
+    group = groups[rec_grp[id]];
+    for (int e = group.expected.size() - 1; e >= 0; e--) begin
+      if (in_subtree(rec_leaf[group.expected[e]], heap)) return group.expected[e] == id;
+    end
+    return 0;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -619,27 +746,52 @@ module tb_rh_mtree;
         if (tie_req_valid[n] && tie_req_ready[n]) begin
           bit pair_tied;
           bit unknown;
+          bit gap;
+          int last[2];
           pair_tied = 0;
           unknown   = 0;
-          for (int i = 0; i < Lanes; i++) begin
-            for (int j = Lanes; j < Items; j++) begin
-              if (tie_req_items[n][i].valid && tie_req_items[n][j].valid) begin
-                int a;
-                int b;
-                a = ident[tie_req_items[n][i].run][tie_req_items[n][i].seq];
-                b = ident[tie_req_items[n][j].run][tie_req_items[n][j].seq];
-                if (a < 0 || b < 0) unknown = 1;
-                else if (rec_key[a][RhKeyW-1-:RhPrefixW] == rec_key[b][RhKeyW-1-:RhPrefixW])
-                  pair_tied = 1;
+          gap       = 0;
+          last      = '{-1, -1};
+          for (int x = 0; x < 2; x++) begin
+            for (int i = 0; i < Window; i++) begin
+              rh_tie_item_t item;
+              item = tie_req_items[n][x*Window+i];
+              if (item.valid) begin
+                if (i > 0 && !tie_req_items[n][x*Window+i-1].valid) gap = 1;
+                if (item_id(item) < 0) unknown = 1;
+                else last[x] = item_id(item);
+              end
+            end
+          end
+          for (int i = 0; i < Window; i++) begin
+            for (int j = Window; j < Items; j++) begin
+              if (tie_req_items[n][i].valid && tie_req_items[n][j].valid && item_id(
+                      tie_req_items[n][i]
+                  ) >= 0 && item_id(
+                      tie_req_items[n][j]
+                  ) >= 0 && prefix_equal(
+                      item_id(tie_req_items[n][i]), item_id(tie_req_items[n][j])
+                  )) begin
+                pair_tied = 1;
               end
             end
           end
           if (unknown) begin
             $error("node %0d: tie request for a record not in its leaf buffer", n + 1);
             errors++;
-          end else if (!pair_tied || slot_key_len[tie_req_hdr[n].slot] <= 8) begin
+          end else if (gap || last[0] < 0 || last[1] < 0) begin
+            $error("node %0d: tie request with an empty half or a gap in its items", n + 1);
+            errors++;
+          end else if (!(pair_tied || last_tied[n]) || slot_key_len[tie_req_hdr[n].slot] <= 8) begin
             $error("node %0d: tie request for slot %0d without a prefix tie on a long key", n + 1,
                    tie_req_hdr[n].slot);
+            errors++;
+          end else if ((tie_req_hdr[n].a_ended && !last_of_input(
+                  last[0], 2 * (n + 1)
+              )) || (tie_req_hdr[n].b_ended && !last_of_input(
+                  last[1], 2 * (n + 1) + 1
+              ))) begin
+            $error("node %0d: ended flag with later records on that input", n + 1);
             errors++;
           end else begin
             prefix_tie_requests++;
@@ -680,12 +832,23 @@ module tb_rh_mtree;
 
   // abort one slot in mid-group, as rh_fetch would, and wait for both drain reports
   task automatic kill_group(int group_index, int after_records);
+    while (!(check_group == group_index && check_pos >= after_records)) @(posedge clk);
+    kill_now(group_index);
+  endtask
+
+  // kill a given number of cycles after the root's next tie request is accepted
+  task automatic kill_after_root_request(int group_index, int delay);
+    while (!(check_group == group_index && tie_req_valid[0] && tie_req_ready[0])) @(posedge clk);
+    repeat (delay) @(posedge clk);
+    kill_now(group_index);
+  endtask
+
+  task automatic kill_now(int group_index);
     group_c group;
     int     tree_quiet;
     int     tie_quiet;
     longint start;
     group = groups[group_index];
-    while (!(check_group == group_index && check_pos >= after_records)) @(posedge clk);
     @(negedge clk);
     kill_valid = 1'b1;
     kill_slot = RhSlotW'(group.slot);
@@ -725,6 +888,99 @@ module tb_rh_mtree;
     end
   endtask
 
+  // a second kill one cycle ahead_count, in and one cycle after a unit's quiet cycle, of the same slot
+  // or of another one; every killed slot must report quiet and then merge exactly
+  int     kill_points    [      3] = '{0, 3, 60};
+
+  int     tree_quiets    [RhSlots];
+  int     tie_quiets     [RhSlots];
+  longint tree_quiet_last[RhSlots];
+  longint tie_quiet_last [RhSlots];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tree_quiet_valid) begin
+        tree_quiets[tree_quiet_slot]++;
+        tree_quiet_last[tree_quiet_slot] = cycle;
+      end
+      if (tie_quiet_valid) begin
+        tie_quiets[tie_quiet_slot]++;
+        tie_quiet_last[tie_quiet_slot] = cycle;
+      end
+    end
+  end
+
+  // kill at the negedge ahead_count the sampling edge of cycle, and return that cycle
+  task automatic kill_at(int slot, output longint at);
+    at = cycle;
+    kill_valid = 1'b1;
+    kill_slot = RhSlotW'(slot);
+    @(negedge clk);
+    kill_valid = 1'b0;
+  endtask
+
+  task automatic kill_timing();
+    longint start;
+    int     tree_delay;
+    int     tie_delay;
+    @(negedge clk);
+    kill_at(1, start);
+    repeat (60) @(negedge clk);
+    tree_delay = int'(tree_quiet_last[1] - start);
+    tie_delay  = int'(tie_quiet_last[1] - start);
+    $display("quiet %0d cycles after a kill in the tree, %0d in the tiebreak", tree_delay,
+             tie_delay);
+    if (tree_quiets[1] != 1 || tie_quiets[1] != 1 || tree_delay < 1 || tie_delay < 1) begin
+      $error("one quiet per unit expected after a kill of an idle slot");
+      errors++;
+      return;
+    end
+    for (int unit = 0; unit < 2; unit++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        for (int same = 0; same < 2; same++) begin
+          int     delay;
+          int     second;
+          longint first_at;
+          longint second_at;
+          int     tree_before[RhSlots];
+          int     tie_before [RhSlots];
+          string  name;
+          delay = unit == 0 ? tree_delay : tie_delay;
+          second = same ? 1 : 2;
+          name = $sformatf(
+              "%s kill %0d cycles from the %s quiet",
+              same ? "same-slot" : "other-slot",
+              offset,
+              unit == 0 ? "tree" : "tiebreak"
+          );
+          repeat (20) @(negedge clk);
+          tree_before = tree_quiets;
+          tie_before  = tie_quiets;
+          kill_at(1, first_at);
+          if (delay + offset <= 0) begin
+            $display("%s: coincides with the first kill, not run", name);
+            continue;
+          end
+          while (cycle < first_at + delay + offset) @(negedge clk);
+          kill_at(second, second_at);
+          repeat (60) @(negedge clk);
+          if (tree_quiets[1] == tree_before[1] || tie_quiets[1] == tie_before[1] ||
+              tree_quiets[second] == tree_before[second] ||
+              tie_quiets[second] == tie_before[second] ||
+              tree_quiet_last[second] < second_at || tie_quiet_last[second] < second_at) begin
+            $error("%s: quiet reports missing", name);
+            errors++;
+          end
+          set_slot(1, 24);
+          set_slot(2, 24);
+          add_group(1, 24, FanIn, 12, 2);
+          add_group(2, 24, FanIn, 12, 2);
+          drain($sformatf("%s, next groups exact", name));
+        end
+      end
+    end
+  endtask
+
   initial begin
     string scenario;
     cycle = 0;
@@ -744,9 +1000,17 @@ module tb_rh_mtree;
     tree_kills = '{default: 0};
     tie_kills = '{default: 0};
     use_rtl_engine = $test$plusargs("rtl_engine");
+    latency_min = 2;
+    latency_max = 12;
+    replies_checked = 0;
+    void'($value$plusargs("latency_max=%d", latency_max));
     void'($value$plusargs("gaps=%d", gap_percent));
     void'($value$plusargs("stalls=%d", stall_percent));
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "mixed";
+    tree_quiets = '{default: 0};
+    tie_quiets = '{default: 0};
+    tree_quiet_last = '{default: -1};
+    tie_quiet_last = '{default: -1};
     for (int r = 0; r < FanIn; r++) begin
       gen_pos[r] = $urandom_range(0, 511);
       pushed[r]  = 0;
@@ -804,6 +1068,91 @@ module tb_rh_mtree;
         killed_quiet = 0;
         kill_group(groups.size() - 2, 8);
         drain("kill in mid-group, next group exact");
+        // kills of tied groups with requests in flight, at the start and later
+        foreach (kill_points[k]) begin
+          set_slot(k % RhSlots, 40);
+          set_slot((k + 1) % RhSlots, 24);
+          add_group(k % RhSlots, 40, FanIn, 50, 2);
+          add_group((k + 1) % RhSlots, 24, FanIn, 20, 2);
+          killed_quiet = 0;
+          kill_group(groups.size() - 2,
+                     kill_points[k] < groups[groups.size()-2].expected.size() / 2 ?
+                     kill_points[k] : groups[groups.size()-2].expected.size() / 2);
+          drain($sformatf("kill of a tied group after %0d records, next group exact", kill_points[k]
+                ));
+        end
+      end
+      "kill_timing": begin
+        kill_timing();
+        // a kill at every cycle of a root round trip, with the next group queued behind
+        for (int delay = 0; delay <= 14; delay++) begin
+          set_slot(1, 24);
+          set_slot(2, 40);
+          add_group(1, 24, FanIn, 40, 2);
+          add_group(2, 40, FanIn, 20, 2);
+          killed_quiet = 0;
+          kill_after_root_request(groups.size() - 2, delay);
+          drain($sformatf("kill %0d cycles after a root request, next group exact", delay));
+        end
+      end
+      "review": begin
+        // a follow-on request while the windows hold no cross tie, and fresh records of one input
+        // behind unsettled ones of the previous request
+        key_t keys[$] [$];
+        key_t run [$];
+        set_slot(0, 24);
+        keys.delete();
+        run.delete();
+        for (int j = 0; j < 3 * Lanes; j++) run.push_back(make_key(64'h50, 64'(2 * j)));
+        for (int j = 0; j < 30; j++) run.push_back(make_key(64'h90, 64'(j)));
+        keys.push_back(run);
+        run.delete();
+        for (int j = 0; j < 5 * Lanes; j++) run.push_back(make_key(64'h50, 64'(2 * j + 1)));
+        for (int j = 0; j < 30; j++) run.push_back(make_key(64'h90, 64'(100 + j)));
+        keys.push_back(run);
+        for (int r = 2; r < FanIn; r++) begin
+          run.delete();
+          keys.push_back(run);
+        end
+        add_group_keys(0, 24, 2, keys);
+        drain("review t2, follow-on request without a window tie");
+        keys.delete();
+        run.delete();
+        run.push_back(make_key(64'h10, 64'd1));
+        for (int j = 0; j < 3 * Lanes + 2; j++) run.push_back(make_key(64'h20, 64'(j)));
+        for (int j = 0; j < 20; j++) run.push_back(make_key(64'h80, 64'(j)));
+        keys.push_back(run);
+        run.delete();
+        run.push_back(make_key(64'h10, 64'd2));
+        for (int j = 0; j < 5 * Lanes; j++) run.push_back(make_key(64'h40, 64'(j)));
+        for (int j = 0; j < 20; j++) run.push_back(make_key(64'h80, 64'(50 + j)));
+        keys.push_back(run);
+        for (int r = 2; r < FanIn; r++) begin
+          run.delete();
+          keys.push_back(run);
+        end
+        add_group_keys(0, 24, 2, keys);
+        drain("review t3, unsettled records of one input ahead of fresh ones");
+      end
+      "buffer_bound": begin
+        // every prefix tied and 48-byte records, run 0 holds the smallest keys
+        key_t keys[$][$];
+        set_slot(0, 40);
+        for (int r = 0; r < FanIn; r++) begin
+          key_t run[$];
+          int count;
+          count = r == 0 ? 400 : 40;
+          for (int j = 0; j < count; j++) begin
+            key_t key;
+            key = random_key(40, 2);
+            key[RhKeyW-65] = r != 0;
+            run.push_back(key);
+          end
+          run.sort();
+          keys.push_back(run);
+        end
+        add_group_keys(0, 40, FanIn, keys);
+        drain("buffer bound, one run holds the smallest tied keys");
       end
       "rate_short": begin
         set_slot(0, 8);
@@ -815,6 +1164,11 @@ module tb_rh_mtree;
         add_group(0, 24, FanIn, 128, 2);
         drain("rate, 24-byte keys, every prefix tied");
       end
+      "rate_tied_long": begin
+        set_slot(0, 40);
+        add_group(0, 40, FanIn, 128, 2);
+        drain("rate, 40-byte keys, every prefix tied");
+      end
       default: begin
         $error("unknown scenario %s", scenario);
         errors++;
@@ -822,8 +1176,9 @@ module tb_rh_mtree;
     endcase
 
     repeat (20) @(posedge clk);
-    $display("tie requests answered: %0d, %0d checked against the prefix model", tie_requests,
-             prefix_tie_requests);
+    $display(
+        "tie requests answered: %0d, %0d checked against the prefix model, %0d replies checked",
+        tie_requests, prefix_tie_requests, replies_checked);
     if (errors == 0) $display("PASS %s", scenario);
     else $display("FAIL %s: %0d errors", scenario, errors);
     $finish;
