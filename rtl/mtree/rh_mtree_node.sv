@@ -67,6 +67,7 @@ module rh_mtree_node
   logic         [        1:0][RhSlotW-1:0]            window_slot;
   logic         [        1:0]                         long_key;
   logic         [        1:0]                         append;
+  logic         [        1:0][RhSlotW-1:0]            append_slot;
   logic         [        1:0]                         disordered;
   logic         [        1:0]                         take;
   logic         [        1:0][  TakeW-1:0]            take_count;
@@ -148,6 +149,7 @@ module rh_mtree_node
         .slot_o         (window_slot[x]),
         .long_key_o     (long_key[x]),
         .append_o       (append[x]),
+        .append_slot_o  (append_slot[x]),
         .disordered_o   (disordered[x]),
         .take_i         (take[x]),
         .take_count_i   (take_count[x]),
@@ -390,32 +392,36 @@ module rh_mtree_node
   // verilator lint_off SYNCASYNCNET
   // verilator lint_off BLKSEQ
   // verilator lint_off UNUSEDSIGNAL
-  int unsigned  taken_count;
-  int unsigned  sent_count;
-  int unsigned  closed_counts  [$];
+  // counts are kept per slot, and a kill clears the slot's counts and closed groups, so groups
+  // that a kill cuts short are never compared
+  int unsigned  taken_count    [RhSlots];
+  int unsigned  sent_count     [RhSlots];
+  int unsigned  closed_counts  [RhSlots] [$];
   logic         killed_group;
   rh_tree_rec_t last_out;
   logic         last_out_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_count = 0;
-      sent_count  = 0;
-      closed_counts.delete();
+      for (int s = 0; s < RhSlots; s++) begin
+        taken_count[s] = 0;
+        sent_count[s]  = 0;
+        closed_counts[s].delete();
+      end
       killed_group   <= 1'b0;
       last_out_valid <= 1'b0;
     end else begin
       if (|dead_i) begin
         killed_group <= 1'b1;
       end
-      if (append[0]) taken_count += Lanes;
-      if (append[1]) taken_count += Lanes;
+      if (append[0]) taken_count[append_slot[0]] += Lanes;
+      if (append[1]) taken_count[append_slot[1]] += Lanes;
       if (close) begin
-        closed_counts.push_back(taken_count);
-        taken_count = 0;
+        closed_counts[group_slot].push_back(taken_count[group_slot]);
+        taken_count[group_slot] = 0;
       end
       if (out_valid_o && !out_end_o) begin
-        sent_count += Lanes;
+        sent_count[out_slot_o] += Lanes;
         for (int i = 0; i < Lanes; i++) begin
           if (i > 0 || last_out_valid) begin
             automatic rh_tree_rec_t prev = i > 0 ? out_recs_o[i-1] : last_out;
@@ -433,20 +439,27 @@ module rh_mtree_node
         last_out_valid <= 1'b1;
       end
       if (out_valid_o && out_end_o) begin
-        if (!killed_group && closed_counts.size() > 0) begin
-          assert (closed_counts[0] == sent_count)
+        if (closed_counts[out_slot_o].size() > 0) begin
+          assert (closed_counts[out_slot_o][0] == sent_count[out_slot_o])
           else
             $error(
                 "rh_mtree_node %0d: %0d records in, %0d out",
                 node_id_i,
-                closed_counts[0],
-                sent_count
+                closed_counts[out_slot_o][0],
+                sent_count[out_slot_o]
             );
+          void'(closed_counts[out_slot_o].pop_front());
         end
-        if (closed_counts.size() > 0) void'(closed_counts.pop_front());
-        sent_count = 0;
+        sent_count[out_slot_o] = 0;
         last_out_valid <= 1'b0;
         if (!(|dead_i)) killed_group <= 1'b0;
+      end
+      for (int s = 0; s < RhSlots; s++) begin
+        if (dead_i[s]) begin
+          taken_count[s] = 0;
+          sent_count[s]  = 0;
+          closed_counts[s].delete();
+        end
       end
     end
   end

@@ -35,6 +35,7 @@ module rh_mtree_window
     output logic         [RhSlotW-1:0]            slot_o,
     output logic                                  long_key_o,
     output logic                                  append_o,
+    output logic         [RhSlotW-1:0]            append_slot_o,
     output logic                                  disordered_o,
 
     input  logic                         take_i,
@@ -230,14 +231,15 @@ module rh_mtree_window
   for (genvar i = 0; i < Lanes; i++) begin : gen_ranked
     assign ranked_o[i] = CountW'(i) < settled_q;
   end
-  assign rank_o     = rank_q[Lanes-1:0];
-  assign count_o    = count_q;
-  assign settled_o  = settled_q;
-  assign ended_o    = ended_q;
-  assign started_o  = count_q != '0 || ended_q;
-  assign slot_o     = slot_q;
-  assign long_key_o = long_key_q;
-  assign append_o   = append && !group_dead;
+  assign rank_o        = rank_q[Lanes-1:0];
+  assign count_o       = count_q;
+  assign settled_o     = settled_q;
+  assign ended_o       = ended_q;
+  assign started_o     = count_q != '0 || ended_q;
+  assign slot_o        = slot_q;
+  assign long_key_o    = long_key_q;
+  assign append_o      = append && !group_dead;
+  assign append_slot_o = head.slot;
 
 `ifndef SYNTHESIS
   // a group whose records came in out of prefix order, as from corrupt runs in memory
