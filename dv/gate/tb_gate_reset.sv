@@ -4,52 +4,26 @@
 // applied, and every control output must be known from the second edge in reset onwards.
 module tb_gate_reset;
 
-  parameter int Lanes = 2;
-  parameter int IdW = 8;
-  parameter int AddrW = 48;
   parameter int ResetCycles = 8;
   parameter int RunCycles = 200;
 
-  localparam int DataW = Lanes * 128;
-  localparam int StrbW = Lanes * 16;
-
-  reg              clk_i = 1'b0;
-  reg              rst_ni = 1'b0;
+  reg  clk_i = 1'b0;
+  reg  rst_ni = 1'b0;
 
   // register port
-  wire             s_axil_awready;
-  wire             s_axil_wready;
-  wire [      1:0] s_axil_bresp;
-  wire             s_axil_bvalid;
-  wire             s_axil_arready;
-  wire [     31:0] s_axil_rdata;
-  wire [      1:0] s_axil_rresp;
-  wire             s_axil_rvalid;
+  wire s_axil_awready;
+  wire s_axil_wready;
+  wire s_axil_bvalid;
+  wire s_axil_arready;
+  wire s_axil_rvalid;
 
   // memory master
-  wire [  IdW-1:0] m_axi_awid;
-  wire [AddrW-1:0] m_axi_awaddr;
-  wire [      7:0] m_axi_awlen;
-  wire [      2:0] m_axi_awsize;
-  wire [      1:0] m_axi_awburst;
-  wire [      3:0] m_axi_awcache;
-  wire [      2:0] m_axi_awprot;
-  wire             m_axi_awvalid;
-  wire [DataW-1:0] m_axi_wdata;
-  wire [StrbW-1:0] m_axi_wstrb;
-  wire             m_axi_wlast;
-  wire             m_axi_wvalid;
-  wire             m_axi_bready;
-  wire [  IdW-1:0] m_axi_arid;
-  wire [AddrW-1:0] m_axi_araddr;
-  wire [      7:0] m_axi_arlen;
-  wire [      2:0] m_axi_arsize;
-  wire [      1:0] m_axi_arburst;
-  wire [      3:0] m_axi_arcache;
-  wire [      2:0] m_axi_arprot;
-  wire             m_axi_arvalid;
-  wire             m_axi_rready;
-  wire             irq_o;
+  wire m_axi_awvalid;
+  wire m_axi_wvalid;
+  wire m_axi_bready;
+  wire m_axi_arvalid;
+  wire m_axi_rready;
+  wire irq_o;
 
   always #1.25 clk_i = ~clk_i;
 
@@ -64,46 +38,46 @@ module tb_gate_reset;
       .s_axil_wstrb  (4'd0),
       .s_axil_wvalid (1'b0),
       .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bresp  (),
       .s_axil_bvalid (s_axil_bvalid),
       .s_axil_bready (1'b1),
       .s_axil_araddr (12'd0),
       .s_axil_arprot (3'd0),
       .s_axil_arvalid(1'b0),
       .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rdata  (),
+      .s_axil_rresp  (),
       .s_axil_rvalid (s_axil_rvalid),
       .s_axil_rready (1'b1),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awid    (),
+      .m_axi_awaddr  (),
+      .m_axi_awlen   (),
+      .m_axi_awsize  (),
+      .m_axi_awburst (),
+      .m_axi_awcache (),
+      .m_axi_awprot  (),
       .m_axi_awvalid (m_axi_awvalid),
       .m_axi_awready (1'b0),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wdata   (),
+      .m_axi_wstrb   (),
+      .m_axi_wlast   (),
       .m_axi_wvalid  (m_axi_wvalid),
       .m_axi_wready  (1'b0),
-      .m_axi_bid     ({IdW{1'b0}}),
+      .m_axi_bid     ('0),
       .m_axi_bresp   (2'd0),
       .m_axi_bvalid  (1'b0),
       .m_axi_bready  (m_axi_bready),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arid    (),
+      .m_axi_araddr  (),
+      .m_axi_arlen   (),
+      .m_axi_arsize  (),
+      .m_axi_arburst (),
+      .m_axi_arcache (),
+      .m_axi_arprot  (),
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (1'b0),
-      .m_axi_rid     ({IdW{1'b0}}),
-      .m_axi_rdata   ({DataW{1'b0}}),
+      .m_axi_rid     ('0),
+      .m_axi_rdata   ('0),
       .m_axi_rresp   (2'd0),
       .m_axi_rlast   (1'b0),
       .m_axi_rvalid  (1'b0),
@@ -127,7 +101,6 @@ module tb_gate_reset;
 
   integer cycle = 0;
   integer unknown_cycles = 0;
-  integer data_unknown = 0;
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
@@ -145,12 +118,7 @@ module tb_gate_reset;
     rst_ni = 1'b1;
     repeat (RunCycles) @(posedge clk_i);
 
-    // data outputs may stay unknown while their valid is low, so they are only counted
-    if (^{m_axi_awaddr, m_axi_araddr, m_axi_wdata, s_axil_rdata} === 1'bx) begin
-      data_unknown = 1;
-    end
-    $display("control outputs after reset: %b, address and data outputs %s", control,
-             data_unknown ? "partly unknown" : "known");
+    $display("control outputs after reset: %b", control);
     if (unknown_cycles != 0) begin
       $display("FAIL tb_gate_reset: control outputs unknown in %0d cycles", unknown_cycles);
       $fatal(1);
