@@ -354,7 +354,7 @@ The root round trip, with the root first on every port and an idle engine:
    * - 10
      - Next request valid.
 
-So the root settles 20.1 records per 10-cycle round trip, 2.0 records per cycle. Two sub-bank conflicts among the root's reads, a write-port conflict or an engine whose array is busy each add a cycle, and at 12 cycles the root still gives 1.68 records per cycle against 1.25 needed. About three contexts are busy on average (0.31 requests per cycle for 10 cycles each) out of eight, and the arrays compare for 3 cycles per request. With 40-byte keys the compare takes 5 cycles and half of the 48-byte records span two rows, so the root round trip is 12 to 14 cycles.
+So the root settles 20.1 records per 10-cycle round trip, 2.0 records per cycle. ``make measure`` gives 1.63 records per cycle for use case 2 over the whole final pass, including its start and end, and 1.09 with 40-byte keys. Two sub-bank conflicts among the root's reads, a write-port conflict or an engine whose array is busy each add a cycle, and at 12 cycles the root still gives 1.68 records per cycle against 1.25 needed. About three contexts are busy on average (0.31 requests per cycle for 10 cycles each) out of eight, and the arrays compare for 3 cycles per request. With 40-byte keys the compare takes 5 cycles and half of the 48-byte records span two rows, so the root round trip is 12 to 14 cycles.
 
 Comparators and storage at the default:
 

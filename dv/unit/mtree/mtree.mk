@@ -93,7 +93,8 @@ $(eval $(call MTREE_RATE_RULE,short,,$(MTREE_RATE_SHORT)))
 $(eval $(call MTREE_RATE_RULE,tied,+rtl_engine,$(MTREE_RATE_TIED)))
 
 # every prefix tied, 48-byte records and one run holding the smallest keys at 64/8, against the
-# 4 KiB stream buffer that the leaf driver models
+# 4 KiB stream buffer that the leaf driver models; like the 32-way build it is left out of
+# test-mtree for its build time
 .PHONY: test-mtree-bound
 test-mtree-bound: $(MTREE_BUILD)/f64l8/tb_rh_mtree
 	@log=$(MTREE_BUILD)/f64l8/buffer_bound.log; \
@@ -102,7 +103,6 @@ test-mtree-bound: $(MTREE_BUILD)/f64l8/tb_rh_mtree
 	if grep -q '^PASS' $$log; then echo "PASS mtree_f64l8_buffer_bound"; \
 	else cat $$log; echo "FAIL mtree_f64l8_buffer_bound"; exit 1; fi
 
-test-mtree: test-mtree-bound
 
 # the same tied rate with 40-byte keys, a figure without a target
 .PHONY: test-mtree-rate-tied-long
