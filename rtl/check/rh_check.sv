@@ -212,7 +212,7 @@ module rh_check
     end
   end
 
-  // blocks and reports of a slot stop on the registered kill, so the kill of this cycle is not needed
+  // blocks and reports stop on the registered kill, so the kill of this cycle is unused
   // verilator lint_off PINCONNECTEMPTY
   rh_quiet_track #(
       .Slots(RhSlots)
