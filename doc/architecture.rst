@@ -93,6 +93,8 @@ Changeover
 
 No unit drains between the final pass of one job and the final pass of the next. ``rh_jobseq`` loads the next job's check command into its command register and sends that job's group commands at once. It does not wait for ``rh_check`` to take the check command, which happens only when ``rh_check`` has finished the previous job. A leaf starts the next job's run as soon as the previous job's run has issued its last burst, so the new records are already in the stream buffers when the previous job's end markers pass. A merge node forwards an end marker once both of its inputs hold one, and the next job's records follow directly. ``rh_write`` opens the new index list with a one-beat burst and does not wait for the previous job's write responses.
 
+The slot is part of the AXI ID, so bursts of two jobs may be answered in any order. A leaf (one ID per leaf and slot) therefore issues the first burst of another job's run only when its bursts of the previous job have returned. ``rh_write`` puts the group index into the tag of every write burst and counts the write responses per group, so it takes them in any order.
+
 The check command register holds one command. A third final pass therefore waits until ``rh_check`` has taken the second job's check command, that is until the first job's output has been checked.
 
 Run generation

@@ -320,6 +320,60 @@ Use case 3 is measured in three ways, because the idle time depends on whether t
 
 Every measurement is also checked for exact output, as in the test list.
 
+Changeover timeline
+~~~~~~~~~~~~~~~~~~~
+
+The probe ``rh_tb_timeline`` (``dv/tb/rh_tb_timeline.sv``) is bound to ``rh_top`` in every top-level build and needs no change to ``tb_top``. When a job's first index-list beat leaves ``rh_write`` after the final pass of another job, the probe prints a block of ``TIMELINE`` lines to the simulator log of the case (``sim.log`` in the case folder). Each line gives the cycle of one event and its distance in cycles from the previous job's last index-list beat at ``rh_write``, negative when the event came first. The events are the new job's first token at each unit and, for reference, the last read burst, the root end marker, the last AW and the last write response of the previous job. A read burst or an AW is counted once when the unit raises it and again when the multiplexer grants it, because a multiplexer holds a client's first request under a new slot until all earlier bursts of that client are answered. The last line is the longest wait at any one leaf from the previous job's last burst there to the new job's first burst there.
+
+The table shows ``uc3_changeover_ready`` before and after the cause was fixed. In the first column the issuer of ``rh_jobseq`` still waited for ``rh_check`` to take the second job's check command before it sent that job's final-pass group commands. ``rh_check`` takes a command only when it has checked the previous job's output, so the group commands reached ``rh_fetch`` and ``rh_write`` 9 cycles before the first job's last beat, and the full fill of the new pass (read latency, one 1 KiB burst per leaf, tree and writer) showed as idle write cycles. The second column was measured after the issuer stopped waiting, with the slot in the AXI ID, the multiplexers' hold and the current run generation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Before (cycles)
+     - After (cycles)
+   * - last read burst of the first job
+     - -1,438
+     - -796
+   * - end marker of the first job at the root
+     - -24
+     - -24
+   * - last AW of the first job
+     - -19
+     - -19
+   * - last write response of the first job
+     - not printed
+     - +23
+   * - group command taken by ``rh_fetch`` and ``rh_write``
+     - -9
+     - -9,659
+   * - check command taken by ``rh_check``
+     - -15
+     - -15
+   * - first read burst requested, granted
+     - +1
+     - -5,273, -4,779
+   * - first beat into a stream buffer
+     - +208
+     - -4,572
+   * - first record at the root
+     - +740
+     - -22
+   * - first AW of ``rh_write`` requested, granted
+     - +748
+     - -12, +24
+   * - first W beat of ``rh_write``
+     - +753
+     - +29
+   * - longest wait at one leaf for the first burst
+     - 2,309
+     - 5,196
+
+After the fix the second job's group commands are taken while the first job's final pass runs, its records wait in the stream buffers and reach the root two cycles after the first job's end marker, and ``rh_check`` takes the new check command 15 cycles before the first job's last beat, without a drain. The remaining 28 idle cycles (``make measure``) are the writer's first AW, which the write multiplexer holds until the first job's last write response arrives 23 cycles after its last beat. The read multiplexer's hold costs more in throughput than in idle time: the second job's first read waited 494 cycles, the first job's later reads queued behind it in ``rh_fetch``, and every change of slot on the fetch client then waited for a full read round trip. In the same case measured just before the hold was added, the first job's last index-list beat came 4,812 cycles earlier. The wait at one leaf is the time until its stream buffer has room for a full burst, which only the first job's frees provide.
+
+In ``uc3_changeover_idle`` and ``uc3_changeover_generating`` the second job's group commands are taken 34 cycles after its last run-generation beat, and its first W beat follows 759 and 762 cycles later: 207 cycles to the first read data, 532 cycles until every leaf has received its first 1 KiB burst and the root has a record, and the writer. The rest of the idle time is run generation, which ends 5,096 and 15,537 cycles after the first job's output.
+
 Results
 ~~~~~~~
 
@@ -335,37 +389,37 @@ The figures below were measured by ``make measure``. The data of a case are gene
    * - ``uc1_root_records_per_cycle``
      - at least 3.6
      - 3.8947 (65,536 indexes in 16,827 cycles)
-     - met, but the case fails on a design assertion (see below)
+     - met
    * - ``uc2_root_records_per_cycle``
      - at least 1.0
      - 0.1967 (32,768 indexes in 166,566 cycles)
      - missed
    * - ``uc3_ready_idle_cycles``
      - at most 256
-     - 751 (gap 752, lead 5,778)
-     - missed
+     - 28 (gap 28, lead 9,693)
+     - met
    * - ``uc3_changeover_idle_cycles``
      - at most 256
-     - 3,503 (gap 5,936, lead -5,142)
+     - 3,359 (gap 5,888, lead -5,096)
      - missed
    * - ``uc3_generating_idle_cycles``
      - at most 256
-     - 9,402 (gap 17,179, lead -16,382)
+     - 8,651 (gap 16,332, lead -15,537)
      - missed
    * - ``abort_mid_pass_cycles``
      - at most 4,096
-     - 174
+     - 189
      - met
    * - ``abort_mid_gather_cycles``
      - at most 4,096
-     - 88
+     - 79
      - met
    * - ``uc4_abort_gather_busy_cycles``
      - at most 4,096
-     - 86
+     - 158
      - met
 
-Every index list, completion and scratch region of these cases matched the model. In ``uc1_survey_resort_rate`` and ``uc2_long_keys_rate`` the assertion ``more W bursts than granted AW`` of ``rh_axi_wr_mux`` fires on 17 consecutive cycles before the first index write, which fails both cases. Both other jobs of ``uc4_abort_gather_busy`` completed after the aborted one and were exact. In ``abort_mid_pass`` the gather abort is taken with no other job in flight, so the mid-gather part of use case 4 rests on ``uc4_abort_gather_busy``.
+Every index list, completion and scratch region of these cases matched the model, and no design assertion fired. Both other jobs of ``uc4_abort_gather_busy`` completed after the aborted one and were exact. In ``abort_mid_pass`` the gather abort is taken with no other job in flight, so the mid-gather part of use case 4 rests on ``uc4_abort_gather_busy``.
 
 Known issues
 ------------

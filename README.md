@@ -55,9 +55,9 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 |---|---|---|---|
 | Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.89 | `measure` |
 | Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 0.20 | `measure` |
-| Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 751 | `measure` |
-| Use case 3: the same with the second job still generating runs | at most 256 | 9,402 (3,503 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 174 mid-pass, 86 mid-gather | `measure` |
+| Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 28 | `measure` |
+| Use case 3: the same with the second job still generating runs | at most 256 | 8,651 (3,359 in a second case) | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 189 mid-pass, 158 mid-gather | `measure` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.99 | `test-mtree` |
 | Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.994, 0.992 and 0.983; from the first key 0.869, 0.865 and 0.854 | `test-rungen` |
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
@@ -77,7 +77,8 @@ Both builds pass `make lint` and `make elab`. Every top-level case gives exact o
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
 - Use case 2 is missed (0.20 against 1.0 records per cycle). A merge node settles one step per tiebreak reply, and an engine serves one request at a time. Ranking the next block in the same request, pipelined engines and a suffix store per node are not built. The unit test `mtree_f8l4_rate_tied` shows the same (0.20).
-- Use case 3 is missed (751 idle write cycles with the second job's runs ready, 3,503 and 9,402 with its runs still being generated). The cause of the gap with runs ready is not yet found.
+- Use case 3 is missed while the second job is still generating runs when the first job's output ends (3,359 and 8,651 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. With the second job's runs ready the figure is 28.
+- The multiplexers hold a client's first request under a new slot until all earlier bursts of that client are answered. `rh_fetch` has one AR register, so at a changeover the first job's later reads queue behind the second job's first read, and every change of slot on the fetch client costs a read round trip. In `uc3_changeover_ready` the first job's output ended 4,812 cycles later than before the hold was added. `rh_fetch` and `rh_write` no longer need the hold, because a leaf never has bursts of two slots in flight and the writer counts write responses by tag.
 - Run generation reaches 0.994 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.869 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, about 24 cycles per run in all. More than one record per cycle would need stages that retire two records per cycle.
 - Timing and layout have not been run to completion: `make synth` had not finished the small build when this landed, so no slack, cell count or layout figure exists. Likely long paths, not yet timed: the tree node's select loop with its LANES x LANES tie check, the 177-bit half compares in the run generation sort network, the fetch read-data decode, `rh_check`'s 352-bit compares.
 - The merge node proof is bounded (depth 9 for nothing lost or duplicated, 10 for order), which covers one short group. Longer traffic is covered by the same properties in Verilator.
