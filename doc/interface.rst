@@ -105,7 +105,9 @@ Client 0 issues only descriptor reads and completion writes. Every request of cl
 
 The memory system must return RID and BID equal to the ARID and AWID of the burst, as AXI4 requires. The block routes every response by its client and tag fields and ignores the slot field. Responses with different IDs may return in any order. Beats of one ID must return in request order. Read data of different IDs may be interleaved beat by beat, as AXI4 allows, and every read client takes interleaved data.
 
-At any time, the bursts of one client that are outstanding on one channel pair (AR and R, or AW, W and B) all carry the same slot. A request of a client under a new slot is issued only after every earlier burst of that client has been answered, with its last R beat or its B, or locally after a window fault. This keeps the responses of one client and tag in request order, although their IDs differ in the slot field.
+At any time, the outstanding bursts of one client and tag carry one slot. A read burst is outstanding from its AR to its last R beat, and a write burst from its AW to its B. Because of this rule, the responses of one client and tag keep their request order, although the slot field is part of the ID.
+
+Fetch and the writer never open one tag under two slots, so they can start bursts of a new job while older bursts are outstanding. Every other client is held at a slot change. A request of a held client under a new slot is issued only after every earlier burst of that client has been answered, with its last R beat, its B or a local answer after a window fault. The held clients are the host, extract and gather on reads and the host, run generation and gather on writes.
 
 Registers
 ---------

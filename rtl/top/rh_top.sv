@@ -554,11 +554,12 @@ module rh_top
       .quiet_slot_o   (quiet_slot[QuietGather])
   );
 
+  // rh_fetch and rh_write never have one tag open under two slots, so they change slot freely
   rh_axi_rd_mux #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t),
-      .SlotHold (4'b1111)
+      .SlotHold (~(4'b0001 << RdClientFetch))
   ) u_rd_mux (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -581,7 +582,7 @@ module rh_top
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t),
-      .SlotHold (4'b1111)
+      .SlotHold (~(4'b0001 << WrClientWrite))
   ) u_wr_mux (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),

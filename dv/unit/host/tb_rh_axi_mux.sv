@@ -17,6 +17,9 @@ module tb_rh_axi_mux
   localparam longint HalfSize = WindowSize / 2;
   localparam longint EdgeArea = 64'h1000;
   localparam logic [31:0] Marker = 32'hDEAD_BEEF;
+  // as shipped, fetch and the writer change slot without waiting
+  localparam logic [3:0] RdHold = ~(4'b0001 << RdClientFetch);
+  localparam logic [3:0] WrHold = ~(4'b0001 << WrClientWrite);
 
   `RH_AXI_TYPEDEF(axi, RhAddrW, RhAxiIdW, BeatBits)
 
@@ -88,7 +91,8 @@ module tb_rh_axi_mux
   rh_axi_rd_mux #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
+      .axi_rsp_t(axi_rsp_t),
+      .SlotHold (RdHold)
   ) i_rd_mux (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -110,7 +114,8 @@ module tb_rh_axi_mux
   rh_axi_wr_mux #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
+      .axi_rsp_t(axi_rsp_t),
+      .SlotHold (WrHold)
   ) i_wr_mux (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -138,15 +143,15 @@ module tb_rh_axi_mux
   logic       [7:0] mem           [longint];
   burst_c           rd_pending    [Clients] [        $];
   burst_c           wr_pending    [Clients] [        $];
-  burst_c           rd_expect     [Clients] [       64] [$];
-  burst_c           wr_expect     [Clients] [       64] [$];
+  burst_c           rd_expect     [Clients] [       64] [ $];
+  burst_c           wr_expect     [Clients] [       64] [ $];
   burst_c           rd_port       [Clients] [        $];
   burst_c           wr_port       [Clients] [        $];
   burst_c           wr_data_q     [Clients] [        $];
   int               wr_beat       [Clients];
   int               rd_beat       [Clients] [       64];
-  int               fault_expect  [      2] [  RhSlots] [6];
-  int               fault_seen    [      2] [  RhSlots] [6];
+  int               fault_expect  [      2] [  RhSlots] [ 6];
+  int               fault_seen    [      2] [  RhSlots] [ 6];
   longint           bump          [RhSlots] [RhWindows];
   longint           phase_base;
   int               rd_budget     [Clients];
@@ -158,6 +163,9 @@ module tb_rh_axi_mux
   int               port_open     [      2] [  Clients];
   int               port_slot     [      2] [  Clients];
   int               slot_changes;
+  int               slot_overlaps;
+  int               tag_open      [      2] [  Clients] [64];
+  int               tag_slot      [      2] [  Clients] [64];
 
   // memory model state
   mem_burst_c       mem_rd        [      $];
@@ -212,11 +220,22 @@ module tb_rh_axi_mux
     return 1'b0;
   endfunction
 
+  function automatic bit held(bit write, int client);
+    return write ? WrHold[client] : RdHold[client];
+  endfunction
+
   // a client stays on one slot for a while, as a unit does for one job
   function automatic int pick_slot(bit write, int client);
     if (client == 0) return 0;
-    if ($urandom_range(0, 7) == 0) slot_now[write][client] = $urandom_range(0, RhSlots - 1);
+    if ($urandom_range(0, held(write, client) ? 7 : 2) == 0)
+      slot_now[write][client] = $urandom_range(0, RhSlots - 1);
     return slot_now[write][client];
+  endfunction
+
+  // a client that is not held keeps each tag to one slot, as fetch and the writer do
+  function automatic int pick_tag(bit write, int client, int slot);
+    if (held(write, client)) return $urandom_range(0, 3);
+    return slot * 4 + $urandom_range(0, 3);
   endfunction
 
   // AXI ID fields as the interface specification lays them out
@@ -228,11 +247,29 @@ module tb_rh_axi_mux
     return id >> (RhTagW + RhClientW);
   endfunction
 
-  // the bursts of one client open at the port all carry one slot
+  // the bursts of one client and tag open at the port carry one slot, and so do all bursts
+  // of a held client
   function automatic void port_issue(bit write, int id);
     int c;
+    int t;
     c = id_client(id);
-    if (port_open[write][c] != 0 && port_slot[write][c] != id_slot(id))
+    t = id & 63;
+    if (tag_open[write][c][t] != 0 && tag_slot[write][c][t] != id_slot(id))
+      fail($sformatf(
+           "%s client %0d tag %0d sent slot %0d while slot %0d bursts are open",
+           write ? "AW" : "AR",
+           c,
+           t,
+           id_slot(
+               id
+           ),
+           tag_slot[write][c][t]
+           ));
+    tag_open[write][c][t]++;
+    tag_slot[write][c][t] = id_slot(id);
+    if (!held(write, c) && port_open[write][c] != 0 && port_slot[write][c] != id_slot(id))
+      slot_overlaps++;
+    if (held(write, c) && port_open[write][c] != 0 && port_slot[write][c] != id_slot(id))
       fail($sformatf(
            "%s client %0d sent slot %0d while slot %0d bursts are open",
            write ? "AW" : "AR",
@@ -242,7 +279,8 @@ module tb_rh_axi_mux
            ),
            port_slot[write][c]
            ));
-    if (port_open[write][c] == 0 && port_slot[write][c] != id_slot(id)) slot_changes++;
+    if (held(write, c) && port_open[write][c] == 0 && port_slot[write][c] != id_slot(id))
+      slot_changes++;
     port_open[write][c]++;
     port_slot[write][c] = id_slot(id);
   endfunction
@@ -301,7 +339,7 @@ module tb_rh_axi_mux
     b        = new();
     b.client = client;
     b.slot   = pick_slot(1'b0, client);
-    b.tag    = $urandom_range(0, 3);
+    b.tag    = pick_tag(1'b0, client, b.slot);
     b.len    = $urandom_range(0, MaxBeats - 1);
     w        = $urandom_range(0, RhWindows - 1);
     base     = longint'(windows[b.slot][w].base);
@@ -330,7 +368,7 @@ module tb_rh_axi_mux
     b        = new();
     b.client = client;
     b.slot   = pick_slot(1'b1, client);
-    b.tag    = $urandom_range(0, 3);
+    b.tag    = pick_tag(1'b1, client, b.slot);
     b.len    = $urandom_range(0, MaxBeats - 1);
     w        = $urandom_range(0, RhWindows - 1);
     base     = longint'(windows[b.slot][w].base);
@@ -415,6 +453,10 @@ module tb_rh_axi_mux
       for (int c = 0; c < Clients; c++) begin
         port_open[d][c] = 0;
         port_slot[d][c] = 0;
+        for (int t = 0; t < 64; t++) begin
+          tag_open[d][c][t] = 0;
+          tag_slot[d][c][t] = 0;
+        end
       end
   endtask
 
@@ -655,6 +697,7 @@ module tb_rh_axi_mux
           if (last) begin
             mem_rd.delete(i);
             port_open[0][id_client(m.id)]--;
+            tag_open[0][id_client(m.id)][m.id&63]--;
           end else begin
             m.beat++;
           end
@@ -757,6 +800,7 @@ module tb_rh_axi_mux
           id   = RhAxiIdW'(mem_wr[i].id);
           resp = mem_wr[i].resp;
           port_open[1][id_client(mem_wr[i].id)]--;
+          tag_open[1][id_client(mem_wr[i].id)][mem_wr[i].id&63]--;
           mem_wr.delete(i);
           wr_axi_rsp.b_valid <= 1'b1;
           wr_axi_rsp.b.id    <= id;
@@ -872,6 +916,7 @@ module tb_rh_axi_mux
     rd_done_count = 0;
     wr_done_count = 0;
     slot_changes  = 0;
+    slot_overlaps = 0;
     for (int d = 0; d < 2; d++) for (int c = 0; c < Clients; c++) slot_now[d][c] = 0;
     clear_state();
     set_windows(64'h1_0000_0000);
@@ -972,6 +1017,7 @@ module tb_rh_axi_mux
       first_read.bad    = bad_page(first_read.addr);
       first_write       = make_write(2, 1'b0);
       first_write.slot  = 0;
+      first_write.tag   = pick_tag(1'b1, 2, 0);
       first_write.addr  = longint'(windows[0][2].base) + HalfSize - RhMaxBurstBytes;
       first_write.allow = model_allow(1'b1, 2, 0, first_write.addr, first_write.len);
       first_write.bad   = bad_page(first_write.addr);
@@ -1007,9 +1053,12 @@ module tb_rh_axi_mux
 
     if (!rd_idle || !wr_idle) fail("muxes not idle at the end");
     if (slot_changes < 20) fail($sformatf("only %0d slot changes at the port", slot_changes));
+    if (slot_overlaps < 10)
+      fail($sformatf("only %0d slot changes of unheld clients with bursts open", slot_overlaps));
     if (errors == 0 && checks > 100) begin
-      $display("PASS tb_rh_axi_mux lanes %0d: %0d checks, %0d slot changes at the port", Lanes,
-               checks, slot_changes);
+      $display(
+          "PASS tb_rh_axi_mux lanes %0d: %0d checks, %0d held and %0d open slot changes at the port",
+          Lanes, checks, slot_changes, slot_overlaps);
     end else begin
       $display("FAIL tb_rh_axi_mux lanes %0d: %0d errors, %0d checks", Lanes, errors, checks);
     end
