@@ -58,11 +58,13 @@ The testbench knows the windows of every job it submitted, computed by the refer
    * - Slot
      - A request of a bound slot lies inside a window of the slot's job. Host requests carry slot 0.
    * - Slot order
-     - A client issues a burst under one slot only while none of its bursts under another slot is outstanding on the same channel pair. A burst is outstanding from its AR until its last R beat, or from its AW until its B. Every R last beat and B answers an outstanding burst of its ID.
+     - A client issues a burst under one slot only while none of its bursts with the same tag under another slot is outstanding on the same channel pair. A burst is outstanding from its AR until its last R beat, or from its AW until its B. Every R last beat and B answers an outstanding burst of its ID.
    * - Write strobes
      - Every strobed byte lies inside the exact extent of a write window of a job in flight, or inside the exact completion ring area for client 0.
 
 The AXI ID carries the job's slot in bits 9:8 above the client and its tag. The monitor binds a slot to the job whose windows hold the slot's first request, and from then on checks every request of that slot against that job's windows alone. The binding ends when the job's completion entry is written, so a request of an aborted or failed job after its completion entry fails the check, because it either fits no job in flight or binds the slot to a job whose windows do not hold it. A request that fits windows of two jobs, a job bound to two slots and a host request with a nonzero slot are errors too. Cases place the jobs of one case apart by at least 4 KiB, so the first request of a slot names exactly one job.
+
+A copy of the monitor that took the slot of every write as the neighbouring slot failed ``slverr_write_index`` and ``multi_pass`` at the small build with VIOL_SLOT and VIOL_SLOT_WINDOW errors, so the slot checks do fire on a request under the wrong slot.
 
 Reference model and independent check
 -------------------------------------
@@ -151,15 +153,17 @@ Test plan
      - The reset procedure with the memory still running. After a job has completed, two jobs run and both descriptor rings are disabled, both jobs are aborted, their completions are awaited and STATUS is polled until the idle bit is set. The block is then reset alone. The memory must hold no transaction at that point. The registers must read their reset values, and a new job with gather must be exact.
    * - ``random_amber``, ``random_basalt``, ``random_cobalt``
      - Random multi-job cases at the small configuration, described below.
+   * - ``fetch_error_beside_three_pass``
+     - A batch drawn by an earlier version of the random case generator, kept at the small configuration with its memory settings: GLOBAL 0x400 (run cap 16, output check off), a DECERR on a run generation write, an SLVERR on a region 0 read by fetch, and two exact jobs, one of them in three passes.
 
 Random cases
 ~~~~~~~~~~~~
 
-A case with a ``random`` entry is drawn from its name and build by ``rh_case_gen.py``. It runs two or three batches of two to four jobs through both rings. Each job has a random schema of one to eight fields whose sizes add up to a key length drawn from 1 to MAX_KEY, with every size, type, byte order and direction and random offsets that may overlap. Field values are random, heavily tied, constant, equal but for the low byte, in sequence, or special integers and floats. Counts range from 0 through small counts that are not multiples of LANES up to a few thousand, trace lengths from 240 to 65,536 including odd ones, and run_log2 is 0 or 4 to 12. About a third of the jobs gather, when their traces take at most 300,000 bytes. Between batches the case waits until both rings are drained into slots and then may write GLOBAL with a new run cap, and sometimes with the output check disabled. The memory latency, the stall rate of each channel, reordering and the interleaving of read beats are drawn once per case.
+A case with a ``random`` entry is drawn from its name and build by ``rh_case_gen.py``. It runs two or three batches of two to four jobs through both rings. Each job has a random schema of one to eight fields whose sizes add up to a key length drawn from 1 to MAX_KEY, with every size, type, byte order and direction and random offsets that may overlap. Field values are random, heavily tied, constant, equal but for the low byte, in sequence, or special integers and floats. Counts range from 0 through small counts that are not multiples of LANES up to a few thousand, trace lengths from 240 to 65,536 including odd ones, and run_log2 is 0 or 4 to 12. About a third of the jobs gather, when their traces take at most 300,000 bytes. Between batches the case waits until both rings are drained into slots and then may write GLOBAL with a new run cap, and sometimes with the output check disabled. Read data of different IDs is always interleaved beat by beat, and the memory latency, the stall rate of each channel and reordering are drawn once per case.
 
 About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a header beat holding key bytes, an index-list write, a region 0 read or write, a trace read or a trace-output write) and must end with BUS_ERROR and the unit and response that the beat implies. About a quarter are aborted once they have made a drawn number of accesses to their scratch, header or trace-output window. Such a job must end with ABORTED within 4,096 cycles of the ABORT write, or exactly as the model predicts when its completion entry was written before the ABORT write ended. Every other job must match the model and lexsort, and every request is checked by the monitor.
 
-``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations.
+``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the small build its 13 cases took 20 minutes one at a time, the longest 251 seconds. At the default build its 10 cases took 28 minutes of one core, the longest 306 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -169,9 +173,13 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
      - Configurations
      - Result
    * - ``test-random``
-     - RANDOM_COUNT
-     - small, default
-     - RANDOM_RESULT
+     - 13
+     - small
+     - 13 passed
+   * - ``test-random``
+     - 10
+     - default
+     - 10 passed
 
 Configuration range
 ~~~~~~~~~~~~~~~~~~~
@@ -216,7 +224,27 @@ Configuration range
    * - ``range_bus_error``
      - SLVERR on an index-list write, DECERR on a run generation write and SLVERR on a header read, while a fourth job runs.
 
-RANGE_RESULTS
+The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) on the shared machine at a load of about 14, and the cases ran one at a time. ``test-range`` is not part of CI, because its three builds alone take about 41 minutes of one core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Build time
+     - Run time of the list
+     - Result
+   * - ``wide``
+     - 25.0 minutes (253 MB of C++)
+     - 19.1 minutes
+     - 6 passed
+   * - ``shortkey``
+     - 8.3 minutes
+     - 3.7 minutes
+     - 6 passed
+   * - ``narrow``
+     - 7.7 minutes
+     - 7.5 minutes
+     - 6 passed
 
 Unit testbenches
 ----------------
@@ -375,7 +403,7 @@ Known issues
 Build and run time
 ------------------
 
-The test builds are compiled with ``-O0`` (``TB_OPT``), because the generated model of the default configuration is about 80 MB of C++. On a shared machine with a load of about 18, the default build took 11.5 minutes and the small build 4 minutes, and ``survey_shot_order`` ran for about 250 seconds at the default configuration. The ``test-top`` list therefore runs well past five minutes at the default configuration.
+The test builds are compiled with ``-O0`` (``TB_OPT``), because the generated model of the default configuration is about 80 MB of C++. ``TOP_JOBS`` (cases run at once) and ``TB_BUILD_JOBS`` (compile jobs per build) default to a quarter of the cores reported by ``nproc``, and at least one, because CI runs several targets at once. ``.ci/run`` runs make with three quarters of the cores. On a shared machine with a load of about 18, the default build took 11.5 minutes and the small build 4 minutes, and ``survey_shot_order`` ran for about 250 seconds at the default configuration. The ``test-top`` list therefore runs well past five minutes at the default configuration.
 
 The measurement build splits the C++ into up to 24 groups and compiles them with 6 jobs. At ``-O1`` it took about three minutes. At ``-O2``, gcc ran for more than 25 minutes on one generated file without finishing, which is why ``-O1`` is the default. ``make measure`` then ran its seven cases in 81 seconds, two at a time. The longest, ``uc2_long_keys_rate`` (204,924 cycles), took 64 seconds with its generation and check, and ``uc1_survey_resort_rate`` (89,384 cycles) took 34 seconds.
 

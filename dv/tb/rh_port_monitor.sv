@@ -29,8 +29,8 @@ module rh_port_monitor
   aw_t aw_queue[$];
   w_t w_queue[$];
 
-  // outstanding bursts per direction, client and slot
-  int unsigned outstanding[2][4][4];
+  // outstanding bursts per direction, client and tag (bits 7:0 of the id), and slot
+  int unsigned outstanding[2][256][4];
 
   function automatic string kind_name(win_kind_e kind);
     case (kind)
@@ -217,30 +217,30 @@ module rh_port_monitor
     end
   endfunction
 
-  // the outstanding bursts of one client on one channel pair all carry one slot
+  // the outstanding bursts of one client and tag on one channel pair all carry one slot
   function automatic void issue(bit is_write, logic [IdW-1:0] id);
-    int client = int'(id[7:6]);
+    int source = int'(id[7:0]);
     int slot = IdW > 8 ? int'(id >> 8) : 0;
     for (int other = 0; other < 4; other++)
-    if (other != slot && outstanding[is_write][client][other] != 0)
+    if (other != slot && outstanding[is_write][source][other] != 0)
       env.violation("VIOL_SLOT_ORDER", $sformatf(
-                    "%s id=%03h issued while %0d bursts of client %0d in slot %0d are outstanding",
+                    "%s id=%03h issued while %0d bursts of client and tag %02h in slot %0d are outstanding",
                     is_write ? "AW" : "AR",
                     id,
-                    outstanding[is_write][client][other],
-                    client,
+                    outstanding[is_write][source][other],
+                    source,
                     other
                     ));
-    outstanding[is_write][client][slot]++;
+    outstanding[is_write][source][slot]++;
   endfunction
 
   function automatic void answer(bit is_write, logic [IdW-1:0] id);
-    int client = int'(id[7:6]);
+    int source = int'(id[7:0]);
     int slot = IdW > 8 ? int'(id >> 8) : 0;
-    if (outstanding[is_write][client][slot] == 0)
+    if (outstanding[is_write][source][slot] == 0)
       env.violation("VIOL_RESPONSE", $sformatf(
                     "%s id=%03h with no burst outstanding", is_write ? "B" : "R", id));
-    else outstanding[is_write][client][slot]--;
+    else outstanding[is_write][source][slot]--;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin

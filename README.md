@@ -62,6 +62,9 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Run generation, 4,096-record runs of 16-byte records at LANES 4 | 1.0 per cycle | 0.42 over one run, 0.73 over four runs | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
+| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13 cases | `test-random` |
+| The same, default build | every job exact or ended as specified | 10 of 10 cases | `test-random` |
+| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 16/8/8 and 64/2/16: 6 of 6 each; 64/8/40: 6 of 6 | `test-range` |
 | Line and branch coverage of the RTL, small build | 90 % | 93.5 % and 95.5 %, every cover bin but WINDOW_FAULT | `coverage` |
 | Mutants killed | 30 of 30, at most two waived | 23 of 30 on the first run; new checks then killed six of the seven survivors on copies, and M22 is waived with its reason | `mutants` |
 | Merge node proof (2 lanes, 4-bit keys): nothing lost or duplicated, order, end markers | proof | bounded, depth 9 and 10 | `formal` |
@@ -83,6 +86,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The merge node proof is bounded (depth 9 for nothing lost or duplicated, 10 for order), which covers one short group. Longer traffic is covered by the same properties in Verilator.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
 - `check_error_corrupt_scratch`: the job ends with CHECK_ERROR and the right detail, but the tree's order assertions fire on the corrupted runs, because they assume sorted runs in memory.
+- `fetch_error_beside_three_pass` (small build, found by a random case): after a fetch bus error ends one job, the merge node assertion that counts each group's records in and out fires while a three-pass job runs. Every completion, index list and scratch region matches the model.
 - Mutant M22 (a tiebreak engine leaving its drain state one cycle early) is waived as equivalent by argument, not by an eqy or mcy proof.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
 - No top-level case can provoke WINDOW_FAULT from the ports, so that cover bin is missed. The guard's rejection path is tested in `make test-host`.
