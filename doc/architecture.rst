@@ -88,12 +88,108 @@ A job then passes through three phases:
 
 Jobs overlap: while one job merges, the next one can run its front phase. The tree serves groups in the order ``rh_jobseq`` issues them. Commands and data tokens carry the slot, and each unit adopts a job's configuration when that job's first token reaches it. ``slot_key_len`` and ``slot_rec_code`` give the tree and the engines the settings of each live slot.
 
+Changeover
+~~~~~~~~~~
+
+No unit drains between the final pass of one job and the final pass of the next. ``rh_jobseq`` loads the next job's check command into its command register and sends that job's group commands at once. It does not wait for ``rh_check`` to take the check command, which happens only when ``rh_check`` has finished the previous job. A leaf starts the next job's run as soon as the previous job's run has issued its last burst, so the new records are already in the stream buffers when the previous job's end markers pass. A merge node forwards an end marker once both of its inputs hold one, and the next job's records follow directly. ``rh_write`` opens the new index list with a one-beat burst and does not wait for the previous job's write responses.
+
+The check command register holds one command. A third final pass therefore waits until ``rh_check`` has taken the second job's check command, that is until the first job's output has been checked.
+
 Run generation
 --------------
 
-``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). A pipelined 16-record odd-even merge sort network takes ``lanes`` records per cycle and closes a partial last group with pads that never reach memory. The sorted 16-record blocks then pass through three stages of four-way merging: a premerge into 64-record blocks, and two block-merge stages into 256 and 1,024-record blocks, each stage with its own ping-pong RAMs. The last four-way pass runs out of one of the two 64 KiB halves and streams to the write client while the next run fills the other half.
+``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). A pipelined 16-record odd-even merge sort network takes ``lanes`` records per cycle and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
 
-Every four-way merge is a tree of three two-input merge nodes. A node precomputes, one cycle ahead, the 64-bit-slice greater and equal flags of the pairs that can be current in the next cycle, so its loop holds only the combine of those flags, the pop decision and the window shift. A 353-bit key compare therefore never sits in a one-cycle loop.
+Each group from the sort network is one 16-record block. Three group registers take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 20 cycles in the network and only 16 in the cut.
+
+Runs in flight carry a 3-bit tag into a table of eight entries, which holds the slot, the record size, the run address and the job-last flag. The front takes an entry with the first group of a run and stalls while none is free. The entry is released when the run's last record reaches the half fill, which latches the slot, size, address and job-last flag into the half when it claims it. The drain and the run writer use that copy, so a released tag can be reused at once.
+
+Merge cascade
+~~~~~~~~~~~~~
+
+Stage ``k`` (0 to 4) merges pairs of consecutive blocks of one run. It has two stores, A and B, each of 256 x 2^k bytes, granule-packed like the halves and used as circular buffers with one write and one read per cycle. The first block of a pair is written to A and the second to B, and a run with an odd number of blocks ends with a lone block in A. A reader per store reads a record as soon as it is written and its side of the pair merger has room, so the second block is merged while it streams in. The pair merger compares the two heads and emits the smaller, and its output forms one block of the next stage.
+
+A stage merges only when its blocks fit its stores. Stage ``k`` merges records of size code ``c`` (0, 1, 2 for 16, 32, 48 bytes) when ``k`` >= ``c``. In the other stages every block is a lone pair, and the stage passes it through store A as a queue. A full run therefore reaches the half as eight blocks at every record size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Run
+     - Merging stages
+     - Block into the half
+     - Largest block in a store
+   * - 16 bytes
+     - 4,096
+     - 0 to 4
+     - 512 records, 8 KiB
+     - 4 KiB in stage 4 (4 KiB store)
+   * - 32 bytes
+     - 2,048
+     - 1 to 4
+     - 256 records, 8 KiB
+     - 4 KiB in stage 4 (4 KiB store)
+   * - 48 bytes
+     - 1,024
+     - 2 to 4
+     - 128 records, 6 KiB
+     - 3 KiB in stage 4 (4 KiB store), 768 bytes in stage 2 (1 KiB store)
+
+A store holds at most four blocks. Each block has a queue entry with its tag and, once its last record is written, its end pointer, so the reader marks the record that ends the block. A pair queue of four entries holds each pair's tag, whether it is lone and whether it ends the run. The writer adds a pair when the first block starts. A pair becomes lone when its first block ends its run, or at once in a stage that does not merge that size. The merger waits with a record of A until B has a head or the pair is known to be lone, so a lone block never meets a block of the next run.
+
+The pair merger keeps a window of four records per side and, like the merge nodes of the tree, compares 64-bit slices one cycle ahead for the pairs of heads that can be current in the next cycle (both heads, A's second against B's head, A's head against B's second). A record that arrives at a side left empty is compared with the other head as it arrives, straight from the store's read data, so a side that holds a single record still pops every cycle. The drain's merge nodes do the same. The loop holds only the combine of those flags, the pop and the window shift. Once one side has given its last record of the pair, the other side pops without a compare. The flags for the next pair are the ones already computed, because the side that finished first already shows the next pair's head. No cycle is spent between pairs or between runs.
+
+Halves and the drain
+~~~~~~~~~~~~~~~~~~~~
+
+A half is claimed by the first record of a run that leaves the cascade, provided it is free, and that record is written in the same cycle. The fill writes the run's records in order and notes where each of its blocks starts. When the run's last record is written the half is full. Eight leaves read their blocks through the half's read port, one record per cycle in round robin among leaves with room in their four-entry queues. A leaf whose block is exhausted queues its end marker without a read, so an empty leaf costs no read cycle. A tree of seven merge nodes (two four-way trees and a root) delivers the run to the run writer.
+
+The half is free again as soon as every leaf has queued its end marker, and in the same cycle the leaves can start on the older full half. The records still in the queues and the tree carry their run's copy of the half's settings, so the root is at most one run behind the leaves and the end marker and the next run's first reads overlap the previous run's last records.
+
+Records of a killed job are dropped where they stand: at the half fill, in the drain, whose leaves queue their end markers at once and whose root discards the run, and in the run writer. The half fill frees a half that the run was filling or that holds it full and waiting. A half that the leaves are reading is freed only by the leaves, and the leaves never start on a half whose slot is being killed in that cycle. Inside the cascade the records flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. A group still being assembled is dropped. If the front has already sent a group of the run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held once its table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
+
+Run generation budget
+~~~~~~~~~~~~~~~~~~~~~
+
+The figures are for ``lanes`` 4 and a full run. Each stage after the sort network takes one record per cycle, so a run occupies every stage for as many cycles as it has records, plus the latency given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles per 4,096-record run (16 bytes)
+     - Latency before its first record
+     - Comparators (353-bit at ``max_key`` 40)
+   * - sort network
+     - 1,024 at four records per cycle
+     - 20 cycles
+     - 63, each split into two 177-bit halves over two cycles
+   * - group cut
+     - 4,096
+     - 1 cycle
+     - none
+   * - cascade stage ``k``
+     - 4,096
+     - the first block of a pair (16 x 2^k records at 16 bytes) and about 5 cycles
+     - 5 per stage (three window pairs, two arriving records), 25 in all, in 64-bit slices
+   * - half fill
+     - 4,096
+     - none
+     - none
+   * - drain
+     - 4,096 and the root's end marker
+     - after the whole run is in the half
+     - 35 in seven nodes, in 64-bit slices
+   * - run writer
+     - 4,096 (1,024 beats, 64 bursts)
+     - one 1 KiB burst
+     - none
+
+The fill of run ``r`` + 1 overlaps the drain of run ``r``. A half changes hands twice per run (drain to fill and fill to drain), and each handover costs a cycle or two, so a run completes every 4,096 cycles plus those handovers and any bubble of the cascade or the drain, just under one record per cycle. Reaching one record per cycle or more would need stages that retire two records per cycle in the cascade, the half ports and the drain. The cascade holds about 500 records before the first reaches a half, and the first fill is not overlapped, so from the first key to the last write of ``N`` runs the rate is at most ``N`` / (``N`` + 1), 0.87 for eight runs of 16-byte records. At 32 and 48 bytes a run has 2,048 and 1,024 records and the same bounds hold, above the 0.80 records per cycle that extraction delivers at a 240-byte header stride. ``make test-rungen`` prints, for each record size, the rate over eight runs from the first key and the steady-state rate between the first and the last run completion, and checks the steady-state rate. It also measures runs of 16 and 32 records of 32 and 48 bytes, where the handovers recur every few dozen cycles.
+
+The stores take 15.5 KiB of RAM beside the halves. Records are also held in registers, at 353 bits each at ``max_key`` 40: three groups of 16 (16,944 bits), the cascade windows and output registers (45 records, 15,930 bits), and the drain's leaf queues, windows and output registers (95 records, 33,630 bits), about 8.1 KiB in all. None of them is inferred as a memory above 4,096 bits.
+
+Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 
 Merge phase
 -----------
@@ -104,9 +200,7 @@ The refill scheduler picks, among leaves with data left and room for a burst, th
 
 Each merge node keeps a window of the next ``lanes`` records of each input. Its one-cycle select compares window A's record i with window B's record ``lanes`` - 1 - i, counts the records that A contributes (k), and advances A by k and B by ``lanes`` - k. Both windows then enter a ``lanes`` + ``lanes`` odd-even merge network that is pipelined outside the loop, and the lower ``lanes`` records go up to the parent's input FIFO.
 
-A node checks every pair of records across its two windows for a prefix tie. When one exists and the key is longer than 8 bytes, the node holds its step and asks a tiebreak engine to rank all real records of both windows. The step that follows uses the ranks in every comparison. Records from the same input that tie on their prefix are never reordered, because the node orders them by window position. A request covers only the two windows, so a waiting node holds fewer than ``lanes`` records on a starved input. This keeps the stream-buffer bound below.
-
-``rh_tiebreak`` has four engines. Requests from higher tree levels win. An engine reads each record's suffix from the stream buffer through the banked row port and returns the rank of every record in the total order.
+When the key is longer than 8 bytes and prefixes tie, the node settles its order through ``rh_tiebreak`` as described under Tie path below.
 
 ``rh_write`` reads the whole record of each real root record through the banked port, joins it, frees its buffer entries in run order with slot and sequence, and packs records (intermediate pass) or 4-byte indexes (final pass) into bursts. It raises AWVALID only with the whole burst buffered, keeps up to 16 bursts outstanding, and opens each group with a short burst.
 
@@ -115,10 +209,188 @@ Banked row port
 
 Each stream buffer is split by row parity into two sub-banks, each serving one row read per cycle. ``rh_write`` owns the lowest-numbered ports and always wins, so write progress never depends on the engines. Every port that asks for the same row in the same cycle is granted with the winner. Read data appears two cycles after the grant.
 
+Tie path
+~~~~~~~~
+
+A node settles prefix ties by requests to ``rh_tiebreak``. A request carries the handles (run id and sequence) of up to ``w`` = 3 x ``lanes`` records of each input, taken in input order from the first record whose order is not yet settled, and whatever records are present up to that cap. The engine reads each record's key from its stream buffer, compares every A record with every B record, and returns the position of each record in the merged order of the request, together with the number of records of each input that are settled. Because each input is already in order, the merged order of A[0..NA-1] and B[0..NB-1] fixes the first m outputs of the true merge, where m is the number of records that come before both last records (an input that ends inside the request counts as having no last record). The node then takes every step that lies inside the settled records, and it sends its next request as soon as the reply arrives, so its steps overlap the next round trip.
+
+Node side
+^^^^^^^^^
+
+Each input keeps a staging of 2 x ``w`` + ``lanes`` - 1 records behind its input FIFO: fewer than ``lanes`` settled records left from an earlier reply, ``w`` settled by the last reply and ``w`` for the next request. The staging, the windows, the unsettled counts, the request items and the cross-tie check only ever hold records of the current group, because the staging takes no block past the input's end marker until the group closes. Settled records always form the head of each staging (``settled_a`` and ``settled_b`` records). Only settled records carry a rank, which is their position in the node's own count of settled records, kept modulo the next power of two above 2 x the staging size. A reply gives the items it settles the ranks ``next`` + position, and ``next`` advances by m. Items that the reply leaves unsettled take no rank. The select and the network compare the rank minus ``consumed`` (the count of settled records that have left the node), which is small and never wraps.
+
+The compare key of a record in the select and the network is, from the top: beyond the held records, pad, not settled, then for a settled record its relative rank and for any other record its prefix followed by the run id (keys of at most 8 bytes only), then input and window position. Settled records come before every record that is not settled, because a request settles a prefix of the true merge of everything the node still holds, and this holds in the key even for runs that are out of order in memory, so a step never takes a record of an outstanding request. Unsettled records of one input keep their order by window position, so each window stays sorted by the key.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Condition
+   * - step
+     - Both windows full or ended, room above, and either ``settled_a`` + ``settled_b`` >= ``lanes``, or no request outstanding or raised in this cycle and no cross pair of unsettled real records in the two windows with equal prefixes on a long key.
+   * - request
+     - Key longer than 8 bytes, no request outstanding, both windows full or ended, at least one unsettled real record on each input, a cross prefix tie among the unsettled records of the windows or a tie seen by the engine in the previous request, and on each input either the input ended inside the request, ``w`` unsettled records present, or fewer than ``lanes`` settled records in the node. Its items are the records after the settled ones, which a step in the same cycle cannot take.
+   * - apply a reply
+     - The reply must carry the node's slot and the tag of its outstanding request. The ``settled_a`` items of A take ranks at staging positions from the current ``settled_a`` onwards, and likewise for B. Steps taken while a request is outstanding consume only settled records, so the request's first record is still at the settled count when the reply arrives.
+
+A node never waits for more records than its two windows. With both windows full, every reply settles at least one record, and a request with ``lanes`` unsettled records on each input settles at least ``lanes``, so a node whose windows are full always steps within a bounded number of round trips.
+
+Requests and replies
+^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``node``
+     - 7
+     - Heap index of the requesting node.
+   * - ``slot``, ``key_len``, ``rec_code``
+     - 2, 6, 2
+     - Job slot of the node's group, its key length and record size.
+   * - ``a_ended``, ``b_ended``
+     - 1 each
+     - The input's last real record of the group is inside the request.
+   * - ``tag``
+     - 1
+     - Toggles with every request of the node, returned in the reply.
+   * - items
+     - 2 x ``w`` x 16
+     - Valid, run id and sequence, A items first. Valid items form a prefix of each half.
+   * - reply ``rank``
+     - 2 x ``w`` x 6
+     - Position of each valid item in the merged order of the request.
+   * - reply ``settled_a``, ``settled_b``
+     - 6 each
+     - Settled items of each half (a prefix of each half).
+   * - reply ``tied``
+     - 1
+     - Some cross pair of the request had equal prefixes.
+   * - reply ``node``, ``slot``, ``tag``
+     - 7, 2, 1
+     - Copied from the request.
+
+A and B never hold records of the same run, so a cross pair that ties on all key bytes is ordered by run id. The sequence orders records of one run, which only meet inside one input.
+
+Engines
+^^^^^^^
+
+``rh_tiebreak`` has four engines. Each engine has one compare array and two request contexts, so it accepts a request while its other context is reading or comparing. At most one request is accepted per cycle, from the highest tree level that asks, round robin inside a level. It goes to a context of an idle engine if there is one, otherwise to any free context. An array finishes the context it is comparing before it starts the other one, with the context of the higher level first. A request of a slot killed in the same cycle is not accepted.
+
+A context reads the rows that hold bytes 0 to ``key_len`` - 1 of each item (one or two rows per record). The 12 engine row ports (``RhEnginePorts`` = 3 per engine) are shared by all contexts. At the default a context has 12 pairs, one on each port. Items 2j and 2j + 1 of a context form a pair that always uses one port, the port (j + c x ``w``) mod 12 for context c, so every key byte has one source port and no crossbar is needed. When both items of a pair sit in the same row, one read serves both. Each port serves, every cycle, the pending read of the context whose node is at the highest level. Each port has two aligners that rotate the arriving row to the start of the pair's two records, and each item stores its key bytes (5 words at ``max_key`` 40) as they arrive.
+
+Once all keys of a context are in, the engine's array compares them word-serially, 8 bytes per cycle, most significant word first, over ceil(``key_len`` / 8) cycles. The array holds ``w`` x ``w`` (144) cross comparators of 64 bits with a decided and a less flag per pair. Bytes past ``key_len`` are masked. In the next cycle the co-rank of A[i] (the B items before it) is the count of zeros in row i of the less matrix, and likewise for B. A[i] is at position i plus its co-rank. The settled counts follow from the last items of both halves and the two ended flags. The reply is registered and goes to every node on the engine's reply port.
+
+Kill and changes of job
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A kill marks the slot's contexts. Their granted reads still arrive and are dropped, they send no reply, and the context is freed once no read is in flight. A kill in the cycle in which a context's reply register would load blocks the load, and a reply register that is already loaded is not driven in the cycle of a kill of its slot. ``rh_quiet_track`` reports quiet for the slot once no context holds it. A node clears its settled counts, ranks and outstanding request when its group dies, and ignores replies while it has no request outstanding. A node applies a reply only when it has a request outstanding and the reply's slot and tag match it, so a reply of an older request can never land in a later group. Every request carries its own key length and record size, and never spans an end marker, so groups of different jobs and key lengths can be tied in the tree at the same time.
+
+Row ports and rh_write
+^^^^^^^^^^^^^^^^^^^^^^
+
+``rh_write`` holds the lowest-numbered ports, so the engines never refuse it a bank. A write port can only lose to a lower write port on the same sub-bank with another row. Since the lowest pending write port is granted every cycle, a write port is refused for at most 2 x ``lanes`` - 1 consecutive cycles. An engine read refused by a bank is retried in the next cycle, and ``rh_write`` stops reading once the root FIFO is empty, so every engine read is granted.
+
+Budget at use case 2
+^^^^^^^^^^^^^^^^^^^^
+
+The budget is worked at the default (``lanes`` 4, ``w`` 12, 24 items) with 24-byte keys (3 words), 32-byte records (two per 64-byte row), five levels, and a root rate of 1.25 records per cycle. With random suffixes each next record of the merge comes from A or B with equal chance, and a full request settles records until one input reaches its last item. The expected settled count is the sum over x = 0 to ``w`` - 1 of 2 C(``w`` - 1 + x, x) 2^-(``w`` + x) (``w`` + x), which is 20.1 for ``w`` = 12 (12.9 for ``w`` = 8, which does not close). A request is never smaller than ``w`` settled records when both inputs hold ``w`` unsettled records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Runs per input
+     - Requests per cycle
+     - Row reads per request
+     - Row reads per cycle
+   * - 0 (root)
+     - 16
+     - 0.062
+     - 23.6
+     - 1.47
+   * - 1
+     - 8
+     - 0.062
+     - 23.3
+     - 1.45
+   * - 2
+     - 4
+     - 0.062
+     - 22.5
+     - 1.40
+   * - 3
+     - 2
+     - 0.062
+     - 21.0
+     - 1.31
+   * - 4
+     - 1
+     - 0.062
+     - 18.0
+     - 1.12
+   * - total
+     -
+     - 0.31
+     -
+     - 6.8
+
+Each level moves 1.25 records per cycle, so it sends 1.25 / 20.1 requests per cycle if its requests are full. Nodes below the root are held back by room above, so they hold ``lanes`` settled records most of the time and, by the request rule, wait for ``w`` unsettled records per input. Every request reads all 24 items, including the about 4 records that the previous request left unsettled, and a pair shares one read when its two records are adjacent in one run and in one row. The 6.8 reads per cycle load the 12 engine ports to 57 %. Requests that are not full raise the request rate and lower the reads per request, and the tied rate tests in ``make test-mtree`` and use case 2 in ``make measure`` measure the result. ``rh_write`` adds 1.25 reads per cycle on its own ports, and the 64 sub-banks see about 0.13 reads per cycle each.
+
+The root round trip, with the root first on every port and an idle engine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - Request valid at the root, accepted into a context.
+   * - 1, 2
+     - Row reads for the 12 pairs, at most two per port.
+   * - 3, 4
+     - Rows arrive and are aligned into the key store.
+   * - 5 to 7
+     - Word compares (prefix and two suffix words).
+   * - 8
+     - Co-ranks, positions and settled counts into the reply register.
+   * - 9
+     - Reply at the root, ranks applied.
+   * - 10
+     - Next request valid.
+
+So the root settles 20.1 records per 10-cycle round trip, 2.0 records per cycle. ``make measure`` gives 1.63 records per cycle for use case 2 over the whole final pass, including its start and end, and 1.09 with 40-byte keys. Two sub-bank conflicts among the root's reads, a write-port conflict or an engine whose array is busy each add a cycle, and at 12 cycles the root still gives 1.68 records per cycle against 1.25 needed. About three contexts are busy on average (0.31 requests per cycle for 10 cycles each) out of eight, and the arrays compare for 3 cycles per request. With 40-byte keys the compare takes 5 cycles and half of the 48-byte records span two rows, so the root round trip is 12 to 14 cycles.
+
+Comparators and storage at the default:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - cross comparators
+     - 4 arrays x 144 pairs x 64 bits, with a 6-bit run id compare per pair
+   * - engine contexts
+     - 8 x 24 items x (40 key bytes, handle and read flags), about 65 kbit
+   * - reply registers
+     - 4 x 167 bits
+   * - request register per node
+     - 24 items x 16 bits and the header, about 0.4 kbit
+   * - node input FIFOs
+     - 2 x 6 blocks of 323 bits, 3.9 kbit per node
+   * - node staging
+     - 2 x 27 records of 80 bits and a 7-bit rank state, 4.7 kbit per node
+   * - all 31 nodes
+     - about 280 kbit
+
+The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The staging of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
+
 Stream-buffer bound
 ~~~~~~~~~~~~~~~~~~~
 
-In a stalled tree every node on the path from a starved run to the root waits on its input towards that run, so that input holds fewer than ``lanes`` records, and every pipeline on the path drains into the FIFO above it. The run's records in the tree are then fewer than levels x ``lanes`` plus the FIFO contents on the path. At ``fan_in`` 64, ``lanes`` 8 and 48-byte records this is 6 x 7 x 48 = 2,016 bytes plus one 128-byte beat, within 4 KiB.
+In a stalled tree every node on the path from a starved run to the root waits on its input towards that run, so that input holds fewer than ``lanes`` records, and every pipeline on the path drains into the FIFO above it. Ties do not change this, because a tied node requests with the records present and steps within a bounded number of replies once both windows are full. The run's records in the tree are then fewer than levels x ``lanes`` plus the FIFO contents on the path. At ``fan_in`` 64, ``lanes`` 8 and 48-byte records this is 6 x 7 x 48 = 2,016 bytes plus one 128-byte beat, within 4 KiB.
 
 Memory traffic
 --------------
@@ -149,7 +421,7 @@ Budgets
      - the read bus carries four 16-byte records per beat, so it must be 90 % busy; 12.8 KB in flight is 13 of the 32 bursts
    * - use case 2
      - 1.0 record per cycle with every prefix tied
-     - every step of every node needs one tiebreak request
+     - requests settle up to three blocks per input and overlap the node's steps, 1.68 to 2.0 records per cycle at the root by the tie path budget
    * - use case 3
      - at most 256 idle write cycles between jobs
      - the next job's runs are buffered behind the current job's end markers and the tree does not flush
@@ -169,9 +441,12 @@ Storage
    * - run generation halves
      - 2 x 64 KiB
      - one write, one read
-   * - run generation block-merge stages
-     - 110 KiB at ``max_key`` 40
+   * - run generation cascade stores
+     - 2 x (256 + 512 + 1,024 + 2,048 + 4,096) bytes, 15.5 KiB
      - one write, one read
+   * - run generation group registers, windows and leaf queues
+     - 188 records in registers, about 8.1 KiB at ``max_key`` 40
+     - registers
    * - stream buffers
      - ``fan_in`` x 4 KiB in two sub-banks each
      - one write, one read per sub-bank

@@ -9,6 +9,7 @@ rtl/common/rh_quiet_track.sv
 rtl/common/rh_ram_1r1w.sv
 rtl/common/rh_ram_1p.sv
 rtl/common/rh_axi_guard.sv
+rtl/common/rh_axi_grant.sv
 rtl/common/rh_axi_rd_mux.sv
 rtl/common/rh_axi_wr_mux.sv
 rtl/host/rh_host_regs.sv
@@ -32,9 +33,9 @@ rtl/rungen/rh_rungen_tree4.sv
 rtl/rungen/rh_rungen_sort16.sv
 rtl/rungen/rh_rungen_pack.sv
 rtl/rungen/rh_rungen_unpack.sv
-rtl/rungen/rh_rungen_premerge.sv
-rtl/rungen/rh_rungen_blockmerge.sv
-rtl/rungen/rh_rungen_half.sv
+rtl/rungen/rh_rungen_store.sv
+rtl/rungen/rh_rungen_pair.sv
+rtl/rungen/rh_rungen_stage.sv
 rtl/rungen/rh_rungen_merge.sv
 rtl/rungen/rh_rungen_writer.sv
 rtl/rungen/rh_rungen.sv
@@ -48,6 +49,7 @@ rtl/mtree/rh_mtree_window.sv
 rtl/mtree/rh_mtree_node.sv
 rtl/mtree/rh_mtree.sv
 rtl/tiebreak/rh_tiebreak_arb.sv
+rtl/tiebreak/rh_tiebreak_context.sv
 rtl/tiebreak/rh_tiebreak_engine.sv
 rtl/tiebreak/rh_tiebreak.sv
 rtl/write/rh_write_pack.sv

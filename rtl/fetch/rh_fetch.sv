@@ -117,7 +117,8 @@ module rh_fetch
     logic [1:0]           resp;
   } group_t;
 
-  logic   [RhSlots-1:0] killed_q;
+  logic   [RhSlots-1:0] killed;
+  logic   [RhSlots-1:0] killing;
 
   // group table
   group_t [ Groups-1:0] group_q;
@@ -157,7 +158,7 @@ module rh_fetch
   logic          [    FanIn-1:0] desc_ready;
 
   assign cmd_ready_o = disp_state_q == DispIdle && !group_full;
-  assign disp_killed = killed_q[disp_cmd_q.slot];
+  assign disp_killed = killed[disp_cmd_q.slot];
 
   function automatic logic [BytesW-1:0] record_bytes(logic [RhCountW-1:0] count, logic [1:0] code);
     case (code)
@@ -304,7 +305,7 @@ module rh_fetch
         .desc_valid_i    (disp_state_q == DispEmit && !disp_killed && disp_leaf_q == LeafW'(i)),
         .desc_ready_o    (desc_ready[i]),
         .desc_i          (disp_desc),
-        .killed_i        (killed_q),
+        .killed_i        (killed),
         .elig_o          (leaf_elig[i]),
         .urgent_o        (leaf_urgent[i]),
         .starved_o       (leaf_starved[i]),
@@ -441,7 +442,7 @@ module rh_fetch
       end
       if (cmd_valid_i && cmd_ready_o) begin
         group_q[alloc_ptr_q[GroupW-1:0]] <= '{
-            killed: killed_q[cmd_i.slot] || kill_valid_i && kill_slot_i == cmd_i.slot,
+            killed: killing[cmd_i.slot],
             slot: cmd_i.slot,
             done: '0,
             bursts: '0,
@@ -464,15 +465,40 @@ module rh_fetch
     end
   end
 
-  // row port data, two cycles after the grant
-  logic [NPorts-1:0][LeafW-1:0] port_bank_q;
-  logic [NPorts-1:0]            port_parity_q;
+  // row port data, two cycles after the grant; the source is decoded one-hot in the grant cycle,
+  // so the cycle after it holds only an and-or select over groups of eight leaves
+  localparam int unsigned GroupLeaves = FanIn < 8 ? FanIn : 8;
+  localparam int unsigned LeafGroups = FanIn / GroupLeaves;
+
+  logic [NPorts-1:0][     FanIn-1:0][         1:0] port_pick_q;
+  logic [NPorts-1:0][LeafGroups-1:0][BeatBits-1:0] port_group_data;
+  logic [NPorts-1:0][  BeatBits-1:0]               port_data;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NPorts; p++) begin
-      port_bank_q[p]   <= row_req_i[p].bank[LeafW-1:0];
-      port_parity_q[p] <= row_req_i[p].row[0];
-      row_data_o[p]    <= leaf_row_data[port_bank_q[p]][port_parity_q[p]];
+      for (int unsigned i = 0; i < FanIn; i++) begin
+        for (int unsigned q = 0; q < 2; q++) begin
+          port_pick_q[p][i][q] <= row_req_i[p].bank[LeafW-1:0] == LeafW'(i)
+                                  && row_req_i[p].row[0] == q[0];
+        end
+      end
+      row_data_o[p] <= port_data[p];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NPorts; p++) begin
+      port_data[p] = '0;
+      for (int unsigned g = 0; g < LeafGroups; g++) begin
+        port_group_data[p][g] = '0;
+        for (int unsigned k = 0; k < GroupLeaves; k++) begin
+          for (int unsigned q = 0; q < 2; q++) begin
+            port_group_data[p][g] = port_group_data[p][g]
+                | {BeatBits{port_pick_q[p][g*GroupLeaves+k][q]}} & leaf_row_data[g*GroupLeaves+k][q];
+          end
+        end
+        port_data[p] = port_data[p] | port_group_data[p][g];
+      end
     end
   end
 
@@ -487,8 +513,6 @@ module rh_fetch
   logic [RhSlots-1:0] slot_held;
   logic [GroupW-1:0]  group_offset;
   logic [GroupW:0]    group_live;
-  logic [RhSlots-1:0] quiet_ready;
-  logic [RhSlotW-1:0] quiet_pick;
 
   assign group_live = alloc_ptr_q - head_ptr_q;
 
@@ -510,32 +534,19 @@ module rh_fetch
     if (ar_valid_q) begin
       slot_held[ar_q.slot] = 1'b1;
     end
-    for (int unsigned s = 0; s < RhSlots; s++) begin
-      quiet_ready[s] = killed_q[s] && !slot_held[s] && !(kill_valid_i && kill_slot_i == RhSlotW'(s));
-    end
-    quiet_pick = '0;
-    for (int s = RhSlots - 1; s >= 0; s--) begin
-      if (quiet_ready[s]) begin
-        quiet_pick = RhSlotW'(s);
-      end
-    end
   end
 
-  assign quiet_valid_o = |quiet_ready;
-  assign quiet_slot_o  = quiet_pick;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      killed_q <= '0;
-    end else begin
-      if (quiet_valid_o) begin
-        killed_q[quiet_pick] <= 1'b0;
-      end
-      if (kill_valid_i) begin
-        killed_q[kill_slot_i] <= 1'b1;
-      end
-    end
-  end
+  rh_quiet_track u_quiet (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kill_valid_i (kill_valid_i),
+      .kill_slot_i  (kill_slot_i),
+      .held_i       (slot_held),
+      .killed_o     (killed),
+      .killing_o    (killing),
+      .quiet_valid_o(quiet_valid_o),
+      .quiet_slot_o (quiet_slot_o)
+  );
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net

@@ -154,18 +154,20 @@ module tb_rh_write;
     longint unsigned out_bytes;
   } group_t;
 
-  group_t          groups       [                      $];
-  bit              group_killed [int];
-  longint unsigned loaded_at    [logic                     [31:0]];
-  int unsigned     group_pending[Groups + 2 * KillTrials];
-  int              b_group      [                      $];
+  group_t          groups                  [                      $];
+  bit              group_killed            [int];
+  longint unsigned loaded_at               [logic                     [31:0]];
+  int unsigned     group_pending           [Groups + 2 * KillTrials];
+  int              b_group                 [                      $];
+  int              b_tag                   [                      $];
+  int unsigned     responses_overtaken = 0;
 
   // behavioral stream buffers, absolute granule positions
-  byte unsigned    buffer       [                  Banks]          [256] [16];
-  longint unsigned bank_write   [                  Banks];
-  longint unsigned bank_free    [                  Banks];
-  rec_t            load_queue   [                  Banks]          [  $];
-  rec_t            free_expect  [                  Banks]          [  $];
+  byte unsigned    buffer                  [                  Banks]          [256] [16];
+  longint unsigned bank_write              [                  Banks];
+  longint unsigned bank_free               [                  Banks];
+  rec_t            load_queue              [                  Banks]          [  $];
+  rec_t            free_expect             [                  Banks]          [  $];
 
   function automatic bit rec_before(rec_t a, rec_t b, int unsigned key_len);
     for (int unsigned i = 0; i < key_len; i++) begin
@@ -494,6 +496,7 @@ module tb_rh_write;
           end
           group_pending[owner]++;
           b_group.push_back(owner);
+          b_tag.push_back(int'(wr_req_o.tag));
         end
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
@@ -521,14 +524,24 @@ module tb_rh_write;
           end
         end
       end
+      // the first due response whose tag has no older burst waiting, so tags overtake each other
       wr_rsp_valid_i <= 1'b0;
-      if (b_due.size() != 0 && b_due[0] <= cycle) begin
-        void'(b_due.pop_front());
-        group_pending[b_group.pop_front()]--;
-        wr_rsp_valid_i <= 1'b1;
-        wr_rsp_i.resp  <= AxiRespOkay;
-        wr_rsp_i.tag   <= '0;
-        outstanding--;
+      for (int k = 0; k < b_due.size(); k++) begin
+        bit older;
+        older = 1'b0;
+        for (int j = 0; j < k; j++) if (b_tag[j] == b_tag[k]) older = 1'b1;
+        if (!older && b_due[k] <= cycle) begin
+          group_pending[b_group[k]]--;
+          wr_rsp_valid_i <= 1'b1;
+          wr_rsp_i.resp  <= AxiRespOkay;
+          wr_rsp_i.tag   <= RhTagW'(b_tag[k]);
+          b_due.delete(k);
+          b_group.delete(k);
+          b_tag.delete(k);
+          outstanding--;
+          if (k != 0) responses_overtaken++;
+          break;
+        end
       end
       wr_req_ready_i  <= $urandom_range(0, 3) != 0;
       wr_data_ready_i <= $urandom_range(0, 4) != 0;
@@ -536,16 +549,22 @@ module tb_rh_write;
   end
 
   // commands
-  int unsigned cmd_next = 0;
-  int unsigned check_next = 0;
+  int unsigned   cmd_next = 0;
+  bit            sweep_active = 1'b0;
+  bit            sweep_cmd_valid = 1'b0;
+  rh_group_cmd_t sweep_cmd;
+  int unsigned   check_next = 0;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       cmd_valid_i     <= 1'b0;
       check_cmd_valid <= 1'b0;
     end else begin
-      if (cmd_valid_i && cmd_ready_o) cmd_next++;
-      if (!(cmd_valid_i && !cmd_ready_o)) begin
+      if (cmd_valid_i && cmd_ready_o && !sweep_active) cmd_next++;
+      if (sweep_active) begin
+        cmd_valid_i <= sweep_cmd_valid;
+        cmd_i       <= sweep_cmd;
+      end else if (!(cmd_valid_i && !cmd_ready_o)) begin
         cmd_valid_i <= cmd_next < groups.size() && $urandom_range(0, 1) != 0;
         cmd_i       <= groups[cmd_next<groups.size()?cmd_next : 0].cmd;
       end
@@ -575,7 +594,9 @@ module tb_rh_write;
   int unsigned finals = 0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && rpt_valid_o) begin
+    if (rst_ni && rpt_valid_o && sweep_active) begin
+      fail($sformatf("report for slot %0d during the kill sweep", rpt_o.slot));
+    end else if (rst_ni && rpt_valid_o) begin
       group_t g;
       g = groups[reports];
       if (rpt_o.slot != g.cmd.slot || rpt_o.status != StatusOk)
@@ -643,7 +664,7 @@ module tb_rh_write;
   endfunction
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_ni && !sweep_active) begin
       if (quiet_valid) begin
         if (kills_pending[quiet_slot] == 0) begin
           fail($sformatf("quiet for slot %0d without a kill", quiet_slot));
@@ -681,13 +702,13 @@ module tb_rh_write;
     while (cmd_next <= index && cycle < start + 10000) @(posedge clk_i);
     repeat (delay) @(posedge clk_i);
     quiets_before = quiets;
-    kill_valid <= 1'b1;
-    kill_slot  <= RhSlotW'(slot);
+    main_kill_valid <= 1'b1;
+    main_kill_slot  <= RhSlotW'(slot);
     @(posedge clk_i);
     kill_cycle = cycle;
     killed_index = int'(index);
     group_killed[index] = 1'b1;
-    kill_valid <= 1'b0;
+    main_kill_valid <= 1'b0;
     start = cycle;
     while (quiets == quiets_before && cycle < start + 20000) @(posedge clk_i);
     if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", slot));
@@ -727,6 +748,137 @@ module tb_rh_write;
       fail($sformatf("group %0d after a kill of slot %0d never reported", index, slot));
   endtask
 
+  // kill sweep: a second kill one cycle before, in and one cycle after the quiet cycle of a first
+  // kill, of the same slot and of another; a reference trial gives the release cycle, and a slot is
+  // expected quiet in the first cycle it is killed, released and not killed again, lowest first
+  localparam int unsigned SweepSlot = 1;
+  localparam int unsigned SweepOther = 3;
+
+  typedef enum int {
+    SweepIdle,
+    SweepSend,
+    SweepRun,
+    SweepDone
+  } sweep_e;
+
+  sweep_e                        sweep_state = SweepIdle;
+  bit                            sweep_check;
+  int                            sweep_offset;
+  int unsigned                   sweep_second;
+  longint unsigned               sweep_release;
+  longint unsigned               sweep_delay;
+  longint unsigned               sweep_kill_cycle;
+  longint unsigned               sweep_end;
+  int unsigned                   sweep_quiets;
+  int unsigned                   sweep_expected;
+  bit                            sweep_kill_valid = 1'b0;
+  logic            [RhSlotW-1:0] sweep_kill_slot = '0;
+  bit                            main_kill_valid;
+  logic            [RhSlotW-1:0] main_kill_slot;
+  bit                            model_killed            [RhSlots];
+
+  assign kill_valid = main_kill_valid || sweep_kill_valid;
+  assign kill_slot  = sweep_kill_valid ? sweep_kill_slot : main_kill_slot;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && sweep_active) begin
+      int pick;
+      pick = -1;
+      for (int s = 0; s < RhSlots; s++) begin
+        if (pick < 0 && model_killed[s] && !(kill_valid && kill_slot == RhSlotW'(s))
+            && (s != SweepSlot || cycle >= sweep_release)) begin
+          pick = s;
+        end
+      end
+      if (quiet_valid) sweep_quiets++;
+      if (sweep_check && (quiet_valid != (pick >= 0) || quiet_valid && quiet_slot != RhSlotW'(pick)))
+        fail($sformatf(
+             "sweep offset %0d slot %0d: quiet %0d slot %0d in cycle %0d, expected %0d",
+             sweep_offset,
+             sweep_second,
+             quiet_valid,
+             quiet_slot,
+             cycle - sweep_kill_cycle,
+             pick
+             ));
+      if (!sweep_check && quiet_valid && sweep_release == 0) begin
+        sweep_release = cycle;
+      end
+      if (wr_req_valid_o) fail("write request during the kill sweep");
+      if (quiet_valid) model_killed[quiet_slot] = 1'b0;
+      if (kill_valid) model_killed[kill_slot] = 1'b1;
+
+      case (sweep_state)
+        SweepSend: begin
+          sweep_cmd_valid <= 1'b1;
+          if (cmd_valid_i && cmd_ready_o) begin
+            sweep_cmd_valid  <= 1'b0;
+            sweep_kill_valid <= 1'b1;
+            sweep_kill_slot  <= RhSlotW'(SweepSlot);
+            sweep_kill_cycle = cycle + 1;
+            sweep_end        = cycle + 60;
+            if (sweep_check) sweep_release = sweep_kill_cycle + sweep_delay;
+            sweep_state <= SweepRun;
+          end
+        end
+        SweepRun: begin
+          sweep_kill_valid <= 1'b0;
+          if (sweep_check && longint'(cycle) + 1 == longint'(sweep_release) + sweep_offset) begin
+            sweep_kill_valid <= 1'b1;
+            sweep_kill_slot  <= RhSlotW'(sweep_second);
+          end
+          if (cycle == sweep_end) sweep_state <= SweepDone;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  task automatic sweep_trial(bit check, int offset, int unsigned second);
+    sweep_check    = check;
+    sweep_offset   = offset;
+    sweep_second   = second;
+    sweep_quiets   = 0;
+    sweep_expected = !check ? 1 : second == SweepSlot && offset <= 0 ? 1 : 2;
+    if (!check) sweep_release = 0;
+    sweep_cmd          = '0;
+    sweep_cmd.slot     = RhSlotW'(SweepSlot);
+    sweep_cmd.total    = RhCountW'(64);
+    sweep_cmd.rec_code = 2'd1;
+    sweep_cmd.key_len  = 6'd24;
+    sweep_cmd.dst_base = RhAddrW'(64'h7000_0000);
+    @(posedge clk_i);
+    sweep_state = SweepSend;
+    while (sweep_state != SweepDone) @(posedge clk_i);
+    sweep_state = SweepIdle;
+    if (sweep_quiets != sweep_expected)
+      fail($sformatf(
+           "sweep offset %0d slot %0d: %0d quiet pulses, expected %0d",
+           offset,
+           second,
+           sweep_quiets,
+           sweep_expected
+           ));
+    foreach (model_killed[s])
+      if (model_killed[s]) fail($sformatf("sweep offset %0d: slot %0d never quiet", offset, s));
+    if (!check) begin
+      sweep_delay = sweep_release - sweep_kill_cycle;
+      $display("kill sweep: slot %0d released %0d cycles after its kill", SweepSlot, sweep_delay);
+    end
+  endtask
+
+  task automatic kill_sweep();
+    foreach (model_killed[s]) model_killed[s] = 1'b0;
+    sweep_active = 1'b1;
+    sweep_trial(1'b0, 0, SweepSlot);
+    if (sweep_delay < 2) fail("kill sweep: the slot is released too early");
+    for (int offset = -1; offset <= 1; offset++) begin
+      sweep_trial(1'b1, offset, SweepSlot);
+      sweep_trial(1'b1, offset, SweepOther);
+    end
+    sweep_active = 1'b0;
+  endtask
+
   // every written byte lies in_range a group's exact output range
   task automatic check_extents();
     foreach (out_mem[a]) begin
@@ -749,15 +901,15 @@ module tb_rh_write;
       bank_write[b] = 0;
       bank_free[b]  = 0;
     end
-    root_end_i    = 1'b0;
-    root_slot_i   = '0;
-    kill_valid    = 1'b0;
-    kill_slot     = '0;
-    kills_pending = '{default: 0};
-    root_recs_i   = '0;
-    cmd_i         = '0;
-    check_cmd     = '0;
-    dst           = 64'h4000_0000;
+    root_end_i      = 1'b0;
+    root_slot_i     = '0;
+    main_kill_valid = 1'b0;
+    main_kill_slot  = '0;
+    kills_pending   = '{default: 0};
+    root_recs_i     = '0;
+    cmd_i           = '0;
+    check_cmd       = '0;
+    dst             = 64'h4000_0000;
     for (int unsigned g = 0; g < Groups; g++) begin
       bit final_pass;
       int unsigned rec_bytes;
@@ -795,6 +947,7 @@ module tb_rh_write;
       if (quiets != KillTrials)
         fail($sformatf("%0d quiet pulses for %0d kills", quiets, KillTrials));
     end
+    kill_sweep();
     check_extents();
     begin
       longint unsigned final_records;
@@ -808,10 +961,11 @@ module tb_rh_write;
         fail($sformatf("bank %0d: %0d records never freed", b, free_expect[b].size()));
     end
     repeat (10) @(posedge clk_i);
+    if (responses_overtaken == 0) fail("no write response overtook an older one");
     if (errors != 0) $fatal(1, "FAIL tb_rh_write: %0d errors", errors);
     $display(
-        "PASS tb_rh_write lanes %0d: %0d groups, %0d frees, %0d row reads, max %0d bursts outstanding",
-        Lanes, groups.size(), frees, row_reads, max_outstanding);
+        "PASS tb_rh_write lanes %0d: %0d groups, %0d frees, %0d row reads, max %0d bursts outstanding, %0d responses out of order",
+        Lanes, groups.size(), frees, row_reads, max_outstanding, responses_overtaken);
     $finish;
   end
 
