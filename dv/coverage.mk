@@ -7,7 +7,9 @@ PYTHON ?= python3
 
 COV_CFG ?= small
 COV_DIR ?= $(BUILD)/cov-$(COV_CFG)
-COV_JOBS ?= 2
+COV_CONFIGS := small default
+# both builds run side by side under make -j, so each takes half of the machine
+COV_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 COV_OPT ?= -O0
 override COV_TARGET := 90
 
@@ -20,7 +22,7 @@ COV_TB_MIDDLE := $(filter-out dv/tb/rh_tb_pkg.sv dv/tb/rh_tb_if.sv dv/tb/tb_top.
 COV_TB_SRC := dv/tb/rh_tb_pkg.sv dv/tb/rh_tb_if.sv $(COV_TB_MIDDLE) dv/tb/tb_top.sv
 
 COV_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
-  --x-assign unique --x-initial unique -j 2 --build-jobs 2 -CFLAGS $(COV_OPT) \
+  --x-assign unique --x-initial unique -j $(COV_JOBS) --build-jobs $(COV_JOBS) -CFLAGS $(COV_OPT) \
   --coverage-line --coverage-user +incdir+rtl/common --top-module tb_top \
   +define+RH_FAN_IN=$(word 1,$(COV_SHAPE_$(COV_CFG))) \
   +define+RH_LANES=$(word 2,$(COV_SHAPE_$(COV_CFG))) \
@@ -49,8 +51,9 @@ def fatal(message):
     print(f"FAIL coverage [{cfg}]\n  {message}")
     sys.exit(1)
 
-# exclusions
+# exclusions, of RTL functions and of cover bins
 exclusions = []
+bin_exclusions = {}
 path = repo / "dv" / "coverage_exclusions.txt"
 if path.exists():
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -58,8 +61,15 @@ if path.exists():
             continue
         parts = [part.strip() for part in line.split(" | ")]
         if len(parts) != 3 or not parts[2]:
-            fatal(f"coverage_exclusions.txt line {number} needs file | function NAME | reason")
-        exclusions.append([parts[0], parts[1], parts[2], 0])
+            fatal(f"coverage_exclusions.txt line {number} needs file | function NAME | reason "
+                  "or file | bin NAME [CONFIG...] | reason")
+        kind, _, rest = parts[1].partition(" ")
+        if kind == "bin":
+            name, *configs = rest.split()
+            if not configs or cfg in configs:
+                bin_exclusions[name] = [parts[2], 0]
+        else:
+            exclusions.append([parts[0], parts[1], parts[2], 0])
 
 def function_lines(name, function):
     lines, inside = set(), False
@@ -171,10 +181,18 @@ for name, entry in sorted(files.items(), key=lambda item: combined(item[1]))[:8]
 out.append("")
 if not cover_bins:
     fatal("no cover point bins in merged.dat")
-hit_bins = [name for name, count in cover_bins if count]
-out.append(f"cover points {len(hit_bins)}/{len(cover_bins)} bins hit")
+for name, _ in cover_bins:
+    if name in bin_exclusions:
+        bin_exclusions[name][1] += 1
+for name, (reason, found) in bin_exclusions.items():
+    if not found:
+        fatal(f"cover bin exclusion {name} matches no bin")
+counted = [(name, count) for name, count in cover_bins if name not in bin_exclusions]
+hit_bins = [name for name, count in counted if count]
+out.append(f"cover points {len(hit_bins)}/{len(counted)} bins hit, {len(bin_exclusions)} excluded")
 for name, count in cover_bins:
-    out.append(f"  {'hit ' if count else 'MISS'} {name} {count}")
+    mark = "excl" if name in bin_exclusions else "hit " if count else "MISS"
+    out.append(f"  {mark} {name} {count}")
 
 failures = []
 if run_status != 0:
@@ -185,7 +203,7 @@ if line_pct < target:
     failures.append(f"line coverage {line_pct:.1f}% below {target:.0f}%")
 if branch_pct < target:
     failures.append(f"branch coverage {branch_pct:.1f}% below {target:.0f}%")
-for name, count in cover_bins:
+for name, count in counted:
     if not count:
         failures.append(f"cover point {name} not hit")
 
@@ -227,9 +245,13 @@ sys.exit(code)
 endef
 export COV_SUMMARY
 
-.PHONY: coverage coverage-build coverage-run coverage-report
+.PHONY: coverage coverage-build coverage-run coverage-report $(addprefix coverage-,$(COV_CONFIGS))
 
-coverage: coverage-report
+# every shipped build is measured on its own
+coverage: $(addprefix coverage-,$(COV_CONFIGS))
+
+$(addprefix coverage-,$(COV_CONFIGS)): coverage-%:
+	@$(MAKE) --no-print-directory coverage-report COV_CFG=$*
 
 coverage-build:
 	@mkdir -p $(COV_DIR)
@@ -239,6 +261,7 @@ coverage-build:
 	  > $(COV_DIR)/build.log 2>&1 || { tail -40 $(COV_DIR)/build.log; echo "FAIL coverage build"; exit 1; }
 	@printf '%s\n' "$$COV_WRAPPER" > $(COV_DIR)/Vtb_top
 	@chmod +x $(COV_DIR)/Vtb_top
+	@echo "coverage build [$(COV_CFG)] $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) )) s"
 
 # stale coverage files of earlier runs must not enter the merge
 coverage-run: coverage-build
@@ -260,4 +283,4 @@ coverage-report: coverage-run
 	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1 \
 	  || { cat $(COV_DIR)/annotate.log; echo "FAIL coverage: annotation failed"; exit 1; }; \
 	cd $(REPO) && $(PYTHON) -c "$$COV_SUMMARY" $(COV_DIR) $(COV_CFG) $(COV_TARGET) $(REPO) $$(cat $(COV_DIR)/run.status); \
-	status=$$?; echo "coverage run time $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) )) s"; exit $$status
+	status=$$?; echo "coverage build and run [$(COV_CFG)] $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) )) s"; exit $$status
