@@ -4,7 +4,8 @@ FORMAL_BUILD := $(REPO)/build/formal
 FORMAL_DIR := $(REPO)/formal
 FORMAL_SBY ?= sby
 FORMAL_VERILATOR ?= verilator
-FORMAL_TIMEOUT ?= 420
+# the order proof takes about 100 s on an idle core and several times that beside a parallel CI
+FORMAL_TIMEOUT ?= 1500
 
 # proof runs as directory:file:task
 FORMAL_RUNS := \
