@@ -1,5 +1,5 @@
 # deliberate test bugs, one per table row, each applied to its own copy of the repository
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$(( n > 3 ? n / 2 : 1 )))
 
 .PHONY: mutants
 mutants:
