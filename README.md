@@ -87,7 +87,6 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Timing and layout have not been run to completion: `make synth` had not finished the small build when this landed, so no slack, cell count or layout figure exists. Likely long paths, not yet timed: the tree node's select loop with its LANES x LANES tie check, the 177-bit half compares in the run generation sort network, the fetch read-data decode, `rh_check`'s 352-bit compares.
 - The merge node proof is bounded (depth 9 for nothing lost or duplicated, 10 for order), which covers one short group. Longer traffic is covered by the same properties in Verilator.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
-- `fetch_error_beside_three_pass` (small build, found by a random case): after a fetch bus error ends one job, the merge node assertion that counts each group's records in and out fires while a three-pass job runs. Every completion, index list and scratch region matches the model.
 - Mutant M22 (a tiebreak engine leaving its drain state one cycle early) is waived as equivalent by argument, not by an eqy or mcy proof.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
 - No top-level case can provoke WINDOW_FAULT from the ports, so that cover bin is missed. The guard's rejection path is tested in `make test-host`.
