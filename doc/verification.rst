@@ -163,7 +163,7 @@ A case with a ``random`` entry is drawn from its name and build by ``rh_case_gen
 
 About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a header beat holding key bytes, an index-list write, a region 0 read or write, a trace read or a trace-output write) and must end with BUS_ERROR and the unit and response that the beat implies. About a quarter are aborted once they have made a drawn number of accesses to their scratch, header or trace-output window. Such a job must end with ABORTED within 4,096 cycles of the ABORT write, or exactly as the model predicts when its completion entry was written before the ABORT write ended. Every other job must match the model and lexsort, and every request is checked by the monitor.
 
-``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the small build its 13 cases took 20 minutes one at a time, the longest 251 seconds. At the default build its 10 cases took 28 minutes of one core, the longest 306 seconds.
+``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the small build its 13 cases took 20 minutes one at a time, the longest 251 seconds. At the default build its 10 cases took 28 minutes of one core, the longest 306 seconds. The default and range results below were measured before the run generation was redesigned, and the small results after it.
 
 .. list-table::
    :header-rows: 1
@@ -175,7 +175,7 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
    * - ``test-random``
      - 13
      - small
-     - 13 passed
+     - 12 passed, ``random_lagoon`` fails (listed)
    * - ``test-random``
      - 10
      - default

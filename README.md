@@ -66,7 +66,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
-| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13 cases | `test-random` |
+| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 cases, `random_lagoon` listed in the known issues | `test-random` |
 | The same, default build | every job exact or ended as specified | 10 of 10 cases | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 16/8/8 and 64/2/16: 6 of 6 each; 64/8/40: 6 of 6 | `test-range` |
 | Line and branch coverage of the RTL, small build | 90 % | 93.5 % and 95.5 %, every cover bin but WINDOW_FAULT | `coverage` |
@@ -87,6 +87,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Timing and layout have not been run to completion: `make synth` had not finished the small build when this landed, so no slack, cell count or layout figure exists. Likely long paths, not yet timed: the tree node's select loop with its LANES x LANES tie check, the 177-bit half compares in the run generation sort network, the fetch read-data decode, `rh_check`'s 352-bit compares.
 - The merge node proof is bounded (depth 9 for nothing lost or duplicated, 10 for order), which covers one short group. Longer traffic is covered by the same properties in Verilator.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
+- `random_lagoon` (small build): with GLOBAL 0xC01 (run cap 12), a one-pass job of 1,371 records with a 5-byte key leaves scratch region 0 as three sorted runs of 512, 512 and 347 records, where the specified run length is 4,096. The index list and the completion are exact. The case passed before the new run generation.
 - Mutant M22 (a tiebreak engine leaving its drain state one cycle early) is waived as equivalent by argument, not by an eqy or mcy proof.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
 - No top-level case can provoke WINDOW_FAULT from the ports, so that cover bin is missed. The guard's rejection path is tested in `make test-host`.
