@@ -137,7 +137,7 @@ Halves and the drain
 
 A half is claimed by the first record of a run that leaves the cascade, provided it is free, and that record is written in the same cycle. The fill writes the run's records in order and notes where each of its blocks starts. When the run's last record is written the half is full. Eight leaves read their blocks through the half's read port, one record per cycle in round robin among leaves with room in their four-entry queues. A leaf whose block is exhausted queues its end marker without a read, so an empty leaf costs no read cycle. A tree of seven merge nodes (two four-way trees and a root) delivers the run to the run writer.
 
-The half is free again as soon as every leaf has queued its end marker, and in the same cycle the leaves can start on the older full half. The records still in the queues and the tree carry their run's copy of the half's settings, so the root is at most one run behind the leaves and the end marker and the next run's first reads overlap the previous run's last records.
+Once the next run's half is full it becomes the leaves' target, and each leaf moves to its block there as soon as it has queued the end marker of its previous run. The next run's first records thus enter the tree while the last leaves still finish the previous run. A half is free again once every leaf has queued its end marker for it. The root keeps its own copy of the run's settings and is at most one run behind the newest target, so a new target is taken only after every leaf has moved to the current one and the root has started on the run before it.
 
 Records of a killed job are dropped where they stand: at the half fill, in the drain, whose leaves queue their end markers at once and whose root discards the run, and in the run writer. The half fill frees a half that the run was filling or that holds it full and waiting. A half that the leaves are reading is freed only by the leaves, and the leaves never start on a half whose slot is being killed in that cycle. Inside the cascade the records flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. A group still being assembled is dropped. If the front has already sent a group of the run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held once its table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
 

@@ -89,9 +89,12 @@ module rh_rungen_merge
   logic                                              block_start;
 
   // leaves
-  logic                                              reading_q;
-  logic                                              read_half_q;
-  run_t                                              read_run_q;
+  logic                                              target_valid_q;
+  logic                                              target_half_q;
+  logic                                              target_gen_q;
+  run_t                                              next_run_q;
+  logic        [  Ways-1:0]                          leaf_half_q;
+  logic        [  Ways-1:0]                          leaf_gen_q;
   logic                                              read_from_q;
   logic        [  Ways-1:0][         PosW:0]         read_pos_q;
   logic        [  Ways-1:0][         PosW:0]         read_end_q;
@@ -99,8 +102,10 @@ module rh_rungen_merge
   logic                                              read_valid_q;
   logic        [  WayW-1:0]                          read_way_q;
 
-  logic                                              read_killed;
-  logic                                              leaves_done;
+  logic        [  Ways-1:0]                          leaf_killed;
+  logic        [  Ways-1:0]                          leaf_load;
+  logic                                              older_done;
+  logic                                              target_done;
   logic        [  Ways-1:0]                          read_real;
   logic        [  Ways-1:0]                          read_arrive;
   logic        [  Ways-1:0]                          marker_push;
@@ -147,22 +152,24 @@ module rh_rungen_merge
   for (genvar half = 0; half < Halves; half++) begin : gen_half
     assign half_killed[half] = killed_i[half_run_q[half].slot];
     assign half_write[half]  = fill_go && fill_half == half[0];
-    assign half_read[half]   = read_issue && read_half_q == half[0];
+    assign half_read[half]   = read_issue && leaf_half_q[read_grant_way] == half[0];
 
     rh_rungen_store #(
         .rec_t   (rec_t),
         .KeyBytes(KeyBytes)
     ) u_half (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .write_i        (half_write[half]),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .write_i(half_write[half]),
         .write_granule_i(granule_of(fill_pos, in_info.rec_code)),
-        .write_code_i   (in_info.rec_code),
-        .write_rec_i    (in_item_i.rec),
-        .read_i         (half_read[half]),
-        .read_granule_i (granule_of(read_pos_q[read_grant_way][PosW-1:0], read_run_q.rec_code)),
-        .read_code_i    (read_run_q.rec_code),
-        .read_rec_o     (half_read_rec[half])
+        .write_code_i(in_info.rec_code),
+        .write_rec_i(in_item_i.rec),
+        .read_i(half_read[half]),
+        .read_granule_i(granule_of(
+            read_pos_q[read_grant_way][PosW-1:0], half_run_q[half].rec_code
+        )),
+        .read_code_i(half_run_q[half].rec_code),
+        .read_rec_o(half_read_rec[half])
     );
   end
 
@@ -190,9 +197,8 @@ module rh_rungen_merge
   assign tag_free_o     = in_valid_i && in_ready_o && in_item_i.run_last;
   assign tag_free_tag_o = in_item_i.tag;
 
-  // leaves take the older full half once every leaf has queued its end marker
-  assign leaves_done    = reading_q && marker_sent_q == '1;
-
+  // the newest draining half is the target, and each leaf moves to it once it has queued the end
+  // marker of its previous run, so the next run's first records enter the tree early
   always_comb begin
     load      = 1'b0;
     load_half = 1'b0;
@@ -203,31 +209,46 @@ module rh_rungen_merge
         load_half = half[0];
       end
     end
-    if ((reading_q && !leaves_done) || root_next_q) begin
+    if (root_next_q || (target_valid_q && leaf_gen_q != {Ways{target_gen_q}})) begin
       load = 1'b0;
     end
   end
 
   always_comb begin
+    older_done  = 1'b1;
+    target_done = target_valid_q;
     for (int unsigned way = 0; way < Ways; way++) begin
-      load_start[way] = half_run_q[load_half].count;
-      load_end[way]   = half_run_q[load_half].count;
-      if (way < 32'(half_blocks_q[load_half])) begin
-        load_start[way] = half_start_q[load_half][way];
+      if (leaf_gen_q[way] != target_gen_q && !marker_sent_q[way]) begin
+        older_done = 1'b0;
       end
-      if (way + 1 < 32'(half_blocks_q[load_half])) begin
-        load_end[way] = half_start_q[load_half][way+1];
+      if (leaf_gen_q[way] != target_gen_q || !marker_sent_q[way]) begin
+        target_done = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      load_start[way] = half_run_q[target_half_q].count;
+      load_end[way]   = half_run_q[target_half_q].count;
+      if (way < 32'(half_blocks_q[target_half_q])) begin
+        load_start[way] = half_start_q[target_half_q][way];
+      end
+      if (way + 1 < 32'(half_blocks_q[target_half_q])) begin
+        load_end[way] = half_start_q[target_half_q][way+1];
       end
     end
   end
 
   // sequence buffers, each closed by an end marker that needs no read
-  assign read_killed = killed_i[read_run_q.slot];
 
   for (genvar way = 0; way < Ways; way++) begin : gen_way
     assign read_arrive[way] = read_valid_q && read_way_q == way[WayW-1:0];
-    assign read_real[way] = reading_q && read_pos_q[way] != read_end_q[way] && !read_killed;
-    assign marker_push[way] = reading_q && !marker_sent_q[way] && !read_real[way] &&
+    assign leaf_killed[way] = half_killed[leaf_half_q[way]];
+    assign leaf_load[way] = marker_sent_q[way] && target_valid_q && leaf_gen_q[way] != target_gen_q;
+    assign read_real[way] = !marker_sent_q[way] && read_pos_q[way] != read_end_q[way] &&
+        !leaf_killed[way];
+    assign marker_push[way] = !marker_sent_q[way] && !read_real[way] &&
         !read_arrive[way] && 32'(seq_count[way]) < SeqDepth;
     assign seq_in_valid[way] = read_arrive[way] || marker_push[way];
     assign seq_in_item[way].marker = marker_push[way];
@@ -323,13 +344,16 @@ module rh_rungen_merge
       fill_half_q        <= 1'b0;
       fill_pos_q         <= '0;
       fill_block_start_q <= 1'b0;
-      reading_q          <= 1'b0;
-      read_half_q        <= 1'b0;
-      read_run_q         <= '0;
+      target_valid_q     <= 1'b0;
+      target_half_q      <= 1'b0;
+      target_gen_q       <= 1'b0;
+      next_run_q         <= '0;
+      leaf_half_q        <= '0;
+      leaf_gen_q         <= '0;
       read_from_q        <= 1'b0;
       read_pos_q         <= '0;
       read_end_q         <= '0;
-      marker_sent_q      <= '0;
+      marker_sent_q      <= '1;
       read_valid_q       <= 1'b0;
       read_way_q         <= '0;
       root_active_q      <= 1'b0;
@@ -377,7 +401,7 @@ module rh_rungen_merge
       // leaves, freeing their half once every end marker is queued
       read_valid_q <= read_issue;
       read_way_q   <= read_grant_way;
-      read_from_q  <= read_half_q;
+      read_from_q  <= leaf_half_q[read_grant_way];
       if (read_issue) begin
         read_pos_q[read_grant_way] <= read_pos_q[read_grant_way] + 1'b1;
       end
@@ -385,18 +409,28 @@ module rh_rungen_merge
         if (marker_push[way]) begin
           marker_sent_q[way] <= 1'b1;
         end
+        if (leaf_load[way]) begin
+          marker_sent_q[way] <= 1'b0;
+          leaf_gen_q[way]    <= target_gen_q;
+          leaf_half_q[way]   <= target_half_q;
+          read_pos_q[way]    <= load_start[way];
+          read_end_q[way]    <= load_end[way];
+        end
       end
-      if (leaves_done) begin
-        reading_q                 <= 1'b0;
-        half_state_q[read_half_q] <= HalfFree;
+
+      // a half is free once every leaf has queued the end marker of its run
+      if (target_valid_q && half_state_q[!target_half_q] == HalfDrain && older_done) begin
+        half_state_q[!target_half_q] <= HalfFree;
+      end
+      if (target_done && !load) begin
+        target_valid_q              <= 1'b0;
+        half_state_q[target_half_q] <= HalfFree;
       end
       if (load) begin
-        reading_q               <= 1'b1;
-        read_half_q             <= load_half;
-        read_run_q              <= half_run_q[load_half];
-        read_pos_q              <= load_start;
-        read_end_q              <= load_end;
-        marker_sent_q           <= '0;
+        target_valid_q          <= 1'b1;
+        target_half_q           <= load_half;
+        target_gen_q            <= !target_gen_q;
+        next_run_q              <= half_run_q[load_half];
         half_state_q[load_half] <= HalfDrain;
       end
 
@@ -414,7 +448,7 @@ module rh_rungen_merge
         root_next_q <= 1'b1;
       end else if (group_done) begin
         root_active_q <= root_next_q;
-        root_run_q    <= read_run_q;
+        root_run_q    <= next_run_q;
         root_next_q   <= 1'b0;
       end
     end
@@ -486,9 +520,11 @@ module rh_rungen_merge
   assert property (@(posedge clk_i) disable iff (!rst_ni) root_valid |-> root_active_q)
   else $error("rh_rungen_merge: tree output without a run");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    reading_q |-> half_state_q[read_half_q] == HalfDrain)
-  else $error("rh_rungen_merge: leaves read a half they do not own");
+  for (genvar way = 0; way < Ways; way++) begin : gen_leaf_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !marker_sent_q[way] |-> half_state_q[leaf_half_q[way]] == HalfDrain)
+    else $error("rh_rungen_merge: leaf reads a half that is not draining");
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit && out_valid_q |-> out_ready_i)
   else $error("rh_rungen_merge: output overwritten");

@@ -57,7 +57,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Use case 3: the same with the second job still generating runs | at most 256 | 9,402 (3,503 in a second case) | `measure` |
 | Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 174 mid-pass, 86 mid-gather | `measure` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.99 | `test-mtree` |
-| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.994, 0.992 and 0.983; from the first key 0.869, 0.865 and 0.854 | `test-rungen` |
+| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.995, 0.991 and 0.991; from the first key 0.870, 0.864 and 0.859 | `test-rungen` |
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
@@ -76,7 +76,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 
 - Use case 2 is missed (0.20 against 1.0 records per cycle). A merge node settles one step per tiebreak reply, and an engine serves one request at a time. Ranking the next block in the same request, pipelined engines and a suffix store per node are not built. The unit test `mtree_f8l4_rate_tied` shows the same (0.20).
 - Use case 3 is missed (751 idle write cycles with the second job's runs ready, 3,503 and 9,402 with its runs still being generated). The cause of the gap with runs ready is not yet found.
-- Run generation reaches 0.994 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.869 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, about 24 cycles per run in all. More than one record per cycle would need stages that retire two records per cycle.
+- Run generation reaches 0.995 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, about 21 cycles per run in all. More than one record per cycle would need stages that retire two records per cycle.
 - Timing and layout have not been run to completion: `make synth` had not finished the small build when this landed, so no slack, cell count or layout figure exists. Likely long paths, not yet timed: the tree node's select loop with its LANES x LANES tie check, the 177-bit half compares in the run generation sort network, the fetch read-data decode, `rh_check`'s 352-bit compares.
 - The merge node proof is bounded (depth 9 for nothing lost or duplicated, 10 for order), which covers one short group. Longer traffic is covered by the same properties in Verilator.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
