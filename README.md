@@ -89,7 +89,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - No top-level case can provoke WINDOW_FAULT from the ports, so that cover bin is missed. The guard's rejection path is tested in `make test-host`.
 - Aborting a job whose records wait behind another job in the tree is tested (`abort_behind_end_marker`, 70 cycles at the default) but not at the largest sizes.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records rests on the rule that a tie request needs only the two windows. Its tree test, `make test-mtree-bound` (one run holding the smallest tied 48-byte keys against a modeled 4 KiB buffer), is written but has not been built or run, and it is left out of `make test-mtree` for its build time.
-- The tie path changes of this landing were run in `make test-mtree` at 2/4 and 8/4 only (mixed traffic with both engines, the review cases, the kill timing and round-trip sweeps, the rates), and at the top level in the small build with `fetch_error_beside_three_pass`, `random_ember`, `tied_write_backpressure`, `check_error_corrupt_scratch`, `long_keys_prefix_ties` and `changeover_two_schemas`, and in the measurement build at the default. The 8/2 and 8/8 unit builds, the unit runs with engine latency up to 60 cycles and with the root stalled 70 % of the time, and the rest of `make test-top` were not run. The 8/4 unit run with the second seed stopped on the node's old per-group record-count check after a kill; the per-slot count that replaced it passes the two top-level cases that failed the same way, but its 8/4 unit rebuild did not finish.
+- The tie path changes of this landing were run in `make test-mtree` at 2/4 and 8/4 only (mixed traffic with both engines, the review cases, the kill timing and round-trip sweeps, the rates), and at the top level in the small build with `fetch_error_beside_three_pass`, `random_ember`, `tied_write_backpressure`, `check_error_corrupt_scratch`, `long_keys_prefix_ties` and `changeover_two_schemas`, and in the measurement build at the default. The 8/2 and 8/8 unit builds, the unit runs with engine latency up to 60 cycles and with the root stalled 70 % of the time, and the rest of `make test-top` were not run. The 8/4 unit run with the second seed stopped on the node's old per-group record-count check after a kill; the per-slot count that replaced it passes the two top-level cases that failed the same way, but the 8/4 unit testbench was not rebuilt with it.
 - `rh_tiebreak` and `rh_mtree_node` have not been synthesized since the tie path was redesigned: a run of `make syn-unit-synth-rh_tiebreak` was still in technology mapping after 35 minutes and was stopped, and `rh_mtree_node` was not started. The engines hold about 65 kbit of key store in flops and four arrays of 144 cross comparators of 64 bits, and the node's select compares keys that now include a 6-bit rank subtract; none of this is timed.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 
