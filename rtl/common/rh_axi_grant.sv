@@ -183,9 +183,11 @@ module rh_axi_grant
     assert property (@(posedge clk_i) disable iff (!rst_ni) answered_i[c] |-> open_q[c] != '0)
     else $error("rh_axi_grant: open count of client %0d underflows", c);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      SlotHold[c] && req_ready_o[c] && open_q[c] != '0 |-> req_i[c].slot == open_slot_q[c])
-    else $error("rh_axi_grant: client %0d granted another slot with bursts open", c);
+    if (SlotHold[c]) begin : gen_hold_check
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_ready_o[c] && open_q[c] != '0 |-> req_i[c].slot == open_slot_q[c])
+      else $error("rh_axi_grant: client %0d granted another slot with bursts open", c);
+    end
   end
 
   assert property (@(posedge clk_i) !rst_ni |-> req_ready_o == '0 && !head_valid_o &&
