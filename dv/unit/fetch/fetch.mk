@@ -8,8 +8,9 @@ FETCH_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -j 2 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 FETCH_RTL := $(shell sed 's|^|$(REPO)/|' $(REPO)/rtl/fetch/rh_fetch.f)
-WRITE_RTL := $(shell sed 's|^|$(REPO)/|' $(REPO)/rtl/write/rh_write.f) \
-  $(filter-out $(REPO)/rtl/common/rh_pkg.sv,$(shell sed 's|^|$(REPO)/|' $(REPO)/rtl/check/rh_check.f))
+WRITE_F := $(shell sed 's|^|$(REPO)/|' $(REPO)/rtl/write/rh_write.f)
+WRITE_RTL := $(WRITE_F) \
+  $(filter-out $(WRITE_F),$(shell sed 's|^|$(REPO)/|' $(REPO)/rtl/check/rh_check.f))
 
 # name, top, sources, parameters
 FETCH_TESTS := \
