@@ -78,7 +78,7 @@ def shuffled(lines):
     return [line for line in out.splitlines() if line]
 
 
-LVALUE = re.compile(r"^\s*[\w.\[\]:'+\- ]*$")
+LVALUE = re.compile(r"^\s*[\w.\[\]:'+\-*/% ]*$")
 
 
 def operator_match(pattern, text):
