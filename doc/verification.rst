@@ -567,7 +567,29 @@ Both bind with ``bind rh_mtree_node rh_mtree_node_props #(.Cfg(Cfg)) u_props (.*
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench at the small configuration with Verilator line and user coverage, runs the ``top`` list, merges the coverage files and reports line and branch points per RTL file. It fails below 90 % of lines or of branches, and on any cover bin of ``dv/tb/rh_tb_cover.sv`` that no case hits, unless the miss is listed in ``dv/tests/known_issues.txt``. It always fails when a step cannot run or its output cannot be parsed. Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``. Unit testbenches are not part of the figure.
+``make coverage`` measures both shipped builds, small (FAN_IN 8, LANES 2, MAX_KEY 24) and default (FAN_IN 32, LANES 4, MAX_KEY 40), each on its own (``make coverage-small``, ``make coverage-default``). For each build it compiles the top-level testbench with Verilator line and user coverage, runs the ``top`` list, merges the coverage files and reports line and branch points per RTL file. A build fails below 90 % of lines or of branches, and on any cover bin of ``dv/tb/rh_tb_cover.sv`` that no case hits, unless the bin is excluded or the miss is listed in ``dv/tests/known_issues.txt``. It always fails when a step cannot run or its output cannot be parsed. Unit testbenches are not part of the figure.
+
+Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``, by function for RTL lines and by bin, optionally for named builds only, for cover bins. Every exclusion must match a point, or the report fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Lines
+     - Branches
+     - Cover bins
+   * - default
+     - 95.2 %
+     - 95.7 %
+     - 94 of 94 hit, 2 excluded
+   * - small
+     - 93.7 %
+     - 95.3 %
+     - 94 of 94 hit, 1 excluded
+
+The figures were measured by ``make coverage-default`` and ``make coverage-small``. Two cover bins are excluded. WINDOW_FAULT only follows a request outside the job's windows, which the design never issues, and the guard's rejection path is run in ``make test-host``. Three merge passes are only reached at the small build, because at FAN_IN 32 a third pass needs more than 1,024 runs.
+
+The coverage build of the default configuration is the heaviest step of CI. On this machine, shared with other runs at a load of about 14 on 8 cores, its Verilator build took 205 s with two jobs, and its 22 cases took 1,348 s one at a time, the longest 178 s (``abort_behind_end_marker``), and 842 s two at a time. The small build took 146 s to compile and 441 s in all with two jobs. Both builds run side by side under ``make -j``, each with half of ``nproc`` jobs for compiling and for cases (``COV_JOBS``).
 
 Mutants
 -------
