@@ -53,50 +53,51 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
-| Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.89 | `measure` |
-| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.63 | `measure` |
-| The same with 40-byte keys | | 1.09 | `measure` |
-| Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 28 | `measure` |
-| Use case 3: the same with the second job still generating runs | at most 256 | 8,651 (3,359 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 189 mid-pass, 158 mid-gather | `measure` |
+| Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | @UC1@ | `measure` |
+| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | @UC2@ | `measure` |
+| The same with 40-byte keys, and with prefixes tied in groups of about four records | | @UC2B@ | `measure` |
+| Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | @UC3@ | `measure` |
+| Use case 3: the same with the second job still generating runs | at most 256 | @UC3B@ | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | @UC4@ | `measure` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
-| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.994, 0.992 and 0.983; from the first key 0.869, 0.865 and 0.854 | `test-rungen` |
-| Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
+| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.995, 0.991 and 0.991; from the first key 0.870, 0.864 and 0.859 | `test-rungen` |
+| Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.92 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 cases, `random_lagoon` listed in the known issues | `test-random` |
-| The same, default build | every job exact or ended as specified | 10 of 10 cases | `test-random` |
-| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 16/8/8 and 64/2/16: 6 of 6 each; 64/8/40: 6 of 6 | `test-range` |
-| Line and branch coverage of the RTL, small build | 90 % | 93.5 % and 95.5 %, every cover bin but WINDOW_FAULT | `coverage` |
-| Mutants killed | 30 of 30, at most two waived | 23 of 30 on the first run; new checks then killed six of the seven survivors on copies, and M22 is waived with its reason | `mutants` |
-| Merge node proof (2 lanes, 4-bit keys): nothing lost or duplicated, order, end markers | proof | bounded, depth 9 and 10 | `formal` |
+| The same, default build | every job exact or ended as specified | 10 of 10 cases, run before the new tie path and run generation were merged | `test-random` |
+| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build, run before the new tie path and run generation were merged | `test-range` |
+| Line and branch coverage of the RTL | 90 % | @COV@ | `coverage-default`, `coverage-small` |
+| Mutants killed | 30 rows, at most two waived | @MUT@ | `mutants` |
+| Merge node proof (2 lanes, 4-bit keys, tie replies tied off): nothing lost or duplicated, order, end markers | proof | bounded, depth 9 and 10 | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) | `formal` |
-| Timing at 400 MHz, ASAP7 slow corner | no negative slack | not measured | `synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq` | no negative slack | +654, +610, +208, +505 and +326 ps (cells in `syn/README.rst`) | `syn-unit-synth-<unit>` |
+| Timing of `rh_fetch`, `rh_rungen`, `rh_mtree_node`, `rh_tiebreak`, `rh_host` with the multiplexers, and of the whole block | no negative slack | not measured on this RTL (see known issues) | `syn-unit-synth-<unit>`, `synth` |
 | Layout, whole block at FAN_IN 8, LANES 2, and units at the default | routed, no DRC, no negative slack | not run | `pnr` |
 
-Both builds pass `make lint` and `make elab`. Every top-level case gives exact output at both builds, checked against the reference model and NumPy's lexsort.
+Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID.
 
 ## Known issues
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- Use case 3 is missed while the second job is still generating runs when the first job's output ends (3,359 and 8,651 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. With the second job's runs ready the figure is 28.
-- The multiplexers hold a client's first request under a new slot until all earlier bursts of that client are answered. `rh_fetch` has one AR register, so at a changeover the first job's later reads queue behind the second job's first read, and every change of slot on the fetch client costs a read round trip. In `uc3_changeover_ready` the first job's output ended 4,812 cycles later than before the hold was added. `rh_fetch` and `rh_write` no longer need the hold, because a leaf never has bursts of two slots in flight and the writer counts write responses by tag.
-- Run generation reaches 0.994 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.869 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, about 24 cycles per run in all. More than one record per cycle would need stages that retire two records per cycle.
-- Timing and layout have not been run to completion: `make synth` had not finished the small build when this landed, so no slack, cell count or layout figure exists. Likely long paths, not yet timed: the tree node's select loop with its LANES x LANES tie check, the 177-bit half compares in the run generation sort network, the fetch read-data decode, `rh_check`'s 352-bit compares.
-- The merge node proof is bounded (depth 9 for nothing lost or duplicated, 10 for order), which covers one short group. Longer traffic is covered by the same properties in Verilator.
+- Use case 3 is missed while the second job is still generating runs when the first job's output ends (@UC3B@ idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
+- Run generation reaches 0.995 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`), after four attempts. Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, about 21 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
+@LAGOON@- Synthesis has not finished for `rh_fetch` (stopped after 36 minutes in ABC, its row-port read crossbar of 16 ports x 512 bits x 64 sources is about 0.5 million two-input selects, and with the three engine ports per engine it is now 20 ports), `rh_tiebreak` (stopped in technology mapping after 35 minutes), `rh_rungen` (the new design passed the flow's memory check and was stopped in technology mapping), `rh_host` with the multiplexers (`syn-unit-synth-rh_syn_host`, not started) and the whole default build. The row-port crossbar now selects from a one-hot source decoded in the grant cycle, which has not been synthesized.
+- `make synth-small` on the earlier run generation gave 1,488,735 cells and a worst setup slack of -464.5 ps, in a block-merge stage of the old `rh_rungen` (an inverter driving 73 loads before buffering). That design is gone, and the whole small block has not been synthesized again.
+- `rh_extract` is 438,587 cells at the default, mostly two byte-select networks (103k cells in `rh_extract_span` and 155k in the key-byte select), far past the 40,000 cells that a unit layout can take here.
+- The gate-level checks (`make gate-reset`, `make gate-top`, `dv/gate/`) have not run on a real netlist: Icarus ran out of memory at 10.5 GB on the 1.5 million-cell small netlist on a shared machine, and `gate-top` was not started.
+- The merge node proof (`make formal`) is bounded at depth 9 for nothing lost or duplicated and 10 for order, and its harness ties the tie replies off, so it covers neither two complete groups with a tie reply nor the new tie protocol. An unbounded proof by induction was built for the earlier node and does not apply to the node of this landing.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
-- `random_lagoon` (small build): with GLOBAL 0xC01 (run cap 12), a one-pass job of 1,371 records with a 5-byte key leaves scratch region 0 as three sorted runs of 512, 512 and 347 records, where the specified run length is 4,096. The index list and the completion are exact. The case passed before the new run generation.
-- Mutant M22 (a tiebreak engine leaving its drain state one cycle early) is waived as equivalent by argument, not by an eqy or mcy proof.
+- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. @BOUND@
+- The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
-- No top-level case can provoke WINDOW_FAULT from the ports, so that cover bin is missed. The guard's rejection path is tested in `make test-host`.
-- Aborting a job whose records wait behind another job in the tree is tested (`abort_behind_end_marker`, 70 cycles at the default) but not at the largest sizes.
-- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records rests on the rule that a tie request needs only the two windows. Its tree test, `make test-mtree-bound` (one run holding the smallest tied 48-byte keys against a modeled 4 KiB buffer), is written but has not been built or run, and it is left out of `make test-mtree` for its build time.
-- The tie path changes of this landing were run in `make test-mtree` at 2/4 and 8/4 only (mixed traffic with both engines, the review cases, the kill timing and round-trip sweeps, the rates), and at the top level in the small build with `fetch_error_beside_three_pass`, `random_ember`, `tied_write_backpressure`, `check_error_corrupt_scratch`, `long_keys_prefix_ties` and `changeover_two_schemas`, and in the measurement build at the default. The 8/2 and 8/8 unit builds, the unit runs with engine latency up to 60 cycles and with the root stalled 70 % of the time, and the rest of `make test-top` were not run. The 8/4 unit run with the second seed stopped on the node's old per-group record-count check after a kill; the per-slot count that replaced it passes the two top-level cases that failed the same way, but the 8/4 unit testbench was not rebuilt with it.
-- `rh_tiebreak` and `rh_mtree_node` have not been synthesized since the tie path was redesigned: a run of `make syn-unit-synth-rh_tiebreak` was still in technology mapping after 35 minutes and was stopped, and `rh_mtree_node` was not started. The engines hold about 65 kbit of key store in flops and four arrays of 144 cross comparators of 64 bits, and the node's select compares keys that now include a 6-bit rank subtract; none of this is timed.
+- `abort_behind_end_marker` at the default build takes 1,884 to 2,738 cycles from ABORT to the completion, within 4,096 but far above the 70 cycles of the earlier tree. The cause is not found.
+- The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
+- The node's select key now carries a 6-bit rank, and the engines hold about 65 kbit of key store in flops with four arrays of 144 cross comparators of 64 bits. None of this has been timed.
 
 ## Layout
 
