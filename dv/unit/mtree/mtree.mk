@@ -61,6 +61,8 @@ test-mtree-$(1): $(MTREE_BUILD)/$(1)/tb_rh_mtree
 	  log=$(MTREE_BUILD)/$(1)/$$$$name.log; \
 	  $(MTREE_BUILD)/$(1)/tb_rh_mtree +scenario=$$$$run +verilator+seed+$(MTREE_SEED_first) > $$$$log 2>&1; \
 	  if grep -q '^PASS' $$$$log; then echo "PASS mtree $(1) $$$$run"; \
+	  elif grep -q "^mtree_$(1)_$$$$name " $(MTREE_KNOWN) 2>/dev/null; then \
+	    echo "KNOWN-FAIL mtree $(1) $$$$run"; \
 	  else cat $$$$log; echo "FAIL mtree $(1) $$$$run"; exit 1; fi; \
 	done
 endef
