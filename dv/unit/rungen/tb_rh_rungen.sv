@@ -786,6 +786,13 @@ module tb_rh_rungen;
     add_job(1024 + 40, 2, 10);
     wait_all_done();
 
+    // a job shorter than its run, whose keys arrive slowly
+    key_gap_percent = 85;
+    add_job(1371, 0, 12);
+    add_job(1371, 0, 12);
+    wait_all_done();
+    key_gap_percent = 20;
+
     // eight runs of each record size at full speed
     key_gap_percent    = 0;
     req_ready_percent  = 100;
