@@ -85,7 +85,8 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (@UC3B@ idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.995 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`), after four attempts. Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, about 21 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
-@LAGOON@- Synthesis has not finished for `rh_fetch` (stopped after 36 minutes in ABC, its row-port read crossbar of 16 ports x 512 bits x 64 sources is about 0.5 million two-input selects, and with the three engine ports per engine it is now 20 ports), `rh_tiebreak` (stopped in technology mapping after 35 minutes), `rh_rungen` (the new design passed the flow's memory check and was stopped in technology mapping), `rh_host` with the multiplexers (`syn-unit-synth-rh_syn_host`, not started) and the whole default build. The row-port crossbar now selects from a one-hot source decoded in the grant cycle, which has not been synthesized.
+- `random_lagoon` (small build, `make test-random`) fails on the point at which a job takes GLOBAL. The specification applies GLOBAL when a descriptor is accepted into a slot, which can come several cycles after HEAD has passed it, and software cannot see that moment. The case writes GLOBAL as soon as HEAD has passed, so the design gives the job the new run cap (three runs of 512 records, as specified) while the model expects the old one (one run). Either GLOBAL should be taken when HEAD passes the descriptor, or software needs a visible acceptance point. The index list and completion are exact.
+- Synthesis has not finished for `rh_fetch` (stopped after 36 minutes in ABC, its row-port read crossbar of 16 ports x 512 bits x 64 sources is about 0.5 million two-input selects, and with the three engine ports per engine it is now 20 ports), `rh_tiebreak` (stopped in technology mapping after 35 minutes), `rh_rungen` (the new design passed the flow's memory check and was stopped in technology mapping), `rh_host` with the multiplexers (`syn-unit-synth-rh_syn_host`, not started) and the whole default build. The row-port crossbar now selects from a one-hot source decoded in the grant cycle, which has not been synthesized.
 - `make synth-small` on the earlier run generation gave 1,488,735 cells and a worst setup slack of -464.5 ps, in a block-merge stage of the old `rh_rungen` (an inverter driving 73 loads before buffering). That design is gone, and the whole small block has not been synthesized again.
 - `rh_extract` is 438,587 cells at the default, mostly two byte-select networks (103k cells in `rh_extract_span` and 155k in the key-byte select), far past the 40,000 cells that a unit layout can take here.
 - The gate-level checks (`make gate-reset`, `make gate-top`, `dv/gate/`) have not run on a real netlist: Icarus ran out of memory at 10.5 GB on the 1.5 million-cell small netlist on a shared machine, and `gate-top` was not started.
