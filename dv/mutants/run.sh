@@ -37,7 +37,7 @@ PY
     echo -e "$id\tbuild-error" >>"$result"
     return
   fi
-  if (cd "$copy" && timeout 1200 make -s "$target" >"$copy/test.log" 2>&1); then
+  if (cd "$copy" && timeout 2700 make -s "$target" >"$copy/test.log" 2>&1); then
     echo -e "$id\tsurvived" >>"$result"
   else
     if [[ $? -eq 124 ]]; then
