@@ -177,7 +177,36 @@ module rh_mtree
   assign up_room[0]    = 1'b0;
   assign node_holds[0] = '0;
 
-  // kill and drain; the age covers the registered holds and the node pipelines
+  // root queue blocks per slot
+  logic                               root_push;
+  logic                               root_pop;
+  logic [RhSlots-1:0]                 root_holds;
+  logic [RhSlots-1:0][RootCountW-1:0] root_slot_count;
+
+  assign root_push = up_valid[1] && root_in_ready;
+  assign root_pop  = root_valid_o && root_ready_i;
+
+  for (genvar s = 0; s < RhSlots; s++) begin : gen_root_slot
+    logic slot_push;
+    logic slot_pop;
+
+    assign slot_push     = root_push && up_slot[1] == RhSlotW'(s);
+    assign slot_pop      = root_pop && root_out.slot == RhSlotW'(s);
+    assign root_holds[s] = root_slot_count[s] != '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        root_slot_count[s] <= '0;
+      end else if (slot_push && !slot_pop) begin
+        root_slot_count[s] <= root_slot_count[s] + 1'b1;
+      end else if (slot_pop && !slot_push) begin
+        root_slot_count[s] <= root_slot_count[s] - 1'b1;
+      end
+    end
+  end
+
+  // kill and drain; the age covers the registered holds and the node pipelines, and the root queue
+  // counts in directly, since a stalled root keeps a killed slot's blocks until they are taken
   logic [RhSlots-1:0] held;
 
   rh_quiet_track u_quiet (
@@ -203,7 +232,7 @@ module rh_mtree
     end
 
     assign age_zero[s] = age_q[s] == '0;
-    assign held[s]     = holds_q[s] || !age_zero[s];
+    assign held[s]     = holds_q[s] || root_holds[s] || !age_zero[s];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -230,6 +259,22 @@ module rh_mtree
       root_out
   ))
   else $error("rh_mtree: root block changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    root_valid_o |-> !(quiet_valid_o && quiet_slot_o == root_out.slot))
+  else $error("rh_mtree: quiet while a block of the slot is in the root queue");
+
+  logic [RootCountW-1:0] root_slot_sum;
+
+  always_comb begin
+    root_slot_sum = '0;
+    for (int s = 0; s < RhSlots; s++) begin
+      root_slot_sum = root_slot_sum + root_slot_count[s];
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) root_count == root_slot_sum)
+  else $error("rh_mtree: root queue slot counts disagree with its fill");
   // verilator lint_on SYNCASYNCNET
 `endif
 
