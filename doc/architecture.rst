@@ -62,7 +62,7 @@ Units
    * - ``rh_gather``
      - Reads traces by index and writes them in sorted order.
    * - ``rh_axi_rd_mux``, ``rh_axi_wr_mux``
-     - Put the four read and four write clients on the master, apply the window guard at the grant.
+     - Put the four read and four write clients on the master through one shared grant stage (``rh_axi_grant``), which applies the window guard and the slot hold.
 
 Every unit takes the configuration struct ``Cfg`` (``fan_in``, ``lanes``, ``max_key``). The package ``rh_pkg`` holds the record, command and report types. Widths that depend on ``lanes`` or ``fan_in`` are array dimensions of the package types.
 
@@ -397,7 +397,7 @@ In a stalled tree every node on the path from a starved run to the root waits on
 Memory traffic
 --------------
 
-The read multiplexer serves ``rh_host``, ``rh_extract``, ``rh_fetch`` and ``rh_gather``, and the write multiplexer ``rh_host``, ``rh_rungen``, ``rh_write`` and ``rh_gather``. The AXI ID is the client number and the client's own tag. Every client reserves room for all data of a read burst before it issues the burst and takes write responses at once, so RREADY and BREADY stay high. The write multiplexer passes W beats in AW order.
+The read multiplexer serves ``rh_host``, ``rh_extract``, ``rh_fetch`` and ``rh_gather``, and the write multiplexer ``rh_host``, ``rh_rungen``, ``rh_write`` and ``rh_gather``. The AXI ID is the job's slot, the client number and the client's own tag. A client that reuses one tag across jobs is held at a change of slot until its earlier bursts are answered, because AXI keeps order only within one ID. ``rh_fetch`` and ``rh_write`` never open one tag under two slots, so they are not held. Every client reserves room for all data of a read burst before it issues the burst and takes write responses at once, so RREADY and BREADY stay high. The write multiplexer passes W beats in AW order.
 
 The window guard acts where the multiplexer grants a request. A request outside the slot's windows is not sent. The multiplexer answers it locally (SLVERR beats for a read, and for a write an SLVERR response after the burst's data has been taken and discarded) and reports a window fault to ``rh_jobseq``.
 

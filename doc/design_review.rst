@@ -101,7 +101,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - Software that resets the block after the last completion can leave AXI transactions outstanding.
      - medium
      - STATUS bit 0 (idle) covers pending and outstanding transactions. The reset procedure disables the rings, aborts, and waits for idle.
-     - reset in traffic with the memory reset (``make test-top``); a test of the full procedure with memory running is not built and is listed
+     - reset in traffic with the memory reset, and ``reset_procedure_idle``, the full procedure with the memory running (``make test-top``)
    * - S6
      - Run generation with one 64 KiB half filling only during the last pass reaches about 0.57 records per cycle.
      - medium
