@@ -74,7 +74,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Merge node proof (2 lanes, 4-bit keys, tie replies tied off): nothing lost or duplicated, order, end markers | proof | bounded, depth 9 and 10 | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) | `formal` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq` | no negative slack | +654, +610, +208, +505 and +326 ps (cells in `syn/README.rst`) | `syn-unit-synth-<unit>` |
-| Timing of `rh_fetch`, `rh_rungen`, `rh_mtree_node`, `rh_tiebreak`, `rh_host` with the multiplexers, and of the whole block | no negative slack | not measured on this RTL (see known issues) | `syn-unit-synth-<unit>`, `synth` |
+| Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +249.9 ps setup, 183,401 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
+| Timing of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_host` with the multiplexers, and of the whole block | no negative slack | not measured on this RTL (see known issues) | `syn-unit-synth-<unit>`, `synth` |
 | Layout, whole block at FAN_IN 8, LANES 2, and units at the default | routed, no DRC, no negative slack | not run | `pnr` |
 
 Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID.
@@ -92,13 +93,13 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The gate-level checks (`make gate-reset`, `make gate-top`, `dv/gate/`) have not run on a real netlist: Icarus ran out of memory at 10.5 GB on the 1.5 million-cell small netlist on a shared machine, and `gate-top` was not started.
 - The merge node proof (`make formal`) is bounded at depth 9 for nothing lost or duplicated and 10 for order, and its harness ties the tie replies off, so it covers neither two complete groups with a tie reply nor the new tie protocol. An unbounded proof by induction was built for the earlier node and does not apply to the node of this landing.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
-- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. @BOUND@
+- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
 - `abort_behind_end_marker` at the default build takes 1,884 to 2,738 cycles from ABORT to the completion, within 4,096 but far above the 70 cycles of the earlier tree. The cause is not found.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
-- The node's select key now carries a 6-bit rank, and the engines hold about 65 kbit of key store in flops with four arrays of 144 cross comparators of 64 bits. None of this has been timed.
+- The merge node meets 400 MHz before placement (+249.9 ps, `make syn-unit-synth-rh_mtree_node`) but is 183,401 cells with 12,162 flops at the default, so the 31 nodes of the tree come to about 5.7 million cells. The three-block staging per input, the 6-bit rank in the select key and the per-input windows dominate. The engines, with about 65 kbit of key store in flops and four arrays of 144 cross comparators of 64 bits, have not been synthesized.
 
 ## Layout
 
