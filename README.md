@@ -41,7 +41,7 @@ The test command is `make ci`, which `.ci/run` calls after installing the Python
 | `make test-range` | a short case list at three more builds (64/8/40, 16/8/8, 64/2/16), outside CI |
 | `make formal` | SymbiYosys proofs of the merge node and the refill bound, and the same properties as SVA in Verilator |
 | `make mutants` | the mutant table of deliberate test bugs, each applied to a copy and run against its test |
-| `make coverage` | line coverage of the RTL from the top-level tests |
+| `make coverage` | line, branch and cover-point coverage of the RTL from the top-level tests, at both shipped builds |
 | `make measure` | the use-case rates at the default build |
 | `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7, outside CI (see `syn/README.rst`) |
 
@@ -53,23 +53,23 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
-| Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | @UC1@ | `measure` |
-| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | @UC2@ | `measure` |
-| The same with 40-byte keys, and with prefixes tied in groups of about four records | | @UC2B@ | `measure` |
-| Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | @UC3@ | `measure` |
-| Use case 3: the same with the second job still generating runs | at most 256 | @UC3B@ | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | @UC4@ | `measure` |
+| Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.91 | `measure` |
+| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.63 | `measure` |
+| The same with 40-byte keys, and with prefixes tied in groups of about four records | | 1.09 with 40-byte keys, 1.66 with ties in groups of four | `measure` |
+| Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
+| Use case 3: the same with the second job still generating runs | at most 256 | 8,637 (3,457 in a second case) | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 197 mid-pass, 171 mid-gather | `measure` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
-| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.995, 0.991 and 0.991; from the first key 0.870, 0.864 and 0.859 | `test-rungen` |
+| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.993, 0.993 and 0.984; from the first key 0.869, 0.865 and 0.854 | `test-rungen` |
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.92 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 cases, `random_lagoon` listed in the known issues | `test-random` |
 | The same, default build | every job exact or ended as specified | 10 of 10 cases, run before the new tie path and run generation were merged | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build, run before the new tie path and run generation were merged | `test-range` |
-| Line and branch coverage of the RTL | 90 % | @COV@ | `coverage-default`, `coverage-small` |
+| Line and branch coverage of the RTL | 90 % | default 97.3 % and 96.5 %, small 96.3 % and 97.0 %, every cover bin hit but the two excluded with their reasons | `coverage-default`, `coverage-small` |
 | Mutants killed | 30 rows, at most two waived | @MUT@ | `mutants` |
 | Merge node proof (2 lanes, 4-bit keys, tie replies tied off): nothing lost or duplicated, order, end markers | proof | bounded, depth 9 and 10 | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) | `formal` |
@@ -84,8 +84,8 @@ Both builds pass `make lint` and `make elab`. Every top-level case of `make test
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- Use case 3 is missed while the second job is still generating runs when the first job's output ends (@UC3B@ idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
-- Run generation reaches 0.995 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`), after four attempts. Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, about 21 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
+- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,637 and 3,457 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
+- Run generation reaches 0.993 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.869 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`), after four attempts. The best figure of those attempts was 0.995. Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `random_lagoon` (small build, `make test-random`) fails on the point at which a job takes GLOBAL. The specification applies GLOBAL when a descriptor is accepted into a slot, which can come several cycles after HEAD has passed it, and software cannot see that moment. The case writes GLOBAL as soon as HEAD has passed, so the design gives the job the new run cap (three runs of 512 records, as specified) while the model expects the old one (one run). Either GLOBAL should be taken when HEAD passes the descriptor, or software needs a visible acceptance point. The index list and completion are exact.
 - Synthesis has not finished for `rh_fetch` (stopped after 36 minutes in ABC, its row-port read crossbar of 16 ports x 512 bits x 64 sources is about 0.5 million two-input selects, and with the three engine ports per engine it is now 20 ports), `rh_tiebreak` (stopped in technology mapping after 35 minutes), `rh_rungen` (the new design passed the flow's memory check and was stopped in technology mapping), `rh_host` with the multiplexers (`syn-unit-synth-rh_syn_host`, not started) and the whole default build. The row-port crossbar now selects from a one-hot source decoded in the grant cycle, which has not been synthesized.
 - `make synth-small` on the earlier run generation gave 1,488,735 cells and a worst setup slack of -464.5 ps, in a block-merge stage of the old `rh_rungen` (an inverter driving 73 loads before buffering). That design is gone, and the whole small block has not been synthesized again.
@@ -96,7 +96,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
-- `abort_behind_end_marker` at the default build takes 1,884 to 2,738 cycles from ABORT to the completion, within 4,096 but far above the 70 cycles of the earlier tree. The cause is not found.
+- `abort_behind_end_marker` at the default build takes 2,511 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. The cause is not found.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - The merge node meets 400 MHz before placement (+249.9 ps, `make syn-unit-synth-rh_mtree_node`) but is 183,401 cells with 12,162 flops at the default, so the 31 nodes of the tree come to about 5.7 million cells. The three-block staging per input, the 6-bit rank in the select key and the per-input windows dominate. The engines, with about 65 kbit of key store in flops and four arrays of 144 cross comparators of 64 bits, have not been synthesized.
