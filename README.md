@@ -70,7 +70,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same, default build | every job exact or ended as specified | 10 of 10 cases, run before the new tie path and run generation were merged | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build, run before the new tie path and run generation were merged | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 97.3 % and 96.5 %, small 96.3 % and 97.0 %, every cover bin hit but the two excluded with their reasons | `coverage-default`, `coverage-small` |
-| Mutants killed | 30 rows, at most two waived | @MUT@ | `mutants` |
+| Mutants killed | 30 rows, at most two waived | 31 of 32 rows killed, M32 waived as equivalent by argument | `mutants` |
 | Merge node proof (2 lanes, 4-bit keys, tie replies tied off): nothing lost or duplicated, order, end markers | proof | bounded, depth 9 and 10 | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) | `formal` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq` | no negative slack | +654, +610, +208, +505 and +326 ps (cells in `syn/README.rst`) | `syn-unit-synth-<unit>` |
