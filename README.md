@@ -47,6 +47,8 @@ The test command is `make ci`, which `.ci/run` calls after installing the Python
 
 The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (FAN_IN 8, LANES 2, MAX_KEY 24).
 
+`.ci/run` runs `make ci` with three quarters of the cores, and every target sizes its own jobs from `nproc`. The last clean run took 3,393 s on an 8-core machine that other builds shared at the time.
+
 ## Results
 
 Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. Each names the make target that measured it.
