@@ -90,12 +90,12 @@ The plan was reviewed before design work by reviewers who had not written it and
    * - S3
      - Four engines serving one request at a time cannot reach 1.0 record per cycle when every prefix ties.
      - high
-     - Not fixed. Engines take one request each and a node completes one step per reply.
-     - use case 2 rate (``make measure``), listed in the known issues
+     - Requests of three blocks per input settle every output the records allow, and four engines with two contexts each serve them (rows T1 to T5).
+     - use case 2 rate (``make measure``)
    * - S4
      - Aborting a job whose records wait behind another job's end marker in a tree FIFO waits for the older job.
      - high
-     - Every tree FIFO and stream buffer drops the killed slot's blocks where they are queued and reports quiet without waiting for older jobs.
+     - Every tree FIFO and stream buffer drops the killed slot's blocks where they are queued, and the tree reports quiet without waiting for older jobs. ``rh_fetch`` and ``rh_write`` still retire their group queues in order, so they report the killed slot quiet only after the older job's groups retire (listed in the known issues).
      - ``abort_behind_end_marker`` (``make test-top``)
    * - S5
      - Software that resets the block after the last completion can leave AXI transactions outstanding.
