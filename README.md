@@ -98,7 +98,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
-- `abort_behind_end_marker` at the default build takes 2,511 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. The tree reports the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` report it 2,451 and 2,483 cycles after, when the older job ahead of it finishes: `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,653 cycles. The earlier run generation started the aborted job's merge later, so nothing of it was queued behind the older job.
+- `abort_behind_end_marker` at the default build takes 2,511 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. The tree reports the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` report it 2,451 and 2,483 cycles after, when the older job ahead of it finishes: `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,653 cycles. With the earlier, slower run generation the aborted job's merge probably began only after the older job had drained, which would explain the 70 cycles; that was not traced.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - The merge node meets 400 MHz before placement (+249.9 ps, `make syn-unit-synth-rh_mtree_node`) but is 183,401 cells with 12,162 flops at the default, so the 31 nodes of the tree come to about 5.7 million cells. The three-block staging per input, the 6-bit rank in the select key and the per-input windows dominate. The engines, with about 65 kbit of key store in flops and four arrays of 144 cross comparators of 64 bits, have not been synthesized.
