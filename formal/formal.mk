@@ -4,13 +4,15 @@ FORMAL_BUILD := $(REPO)/build/formal
 FORMAL_DIR := $(REPO)/formal
 FORMAL_SBY ?= sby
 FORMAL_VERILATOR ?= verilator
-# the order proof takes about 100 s on an idle core and several times that beside a parallel CI
 FORMAL_TIMEOUT ?= 1500
+FORMAL_JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$(( n > 1 ? n / 2 : 1 )))
 
 # proof runs as directory:file:task
 FORMAL_RUNS := \
   node:node.sby:order \
+  node:node.sby:select \
   node:node.sby:count \
+  node:node.sby:network \
   node:node.sby:cover \
   refill:refill.sby:prove \
   refill:refill.sby:cover
@@ -31,28 +33,33 @@ FORMAL_SVA_SRC := \
 
 formal: formal-proofs formal-sva
 
-# every run must end with PASS in its status file; a missing tool, an error, a time-out or an
-# undecided proof fails the target
+# one run given as directory:file:task
+define FORMAL_ONE
+run=$$1; dir=$${run%%:*}; rest=$${run#*:}; file=$${rest%%:*}; task=$${rest#*:}
+work=$(FORMAL_BUILD)/$${dir}_$${task}
+start=$$(date +%s)
+( cd $(FORMAL_DIR)/$$dir && timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f -d $$work $$file $$task ) \
+  > $(FORMAL_BUILD)/$${dir}_$${task}.log 2>&1
+result=$$(awk '{print $$1}' $$work/status 2>/dev/null)
+echo "formal: $$dir $$task $${result:-NO-RESULT} in $$(( $$(date +%s) - start )) s"
+endef
+export FORMAL_ONE
+
+# runs go side by side, one solver each; every run must end with PASS in its status file, and a
+# missing tool, an error, a time-out or an undecided proof fails the target
 formal-proofs:
 	@command -v $(FORMAL_SBY) >/dev/null || { echo "formal: $(FORMAL_SBY) not found"; exit 1; }
 	@mkdir -p $(FORMAL_BUILD)
-	@fail=0; \
-	for run in $(FORMAL_RUNS); do \
-	  dir=$${run%%:*}; rest=$${run#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
-	  work=$(FORMAL_BUILD)/$${dir}_$${task}; \
-	  start=$$(date +%s); \
-	  ( cd $(FORMAL_DIR)/$$dir && timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f -d $$work $$file $$task ) \
-	    > $(FORMAL_BUILD)/$${dir}_$${task}.log 2>&1; \
-	  result=$$(cat $$work/status 2>/dev/null | awk '{print $$1}'); \
-	  echo "formal: $$dir $$task $${result:-NO-RESULT} in $$(( $$(date +%s) - start )) s"; \
-	  [ "$$result" = PASS ] || fail=1; \
-	done; \
-	exit $$fail
+	@printf '%s\n' $(FORMAL_RUNS) | xargs -P $(FORMAL_JOBS) -I{} sh -c "$$FORMAL_ONE" sh {} \
+	  | tee $(FORMAL_BUILD)/results.txt
+	@runs=$$(printf '%s\n' $(FORMAL_RUNS) | wc -l); \
+	passed=$$(grep -c ' PASS in ' $(FORMAL_BUILD)/results.txt); \
+	echo "formal: $$passed of $$runs runs passed"; [ "$$passed" -eq "$$runs" ]
 
 formal-sva:
 	@command -v $(FORMAL_VERILATOR) >/dev/null || { echo "formal: $(FORMAL_VERILATOR) not found"; exit 1; }
 	@mkdir -p $(FORMAL_BUILD)/sva
-	cd $(REPO) && $(FORMAL_VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -j 2 \
+	cd $(REPO) && $(FORMAL_VERILATOR) --binary --timing --assert -Wno-lint -Wno-style -j $(FORMAL_JOBS) \
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  --Mdir $(FORMAL_BUILD)/sva/obj --top-module tb_rh_formal_props $(FORMAL_SVA_SRC) \
 	  > $(FORMAL_BUILD)/sva/build.log 2>&1 || { cat $(FORMAL_BUILD)/sva/build.log; exit 1; }

@@ -1,18 +1,29 @@
 module rh_mtree_node_harness
   import rh_pkg::*;
 #(
-    parameter int unsigned GroupW = 3,
-    parameter int unsigned RecCountW = 8
+    parameter int unsigned GroupW = 2,
+    parameter int unsigned RecCountW = 6,
+    localparam rh_cfg_t Cfg = '{fan_in: 8, lanes: 2, max_key: 16},
+    localparam int unsigned SuffixW = 2,
+    localparam int unsigned Items = rh_tie_items(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic         [        1:0]      in_valid_i,
-    input logic         [        1:0]      in_end_i,
-    input rh_tree_rec_t [        1:0][1:0] in_recs_i,
-    input logic                            out_room_i,
-    input logic         [RhSlots-1:0][5:0] slot_key_len_i,
-    input logic                            tie_req_ready_i,
+    input logic         [        1:0]                   in_valid_i,
+    input logic         [        1:0]                   in_end_i,
+    input rh_tree_rec_t [        1:0][1:0]              in_recs_i,
+    input logic         [        1:0][1:0][SuffixW-1:0] in_suffix_i,
+    input logic                                         out_room_i,
+    input logic         [RhSlots-1:0][5:0]              slot_key_len_i,
+
+    input logic                                                  tie_ready_i,
+    input logic                                                  tie_answer_i,
+    input logic        [          1:0]                           tie_engine_i,
+    input logic        [    Items-1:0][RhRankW-1:0]              tie_spare_rank_i,
+    input logic        [RhEngines-1:0]                           other_valid_i,
+    input rh_tie_rsp_t [RhEngines-1:0]                           other_rsp_i,
+    input logic        [RhEngines-1:0][  Items-1:0][RhRankW-1:0] other_rank_i,
 
     input logic [RhSlotW-1:0]             slot_i,
     input logic [        1:0][RhRunW-1:0] run_i,
@@ -21,24 +32,34 @@ module rh_mtree_node_harness
     input logic [ RhSeqW-1:0]             watch_seq_i
 );
 
-  localparam rh_cfg_t Cfg = '{fan_in: 8, lanes: 2, max_key: 8};
   localparam int unsigned Lanes = 2;
   localparam int unsigned KeyBits = 4;
+  localparam int unsigned FullW = KeyBits + SuffixW;
+  localparam int unsigned HandleW = 5;
   localparam int unsigned Stages = $clog2(2 * Lanes);
   localparam int unsigned Reserve = Stages + 2;
-  localparam int unsigned Depth = Reserve + 3;
+  localparam int unsigned Depth = Reserve + 1;
+  localparam int unsigned NodeId = 1;
 
-  logic         [                  1:0]              in_ready;
-  logic         [                  1:0][RhSlotW-1:0] in_slot;
-  logic         [                  1:0]              in_room;
-  logic                                              out_valid;
-  logic                                              out_end;
-  logic         [          RhSlotW-1:0]              out_slot;
-  rh_tree_rec_t [            Lanes-1:0]              out_recs;
-  logic                                              tie_req_valid;
-  rh_tie_hdr_t                                       tie_req_hdr;
-  rh_tie_item_t [rh_tie_items(Cfg)-1:0]              tie_req_items;
-  logic         [          RhSlots-1:0]              holds;
+  typedef logic [FullW-1:0] full_key_t;
+
+  logic         [          1:0]                           in_ready;
+  logic         [          1:0][RhSlotW-1:0]              in_slot;
+  logic         [          1:0]                           in_room;
+  logic                                                   out_valid;
+  logic                                                   out_end;
+  logic         [  RhSlotW-1:0]                           out_slot;
+  rh_tree_rec_t [    Lanes-1:0]                           out_recs;
+  logic                                                   tie_req_valid;
+  logic                                                   tie_req_ready;
+  rh_tie_hdr_t                                            tie_req_hdr;
+  rh_tie_item_t [    Items-1:0]                           tie_req_items;
+  logic         [RhEngines-1:0]                           tie_rsp_valid;
+  rh_tie_rsp_t  [RhEngines-1:0]                           tie_rsp;
+  logic         [RhEngines-1:0][  Items-1:0][RhRankW-1:0] tie_rsp_rank;
+  logic         [  RhSlots-1:0]                           holds;
+  logic                                                   tie_taken;
+  logic                                                   tie_answered;
 
   assign in_slot = {slot_i, slot_i};
 
@@ -61,7 +82,7 @@ module rh_mtree_node_harness
   ) u_node (
       .clk_i,
       .rst_ni,
-      .node_id_i      (RhNodeW'(1)),
+      .node_id_i      (RhNodeW'(NodeId)),
       .in_valid_i     (in_valid_i),
       .in_ready_o     (in_ready),
       .in_end_i       (in_end_i),
@@ -76,12 +97,12 @@ module rh_mtree_node_harness
       .slot_key_len_i (slot_key_len_i),
       .dead_i         ('0),
       .tie_req_valid_o(tie_req_valid),
-      .tie_req_ready_i(tie_req_ready_i),
+      .tie_req_ready_i(tie_req_ready),
       .tie_req_hdr_o  (tie_req_hdr),
       .tie_req_items_o(tie_req_items),
-      .tie_rsp_valid_i('0),
-      .tie_rsp_i      ('0),
-      .tie_rsp_rank_i ('0),
+      .tie_rsp_valid_i(tie_rsp_valid),
+      .tie_rsp_i      (tie_rsp),
+      .tie_rsp_rank_i (tie_rsp_rank),
       .holds_o        (holds)
   );
 
@@ -99,93 +120,136 @@ module rh_mtree_node_harness
   // free constants
   logic [RhSlotW-1:0]             slot_q;
   logic [        1:0][RhRunW-1:0] run_q;
+  logic [RhSlots-1:0][       5:0] key_len_q;
   logic                           watch_input_q;
   logic [ GroupW-1:0]             watch_group_q;
   logic [ RhSeqW-1:0]             watch_seq_q;
+  logic                           long_key;
 
   always_ff @(posedge clk_i) begin
     slot_q        <= slot_i;
     run_q         <= run_i;
+    key_len_q     <= slot_key_len_i;
     watch_input_q <= watch_input_i;
     watch_group_q <= watch_group_i;
     watch_seq_q   <= watch_seq_i;
   end
 
+  assign long_key = slot_key_len_i[slot_i] > 6'd8;
+
   always_comb begin
     if (started_q) begin
       assume (slot_i == slot_q);
       assume (run_i == run_q);
+      assume (slot_key_len_i == key_len_q);
       assume (watch_input_i == watch_input_q);
       assume (watch_group_i == watch_group_q);
       assume (watch_seq_i == watch_seq_q);
     end
     assume (run_i[0] != run_i[1]);
-    assume (slot_key_len_i[slot_i] <= 6'd8);
+    assume (slot_key_len_i[slot_i] != '0);
+    assume (slot_key_len_i[slot_i] <= 6'(Cfg.max_key));
+  end
+
+  // stream buffers: the full key of every record by the low bits of its sequence
+  full_key_t [1:0][2**HandleW-1:0] keys_q;
+  full_key_t [1:0][Lanes-1:0] in_key;
+
+  for (genvar x = 0; x < 2; x++) begin : gen_key
+    for (genvar i = 0; i < Lanes; i++) begin : gen_lane
+      assign in_key[x][i] = {node_recs[x][i].prefix[KeyBits-1:0], in_suffix_i[x][i]};
+    end
   end
 
   // input streams
-  logic         [          1:0]                in_fire;
-  logic         [          1:0]                in_block;
-  logic         [          1:0]                in_close;
-  logic         [          1:0][   GroupW-1:0] ends_in_q;
-  logic         [          1:0]                padded_q;
-  logic         [          1:0]                have_real_q;
-  rh_tree_rec_t [          1:0]                last_real_q;
-  logic         [          1:0][RecCountW-1:0] total_in_q;
-  logic         [          1:0][RecCountW-1:0] closed_in_q;
-  logic         [          1:0]                watch_hit_in;
-  logic         [RhPrefixW-1:0]                watch_prefix_q;
-  logic         [RhPrefixW-1:0]                watch_prefix_in;
+  logic      [1:0]                in_fire;
+  logic      [1:0]                in_block;
+  logic      [1:0]                in_close;
+  logic      [1:0][   GroupW-1:0] ends_in_q;
+  logic      [1:0]                padded_q;
+  logic      [1:0]                have_seq_q;
+  logic      [1:0][   RhSeqW-1:0] last_seq_q;
+  logic      [1:0]                have_key_q;
+  full_key_t [1:0]                last_key_q;
+  logic      [1:0][RecCountW-1:0] total_in_q;
+  logic      [1:0][RecCountW-1:0] closed_in_q;
+  logic      [1:0][RecCountW-1:0] unfreed_q;
+  logic      [1:0][          1:0] real_in;
+  logic      [1:0][          1:0] real_out;
+  logic      [1:0]                watch_hit_in;
 
   for (genvar x = 0; x < 2; x++) begin : gen_in
     assign in_fire[x]  = in_valid_i[x] && in_ready[x];
     assign in_block[x] = in_fire[x] && !in_end_i[x];
     assign in_close[x] = in_fire[x] && in_end_i[x];
 
-    // legal blocks
+    always_comb begin
+      real_in[x] = '0;
+      for (int i = 0; i < Lanes; i++) begin
+        if (in_block[x] && !node_recs[x][i].pad) real_in[x] = real_in[x] + 1'b1;
+      end
+    end
+
+    // legal blocks: one sorted run per input and group, pads only at its end
     always_comb begin
       if (in_block[x]) begin
         for (int i = 0; i < Lanes; i++) begin
           if (!node_recs[x][i].pad) begin
             assume (node_recs[x][i].run == run_i[x]);
             assume (!padded_q[x]);
+            if (!long_key) assume (in_suffix_i[x][i] == '0);
           end
         end
         assume (!node_recs[x][0].pad || node_recs[x][1].pad);
-        if (!node_recs[x][0].pad && have_real_q[x]) begin
-          assume (node_recs[x][0].prefix >= last_real_q[x].prefix);
-          assume (node_recs[x][0].seq == last_real_q[x].seq + 1'b1);
+        if (!node_recs[x][0].pad) begin
+          if (have_seq_q[x]) assume (node_recs[x][0].seq == last_seq_q[x] + 1'b1);
+          if (have_key_q[x]) assume (in_key[x][0] >= last_key_q[x]);
         end
         if (!node_recs[x][1].pad) begin
-          assume (node_recs[x][1].prefix >= node_recs[x][0].prefix);
           assume (node_recs[x][1].seq == node_recs[x][0].seq + 1'b1);
+          assume (in_key[x][1] >= in_key[x][0]);
         end
       end
       assume (!(in_close[x] && ends_in_q[x] == '1));
-      assume (!(in_block[x] && total_in_q[x] >= RecCountW'(2 ** (RecCountW - 1))));
     end
 
-    // per-group state of the input
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ends_in_q[x]   <= '0;
-        padded_q[x]    <= 1'b0;
-        have_real_q[x] <= 1'b0;
-        last_real_q[x] <= '0;
+        ends_in_q[x]  <= '0;
+        padded_q[x]   <= 1'b0;
+        have_seq_q[x] <= 1'b0;
+        last_seq_q[x] <= '0;
+        have_key_q[x] <= 1'b0;
+        last_key_q[x] <= '0;
       end else if (in_close[x]) begin
-        ends_in_q[x]   <= ends_in_q[x] + 1'b1;
-        padded_q[x]    <= 1'b0;
-        have_real_q[x] <= 1'b0;
+        ends_in_q[x]  <= ends_in_q[x] + 1'b1;
+        padded_q[x]   <= 1'b0;
+        have_key_q[x] <= 1'b0;
       end else if (in_block[x]) begin
         if (node_recs[x][0].pad || node_recs[x][1].pad) begin
           padded_q[x] <= 1'b1;
         end
-        if (!node_recs[x][1].pad) begin
-          have_real_q[x] <= 1'b1;
-          last_real_q[x] <= node_recs[x][1];
-        end else if (!node_recs[x][0].pad) begin
-          have_real_q[x] <= 1'b1;
-          last_real_q[x] <= node_recs[x][0];
+        for (int i = 0; i < Lanes; i++) begin
+          if (!node_recs[x][i].pad) begin
+            have_seq_q[x] <= 1'b1;
+            last_seq_q[x] <= node_recs[x][i].seq;
+            have_key_q[x] <= 1'b1;
+            last_key_q[x] <= in_key[x][i];
+          end
+        end
+      end
+    end
+
+    // the sequences of a run are consecutive, so a record keeps its buffer entry until 32 later
+    // records have entered; the node must never hold that many
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        keys_q[x] <= '0;
+      end else begin
+        for (int i = 0; i < Lanes; i++) begin
+          if (in_block[x] && !node_recs[x][i].pad) begin
+            keys_q[x][node_recs[x][i].seq[HandleW-1:0]] <= in_key[x][i];
+          end
         end
       end
     end
@@ -195,6 +259,7 @@ module rh_mtree_node_harness
       if (!rst_ni) begin
         total_in_q[x]  <= '0;
         closed_in_q[x] <= '0;
+        unfreed_q[x]   <= '0;
       end else begin
         if (in_block[x]) begin
           total_in_q[x] <= total_in_q[x] + RecCountW'(Lanes);
@@ -202,14 +267,49 @@ module rh_mtree_node_harness
         if (in_close[x] && ends_in_q[x] == watch_group_q) begin
           closed_in_q[x] <= total_in_q[x];
         end
+        unfreed_q[x] <= unfreed_q[x] + RecCountW'(real_in[x]) - RecCountW'(real_out[x]);
       end
     end
 
-    assign watch_hit_in[x] = in_block[x] && x == watch_input_q && ends_in_q[x] == watch_group_q;
+    assign watch_hit_in[x] = in_block[x] && x == watch_input_q;
   end
 
+  // tiebreak engines
+  rh_mtree_tie_model #(
+      .Cfg    (Cfg),
+      .KeyBits(KeyBits),
+      .SuffixW(SuffixW),
+      .HandleW(HandleW)
+  ) u_tie (
+      .clk_i,
+      .rst_ni,
+      .node_id_i      (RhNodeW'(NodeId)),
+      .run_i          (run_q),
+      .keys_i         (keys_q),
+      .req_valid_i    (tie_req_valid),
+      .req_ready_o    (tie_req_ready),
+      .req_hdr_i      (tie_req_hdr),
+      .req_items_i    (tie_req_items),
+      .rsp_valid_o    (tie_rsp_valid),
+      .rsp_o          (tie_rsp),
+      .rsp_rank_o     (tie_rsp_rank),
+      .ready_choice_i (tie_ready_i),
+      .answer_choice_i(tie_answer_i),
+      .engine_choice_i(tie_engine_i),
+      .spare_rank_i   (tie_spare_rank_i),
+      .other_valid_i  (other_valid_i),
+      .other_rsp_i    (other_rsp_i),
+      .other_rank_i   (other_rank_i),
+      .taken_o        (tie_taken),
+      .answered_o     (tie_answered)
+  );
+
   // watched record entering
-  logic watch_enter;
+  logic               watch_enter;
+  logic [KeyBits-1:0] watch_prefix_in;
+  logic [KeyBits-1:0] watch_prefix_q;
+  logic               watch_entered_q;
+  logic [ GroupW-1:0] watch_entry_q;
 
   always_comb begin
     watch_enter     = 1'b0;
@@ -218,71 +318,157 @@ module rh_mtree_node_harness
       if (watch_hit_in[watch_input_q] && !node_recs[watch_input_q][i].pad &&
           node_recs[watch_input_q][i].seq == watch_seq_q) begin
         watch_enter     = 1'b1;
-        watch_prefix_in = node_recs[watch_input_q][i].prefix;
+        watch_prefix_in = node_recs[watch_input_q][i].prefix[KeyBits-1:0];
       end
     end
   end
-
-  logic watch_entered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watch_entered_q <= 1'b0;
       watch_prefix_q  <= '0;
+      watch_entry_q   <= '0;
     end else if (watch_enter) begin
       watch_entered_q <= 1'b1;
       watch_prefix_q  <= watch_prefix_in;
+      watch_entry_q   <= ends_in_q[watch_input_q];
     end
   end
 
-  // output stream
-  logic                 out_block;
-  logic                 out_close;
-  logic [   GroupW-1:0] ends_out_q;
-  logic [RecCountW-1:0] total_out_q;
-  logic [          1:0] watch_hit_out;
-  logic [          1:0] watch_out_q;
-  logic                 out_in_group;
+  // records leaving the windows, by the compare keys that the merge network sorts on
+  localparam int unsigned KeyW = 3 + RhPrefixW + RhRunW + 1 + $clog2(Lanes);
 
-  assign out_block    = out_valid && !out_end;
-  assign out_close    = out_valid && out_end;
-  assign out_in_group = ends_out_q == watch_group_q;
+  typedef logic [KeyW-1:0] node_key_t;
 
-  for (genvar i = 0; i < Lanes; i++) begin : gen_out_hit
-    assign watch_hit_out[i] = out_block && out_in_group && !out_recs[i].pad
-                              && out_recs[i].run == run_q[watch_input_q]
-                              && out_recs[i].seq == watch_seq_q;
+  logic                          step;
+  logic                          close;
+  logic         [1:0][      1:0] take_count;
+  rh_tree_rec_t [1:0][Lanes-1:0] window;
+  node_key_t    [1:0][Lanes-1:0] window_key;
+  full_key_t    [1:0][Lanes-1:0] full_key;
+  logic         [1:0][Lanes-1:0] taken;
+
+  assign step       = u_node.step;
+  assign close      = u_node.close;
+  assign take_count = u_node.take_count;
+  assign window     = u_node.window;
+  assign window_key = u_node.keys;
+
+  for (genvar x = 0; x < 2; x++) begin : gen_window
+    for (genvar i = 0; i < Lanes; i++) begin : gen_lane
+      logic      [HandleW-1:0] handle;
+      full_key_t               stored;
+
+      assign handle = window[x][i].seq[HandleW-1:0];
+      assign stored = window[x][i].run == run_q[1] ? keys_q[1][handle] : keys_q[0][handle];
+      assign full_key[x][i] = {window[x][i].prefix[KeyBits-1:0], stored[SuffixW-1:0]};
+      assign taken[x][i] = step && 2'(i) < take_count[x];
+    end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ends_out_q  <= '0;
-      total_out_q <= '0;
-      watch_out_q <= '0;
+  // the taken records in the order of their compare keys
+  rh_tree_rec_t [Lanes-1:0] taken_rec;
+  full_key_t    [Lanes-1:0] taken_key;
+  node_key_t    [Lanes-1:0] taken_node_key;
+
+  always_comb begin
+    rh_tree_rec_t [Lanes-1:0] rec;
+    full_key_t    [Lanes-1:0] key;
+    node_key_t    [Lanes-1:0] node_key;
+    case (take_count[0])
+      2'd2: begin
+        rec = window[0];
+        key = full_key[0];
+        node_key = window_key[0];
+      end
+      2'd1: begin
+        rec = {window[1][0], window[0][0]};
+        key = {full_key[1][0], full_key[0][0]};
+        node_key = {window_key[1][0], window_key[0][0]};
+      end
+      default: begin
+        rec = window[1];
+        key = full_key[1];
+        node_key = window_key[1];
+      end
+    endcase
+    if (node_key[1] < node_key[0]) begin
+      taken_rec = {rec[0], rec[1]};
+      taken_key = {key[0], key[1]};
+      taken_node_key = {node_key[0], node_key[1]};
     end else begin
-      if (out_close) begin
-        ends_out_q <= ends_out_q + 1'b1;
-      end
-      if (out_block) begin
-        total_out_q <= total_out_q + RecCountW'(Lanes);
-      end
-      watch_out_q <= watch_out_q + 2'(watch_hit_out[0]) + 2'(watch_hit_out[1]);
+      taken_rec = rec;
+      taken_key = key;
+      taken_node_key = node_key;
     end
   end
 
-  // order of consecutive output records
-  rh_tree_rec_t last_out_q;
-  logic         have_out_q;
+  // every taken record sorts below every record left behind, so the network puts exactly the
+  // taken records in its lower half
+  logic separated;
+
+  always_comb begin
+    separated = 1'b1;
+    for (int x = 0; x < 2; x++) begin
+      for (int i = 0; i < Lanes; i++) begin
+        for (int y = 0; y < 2; y++) begin
+          for (int j = 0; j < Lanes; j++) begin
+            if (taken[x][i] && !taken[y][j] && !(window_key[x][i] < window_key[y][j])) begin
+              separated = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // taken stream books
+  logic         [   GroupW-1:0] ends_taken_q;
+  logic         [RecCountW-1:0] total_taken_q;
+  logic         [          1:0] watch_taken_q;
+  logic         [    Lanes-1:0] watch_hit;
+  logic                         in_watch_group;
+  rh_tree_rec_t                 last_taken_q;
+  full_key_t                    last_taken_key_q;
+  logic                         have_taken_q;
+
+  assign in_watch_group = ends_taken_q == watch_group_q;
+
+  for (genvar i = 0; i < Lanes; i++) begin : gen_hit
+    assign watch_hit[i] = step && !taken_rec[i].pad && taken_rec[i].run == run_q[watch_input_q]
+                          && taken_rec[i].seq == watch_seq_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      have_out_q <= 1'b0;
-      last_out_q <= '0;
-    end else if (out_close) begin
-      have_out_q <= 1'b0;
-    end else if (out_block) begin
-      have_out_q <= 1'b1;
-      last_out_q <= out_recs[Lanes-1];
+      ends_taken_q  <= '0;
+      total_taken_q <= '0;
+      watch_taken_q <= '0;
+      have_taken_q  <= 1'b0;
+      last_taken_q  <= '0;
+      last_taken_key_q    <= '0;
+    end else begin
+      if (close) begin
+        ends_taken_q <= ends_taken_q + 1'b1;
+        have_taken_q <= 1'b0;
+      end
+      if (step) begin
+        total_taken_q <= total_taken_q + RecCountW'(Lanes);
+        have_taken_q  <= 1'b1;
+        last_taken_q  <= taken_rec[Lanes-1];
+        last_taken_key_q    <= taken_key[Lanes-1];
+      end
+      watch_taken_q <= watch_taken_q + 2'(watch_hit[0]) + 2'(watch_hit[1]);
+    end
+  end
+
+  // buffer entries are freed once their records leave the windows
+  for (genvar x = 0; x < 2; x++) begin : gen_free
+    always_comb begin
+      real_out[x] = '0;
+      for (int i = 0; i < Lanes; i++) begin
+        if (taken[x][i] && !window[x][i].pad) real_out[x] = real_out[x] + 1'b1;
+      end
     end
   end
 
@@ -292,71 +478,117 @@ module rh_mtree_node_harness
     return gap != '0 && !gap[RhSeqW-1];
   endfunction
 
-  function automatic logic in_order(rh_tree_rec_t first, rh_tree_rec_t second);
+  function automatic logic in_order(rh_tree_rec_t first, full_key_t first_key, rh_tree_rec_t second,
+                                    full_key_t second_key);
     if (first.pad) return second.pad;
     if (second.pad) return 1'b1;
-    if (first.prefix != second.prefix) return first.prefix < second.prefix;
+    if (first_key != second_key) return first_key < second_key;
     if (first.run != second.run) return first.run < second.run;
     return seq_before(first.seq, second.seq);
   endfunction
 
-  logic [Lanes-1:0] order_ok;
-
-  assign order_ok[0] = !have_out_q || in_order(last_out_q, out_recs[0]);
-  for (genvar i = 1; i < Lanes; i++) begin : gen_order
-    assign order_ok[i] = in_order(out_recs[i-1], out_recs[i]);
-  end
-
   // properties
-`ifndef NODE_ORDER_ONLY
+`ifdef NODE_COUNT
   always_comb begin
     if (rst_ni) begin
-      // nothing duplicated or invented
-      assert (watch_out_q <= 2'(watch_entered_q));
-      assert (total_out_q <= total_in_q[0] + total_in_q[1]);
+      // nothing duplicated, invented or changed
+      assert (watch_taken_q <= 2'(watch_entered_q));
       for (int i = 0; i < Lanes; i++) begin
-        if (watch_hit_out[i]) begin
-          assert (out_recs[i].prefix == watch_prefix_q);
+        if (watch_hit[i]) begin
+          assert (watch_entered_q && ends_taken_q == watch_entry_q);
+          assert (taken_rec[i].prefix == RhPrefixW'(watch_prefix_q));
         end
       end
 
-      // end markers
-      assert (ends_out_q <= ends_in_q[0]);
-      assert (ends_out_q <= ends_in_q[1]);
-      if (out_close && out_in_group) begin
+      // nothing lost when the group ends
+      assert (ends_taken_q <= ends_in_q[0]);
+      assert (ends_taken_q <= ends_in_q[1]);
+      if (close && in_watch_group) begin
         assert (ends_in_q[0] > watch_group_q);
         assert (ends_in_q[1] > watch_group_q);
-        assert (total_out_q == closed_in_q[0] + closed_in_q[1]);
-        assert (watch_out_q == 2'(watch_entered_q));
+        assert (total_taken_q == closed_in_q[0] + closed_in_q[1]);
+      end
+      if (close && watch_entered_q && ends_taken_q == watch_entry_q) begin
+        assert (watch_taken_q == 2'd1);
+      end
+
+      // stream buffer entries are never reused under a record the node still holds
+      for (int x = 0; x < 2; x++) begin
+        assert (!in_block[x] || unfreed_q[x] <= RecCountW'(2 ** HandleW - Lanes));
       end
     end
   end
 `endif
 
-`ifndef NODE_COUNT_ONLY
+`ifdef NODE_ORDER
   always_comb begin
     if (rst_ni) begin
-      // order inside a group
-      if (out_block) begin
-        assert (&order_ok);
+      // order inside a group, ties resolved by suffix, run id and sequence
+      if (step) begin
+        assert (!have_taken_q || in_order(
+            last_taken_q, last_taken_key_q, taken_rec[0], taken_key[0]
+        ));
+        assert (in_order(taken_rec[0], taken_key[0], taken_rec[1], taken_key[1]));
       end
 
-      // slot and tie port
-      if (out_valid) begin
-        assert (out_slot == slot_q);
+      // slot
+      if (step || close) begin
+        assert (u_node.group_slot == slot_q);
       end
-      assert (!tie_req_valid);
     end
   end
 `endif
+
+`ifdef NODE_SELECT
+  // the network gets two sorted windows and passes up exactly the taken records
+  always_comb begin
+    if (rst_ni && step) begin
+      for (int x = 0; x < 2; x++) begin
+        assert (window_key[x][0] < window_key[x][1]);
+      end
+      assert (separated);
+    end
+  end
+`endif
+
+`ifdef NODE_COVER
+  // output books for reachability
+  logic              out_block;
+  logic              out_close;
+  logic [GroupW-1:0] ends_out_q;
+  logic              tie_seen_q;
+  logic              real_out_q;
+  logic              first_real_q;
+
+  assign out_block = out_valid && !out_end;
+  assign out_close = out_valid && out_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ends_out_q   <= '0;
+      tie_seen_q   <= 1'b0;
+      real_out_q   <= 1'b0;
+      first_real_q <= 1'b0;
+    end else begin
+      if (tie_answered) tie_seen_q <= 1'b1;
+      if (out_close) begin
+        ends_out_q <= ends_out_q + 1'b1;
+        real_out_q <= 1'b0;
+        if (ends_out_q == '0) first_real_q <= real_out_q;
+      end else if (out_block && !out_recs[0].pad) begin
+        real_out_q <= 1'b1;
+      end
+    end
+  end
 
   // reachability
   always_comb begin
     if (rst_ni) begin
-      cover (out_close && out_in_group && watch_group_q == GroupW'(0) && watch_out_q == 2'd1);
-      cover (out_close && out_in_group && watch_group_q == GroupW'(1) && watch_out_q == 2'd1);
-      cover (out_block && !out_recs[0].pad && out_recs[1].pad && have_out_q);
+      cover (out_close && ends_out_q == GroupW'(1) && tie_seen_q && first_real_q && real_out_q);
+      cover (close && ends_taken_q == GroupW'(1) && tie_seen_q);
+      cover (step && tie_seen_q && taken_key[0] == taken_key[1] && !taken_rec[1].pad);
     end
   end
+`endif
 
 endmodule
