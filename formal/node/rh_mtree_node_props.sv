@@ -2,7 +2,10 @@ module rh_mtree_node_props
   import rh_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
-    localparam int unsigned Lanes = Cfg.lanes
+    parameter int unsigned SuffixW = 2,
+    localparam int unsigned Lanes = Cfg.lanes,
+    localparam int unsigned Window = rh_tie_window(Cfg),
+    localparam int unsigned Items = rh_tie_items(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,17 +16,25 @@ module rh_mtree_node_props
     input logic         [1:0][RhSlotW-1:0] in_slot_i,
     input rh_tree_rec_t [1:0][  Lanes-1:0] in_recs_i,
 
-    input logic                       out_valid_o,
-    input logic                       out_end_o,
-    input logic         [RhSlotW-1:0] out_slot_o,
-    input rh_tree_rec_t [  Lanes-1:0] out_recs_o,
+    input logic                                    out_valid_o,
+    input logic                                    out_end_o,
+    input logic         [RhSlotW-1:0]              out_slot_o,
+    input rh_tree_rec_t [  Lanes-1:0]              out_recs_o,
+    input logic         [  Lanes-1:0][SuffixW-1:0] out_suffix_i,
 
-    input logic        [RhSlots-1:0][5:0] slot_key_len_i,
-    input logic        [RhSlots-1:0]      dead_i,
-    input logic                           tie_req_valid_o,
-    input rh_tie_hdr_t                    tie_req_hdr_o,
-    input logic        [RhSlots-1:0]      holds_o
+    input logic         [  RhSlots-1:0][5:0] slot_key_len_i,
+    input logic         [  RhSlots-1:0]      dead_i,
+    input logic         [  RhNodeW-1:0]      node_id_i,
+    input logic                              tie_req_valid_o,
+    input logic                              tie_req_ready_i,
+    input rh_tie_hdr_t                       tie_req_hdr_o,
+    input rh_tie_item_t [    Items-1:0]      tie_req_items_o,
+    input logic         [RhEngines-1:0]      tie_rsp_valid_i,
+    input rh_tie_rsp_t  [RhEngines-1:0]      tie_rsp_i,
+    input logic         [  RhSlots-1:0]      holds_o
 );
+
+  typedef logic [RhPrefixW+SuffixW-1:0] full_key_t;
 
   typedef struct packed {
     logic [31:0] count;
@@ -45,11 +56,12 @@ module rh_mtree_node_props
     return gap != '0 && !gap[RhSeqW-1];
   endfunction
 
-  function automatic logic in_order(rh_tree_rec_t first, rh_tree_rec_t second, logic full_key);
+  // full key, then run id, then sequence; the suffix is zero for keys of at most 8 bytes
+  function automatic logic in_order(rh_tree_rec_t first, full_key_t first_key, rh_tree_rec_t second,
+                                    full_key_t second_key);
     if (first.pad) return second.pad;
     if (second.pad) return 1'b1;
-    if (first.prefix != second.prefix) return first.prefix < second.prefix;
-    if (!full_key) return 1'b1;
+    if (first_key != second_key) return first_key < second_key;
     if (first.run != second.run) return first.run < second.run;
     return seq_before(first.seq, second.seq);
   endfunction
@@ -74,6 +86,7 @@ module rh_mtree_node_props
   tally_t             open_out;
   logic               suspended;
   rh_tree_rec_t       last_out;
+  full_key_t          last_key;
   logic               have_out;
 
   tally_t             expected;
@@ -137,6 +150,7 @@ module rh_mtree_node_props
         open_out <= next;
         have_out <= 1'b1;
         last_out <= out_recs_o[Lanes-1];
+        last_key <= out_key[Lanes-1];
       end
       if (out_close) begin
         if (closed_in[0].size() > 0) void'(closed_in[0].pop_front());
@@ -147,16 +161,19 @@ module rh_mtree_node_props
     end
   end
 
-  logic checking;
-  logic full_key;
-  logic [Lanes-1:0] order_ok;
+  logic                  checking;
+  full_key_t [Lanes-1:0] out_key;
+  logic      [Lanes-1:0] order_ok;
 
   assign checking = !suspended && !(|dead_i);
-  assign full_key = slot_key_len_i[out_slot_o] <= 6'd8;
 
-  assign order_ok[0] = !have_out || in_order(last_out, out_recs_o[0], full_key);
+  for (genvar i = 0; i < Lanes; i++) begin : gen_key
+    assign out_key[i] = {out_recs_o[i].prefix, out_suffix_i[i]};
+  end
+
+  assign order_ok[0] = !have_out || in_order(last_out, last_key, out_recs_o[0], out_key[0]);
   for (genvar i = 1; i < Lanes; i++) begin : gen_order
-    assign order_ok[i] = in_order(out_recs_o[i-1], out_recs_o[i], full_key);
+    assign order_ok[i] = in_order(out_recs_o[i-1], out_key[i-1], out_recs_o[i], out_key[i]);
   end
 
   // nothing lost, duplicated or invented
@@ -173,7 +190,7 @@ module rh_mtree_node_props
         expected.count
     );
 
-  // order inside a group
+  // order inside a group, ties resolved by suffix, run id and sequence
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checking) out_block |-> &order_ok)
   else $error("rh_mtree_node_props: records out of order");
 
@@ -186,6 +203,49 @@ module rh_mtree_node_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tie_req_valid_o |-> slot_key_len_i[tie_req_hdr_o.slot] > 6'd8)
   else $error("rh_mtree_node_props: tie request for a short key");
+
+  // tie requests: one in flight per node, valid items a prefix of each half, handles in run order
+  logic             pending;
+  logic             reply_seen;
+  logic [Items-1:0] items_ok;
+
+  always_comb begin
+    reply_seen = 1'b0;
+    for (int e = 0; e < RhEngines; e++) begin
+      if (tie_rsp_valid_i[e] && tie_rsp_i[e].node == node_id_i) reply_seen = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending <= 1'b0;
+    end else if (tie_req_valid_o && tie_req_ready_i) begin
+      pending <= 1'b1;
+    end else if (reply_seen) begin
+      pending <= 1'b0;
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : gen_half
+    for (genvar i = 0; i < Window; i++) begin : gen_item
+      localparam int unsigned Index = h * Window + i;
+
+      if (i == 0) begin : gen_first
+        assign items_ok[Index] = tie_req_items_o[Index].valid;
+      end else begin : gen_next
+        assign items_ok[Index] = !tie_req_items_o[Index].valid ||
+            tie_req_items_o[Index-1].valid &&
+            tie_req_items_o[Index].run == tie_req_items_o[Index-1].run &&
+            tie_req_items_o[Index].seq == tie_req_items_o[Index-1].seq + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || |dead_i) tie_req_valid_o |-> !pending)
+  else $error("rh_mtree_node_props: second tie request in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || |dead_i) tie_req_valid_o |-> &items_ok)
+  else $error("rh_mtree_node_props: tie request items not consecutive records of each input");
   // verilator lint_on SYNCASYNCNET
 
 endmodule
