@@ -464,37 +464,58 @@ The measurement build splits the C++ into up to 24 groups and compiles them with
 Formal verification
 -------------------
 
-Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtree_node`` with its select, window and network) and the refill scheduler (``rh_fetch_sched``). Each harness is plain SystemVerilog read by Yosys through ``read_slang``. Helper state is kept in ordinary registers and every property is an immediate assertion. The same properties are also written as concurrent SVA in checker modules that bind to the two RTL modules, and a Verilator testbench runs them with random stimulus. ``make formal`` runs the proofs and the Verilator run, and it fails unless every run reports PASS. A missing ``sby`` or ``verilator``, an error, a time-out (1,500 s per run) or an undecided proof fails the target.
+Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtree_node`` with its select, window and network) and the refill scheduler (``rh_fetch_sched``). Each harness is plain SystemVerilog read by Yosys through ``read_slang``. Helper state is kept in ordinary registers and every property is an immediate assertion. The same properties are also written as concurrent SVA in checker modules for the two RTL modules, and a Verilator testbench runs them with random stimulus. ``make formal`` runs the proofs and the Verilator run, and it fails unless every run reports PASS. A missing ``sby`` or ``verilator``, an error, a time-out (1,500 s per run) or an undecided proof fails the target.
 
 Merge node
 ~~~~~~~~~~
 
-The harness ``formal/node/rh_mtree_node_harness.sv`` instantiates the node at FAN_IN 8, LANES 2 and MAX_KEY 8, with the queue depth (7) and reserve (4) that ``rh_mtree`` uses at two lanes. Its inputs are free except for the following rules:
+The harness ``formal/node/rh_mtree_node_harness.sv`` instantiates the node at FAN_IN 8, LANES 2 and MAX_KEY 16, with the queue depth (5) and reserve (4) that ``rh_mtree`` uses at two lanes. Its inputs are free except for the following rules:
 
 - Reset is asserted in the first cycle only, and ``dead_i`` is tied low.
-- Both inputs carry one slot, chosen freely. The key length of that slot is at most 8 bytes, so no tiebreak is needed, and no tie reply is ever given.
+- Both inputs carry one slot, chosen freely. The key lengths of all slots are free constants, and that of the slot in use is 1 to 16 bytes. A length above 8 bytes lets prefixes tie and brings in the tie path.
 - Each input carries one run id, chosen freely, and the two ids differ.
-- A block holds two records. Bits 63 to 4 of every prefix are tied to zero, which gives 4-bit keys.
-- Within a group, the real records of an input have non-decreasing prefixes and a sequence that steps by one (modulo 2^9), as for 16-byte records. Pads close the group, and after the first pad every record of the group is a pad. Pad fields are free apart from the prefix width.
-- End markers are free, as are ``out_room_i`` and ``tie_req_ready_i``.
+- A block holds two records. Bits 63 to 4 of every prefix are tied to zero, which gives 4-bit prefixes. Every real record also has a 2-bit suffix, free when the record enters and zero for keys of at most 8 bytes. The full key is the prefix followed by the suffix.
+- Within a group, the real records of an input have non-decreasing full keys. The sequence steps by one from each real record of an input to the next, across groups as well, as for 16-byte records in one stream buffer. Pads close the group, and after the first pad every record of the group is a pad. Pad fields are free apart from the prefix width.
+- End markers and ``out_room_i`` are free.
 
-One record is watched. Its input, group and sequence are free constants, and the harness records its prefix when it enters.
+The harness keeps a model of the stream buffers: the full key of each real record, by input and by the low 5 bits of its sequence. An assertion in the ``count`` run shows that no entry is overwritten while the node still holds its record.
+
+The tie model ``formal/node/rh_mtree_tie_model.sv`` stands for ``rh_tiebreak`` as the tie path in the architecture manual specifies it. It accepts a request when a free choice allows and no request of the node is in flight. At acceptance it reads the full key of every valid item from the buffer model and computes the reply: the rank of each valid item is its position in the merged order of the request by full key and then run id, ``settled_a`` and ``settled_b`` count the items up to the earlier of the two last items (an input whose ``a_ended`` or ``b_ended`` flag is set has no last item), ``tied`` is set when some cross pair has equal prefixes, and node, slot and tag are copied. Ranks of invalid items are free. The reply is given after a free delay of at least one cycle, on a freely chosen engine, and every other engine may carry a free reply addressed to another node.
+
+One record is watched. Its input and sequence are free constants, and the harness records its prefix and its group when it enters. One group is watched for the record totals.
+
+The node is checked where records leave its windows, that is at each step of the select. A step passes the two windows to the merge network, which returns the two records with the lowest compare keys, in key order. The ``network`` run proves this of ``rh_mtree_network`` alone, for any two windows that are each sorted by compare key with distinct keys, together with the valid and side data three cycles later. The ``select`` run proves that every step meets that condition and that the records the step takes have lower compare keys than those it leaves. The block that leaves the node is therefore the taken records in compare-key order, and the end marker and slot are those of the close, so the assertions below, made on the taken records, hold at the node output three cycles later.
 
 .. list-table::
    :header-rows: 1
 
-   * - Property
+   * - Run
+     - Property
      - Assertion
-   * - Nothing lost, duplicated or changed
-     - The watched record leaves at most once, in its own group and with its own prefix. When the group's end marker leaves, it has left exactly once if it entered. In total the records out never outnumber the records in, and when the watched group's end marker leaves, the records out equal the records of both inputs up to that group.
-   * - Order
-     - Consecutive records out of one group are in the order pad flag, prefix, run id, sequence (modulo), and no real record follows a pad.
-   * - End markers
-     - End markers out never outnumber the end markers of either input. The end marker of a group leaves only after both inputs ended it and every record of it has left.
-   * - No tiebreak for short keys
-     - ``tie_req_valid_o`` is never asserted.
-   * - Slot
-     - Every output carries the input slot.
+   * - ``count``
+     - Nothing lost, duplicated or changed
+     - The watched record is taken at most once, in its own group and with its own prefix. When its group closes, it has been taken exactly once. When the watched group closes, the records taken equal the records of both inputs up to that group.
+   * - ``count``
+     - End markers
+     - Closes never outnumber the end markers of either input, and the watched group closes only after both inputs ended it.
+   * - ``count``
+     - Buffer model
+     - No block enters while more than 30 records of its input are held.
+   * - ``order``
+     - Order
+     - The taken records, in compare-key order and following the last record taken in the group, are in the order pad flag, full key, run id, sequence (modulo), so ties go to the suffix, then the run id, then the sequence.
+   * - ``order``
+     - Slot
+     - Every step and close carries the input slot.
+   * - ``order``
+     - Tie requests
+     - No request while one is in flight, only for keys longer than 8 bytes, and the valid items are a prefix of each half, starting with a valid item, from the input's own run with consecutive sequences.
+   * - ``select``
+     - Network input
+     - At every step each window is sorted by compare key, and the taken records sort below the rest.
+   * - ``network``
+     - Merge network
+     - Three cycles after an input, the output is valid with the input's side data and holds the two records of the lowest keys in key order.
 
 Refill scheduler
 ~~~~~~~~~~~~~~~~
@@ -508,7 +529,7 @@ The bound applies to waiting leaves only. An eligible leaf that still holds reco
 Results
 ~~~~~~~
 
-The figures below were measured by ``make formal`` on one core per run.
+The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 22 on 8 cores, so they are several times the time on an idle core. The seven runs took 13 minutes of wall time. Depths count the reset cycle as step 0.
 
 .. list-table::
    :header-rows: 1
@@ -521,30 +542,56 @@ The figures below were measured by ``make formal`` on one core per run.
    * - ``node order``
      - smtbmc yices
      - PASS, bounded
-     - 10 cycles
-     - 133 s
+     - 7 cycles
+     - 780 s
+   * - ``node select``
+     - smtbmc yices
+     - PASS, bounded
+     - 7 cycles
+     - 90 s
    * - ``node count``
      - smtbmc yices
      - PASS, bounded
-     - 9 cycles
-     - 25 s
+     - 7 cycles
+     - 262 s
+   * - ``node network``
+     - smtbmc yices
+     - PASS, unbounded (induction)
+     - 5 cycles
+     - 18 s
    * - ``node cover``
      - smtbmc yices
      - PASS
-     - 12 cycles
-     - 13 s
+     - 20 cycles
+     - 139 s
    * - ``refill prove``
      - abc pdr
      - PASS, unbounded
      - none
-     - 11 s
+     - 26 s
    * - ``refill cover``
      - smtbmc yices
      - PASS
      - 30 cycles
-     - 2 s
+     - REFILL_139 s
 
-The node is checked in two bounded runs from reset, because the solvers slow down sharply with depth on this design. The ``order`` run holds the order, slot and tiebreak assertions and reaches 10 cycles. The ``count`` run holds the loss, duplication and end-marker assertions and reaches 9 cycles. Counting the reset cycle as step 0, the first block can leave the node in step 7, and the cover run shows that a group holding the watched record can close in step 8, so both depths include a complete group but not a long one or several. Induction (smtbmc with yices, depth 24) and abc pdr were stopped after about four minutes without a result, and smtbmc with bitwuzla or boolector and abc bmc3 went no deeper than yices. Longer traffic is left to the Verilator run of the same properties.
+The first step of the select can come in step 4, and a group can close in step 5. The node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply: a reply can be applied in step 6 at the earliest and its records taken in step 7. On this design the solvers slow down sharply with depth. With yices, step 6 of ``order`` took 6 to 11 minutes, step 7 of ``order`` had not finished after 17 minutes, and step 7 of ``count`` had not finished after 21 minutes. abc bmc3 reached step 8 of an earlier version of ``order``, checked at the node output, after 240 s for that step alone. Two complete groups with a tie reply need 16 cycles, as the cover run shows, so they are left to the Verilator run of the same properties.
+
+The cover run reaches the following points:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Step
+   * - The end marker of the second group leaves the node after a tie reply was taken, and both groups carried real records
+     - 15
+   * - The second group closes at the select after a tie reply was taken
+     - 11
+   * - A step takes two real records with equal full keys after a tie reply
+     - 7
+
+No induction was run on the node. An unbounded proof would need invariants that tie the queued blocks and the stagings to the harness books (group numbers, consecutive sequences, sorted full keys), the ranks of settled records to their positions in the true merge counted from ``consumed``, the items of an outstanding request and the held reply of the tie model to the unsettled records at the same staging positions, and the taken records in the network to the output books. The earlier node's proof did this in nine groups, one per run, each assumed one cycle earlier in the others. The staging, rank and request state of the current node was not given such invariants.
 
 Concurrent SVA
 ~~~~~~~~~~~~~~
@@ -553,16 +600,16 @@ Concurrent SVA
    :header-rows: 1
 
    * - Checker
-     - Binds to
+     - Module
      - Checks
    * - ``rh_mtree_node_props``
      - ``rh_mtree_node``
-     - Per group, the count and an order-independent sum of the records out equal those of the two inputs at the end marker, the count out never exceeds the count in, both inputs have ended the group, and records leave in order. The full order is checked for keys of at most 8 bytes and the prefix order otherwise. Bookkeeping stops at a kill and restarts when the node holds nothing. A tie request is checked against the key length of its slot.
+     - Per group, the count and an order-independent sum of the records out equal those of the two inputs at the end marker, the count out never exceeds the count in, both inputs have ended the group, and records leave in the order pad flag, full key, run id, sequence. Bookkeeping stops at a kill and restarts when the node holds nothing. A tie request is checked against the key length of its slot, is never raised while one of the node is in flight, and carries valid items that form a prefix of each half, start with a valid item and are consecutive records of one run.
    * - ``rh_fetch_sched_props``
      - ``rh_fetch_sched``
      - A leaf that has waited through ``Leaves`` - 1 decisions of other leaves is the next one taken.
 
-Both bind with ``bind rh_mtree_node rh_mtree_node_props #(.Cfg(Cfg)) u_props (.*);`` and ``bind rh_fetch_sched rh_fetch_sched_props #(.Leaves(Leaves)) u_props (.*);``. The testbench ``formal/sva/tb_rh_formal_props.sv`` drives one node and one four-leaf scheduler for 100,000 cycles with random sorted groups, random output room, and leaf states that change slowly, so that waiting leaves often see several decisions. It fails unless at least 100 groups, 1,000 records and 1,000 decisions pass.
+The scheduler checker binds with ``bind rh_fetch_sched rh_fetch_sched_props #(.Leaves(Leaves)) u_props (.*);``. The node checker is instantiated beside the node in the testbench, because the order of tied keys needs the suffix of each output record, which only the testbench knows. The testbench ``formal/sva/tb_rh_formal_props.sv`` drives one node at the harness configuration (queue depth 5) and one four-leaf scheduler for 100,000 cycles. Groups alternate between a slot with 8-byte keys and a slot with 16-byte keys, whose 4-bit prefixes tie often and carry a 2-bit suffix, and sequences run on across groups. A behavioral tiebreak engine answers each request from the testbench's key table after 1 to 8 cycles on a random engine, and the other engines carry random replies to other nodes. Output room and leaf states are random, and leaf states change slowly, so that waiting leaves often see several decisions. The run fails unless at least 100 groups, 1,000 records, 1,000 tie replies and 1,000 decisions pass. The last run gave 4,899 groups, 91,096 records, 5,731 tie replies settling 37,206 records and 26,437 decisions.
 
 Coverage
 --------
