@@ -512,7 +512,7 @@ The node is checked where records leave its windows, that is at each step of the
      - No request while one is in flight, only for keys longer than 8 bytes, and the valid items are a prefix of each half, starting with a valid item, from the input's own run with consecutive sequences.
    * - ``select``
      - Network input
-     - At every step each window is sorted by compare key, and the taken records sort below the rest.
+     - At every step each window is sorted by compare key, the keys of the two windows differ, and the taken records sort below the rest.
    * - ``network``
      - Merge network
      - Three cycles after an input, the output is valid with the input's side data and holds the two records of the lowest keys in key order.
@@ -529,7 +529,7 @@ The bound applies to waiting leaves only. An eligible leaf that still holds reco
 Results
 ~~~~~~~
 
-The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 22 on 8 cores, so they are several times the time on an idle core. The seven runs took 13 minutes of wall time. Depths count the reset cycle as step 0.
+The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 22 on 8 cores, so they are several times the time on an idle core. The seven runs took 13 minutes of wall time. The ``select`` run was repeated alone with ``sby`` after its assertion that the keys of the two windows differ was added. Depths count the reset cycle as step 0.
 
 .. list-table::
    :header-rows: 1
@@ -548,7 +548,7 @@ The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a sha
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 90 s
+     - 45 s
    * - ``node count``
      - smtbmc yices
      - PASS, bounded

@@ -546,6 +546,11 @@ module rh_mtree_node_harness
       for (int x = 0; x < 2; x++) begin
         assert (window_key[x][0] < window_key[x][1]);
       end
+      for (int i = 0; i < Lanes; i++) begin
+        for (int j = 0; j < Lanes; j++) begin
+          assert (window_key[0][i] != window_key[1][j]);
+        end
+      end
       assert (separated);
     end
   end
