@@ -166,7 +166,7 @@ Registers are 32 bits wide at word addresses. Reads of undefined addresses retur
      - GLOBAL
      - RW
      - 0x1
-     - Bit 0 enables the output check. Bits 12:8 cap the run length at 2 to that power (0 is no cap, values 1 to 3 act as 4).
+     - Bit 0 enables the output check. Bits 12:8 cap the run length at 2 to that power (0 is no cap, values 1 to 3 act as 4). A job takes both when its descriptor is read, as described under descriptor rings.
    * - 0x040, 0x044
      - HRING_BASE_LO, HI
      - RW
@@ -240,7 +240,14 @@ Setting a reserved bit has no effect. A SIZE register reads back the value writt
 Descriptor rings
 ~~~~~~~~~~~~~~~~
 
-A descriptor is 128 bytes at ring base plus index x 128. The block reads descriptors while the ring is enabled, the ring is not empty and a job slot is free. It serves the high ring before the normal ring. Once a descriptor has been read the block advances HEAD. A descriptor read that returns SLVERR or DECERR stops that ring. The block clears the ring's enable bit, sets the ring's stopped bit in STATUS and sets IRQ_STATUS bit 1. HEAD keeps pointing at the failed entry. Writing the enable bit again clears the stopped bit and resumes fetching at HEAD.
+A descriptor is 128 bytes at ring base plus index x 128. The block reads descriptors while the ring is enabled, the ring is not empty and a job slot is free. It reads one descriptor at a time and serves the high ring before the normal ring. A descriptor read completes in the cycle in which its last beat returns. If every beat returned OKAY, the block advances HEAD in that cycle, so a read of HEAD returns the next index from the following cycle. A descriptor read that returns SLVERR or DECERR stops that ring. The block clears the ring's enable bit, sets the ring's stopped bit in STATUS and sets IRQ_STATUS bit 1. HEAD keeps pointing at the failed entry. Writing the enable bit again clears the stopped bit and resumes fetching at HEAD.
+
+Each job takes the GLOBAL register (output check enable and run cap) as it stands in the cycle in which its descriptor read completes. This is the last cycle in which HEAD of its ring still points at the descriptor. A GLOBAL write that changes the register at the same clock edge at which HEAD moves past the descriptor applies only to later descriptors. The job keeps that value to its end, also while the descriptor waits to be validated. A descriptor whose read fails takes no value, and takes GLOBAL when it is read again. Software can therefore rely on two rules:
+
+* A GLOBAL write whose response has returned before the doorbell that publishes a descriptor applies to that descriptor.
+* A GLOBAL write issued after a read of HEAD has returned does not apply to the descriptors that this HEAD value had passed.
+
+A descriptor that lies between HEAD and TAIL when GLOBAL is written can take either value. To change GLOBAL between two jobs, software waits until HEAD has passed the first descriptor, then writes GLOBAL and then rings the doorbell for the second.
 
 A doorbell is the TAIL write. Entries between HEAD and the new TAIL must be in memory before the write. A TAIL write that makes the ring look empty or that moves TAIL past HEAD is accepted as written, so software must never give the block more than size minus one entries.
 
@@ -385,7 +392,7 @@ Key byte 0 is at the lowest address of the record.
 Job processing
 --------------
 
-The run length L is 2 to the power min(R, C, G), where R is run_log2 (or 12, 11 or 10 for 16, 32 or 48-byte records when run_log2 is 0), C is 12, 11 or 10 by record size, and G is the GLOBAL run cap when it is not zero. A cap below 4 acts as 4, so a run holds at least 16 records. The records are cut into ceil(count / L) runs of consecutive trace indexes. Run generation writes the sorted runs back to back into scratch region 0. Each merge pass merges groups of up to ``fan_in`` consecutive runs into one run. Passes alternate between region 0 and region 1. The pass that leaves one run is the final pass and writes the index list instead. A job has at least one merge pass.
+The run length L is 2 to the power min(R, C, G), where R is run_log2 (or 12, 11 or 10 for 16, 32 or 48-byte records when run_log2 is 0), C is 12, 11 or 10 by record size, and G is the run cap that the job took from GLOBAL, when it is not zero. A cap below 4 acts as 4, so a run holds at least 16 records. The records are cut into ceil(count / L) runs of consecutive trace indexes. Run generation writes the sorted runs back to back into scratch region 0. Each merge pass merges groups of up to ``fan_in`` consecutive runs into one run. Passes alternate between region 0 and region 1. The pass that leaves one run is the final pass and writes the index list instead. A job has at least one merge pass.
 
 A region is count x record size rounded up to a multiple of 4 KiB. Region 0 starts at scratch_base and region 1 follows it. A job with one pass needs one region of scratch and any other job needs two.
 
@@ -552,12 +559,12 @@ Concurrent events
      - The block sees the new TAIL from the next cycle. Entries are fetched in ring order.
    * - finished job with the completion ring full
      - The job waits in its slot until software advances CRING_HEAD.
-   * - GLOBAL write while a descriptor is being accepted
-     - A job takes GLOBAL as it stands in the cycle its descriptor is accepted into a slot. Later writes apply to later jobs.
+   * - GLOBAL write while a descriptor is being read, or while it waits for validation
+     - The write applies to the job only if it changes GLOBAL before the clock edge at which HEAD moves past the descriptor. A descriptor that waits after its read has completed keeps the value it took.
    * - IRQ_STATUS clear and a new event for the same bit in one cycle
      - The bit stays set.
    * - ring disabled while one of its descriptor reads is in flight
-     - The read completes, the descriptor is taken and HEAD advances. A HEAD write by software in the same cycle wins over that advance.
+     - The read completes, the descriptor is taken with GLOBAL as it stands in that cycle, and HEAD advances. A HEAD write by software in the same cycle wins over that advance.
    * - descriptor read error and a CTRL write in the same cycle
      - The ring stops and its enable bit is cleared.
    * - two jobs whose windows overlap
