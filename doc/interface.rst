@@ -575,4 +575,13 @@ Concurrent events
 Reset
 -----
 
-Reset clears every register to its reset value, disables all rings and frees all slots. To reset the block alone while the memory system keeps running, software must first disable both descriptor rings, abort every job in flight, wait for their completions, and then wait until STATUS bit 0 (idle) is set. Idle means that no slot is busy and that no AXI transaction is pending or outstanding, including descriptor reads and completion writes. After that nothing is outstanding and the reset is safe.
+Reset clears every register to its reset value, disables all rings and frees all slots. A reset with transactions outstanding abandons them, so the memory system must then be reset with the block, as stated under concurrent events.
+
+STATUS bit 0 (idle) is set when no slot is busy, no descriptor read or completion write is in progress, and no AXI transaction is pending or outstanding. To reset the block alone while the memory system keeps running, software brings it to idle with both descriptor rings disabled, in four steps:
+
+#. Write CTRL with bits 0 and 1 cleared and bit 2 set. No descriptor read starts after the write response has returned. A read that is already in flight still completes, its descriptor becomes a job and HEAD advances past it. The block reads one descriptor at a time, so there is at most one such job.
+#. Read HEAD of both rings and write ABORT with the tag of every job whose descriptor HEAD has passed and whose completion has not arrived.
+#. Wait for the completions of those jobs.
+#. Wait until STATUS bit 0 is set. While waiting, read HEAD of both rings again and abort every job whose descriptor HEAD has passed since step 2 and that has no completion. This is repeated until idle is set, because the read in flight at step 1 can complete at any time before then. A job that is not aborted runs to its end before the block becomes idle.
+
+The completion ring must stay enabled during all four steps, and software must keep reading its entries and advancing CRING_HEAD. A finished or aborted job keeps its slot until its completion is written, so with the completion ring disabled or full the block never becomes idle. A completion write that returns an error is retried until it succeeds. If the memory system keeps refusing it, the block never becomes idle either, and the memory system must be reset with the block.
