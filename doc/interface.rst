@@ -242,7 +242,7 @@ Descriptor rings
 
 A descriptor is 128 bytes at ring base plus index x 128. The block reads descriptors while the ring is enabled, the ring is not empty and a job slot is free. It reads one descriptor at a time and serves the high ring before the normal ring. A descriptor read completes in the cycle in which its last beat returns. If every beat returned OKAY, the block advances HEAD in that cycle, so a read of HEAD returns the next index from the following cycle. A descriptor read that returns SLVERR or DECERR stops that ring. The block clears the ring's enable bit, sets the ring's stopped bit in STATUS and sets IRQ_STATUS bit 1. HEAD keeps pointing at the failed entry. Writing the enable bit again clears the stopped bit and resumes fetching at HEAD.
 
-Each job takes the GLOBAL register (output check enable and run cap) as it stands in the cycle in which its descriptor read completes. This is the last cycle in which HEAD of its ring still points at the descriptor. A GLOBAL write that changes the register at the same clock edge at which HEAD moves past the descriptor applies only to later descriptors. The job keeps that value to its end, also while the descriptor waits to be validated. A descriptor whose read fails takes no value, and takes GLOBAL when it is read again. Software can therefore rely on two rules:
+Each job takes the GLOBAL register (output check enable and run cap) as it stands in the cycle in which its descriptor read completes. This is the last cycle in which HEAD of its ring still points at the descriptor. A GLOBAL write changes the register at the clock edge at which the block raises its write response (BVALID). A write that changes the register at the same edge at which HEAD moves past the descriptor applies only to later descriptors. The job keeps that value to its end, also while the descriptor waits to be validated. A descriptor whose read fails takes no value, and takes GLOBAL when it is read again. Software can therefore rely on two rules:
 
 * A GLOBAL write whose response has returned before the doorbell that publishes a descriptor applies to that descriptor.
 * A GLOBAL write issued after a read of HEAD has returned does not apply to the descriptors that this HEAD value had passed.
