@@ -146,12 +146,12 @@ Registers are 32 bits wide at word addresses. Reads of undefined addresses retur
      - STATUS
      - RO
      - 0x1
-     - Bit 0 idle, bit 1 high ring stopped by an error, bit 2 normal ring stopped by an error, bit 3 completion ring full, bits 7:4 busy slots.
+     - Bit 0 idle, bit 1 high ring stopped by an error, bit 2 normal ring stopped by an error, bit 3 completion ring full, bits 7:4 busy slots, bit 8 completion ring stopped by write errors.
    * - 0x018
      - IRQ_STATUS
      - RW1C
      - 0
-     - Bit 0 completion written, bit 1 descriptor ring error, bit 2 abort not found.
+     - Bit 0 completion written, bit 1 descriptor ring error, bit 2 abort not found, bit 3 completion ring stopped.
    * - 0x01C
      - IRQ_ENABLE
      - RW
@@ -166,7 +166,7 @@ Registers are 32 bits wide at word addresses. Reads of undefined addresses retur
      - GLOBAL
      - RW
      - 0x1
-     - Bit 0 enables the output check. Bits 12:8 cap the run length at 2 to that power (0 is no cap, values 1 to 3 act as 4). A job takes both when its descriptor is read, as described under descriptor rings.
+     - Bit 0 enables the output check. Bits 12:8 cap the run length at 2 to that power (0 is no cap, values 1 to 3 act as 4). A job takes both when its descriptor is accepted, as described under descriptor rings.
    * - 0x040, 0x044
      - HRING_BASE_LO, HI
      - RW
@@ -240,23 +240,23 @@ Setting a reserved bit has no effect. A SIZE register reads back the value writt
 Descriptor rings
 ~~~~~~~~~~~~~~~~
 
-A descriptor is 128 bytes at ring base plus index x 128. The block reads descriptors while the ring is enabled, the ring is not empty and a job slot is free. It reads one descriptor at a time and serves the high ring before the normal ring. A descriptor read completes in the cycle in which its last beat returns. If every beat returned OKAY, the block advances HEAD in that cycle, so a read of HEAD returns the next index from the following cycle. A descriptor read that returns SLVERR or DECERR stops that ring. The block clears the ring's enable bit, sets the ring's stopped bit in STATUS and sets IRQ_STATUS bit 1. HEAD keeps pointing at the failed entry. Writing the enable bit again clears the stopped bit and resumes fetching at HEAD.
+A descriptor is 128 bytes at ring base plus index x 128. The block reads descriptors while the ring is enabled, the ring is not empty and a job slot is free. It reads one descriptor at a time and serves the high ring before the normal ring. A descriptor that has been read is accepted into a slot as soon as the previous descriptor has been validated. The block advances HEAD in the cycle of acceptance, so a read of HEAD returns the next index from the following cycle. HEAD therefore passes a descriptor when its job enters a slot, and the entry at HEAD may already have been read. A descriptor read that returns SLVERR or DECERR stops that ring. The block clears the ring's enable bit, sets the ring's stopped bit in STATUS and sets IRQ_STATUS bit 1. HEAD keeps pointing at the failed entry. Writing the enable bit again clears the stopped bit and resumes fetching at HEAD.
 
-Each job takes the GLOBAL register (output check enable and run cap) as it stands in the cycle in which its descriptor read completes. This is the last cycle in which HEAD of its ring still points at the descriptor. A GLOBAL write changes the register at the clock edge at which the block raises its write response (BVALID). A write that changes the register at the same edge at which HEAD moves past the descriptor applies only to later descriptors. The job keeps that value to its end, also while the descriptor waits to be validated. A descriptor whose read fails takes no value, and takes GLOBAL when it is read again. Software can therefore rely on two rules:
+Each job takes the GLOBAL register (output check enable and run cap) as it stands in the cycle in which its descriptor is accepted. This is the last cycle in which HEAD of its ring still points at the descriptor. A GLOBAL write changes the register at the clock edge at which the block raises its write response (BVALID). A write that changes the register at the same edge at which HEAD moves past the descriptor applies only to later descriptors. The job keeps the value it took to its end. Software can therefore rely on two rules:
 
 * A GLOBAL write whose response has returned before the doorbell that publishes a descriptor applies to that descriptor.
 * A GLOBAL write issued after a read of HEAD has returned does not apply to the descriptors that this HEAD value had passed.
 
 A descriptor that lies between HEAD and TAIL when GLOBAL is written can take either value. To change GLOBAL between two jobs, software waits until HEAD has passed the first descriptor, then writes GLOBAL and then rings the doorbell for the second.
 
-A doorbell is the TAIL write. Entries between HEAD and the new TAIL must be in memory before the write. A TAIL write that makes the ring look empty or that moves TAIL past HEAD is accepted as written, so software must never give the block more than size minus one entries.
+A doorbell is the TAIL write. Entries between HEAD and the new TAIL must be in memory before the write, and must not change until HEAD has passed them. A TAIL write that makes the ring look empty or that moves TAIL past HEAD is accepted as written, so software must never give the block more than size minus one entries.
 
 Completion ring
 ~~~~~~~~~~~~~~~
 
 Every accepted descriptor gets exactly one 32-byte completion entry, written at ring base plus TAIL x 32, after which TAIL advances and IRQ_STATUS bit 0 is set. Completions are written as jobs end, in any order, so software matches them by tag. When the ring is full (TAIL plus one equals HEAD) or disabled, finished jobs wait and keep their slots. Nothing is lost. STATUS bit 3 shows a full ring.
 
-The completion entry is written before TAIL moves, and TAIL moves only after the entry's write response has returned OKAY. A completion write that returns an error is retried until it succeeds.
+The completion entry is written before TAIL moves, and TAIL moves only after the entry's write response has returned OKAY. A completion write that returns an error is sent again. After 16 error responses in a row for one entry the completion ring stops. The block clears CTRL bit 2, sets STATUS bit 8 and sets IRQ_STATUS bit 3. The entry is held inside the block with no write outstanding, and TAIL does not move. Writing CTRL bit 2 again clears STATUS bit 8, and the held entry is sent again to the same address with a fresh count of 16. An entry whose write has started is finished in this way even if software clears CTRL bit 2 meanwhile. Software must not change CRING_BASE, CRING_SIZE or CRING_TAIL while an entry is held.
 
 Descriptor
 ----------
@@ -529,7 +529,7 @@ Unit numbers in the detail field are 0 host, 1 extract, 2 run generation, 3 fetc
 Abort
 -----
 
-Writing a tag to ABORT aborts the job in flight that carries that tag. A job is in flight from the time its descriptor is read until its completion is committed. The abort is matched against the slots in the same cycle in which completions are committed, so a job either ends normally or ends with status ABORTED, never both. An abort that matches no job in flight sets IRQ_STATUS bit 2 and is otherwise ignored. When two jobs in flight carry the same tag, the abort applies to the older one.
+Writing a tag to ABORT aborts the job in flight that carries that tag. A job is in flight from the cycle in which HEAD moves past its descriptor until its completion is committed. An ABORT write takes effect at the clock edge at which its write response is raised, and finds a job whose descriptor HEAD has passed at that edge or earlier. The abort is matched against the slots in the same cycle in which completions are committed, so a job either ends normally or ends with status ABORTED, never both. An abort that matches no job in flight sets IRQ_STATUS bit 2 and is otherwise ignored. When two jobs in flight carry the same tag, the abort applies to the older one.
 
 An aborted job stops issuing requests, its bursts already issued are completed, and its completion is written within 4,096 cycles of the ABORT write when the memory system answers in time. After the completion no request of that job is issued. Other jobs are not affected and their results are exact. Output already written by the aborted job stays in memory.
 
@@ -553,19 +553,21 @@ Concurrent events
      - Outcome
    * - ABORT and the job's completion in the same cycle
      - The completion is committed first and the abort is ignored with IRQ_STATUS bit 2.
-   * - ABORT of a tag that is not yet fetched
-     - Ignored with IRQ_STATUS bit 2.
+   * - ABORT of a tag whose descriptor HEAD has not passed
+     - Ignored with IRQ_STATUS bit 2, also when the descriptor has already been read.
+   * - ABORT that takes effect at the edge at which HEAD moves past the descriptor
+     - The abort finds the job.
    * - TAIL write while the block reads that ring
      - The block sees the new TAIL from the next cycle. Entries are fetched in ring order.
    * - finished job with the completion ring full
      - The job waits in its slot until software advances CRING_HEAD.
-   * - GLOBAL write while a descriptor is being read, or while it waits for validation
-     - The write applies to the job only if it changes GLOBAL before the clock edge at which HEAD moves past the descriptor. A descriptor that waits after its read has completed keeps the value it took.
+   * - GLOBAL write while a descriptor is being read or waits for validation
+     - The write applies to the job only if it changes GLOBAL before the clock edge at which HEAD moves past the descriptor.
    * - IRQ_STATUS clear and a new event for the same bit in one cycle
      - The bit stays set.
    * - ring disabled while one of its descriptor reads is in flight
-     - The read completes, the descriptor is taken with GLOBAL as it stands in that cycle, and HEAD advances. A HEAD write by software in the same cycle wins over that advance.
-   * - descriptor read error and a CTRL write in the same cycle
+     - The read completes, the descriptor is accepted with GLOBAL as it stands in that cycle, and HEAD advances. A HEAD write by software in the cycle of acceptance wins over that advance.
+   * - descriptor read error, or the completion ring stop, and a CTRL write in the same cycle
      - The ring stops and its enable bit is cleared.
    * - two jobs whose windows overlap
      - Undefined, as stated under memory ordering.
@@ -577,11 +579,11 @@ Reset
 
 Reset clears every register to its reset value, disables all rings and frees all slots. A reset with transactions outstanding abandons them, so the memory system must then be reset with the block, as stated under concurrent events.
 
-STATUS bit 0 (idle) is set when no slot is busy, no descriptor read or completion write is in progress, and no AXI transaction is pending or outstanding. To reset the block alone while the memory system keeps running, software brings it to idle with both descriptor rings disabled, in four steps:
+STATUS bit 0 (idle) is set when no slot is busy, no descriptor is being read or waits for acceptance, no completion entry is being written or held, and no AXI transaction is pending or outstanding. To reset the block alone while the memory system keeps running, software brings it to idle with both descriptor rings disabled, in four steps:
 
-#. Write CTRL with bits 0 and 1 cleared and bit 2 set. No descriptor read starts after the write response has returned. A read that is already in flight still completes, its descriptor becomes a job and HEAD advances past it. The block reads one descriptor at a time, so there is at most one such job.
+#. Write CTRL with bits 0 and 1 cleared and bit 2 set. No descriptor read starts after the write response has returned. A read that is already in flight still completes, its descriptor is accepted into a slot and HEAD advances past it. The block reads one descriptor at a time, so there is at most one such job.
 #. Read HEAD of both rings and write ABORT with the tag of every job whose descriptor HEAD has passed and whose completion has not arrived.
 #. Wait for the completions of those jobs.
-#. Wait until STATUS bit 0 is set. While waiting, read HEAD of both rings again and abort every job whose descriptor HEAD has passed since step 2 and that has no completion. This is repeated until idle is set, because the read in flight at step 1 can complete at any time before then. A job that is not aborted runs to its end before the block becomes idle.
+#. Wait until STATUS bit 0 is set. While waiting, read HEAD of both rings again and abort every job whose descriptor HEAD has passed since step 2 and that has no completion. This is repeated until idle is set, because the descriptor read in flight at step 1 can be accepted at any time before then. A job that is not aborted runs to its end before the block becomes idle.
 
-The completion ring must stay enabled during all four steps, and software must keep reading its entries and advancing CRING_HEAD. A finished or aborted job keeps its slot until its completion is written, so with the completion ring disabled or full the block never becomes idle. A completion write that returns an error is retried until it succeeds. If the memory system keeps refusing it, the block never becomes idle either, and the memory system must be reset with the block.
+The completion ring must stay enabled during all four steps, and software must keep reading its entries and advancing CRING_HEAD. A finished or aborted job keeps its slot until its completion is written, so with the completion ring disabled or full the block never becomes idle. A completion ring stopped by write errors (STATUS bit 8) holds its entry and keeps the other finished jobs in their slots, so the block does not become idle either. Software then makes the completion writes succeed and sets CTRL bit 2 again, or resets the memory system with the block.
