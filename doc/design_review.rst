@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, and a review of the redesigned run generation added G1 to G6. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in ``doc/verification.rst``. Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, and a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in ``doc/verification.rst``. Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -139,6 +139,46 @@ The plan was reviewed before design work by reviewers who had not written it and
      - kills at every beat of a group, some in the beat that ends a run, each with another job behind (``make test-rungen``)
      - Two block-merge stages ahead of the halves, so that only the last pass uses a half and filling overlaps it. The rate over one run and over four runs is in the README, and the one-record target is listed while it is missed.
      - run generation rate (``make test-rungen``)
+   * - H1
+     - Software disables a ring and writes HEAD while a descriptor that has been read waits for acceptance. The job runs anyway, HEAD never passes it or skips the next entry, and ABORT and the reset procedure miss it.
+     - high
+     - STATUS bits 9 and 10 are set from the start of a descriptor read until its acceptance or failed read, and the ring's BASE, SIZE and HEAD ignore writes meanwhile. The reset procedure waits for both bits to clear before it reads HEAD.
+     - HEAD, SIZE and BASE written while a descriptor waits (``make test-host``)
+   * - H2
+     - The text allowed a read of the next descriptor while one waits, so a failed read could leave HEAD behind a job and step 1 of the reset procedure could leave two jobs.
+     - low
+     - A descriptor read starts only after the previous descriptor has been accepted or its read has failed.
+     - one read during a 100-cycle wait with three entries queued (``make test-host``)
+   * - H3
+     - With every completion write failing, the stopped completion ring kept its entry and the slots of finished jobs, so the reset procedure never reached idle.
+     - high
+     - A stopped completion ring takes BASE, SIZE, HEAD and TAIL writes, and the held entry goes to the new ring base plus TAIL x 32 once CTRL bit 2 is set again. The reset procedure says how to move the ring.
+     - held entry sent to a moved ring (``make test-host``), ``reset_procedure_failing_completion`` (``make test-top``), not yet written
+   * - H4
+     - Commit was not defined, so the slot state and the outcome of an ABORT during a failing completion write were open.
+     - medium
+     - A completion is committed when its entry is handed to the completion writer, which frees the slot. An ABORT of a committed job misses.
+     - ABORT swept around the commit (``make test-jobseq``)
+   * - H5
+     - CRING_TAIL written after CTRL bit 2 was cleared while an entry was being sent again, so the entry landed at the old place and TAIL moved from the new value.
+     - medium
+     - CRING_BASE, CRING_SIZE and CRING_TAIL ignore writes while a write attempt is in progress, which STATUS bit 11 shows.
+     - CRING_TAIL and CRING_BASE written during retries with the ring disabled (``make test-host``)
+   * - H6
+     - An ABORT of a descriptor that fails validation had no stated outcome.
+     - low
+     - An ABORT matched before the commit gives ABORTED, refused descriptors included.
+     - ABORT swept around the acceptance of a legal and a refused descriptor (``make test-jobseq``)
+   * - H7
+     - An ABORT whose write response came one cycle before the commit read as a hit in the Abort section and as a miss in the table of concurrent events.
+     - low
+     - An ABORT is matched in the cycle after the edge that raises its write response, and a completion committed in that cycle wins.
+     - ABORT swept around the commit (``make test-jobseq``)
+   * - H8
+     - A descriptor read decided in the cycle of the CTRL write that disables the ring reaches the AXI port after the write response.
+     - low
+     - The reset procedure says that no read starts after the edge of the write response, and that the request of one started before can follow it.
+     - no directed test
    * - T1
      - The tie path budget counted 14.1 settled records per full request of 2 x 8 items. The expected count is 12.9, and with staging of 16 the root gave 1.03 to 1.24 records per cycle at 10 to 12-cycle round trips.
      - medium

@@ -146,7 +146,7 @@ Registers are 32 bits wide at word addresses. Reads of undefined addresses retur
      - STATUS
      - RO
      - 0x1
-     - Bit 0 idle, bit 1 high ring stopped by an error, bit 2 normal ring stopped by an error, bit 3 completion ring full, bits 7:4 busy slots, bit 8 completion ring stopped by write errors.
+     - Bit 0 idle, bit 1 high ring stopped by an error, bit 2 normal ring stopped by an error, bit 3 completion ring full, bits 7:4 busy slots, bit 8 completion ring stopped by write errors, bit 9 high ring descriptor being read or waiting, bit 10 the same for the normal ring, bit 11 completion write attempt in progress.
    * - 0x018
      - IRQ_STATUS
      - RW1C
@@ -233,14 +233,14 @@ Registers are 32 bits wide at word addresses. Reads of undefined addresses retur
      - 0
      - Cycles with a job in flight and no write beat accepted.
 
-Ring base, size, head and tail registers take writes only while their ring is disabled in CTRL, except the doorbell registers HRING_TAIL, NRING_TAIL and CRING_HEAD, which take writes at any time. Other writes to them are ignored. Head and tail values are entry indexes taken modulo the ring size. A ring holds at most size minus one entries, so it is empty when head equals tail.
+Ring base, size, head and tail registers take writes only while their ring is disabled in CTRL, except the doorbell registers HRING_TAIL, NRING_TAIL and CRING_HEAD, which take writes at any time. A descriptor ring's BASE, SIZE and HEAD also ignore writes while STATUS shows a descriptor of that ring being read or waiting (bit 9 or 10), and CRING_BASE, CRING_SIZE and CRING_TAIL ignore writes while a completion write attempt is in progress (bit 11). Other writes to them are ignored. Head and tail values are entry indexes taken modulo the ring size. A ring holds at most size minus one entries, so it is empty when head equals tail.
 
 Setting a reserved bit has no effect. A SIZE register reads back the value written, and a value outside 1 to 16 acts as 1. ABORT reads as 0.
 
 Descriptor rings
 ~~~~~~~~~~~~~~~~
 
-A descriptor is 128 bytes at ring base plus index x 128. The block reads descriptors while the ring is enabled, the ring is not empty and a job slot is free. It reads one descriptor at a time and serves the high ring before the normal ring. A descriptor that has been read is accepted into a slot as soon as the previous descriptor has been validated. The block advances HEAD in the cycle of acceptance, so a read of HEAD returns the next index from the following cycle. HEAD therefore passes a descriptor when its job enters a slot, and the entry at HEAD may already have been read. A descriptor read that returns SLVERR or DECERR stops that ring. The block clears the ring's enable bit, sets the ring's stopped bit in STATUS and sets IRQ_STATUS bit 1. HEAD keeps pointing at the failed entry. Writing the enable bit again clears the stopped bit and resumes fetching at HEAD.
+A descriptor is 128 bytes at ring base plus index x 128. The block reads descriptors while the ring is enabled, the ring is not empty and a job slot is free. It reads one descriptor at a time and serves the high ring before the normal ring. A descriptor read starts only after the previous descriptor has been accepted or its read has failed. A descriptor that has been read is accepted into a slot as soon as the previous descriptor has been validated. The block advances HEAD in the cycle of acceptance, so a read of HEAD returns the next index from the following cycle. HEAD therefore passes a descriptor when its job enters a slot, and the entry at HEAD may already have been read. From the cycle after a read starts until the acceptance or the failed read, STATUS bit 9 (high ring) or 10 (normal ring) is set. A descriptor read that returns SLVERR or DECERR stops that ring. The block clears the ring's enable bit, sets the ring's stopped bit in STATUS and sets IRQ_STATUS bit 1. HEAD keeps pointing at the failed entry. Writing the enable bit again clears the stopped bit and resumes fetching at HEAD.
 
 Each job takes the GLOBAL register (output check enable and run cap) as it stands in the cycle in which its descriptor is accepted. This is the last cycle in which HEAD of its ring still points at the descriptor. A GLOBAL write changes the register at the clock edge at which the block raises its write response (BVALID). A write that changes the register at the same edge at which HEAD moves past the descriptor applies only to later descriptors. The job keeps the value it took to its end. Software can therefore rely on two rules:
 
@@ -256,7 +256,7 @@ Completion ring
 
 Every accepted descriptor gets exactly one 32-byte completion entry, written at ring base plus TAIL x 32, after which TAIL advances and IRQ_STATUS bit 0 is set. Completions are written as jobs end, in any order, so software matches them by tag. When the ring is full (TAIL plus one equals HEAD) or disabled, finished jobs wait and keep their slots. Nothing is lost. STATUS bit 3 shows a full ring.
 
-The completion entry is written before TAIL moves, and TAIL moves only after the entry's write response has returned OKAY. A completion write that returns an error is sent again. After 16 error responses in a row for one entry the completion ring stops. The block clears CTRL bit 2, sets STATUS bit 8 and sets IRQ_STATUS bit 3. The entry is held inside the block with no write outstanding, and TAIL does not move. Writing CTRL bit 2 again clears STATUS bit 8, and the held entry is sent again to the same address with a fresh count of 16. An entry whose write has started is finished in this way even if software clears CTRL bit 2 meanwhile. Software must not change CRING_BASE, CRING_SIZE or CRING_TAIL while an entry is held.
+The completion entry is written before TAIL moves, and TAIL moves only after the entry's write response has returned OKAY. A completion write that returns an error is sent again. After 16 error responses in a row for one entry the completion ring stops. The block clears CTRL bit 2, sets STATUS bit 8 and sets IRQ_STATUS bit 3. The entry is held inside the block with no write outstanding, and TAIL does not move. While the ring is stopped, CRING_BASE, CRING_SIZE, CRING_HEAD and CRING_TAIL take writes, so software can move the ring. Writing CTRL bit 2 again clears STATUS bit 8. As soon as the ring then has room, the held entry is sent to ring base plus TAIL x 32, as it stands at that time, with a fresh count of 16. An entry whose write has started is finished in this way even if software clears CTRL bit 2 meanwhile. STATUS bit 11 is set while a write attempt is in progress.
 
 Descriptor
 ----------
@@ -403,7 +403,7 @@ A job with zero records completes with status OK after validation and causes no 
 Validation
 ~~~~~~~~~~
 
-Descriptors are validated before any header read or output write. The first failing check, in this order, gives the completion status.
+Descriptors are validated before any header read or output write. The first failing check, in this order, gives the completion status, unless the job is aborted first (see abort).
 
 .. list-table::
    :header-rows: 1
@@ -529,7 +529,7 @@ Unit numbers in the detail field are 0 host, 1 extract, 2 run generation, 3 fetc
 Abort
 -----
 
-Writing a tag to ABORT aborts the job in flight that carries that tag. A job is in flight from the cycle in which HEAD moves past its descriptor until its completion is committed. An ABORT write takes effect at the clock edge at which its write response is raised, and finds a job whose descriptor HEAD has passed at that edge or earlier. The abort is matched against the slots in the same cycle in which completions are committed, so a job either ends normally or ends with status ABORTED, never both. An abort that matches no job in flight sets IRQ_STATUS bit 2 and is otherwise ignored. When two jobs in flight carry the same tag, the abort applies to the older one.
+Writing a tag to ABORT aborts the job in flight that carries that tag. A job is in flight from its acceptance into a slot, at the edge at which HEAD moves past its descriptor, until its completion is committed. A completion is committed when its entry is handed to the completion writer, before the first write attempt, and the slot is freed then. An ABORT is matched against the jobs in flight in the cycle after the edge that raises its write response. It therefore finds a job whose descriptor HEAD has passed at that edge or earlier. A completion committed in the matching cycle wins, so a job either ends normally or ends with status ABORTED, never both. An ABORT matched before the commit gives ABORTED to every job, a refused descriptor included. An abort that matches no job in flight sets IRQ_STATUS bit 2 and is otherwise ignored. When two jobs in flight carry the same tag, the abort applies to the older one.
 
 An aborted job stops issuing requests, its bursts already issued are completed, and its completion is written within 4,096 cycles of the ABORT write when the memory system answers in time. After the completion no request of that job is issued. Other jobs are not affected and their results are exact. Output already written by the aborted job stays in memory.
 
@@ -551,8 +551,10 @@ Concurrent events
 
    * - Events
      - Outcome
-   * - ABORT and the job's completion in the same cycle
+   * - ABORT matched in the cycle in which the job's completion is committed
      - The completion is committed first and the abort is ignored with IRQ_STATUS bit 2.
+   * - ABORT of a job whose completion entry is being written or is held
+     - Ignored with IRQ_STATUS bit 2, because the completion is committed.
    * - ABORT of a tag whose descriptor HEAD has not passed
      - Ignored with IRQ_STATUS bit 2, also when the descriptor has already been read.
    * - ABORT that takes effect at the edge at which HEAD moves past the descriptor
@@ -565,8 +567,10 @@ Concurrent events
      - The write applies to the job only if it changes GLOBAL before the clock edge at which HEAD moves past the descriptor.
    * - IRQ_STATUS clear and a new event for the same bit in one cycle
      - The bit stays set.
-   * - ring disabled while one of its descriptor reads is in flight
-     - The read completes, the descriptor is accepted with GLOBAL as it stands in that cycle, and HEAD advances. A HEAD write by software in the cycle of acceptance wins over that advance.
+   * - ring disabled while one of its descriptors is being read or waits for acceptance
+     - The read completes, the descriptor is accepted with GLOBAL as it stands in the cycle of acceptance, and HEAD advances. Writes to that ring's BASE, SIZE and HEAD are ignored until then.
+   * - CRING_BASE, CRING_SIZE or CRING_TAIL write while a completion write attempt is in progress
+     - Ignored, also when CTRL bit 2 is clear.
    * - descriptor read error, or the completion ring stop, and a CTRL write in the same cycle
      - The ring stops and its enable bit is cleared.
    * - two jobs whose windows overlap
@@ -579,11 +583,11 @@ Reset
 
 Reset clears every register to its reset value, disables all rings and frees all slots. A reset with transactions outstanding abandons them, so the memory system must then be reset with the block, as stated under concurrent events.
 
-STATUS bit 0 (idle) is set when no slot is busy, no descriptor is being read or waits for acceptance, no completion entry is being written or held, and no AXI transaction is pending or outstanding. To reset the block alone while the memory system keeps running, software brings it to idle with both descriptor rings disabled, in four steps:
+STATUS bit 0 (idle) is set when no slot is busy, no descriptor is being read or waits for acceptance, no completion entry is being written or held, and no AXI transaction is pending or outstanding. To reset the block alone while the memory system keeps running, software brings it to idle with both descriptor rings disabled:
 
-#. Write CTRL with bits 0 and 1 cleared and bit 2 set. No descriptor read starts after the write response has returned. A read that is already in flight still completes, its descriptor is accepted into a slot and HEAD advances past it. The block reads one descriptor at a time, so there is at most one such job.
-#. Read HEAD of both rings and write ABORT with the tag of every job whose descriptor HEAD has passed and whose completion has not arrived.
-#. Wait for the completions of those jobs.
-#. Wait until STATUS bit 0 is set. While waiting, read HEAD of both rings again and abort every job whose descriptor HEAD has passed since step 2 and that has no completion. This is repeated until idle is set, because the descriptor read in flight at step 1 can be accepted at any time before then. A job that is not aborted runs to its end before the block becomes idle.
+#. Write CTRL with bits 0 and 1 cleared and bit 2 set. No descriptor read starts after the edge that raises the write response, although the read request of one started in the cycle before can reach the AXI port after the response.
+#. Wait until STATUS bits 9 and 10 are clear. A descriptor read in progress at step 1 has then been accepted or has failed, and HEAD no longer moves.
+#. Read HEAD of both rings and write ABORT with the tag of every job whose descriptor HEAD has passed and whose completion has not arrived. An ABORT of a job whose completion is already committed misses with IRQ_STATUS bit 2, and that completion still arrives.
+#. Wait for the completions of those jobs, and then until STATUS bit 0 is set.
 
-The completion ring must stay enabled during all four steps, and software must keep reading its entries and advancing CRING_HEAD. A finished or aborted job keeps its slot until its completion is written, so with the completion ring disabled or full the block never becomes idle. A completion ring stopped by write errors (STATUS bit 8) holds its entry and keeps the other finished jobs in their slots, so the block does not become idle either. Software then makes the completion writes succeed and sets CTRL bit 2 again, or resets the memory system with the block.
+The completion ring must stay enabled throughout, and software must keep reading its entries and advancing CRING_HEAD. A finished or aborted job keeps its slot until its completion is committed, so with the completion ring disabled or full the block never becomes idle. If the completion ring stops after write errors (STATUS bit 8), software moves it to memory that takes the writes (CRING_BASE, CRING_SIZE, CRING_HEAD and CRING_TAIL) and sets CTRL bit 2 again. The held entry and the waiting completions are then written there. Otherwise the memory system must be reset with the block.
