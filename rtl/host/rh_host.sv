@@ -69,6 +69,9 @@ module rh_host
   logic [                  IndexW-1:0]              cring_tail;
   logic                                             cring_full;
   logic                                             cring_advance;
+  logic                                             cring_stop;
+  logic                                             cring_attempt;
+  logic [                         1:0]              ring_reading;
   logic                                             ring_busy;
   logic                                             cpl_busy;
 
@@ -94,6 +97,9 @@ module rh_host
       .cring_tail_o   (cring_tail),
       .cring_full_o   (cring_full),
       .cring_advance_i(cring_advance),
+      .cring_stop_i   (cring_stop),
+      .cring_attempt_i(cring_attempt),
+      .ring_reading_i (ring_reading),
       .abort_valid_o  (abort_valid_o),
       .abort_tag_o    (abort_tag_o),
       .abort_miss_i   (abort_miss_i),
@@ -117,6 +123,7 @@ module rh_host
       .ring_tail_i   (ring_tail),
       .ring_advance_o(ring_advance),
       .ring_stop_o   (ring_stop),
+      .ring_reading_o(ring_reading),
       .slot_free_i   (slot_free_i),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
@@ -141,6 +148,8 @@ module rh_host
       .cring_tail_i   (cring_tail),
       .cring_full_i   (cring_full),
       .cring_advance_o(cring_advance),
+      .cring_stop_o   (cring_stop),
+      .cring_attempt_o(cring_attempt),
       .cpl_valid_i    (cpl_valid_i),
       .cpl_ready_o    (cpl_ready_o),
       .cpl_i          (cpl_i),

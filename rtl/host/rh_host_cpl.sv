@@ -14,6 +14,8 @@ module rh_host_cpl
     input  logic [                  IndexW-1:0] cring_tail_i,
     input  logic                                cring_full_i,
     output logic                                cring_advance_o,
+    output logic                                cring_stop_o,
+    output logic                                cring_attempt_o,
 
     input  logic    cpl_valid_i,
     output logic    cpl_ready_o,
@@ -40,12 +42,15 @@ module rh_host_cpl
   localparam int unsigned CplLog2 = $clog2(RhCplBytes);
   localparam int unsigned Entries = BeatBytes / RhCplBytes;
   localparam int unsigned EntryIdxW = Entries > 1 ? $clog2(Entries) : 1;
+  localparam int unsigned MaxErrors = 16;
+  localparam int unsigned ErrorW = $clog2(MaxErrors);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StIdle,
     StRequest,
     StData,
-    StResponse
+    StResponse,
+    StHeld
   } state_e;
 
   state_e                     state_q;
@@ -56,6 +61,8 @@ module rh_host_cpl
   logic   [     BeatBits-1:0] data_q;
   logic   [    BeatBytes-1:0] strb_q;
   logic                       accept;
+  logic   [       ErrorW-1:0] errors_q;
+  logic                       write_error;
 
   // entry bytes, little-endian, reserved bytes zero
   assign entry = {128'd0, cpl_i.checksum, cpl_i.count, cpl_i.detail, cpl_i.status, cpl_i.tag};
@@ -63,6 +70,7 @@ module rh_host_cpl
   assign entry_addr = cring_base_i + (RhAddrW - CplLog2)'(cring_tail_i);
   assign cpl_ready_o = state_q == StIdle && cring_enable_i && !cring_full_i;
   assign accept = cpl_valid_i && cpl_ready_o;
+  assign write_error = state_q == StResponse && wr_rsp_valid_i && wr_rsp_i.resp != AxiRespOkay;
 
   if (Entries > 1) begin : gen_place
     assign place = entry_addr[BeatLog2-1:CplLog2];
@@ -72,14 +80,16 @@ module rh_host_cpl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= StIdle;
-      addr_q  <= '0;
+      state_q  <= StIdle;
+      addr_q   <= '0;
+      errors_q <= '0;
     end else begin
       case (state_q)
         StIdle: begin
           if (accept) begin
-            state_q <= StRequest;
-            addr_q  <= {entry_addr[RhAddrW-1:BeatLog2], BeatLog2'(0)};
+            state_q  <= StRequest;
+            addr_q   <= {entry_addr[RhAddrW-1:BeatLog2], BeatLog2'(0)};
+            errors_q <= '0;
           end
         end
         StRequest: begin
@@ -93,9 +103,22 @@ module rh_host_cpl
           end
         end
         StResponse: begin
-          // an error response sends the same entry again
-          if (wr_rsp_valid_i) begin
-            state_q <= wr_rsp_i.resp == AxiRespOkay ? StIdle : StRequest;
+          // an error response sends the same entry again, and the last allowed one holds it
+          if (wr_rsp_valid_i && !write_error) begin
+            state_q <= StIdle;
+          end else if (cring_stop_o) begin
+            state_q <= StHeld;
+          end else if (write_error) begin
+            state_q  <= StRequest;
+            errors_q <= errors_q + 1'b1;
+          end
+        end
+        // software may have moved the ring while the entry was held
+        StHeld: begin
+          if (cring_enable_i && !cring_full_i) begin
+            state_q  <= StRequest;
+            addr_q   <= {entry_addr[RhAddrW-1:BeatLog2], BeatLog2'(0)};
+            errors_q <= '0;
           end
         end
         default: state_q <= StIdle;
@@ -103,16 +126,22 @@ module rh_host_cpl
     end
   end
 
+  // every entry position holds a copy, the strobes pick one
   always_ff @(posedge clk_i) begin
     if (accept) begin
       for (int e = 0; e < Entries; e++) begin
-        data_q[e*CplBits+:CplBits]       <= entry;
+        data_q[e*CplBits+:CplBits] <= entry;
+      end
+    end
+    if (accept || (state_q == StHeld && cring_enable_i && !cring_full_i)) begin
+      for (int e = 0; e < Entries; e++) begin
         strb_q[e*RhCplBytes+:RhCplBytes] <= {RhCplBytes{place == EntryIdxW'(e)}};
       end
     end
   end
 
-  assign cring_advance_o = state_q == StResponse && wr_rsp_valid_i && wr_rsp_i.resp == AxiRespOkay;
+  assign cring_advance_o = state_q == StResponse && wr_rsp_valid_i && !write_error;
+  assign cring_stop_o    = write_error && errors_q == ErrorW'(MaxErrors - 1);
 
   // write client
   assign wr_req_valid_o  = state_q == StRequest;
@@ -122,6 +151,7 @@ module rh_host_cpl
   assign wr_strb_o       = strb_q;
   assign wr_data_last_o  = 1'b1;
   assign busy_o          = state_q != StIdle;
+  assign cring_attempt_o = state_q inside {StRequest, StData, StResponse};
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net
@@ -145,6 +175,10 @@ module rh_host_cpl
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> state_q == StResponse)
   else $error("rh_host_cpl: write response without a completion write");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cring_stop_o |=> state_q == StHeld && !cring_enable_i)
+  else $error("rh_host_cpl: completion ring stop did not hold the entry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_data_valid_o |-> $countones(
       wr_strb_o

@@ -19,12 +19,15 @@ module rh_host_regs
     output logic [1:0][ IndexW-1:0] ring_tail_o,
     input  logic [1:0]              ring_advance_i,
     input  logic [1:0]              ring_stop_i,
+    input  logic [1:0]              ring_reading_i,
 
     output logic                                cring_enable_o,
     output logic [RhAddrW-1:$clog2(RhCplBytes)] cring_base_o,
     output logic [                  IndexW-1:0] cring_tail_o,
     output logic                                cring_full_o,
     input  logic                                cring_advance_i,
+    input  logic                                cring_stop_i,
+    input  logic                                cring_attempt_i,
 
     output logic        abort_valid_o,
     output logic [31:0] abort_tag_o,
@@ -41,13 +44,14 @@ module rh_host_regs
 
   localparam int unsigned Rings = 2;
   localparam int unsigned SizeW = 5;
-  localparam int unsigned IrqBits = 3;
+  localparam int unsigned IrqBits = 4;
   localparam int unsigned DescAlign = $clog2(RhDescBytes);
   localparam int unsigned CplAlign = $clog2(RhCplBytes);
 
   localparam int unsigned IrqCompletion = 0;
   localparam int unsigned IrqRingError = 1;
   localparam int unsigned IrqAbortMiss = 2;
+  localparam int unsigned IrqCringStop = 3;
 
   localparam int unsigned CtrlCring = 2;
 
@@ -91,6 +95,7 @@ module rh_host_regs
 
   logic [               2:0]                      ctrl_q;
   logic [         Rings-1:0]                      stopped_q;
+  logic                                           cring_stopped_q;
   logic [       IrqBits-1:0]                      irq_status_q;
   logic [       IrqBits-1:0]                      irq_enable_q;
   logic [       IrqBits-1:0]                      irq_set;
@@ -190,6 +195,7 @@ module rh_host_regs
     irq_set[IrqCompletion] = cring_advance_i;
     irq_set[IrqRingError]  = |ring_stop_i;
     irq_set[IrqAbortMiss]  = abort_miss_i;
+    irq_set[IrqCringStop]  = cring_stop_i;
     irq_clear              = '0;
     if (write_en && write_addr == RegIrqStatus) begin
       irq_clear = write_data[IrqBits-1:0];
@@ -198,14 +204,15 @@ module rh_host_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_q         <= '0;
-      stopped_q      <= '0;
-      irq_status_q   <= '0;
-      irq_enable_q   <= '0;
-      global_check_q <= 1'b1;
-      global_cap_q   <= '0;
-      abort_valid_o  <= 1'b0;
-      abort_tag_o    <= '0;
+      ctrl_q          <= '0;
+      stopped_q       <= '0;
+      cring_stopped_q <= 1'b0;
+      irq_status_q    <= '0;
+      irq_enable_q    <= '0;
+      global_check_q  <= 1'b1;
+      global_cap_q    <= '0;
+      abort_valid_o   <= 1'b0;
+      abort_tag_o     <= '0;
     end else begin
       abort_valid_o <= 1'b0;
 
@@ -217,6 +224,9 @@ module rh_host_regs
               if (write_data[r]) begin
                 stopped_q[r] <= 1'b0;
               end
+            end
+            if (write_data[CtrlCring]) begin
+              cring_stopped_q <= 1'b0;
             end
           end
           RegIrqEnable: irq_enable_q <= write_data[IrqBits-1:0];
@@ -239,6 +249,10 @@ module rh_host_regs
           stopped_q[r] <= 1'b1;
         end
       end
+      if (cring_stop_i) begin
+        ctrl_q[CtrlCring] <= 1'b0;
+        cring_stopped_q   <= 1'b1;
+      end
 
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
     end
@@ -260,7 +274,8 @@ module rh_host_regs
         if (write_en && write_addr == RingTail[r]) begin
           ring_tail_q[r] <= write_data[IndexW-1:0];
         end
-        if (write_en && !ctrl_q[r]) begin
+        // a descriptor read or waiting descriptor keeps the ring where it is
+        if (write_en && !ctrl_q[r] && !ring_reading_i[r]) begin
           if (write_addr == RingBaseLo[r]) begin
             ring_base_q[r][31:DescAlign] <= write_data[31:DescAlign];
           end
@@ -296,7 +311,7 @@ module rh_host_regs
       if (write_en && write_addr == RegCringHead) begin
         cring_head_q <= write_data[IndexW-1:0];
       end
-      if (write_en && !ctrl_q[CtrlCring]) begin
+      if (write_en && !ctrl_q[CtrlCring] && !cring_attempt_i) begin
         case (write_addr)
           RegCringBaseLo: cring_base_q[31:CplAlign] <= write_data[31:CplAlign];
           RegCringBaseHi: cring_base_q[RhAddrW-1:32] <= write_data[RhAddrW-33:0];
@@ -335,16 +350,25 @@ module rh_host_regs
   end
 
   assign cring_enable_o = ctrl_q[CtrlCring];
-  assign cring_base_o   = cring_base_q;
-  assign cring_tail_o   = cring_tail_q & cring_mask_q;
-  assign cring_full_o   = cring_next == (cring_head_q & cring_mask_q);
+  assign cring_base_o = cring_base_q;
+  assign cring_tail_o = cring_tail_q & cring_mask_q;
+  assign cring_full_o = cring_next == (cring_head_q & cring_mask_q);
 
-  assign global_o       = '{check_enable: global_check_q, run_cap_log2: global_cap_q};
-  assign irq_o          = |(irq_status_q & irq_enable_q);
+  assign global_o = '{check_enable: global_check_q, run_cap_log2: global_cap_q};
+  assign irq_o = |(irq_status_q & irq_enable_q);
 
   // read data
-  assign idle           = slots_busy_i == '0 && mem_idle_i && !engine_busy_i;
-  assign status_value   = {24'd0, slots_busy_i, cring_full_o, stopped_q, idle};
+  assign idle = slots_busy_i == '0 && mem_idle_i && !engine_busy_i;
+  assign status_value = {
+    20'd0,
+    cring_attempt_i,
+    ring_reading_i,
+    cring_stopped_q,
+    slots_busy_i,
+    cring_full_o,
+    stopped_q,
+    idle
+  };
 
   always_comb begin
     read_value = '0;

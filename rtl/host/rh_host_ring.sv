@@ -14,6 +14,7 @@ module rh_host_ring
     input  logic [1:0][ IndexW-1:0] ring_tail_i,
     output logic [1:0]              ring_advance_o,
     output logic [1:0]              ring_stop_o,
+    output logic [1:0]              ring_reading_o,
 
     input logic slot_free_i,
 
@@ -123,8 +124,12 @@ module rh_host_ring
     ring_advance_o = '0;
     ring_stop_o    = '0;
     if (state_q == StData && rd_rsp_valid_i && rd_rsp_i.last) begin
-      ring_advance_o[ring_q] = !(error_q || beat_error);
-      ring_stop_o[ring_q]    = error_q || beat_error;
+      ring_stop_o[ring_q] = error_q || beat_error;
+    end
+
+    // head moves with the acceptance, so software never sees a job that is not in a slot
+    if (state_q == StOffer && desc_ready_i) begin
+      ring_advance_o[ring_q] = 1'b1;
     end
   end
 
@@ -156,7 +161,12 @@ module rh_host_ring
   end
 
   assign desc_valid_o = state_q == StOffer;
-  assign busy_o       = state_q != StIdle;
+
+  // from the read request to the acceptance or the failed read
+  for (genvar r = 0; r < Rings; r++) begin : gen_reading
+    assign ring_reading_o[r] = state_q != StIdle && ring_q == 1'(r);
+  end
+  assign busy_o = state_q != StIdle;
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net
@@ -186,6 +196,12 @@ module rh_host_ring
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(ring_advance_o & ring_stop_o)))
   else $error("rh_host_ring: ring advanced and stopped at once");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |ring_advance_o |-> desc_valid_o && desc_ready_i && $onehot(
+      ring_advance_o
+  ))
+  else $error("rh_host_ring: head moved without an accepted descriptor");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -185,15 +185,30 @@ module tb_rh_host
     for (int i = 0; i < 4; i++) mem[addr+i] = tag[i*8+:8];
   endtask
 
+  // GLOBAL as the interface specification defines it: the register changes at the edge that
+  // raises BVALID, and a job takes the value standing in the cycle its descriptor is accepted
+  rh_global_t        global_model;
+  bit                global_write_open;
+  rh_global_t        global_write_value;
+  logic              b_valid_prev;
+  rh_global_t        global_expected     [$];
+  rh_global_t        global_got          [$];
+  longint            global_change_cycle;
+  longint            accept_cycle;
+  int                global_same_cycle;
+  int                global_edge_after;
+  int                global_edge_before;
+
   // register port, driven at the falling edge and observed at the rising edge
-  logic aw_hs;
-  logic w_hs;
-  logic b_hs;
-  logic ar_hs;
-  logic r_hs;
-  logic [31:0] r_seen;
-  logic [1:0] b_seen;
-  longint ar_cycle;
+  logic              aw_hs;
+  logic              w_hs;
+  logic              b_hs;
+  logic              ar_hs;
+  logic              r_hs;
+  logic       [31:0] r_seen;
+  logic       [ 1:0] b_seen;
+  longint            ar_cycle;
+  longint            r_cycle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -208,6 +223,7 @@ module tb_rh_host
     end
     if (reg_req.b_ready && reg_rsp.b_valid) b_seen <= reg_rsp.b_resp;
     if (reg_req.ar_valid && reg_rsp.ar_ready) ar_cycle <= cycle;
+    if (reg_req.r_ready && reg_rsp.r_valid) r_cycle <= cycle;
   end
 
   task automatic reg_write(logic [11:0] addr, logic [31:0] data);
@@ -221,7 +237,11 @@ module tb_rh_host
     reg_req.aw.addr = addr;
     reg_req.w_valid = 1'b1;
     reg_req.w.data = data;
-    reg_req.w.strb = 4'($urandom);
+    if (addr == AddrGlobal) begin
+      global_write_open  = 1'b1;
+      global_write_value = '{check_enable: data[0], run_cap_log2: data[12:8]};
+    end
+    reg_req.w.strb  = 4'($urandom);
     reg_req.b_ready = 1'b1;
     while (!(aw_done && w_done)) begin
       @(negedge clk);
@@ -383,8 +403,35 @@ module tb_rh_host
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      global_model = '{check_enable: 1'b1, run_cap_log2: 5'd0};
+      global_write_open = 1'b0;
+      b_valid_prev <= 1'b0;
+      global_expected.delete();
+    end else begin
+      b_valid_prev <= reg_rsp.b_valid;
+      if (reg_rsp.b_valid && !b_valid_prev && global_write_open) begin
+        global_model = global_write_value;
+        global_write_open = 1'b0;
+        global_change_cycle = cycle;
+        if (cycle == accept_cycle + 1) global_edge_after++;
+      end
+      if (global_settings !== global_model) begin
+        fail($sformatf("GLOBAL output %h, the register holds %h", global_settings, global_model));
+      end
+      if (desc_valid && desc_ready) begin
+        global_expected.push_back(global_model);
+        accept_cycle = cycle;
+        if (global_change_cycle == cycle) global_same_cycle++;
+        if (global_change_cycle == cycle - 1) global_edge_before++;
+      end
+    end
+  end
+
   // job sequencer side
   rh_desc_t        desc_got     [$];
+  bit              desc_hold;
   rh_cpl_t         cpl_todo     [$];
   rh_cpl_t         cpl_taken    [$];
   int              abort_pulses;
@@ -394,9 +441,13 @@ module tb_rh_host
     if (!rst_n) begin
       desc_ready <= 1'b0;
       cpl_valid  <= 1'b0;
+      global_got.delete();
     end else begin
-      if (desc_valid && desc_ready) desc_got.push_back(desc);
-      desc_ready <= $urandom_range(0, 2) != 0;
+      if (desc_valid && desc_ready) begin
+        desc_got.push_back(desc);
+        global_got.push_back(global_settings);
+      end
+      desc_ready <= !desc_hold && $urandom_range(0, 2) != 0;
       if (cpl_valid && cpl_ready) cpl_taken.push_back(cpl_todo.pop_front());
       cpl_valid <= cpl_todo.size() != 0;
       cpl       <= cpl_todo.size() != 0 ? cpl_todo[0] : '0;
@@ -445,6 +496,22 @@ module tb_rh_host
     checks++;
     if (got !== expected)
       fail($sformatf("%s: descriptor %h differs from memory at %h", name, got.tag, addr));
+    if (global_expected.size() == 0 || global_got.size() == 0) begin
+      fail($sformatf("%s: no GLOBAL value for descriptor %h", name, got.tag));
+      return;
+    end
+    checks++;
+    if (global_got[0] !== global_expected[0]) begin
+      fail($sformatf(
+           "%s: descriptor %h took GLOBAL %h, expected %h",
+           name,
+           got.tag,
+           global_got[0],
+           global_expected[0]
+           ));
+    end
+    void'(global_got.pop_front());
+    void'(global_expected.pop_front());
   endtask
 
   function automatic logic [255:0] model_entry(rh_cpl_t c);
@@ -487,17 +554,27 @@ module tb_rh_host
     longint cbase;
     longint records_sum;
     longint idle_sum;
+    int sent;
+    longint head_reads[$][3];
+    int seen;
+    int guard;
 
     void'($urandom(Seed));
-    reg_req        = '0;
-    slot_free      = 1'b0;
-    abort_miss     = 1'b0;
-    slots_busy     = '0;
-    mem_idle       = 1'b1;
-    perf_records   = '0;
-    perf_wr_idle   = 1'b0;
-    abort_pulses   = 0;
-    wr_errors_sent = 0;
+    reg_req             = '0;
+    slot_free           = 1'b0;
+    abort_miss          = 1'b0;
+    slots_busy          = '0;
+    mem_idle            = 1'b1;
+    perf_records        = '0;
+    perf_wr_idle        = 1'b0;
+    abort_pulses        = 0;
+    desc_hold           = 1'b0;
+    global_change_cycle = -10;
+    accept_cycle        = -10;
+    global_same_cycle   = 0;
+    global_edge_after   = 0;
+    global_edge_before  = 0;
+    wr_errors_sent      = 0;
 
     wait_cycles(4);
     // a read that starts in the first cycle after reset
@@ -540,11 +617,8 @@ module tb_rh_host
     // global settings
     reg_write(AddrGlobal, 32'hFFFF_FF00);
     reg_check("GLOBAL reserved bits", AddrGlobal, 32'h0000_1F00);
-    expect_eq("global check enable", longint'(global_settings.check_enable), 0);
-    expect_eq("global run cap", longint'(global_settings.run_cap_log2), 31);
     reg_write(AddrGlobal, 32'h0000_0A01);
-    expect_eq("global check enable", longint'(global_settings.check_enable), 1);
-    expect_eq("global run cap", longint'(global_settings.run_cap_log2), 10);
+    reg_check("GLOBAL", AddrGlobal, 32'h0000_0A01);
 
     // rw1c interrupt status and the level interrupt
     @(negedge clk) abort_miss = 1'b1;
@@ -552,7 +626,7 @@ module tb_rh_host
     reg_check("IRQ_STATUS after a missed abort", AddrIrqStatus, 4);
     expect_eq("irq while disabled", longint'(irq), 0);
     reg_write(AddrIrqEnable, 32'hFFFF_FFFF);
-    reg_check("IRQ_ENABLE reserved bits", AddrIrqEnable, 7);
+    reg_check("IRQ_ENABLE reserved bits", AddrIrqEnable, 15);
     wait_cycles(1);
     expect_eq("irq while enabled", longint'(irq), 1);
     reg_write(AddrIrqStatus, 3);
@@ -660,6 +734,116 @@ module tb_rh_host
     check_desc("high 2 after the restart", hbase + 128 * 2);
     reg_check("STATUS after the restart", AddrStatus, 1);
     reg_check("HRING_HEAD after the restart", AddrHring + OffHead, 3);
+    slot_free = 1'b0;
+
+    // GLOBAL written every few cycles while descriptors are read and held back
+    reg_write(AddrCtrl, 5);
+    ring_setup(AddrNring, nbase, 4, 0, 0);
+    reg_write(AddrCtrl, 7);
+    for (int i = 0; i < 16; i++) fill_desc(nbase + 128 * i, 32'h4000_0000 + i);
+    slot_free = 1'b1;
+    sent = 0;
+    seen = 0;
+    guard = 0;
+    while (seen < 160) begin
+      if (sent - seen < 15 && sent < 160 && $urandom_range(0, 3) == 0) begin
+        sent = sent + $urandom_range(1, 15 - (sent - seen));
+        if (sent > 160) sent = 160;
+        reg_write(AddrNring + OffTail, 32'(sent % 16));
+      end
+      if ($urandom_range(0, 15) == 0) desc_hold = !desc_hold;
+      reg_write(AddrGlobal, $urandom);
+      while (desc_got.size() != 0) begin
+        check_desc($sformatf("normal %0d under GLOBAL writes", seen % 16),
+                   nbase + 128 * (seen % 16));
+        seen++;
+      end
+      if (++guard > 5000) begin
+        fail($sformatf("only %0d of %0d descriptors under GLOBAL writes arrived", seen, sent));
+        break;
+      end
+    end
+    desc_hold = 1'b0;
+    $display(
+        "GLOBAL changes in the cycle of an acceptance %0d, one cycle before %0d, one after %0d",
+        global_same_cycle, global_edge_before, global_edge_after);
+    if (global_same_cycle == 0) fail("no GLOBAL change in the cycle of an acceptance");
+    if (global_edge_before == 0) fail("no GLOBAL change one cycle before an acceptance");
+    if (global_edge_after == 0) fail("no GLOBAL change at the edge HEAD moved");
+
+    // HEAD stays on a descriptor that has been read until it is accepted
+    desc_hold = 1'b1;
+    reg_write(AddrGlobal, 32'h0000_0501);
+    rd_addrs.delete();
+    reg_write(AddrNring + OffTail, 32'((sent + 1) % 16));
+    wait_cycles(100);
+    expect_eq("reads of the held descriptor", rd_addrs.size(), 1);
+    reg_check("HEAD on a descriptor read but not accepted", AddrNring + OffHead, 32'(sent % 16));
+    reg_check("STATUS with a descriptor waiting for acceptance", AddrStatus, 32'h400);
+    reg_write(AddrGlobal, 32'h0000_0C00);
+    wait_cycles($urandom_range(0, 3));
+    desc_hold = 1'b0;
+
+    // a read answered up to the acceptance sees the old HEAD, one started after it the new one
+    guard = 0;
+    head_reads.delete();
+    do begin
+      reg_read(AddrNring + OffHead, value);
+      head_reads.push_back('{ar_cycle, r_cycle, longint'(value)});
+      if (++guard > 200) begin
+        fail("HEAD never moved past the held descriptor");
+        break;
+      end
+    end while (value != 32'((sent + 1) % 16));
+    reg_write(AddrGlobal, 32'h0000_0701);
+    wait_desc(1);
+    foreach (head_reads[i]) begin
+      if (head_reads[i][1] <= accept_cycle) begin
+        expect_eq("HEAD answered before the acceptance", head_reads[i][2], sent % 16);
+      end
+      if (head_reads[i][0] > accept_cycle) begin
+        expect_eq("HEAD read after the acceptance", head_reads[i][2], (sent + 1) % 16);
+      end
+    end
+    if (global_got.size() != 0) begin
+      expect_eq("held job check enable", longint'(global_got[0].check_enable), 0);
+      expect_eq("held job run cap", longint'(global_got[0].run_cap_log2), 12);
+    end
+    check_desc("held descriptor", nbase + 128 * (sent % 16));
+    reg_write(AddrNring + OffTail, 32'((sent + 2) % 16));
+    wait_desc(1);
+    if (global_got.size() != 0) begin
+      expect_eq("next job check enable", longint'(global_got[0].check_enable), 1);
+      expect_eq("next job run cap", longint'(global_got[0].run_cap_log2), 7);
+    end
+    check_desc("descriptor after the GLOBAL write", nbase + 128 * ((sent + 1) % 16));
+
+    // while a descriptor waits no other read starts, and HEAD, SIZE and BASE keep their values
+    desc_hold = 1'b1;
+    rd_addrs.delete();
+    reg_write(AddrNring + OffTail, 32'((sent + 5) % 16));
+    wait_cycles(100);
+    expect_eq("reads while a descriptor waits", rd_addrs.size(), 1);
+    reg_check("STATUS while the normal ring waits", AddrStatus, 32'h400);
+    reg_write(AddrCtrl, 5);
+    reg_write(AddrNring + OffHead, 32'((sent + 4) % 16));
+    reg_write(AddrNring + OffSize, 2);
+    reg_write(AddrNring + OffBaseLo, 32'h0BAD_0000);
+    reg_check("NRING_HEAD written while a descriptor waits", AddrNring + OffHead,
+              32'((sent + 2) % 16));
+    reg_check("NRING_SIZE written while a descriptor waits", AddrNring + OffSize, 4);
+    reg_check("NRING_BASE_LO written while a descriptor waits", AddrNring + OffBaseLo, 32'(nbase));
+    desc_hold = 1'b0;
+    wait_desc(1);
+    check_desc("descriptor accepted after the ring was disabled", nbase + 128 * ((sent + 2) % 16));
+    reg_check("NRING_HEAD after that acceptance", AddrNring + OffHead, 32'((sent + 3) % 16));
+    wait_cycles(50);
+    expect_eq("reads of a disabled ring", rd_addrs.size(), 1);
+    reg_check("STATUS once the disabled ring is quiet", AddrStatus, 1);
+    reg_write(AddrNring + OffHead, 32'((sent + 5) % 16));
+    reg_check("NRING_HEAD written once the ring is quiet", AddrNring + OffHead,
+              32'((sent + 5) % 16));
+    reg_write(AddrCtrl, 7);
     slot_free  = 1'b0;
 
     // held descriptor keeps the host busy
@@ -732,6 +916,82 @@ module tb_rh_host
     expect_eq("completion after enabling", cpl_taken.size(), 6);
     reg_check("CRING_TAIL", AddrCring + OffTail, 2);
     expect_eq("completion tag in memory", mem_le(cbase + 32, 4), 32'hC0DE);
+
+    // fifteen failed writes of one entry are sent again, the sixteenth stops the completion ring
+    reg_write(AddrCring + OffHead, 2);
+    reg_write(AddrIrqStatus, 15);
+    wr_error_at.delete();
+    wr_errors_sent = 0;
+    wr_error_at[(cbase+64)/BeatBytes*BeatBytes] = 15;
+    cpl_todo.push_back('{tag: 32'hE15, status: 8'h00, detail: 24'h0, count: 7, checksum: 3});
+    guard = 0;
+    while (wr_errors_sent < 3 && guard++ < 2000) @(negedge clk);
+    reg_write(AddrCtrl, 3);
+    reg_read(AddrStatus, value);
+    expect_eq("STATUS bit 11 while a completion write is sent again", longint'(value[11]), 1);
+    reg_write(AddrCring + OffTail, 0);
+    reg_write(AddrCring + OffBaseLo, 32'h0BAD_0000);
+    guard = 0;
+    do begin
+      reg_read(AddrCring + OffTail, value);
+      if (++guard > 400) begin
+        fail("completion after fifteen write errors never written");
+        break;
+      end
+    end while (value != 3);
+    expect_eq("write errors before the completion", wr_errors_sent, 15);
+    reg_check("CRING_BASE_LO written during the retries", AddrCring + OffBaseLo, 32'(cbase));
+    reg_write(AddrCtrl, 7);
+    reg_check("STATUS after fifteen write errors", AddrStatus, 1);
+    reg_check("IRQ_STATUS after fifteen write errors", AddrIrqStatus, 1);
+    expect_eq("completion after fifteen errors in memory", mem_le(cbase + 64, 4), 32'hE15);
+
+    reg_write(AddrIrqStatus, 15);
+    wr_error_at[(cbase+96)/BeatBytes*BeatBytes] = 19;
+    wr_errors_sent = 0;
+    cpl_todo.push_back('{tag: 32'hE16, status: 8'h13, detail: 24'h0, count: 0, checksum: 0});
+    guard = 0;
+    while (wr_errors_sent < 16) begin
+      @(negedge clk);
+      if (++guard > 4000) begin
+        fail("sixteen completion write errors never sent");
+        break;
+      end
+    end
+    wait_cycles(200);
+    expect_eq("write errors until the stop", wr_errors_sent, 16);
+    expect_eq("completions taken before the stop", cpl_taken.size(), 8);
+    reg_check("CTRL after the completion ring stop", AddrCtrl, 3);
+    reg_check("STATUS with a held completion", AddrStatus, 32'h100);
+    reg_check("IRQ_STATUS after the completion ring stop", AddrIrqStatus, 8);
+    reg_check("CRING_TAIL with a held completion", AddrCring + OffTail, 3);
+    wait_cycles(1);
+    expect_eq("irq after the completion ring stop", longint'(irq), 1);
+    reg_write(AddrIrqStatus, 8);
+
+    // the stopped ring takes a new place, and enabling it sends the held entry there
+    reg_write(AddrCring + OffBaseLo, 32'(cbase + 'h1000));
+    reg_write(AddrCring + OffTail, 1);
+    reg_write(AddrCring + OffHead, 1);
+    reg_check("CRING_BASE_LO moved while an entry is held", AddrCring + OffBaseLo,
+              32'(cbase + 'h1000));
+    reg_write(AddrCtrl, 7);
+    reg_read(AddrStatus, value);
+    expect_eq("STATUS bit 8 after enabling the completion ring", longint'(value[8]), 0);
+    guard = 0;
+    do begin
+      reg_read(AddrCring + OffTail, value);
+      if (++guard > 400) begin
+        fail("held completion never written");
+        break;
+      end
+    end while (value != 2);
+    expect_eq("write errors in all", wr_errors_sent, 16);
+    expect_eq("held completion at the new place", mem_le(cbase + 'h1000 + 32, 4), 32'hE16);
+    expect_eq("held completion status at the new place", mem_le(cbase + 'h1000 + 36, 1), 8'h13);
+    if (mem_le(cbase + 96, 4) == 32'hE16) fail("held completion written at the old place");
+    reg_check("STATUS after the held completion", AddrStatus, 1);
+    reg_check("IRQ_STATUS after the held completion", AddrIrqStatus, 1);
 
     // performance inputs
     records_sum = 0;
