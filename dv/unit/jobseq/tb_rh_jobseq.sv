@@ -174,6 +174,7 @@ module tb_rh_jobseq;
   bit cpl_ready_forced;
   bit cpl_ready_force_value;
   bit global_toggle;
+  int global_held_cycles;
   logic [RhSlots-1:0] busy_prev;
   bit commit_pending;
   rh_cpl_t commit_cpl;
@@ -709,6 +710,7 @@ module tb_rh_jobseq;
       end
 
       if ($countones(slots_busy) > max_busy) max_busy = $countones(slots_busy);
+      if (desc_valid && !desc_ready && global_toggle) global_held_cycles++;
       if (desc_ready && !slot_free) fail("descriptor ready without a free slot");
       if (slot_free != (slots_busy != '1)) fail("slot free disagrees with busy slots");
 

@@ -508,13 +508,54 @@ task automatic test_globals();
   $display("test_globals");
   defaults();
   global_toggle = 1'b1;
+  global_held_cycles = 0;
   for (int i = 0; i < 24; i++) begin
     submit(legal_job(1 + random_below(3000), i[0], 0, 0));
     tick(random_below(40));
   end
   wait_all("globals");
+  if (global_held_cycles == 0) fail("globals: GLOBAL never changed while a descriptor waited");
   global_toggle   = 1'b0;
   global_settings = '{check_enable: 1'b1, run_cap_log2: 5'd0};
+endtask
+
+// aborts in the cycles around an acceptance, which finds the job from the cycle after it,
+// and gives ABORTED to a refused descriptor too
+task automatic test_abort_accept();
+  job_c job;
+  longint unsigned start;
+  int hits;
+  int missed;
+  $display("test_abort_accept");
+  hits   = 0;
+  missed = 0;
+  for (int offset = 0; offset <= 13; offset++) begin
+    defaults();
+    job = legal_job(40, 1'b0, 4, 0);
+    if (offset > 6) job.desc.field_count = 0;
+    start = cycle;
+    submit(job);
+    while (cycle < start + offset % 7) @(negedge clk);
+    abort_request = 1'b1;
+    abort_request_tag = job.desc.tag;
+    @(negedge clk);
+    wait_all($sformatf("abort at acceptance offset %0d", offset));
+    tick(3);
+    if (!job.accepted) begin
+      fail($sformatf("abort at acceptance offset %0d: job never accepted", offset));
+    end else if (abort_cycle > job.accept_cycle) begin
+      expect_status(job, StatusAborted, $sformatf("abort after acceptance offset %0d", offset));
+      hits++;
+    end else begin
+      expect_status(job, offset > 6 ? StatusBadFieldCount : StatusOk,
+                    $sformatf("abort before acceptance offset %0d", offset));
+      missed++;
+    end
+  end
+  if (hits == 0 || missed == 0) begin
+    fail($sformatf("abort at acceptance: %0d aborts after and %0d before, both needed", hits,
+                   missed));
+  end
 endtask
 
 // aborts in each phase with two other jobs running
@@ -845,6 +886,7 @@ initial begin
   if (selected("check_held")) test_check_held();
   if (selected("abort_phases")) test_abort_phases();
   if (selected("abort_sweep")) test_abort_sweep();
+  if (selected("abort_accept")) test_abort_accept();
   if (selected("errors")) test_errors();
   if (selected("random")) test_random();
   if (selected("window_top")) test_window_top();
