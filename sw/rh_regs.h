@@ -47,11 +47,16 @@
 #define RH_STATUS_CRING_FULL   (1u << 3)
 #define RH_STATUS_SLOTS_SHIFT  4
 #define RH_STATUS_SLOTS_MASK   (0xFu << RH_STATUS_SLOTS_SHIFT)
+#define RH_STATUS_CRING_STOP   (1u << 8)
+#define RH_STATUS_HRING_BUSY   (1u << 9)
+#define RH_STATUS_NRING_BUSY   (1u << 10)
+#define RH_STATUS_CPL_ATTEMPT  (1u << 11)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define RH_IRQ_COMPLETION      (1u << 0)
 #define RH_IRQ_RING_ERROR      (1u << 1)
 #define RH_IRQ_ABORT_MISS      (1u << 2)
+#define RH_IRQ_CRING_STOP      (1u << 3)
 
 /* GLOBAL */
 #define RH_GLOBAL_CHECK_EN     (1u << 0)
