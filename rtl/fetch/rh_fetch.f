@@ -5,4 +5,5 @@ rtl/common/rh_ram_1r1w.sv
 rtl/fetch/rh_fetch_sched.sv
 rtl/fetch/rh_fetch_decode.sv
 rtl/fetch/rh_fetch_leaf.sv
+rtl/fetch/rh_fetch_row_select.sv
 rtl/fetch/rh_fetch.sv

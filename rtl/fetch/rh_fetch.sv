@@ -465,41 +465,18 @@ module rh_fetch
     end
   end
 
-  // row port data, two cycles after the grant; the source is decoded one-hot in the grant cycle,
-  // so the cycle after it holds only an and-or select over groups of eight leaves
-  localparam int unsigned GroupLeaves = FanIn < 8 ? FanIn : 8;
-  localparam int unsigned LeafGroups = FanIn / GroupLeaves;
-
-  logic [NPorts-1:0][     FanIn-1:0][         1:0] port_pick_q;
-  logic [NPorts-1:0][LeafGroups-1:0][BeatBits-1:0] port_group_data;
-  logic [NPorts-1:0][  BeatBits-1:0]               port_data;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < NPorts; p++) begin
-      for (int unsigned i = 0; i < FanIn; i++) begin
-        for (int unsigned q = 0; q < 2; q++) begin
-          port_pick_q[p][i][q] <= row_req_i[p].bank[LeafW-1:0] == LeafW'(i)
-                                  && row_req_i[p].row[0] == q[0];
-        end
-      end
-      row_data_o[p] <= port_data[p];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < NPorts; p++) begin
-      port_data[p] = '0;
-      for (int unsigned g = 0; g < LeafGroups; g++) begin
-        port_group_data[p][g] = '0;
-        for (int unsigned k = 0; k < GroupLeaves; k++) begin
-          for (int unsigned q = 0; q < 2; q++) begin
-            port_group_data[p][g] = port_group_data[p][g]
-                | {BeatBits{port_pick_q[p][g*GroupLeaves+k][q]}} & leaf_row_data[g*GroupLeaves+k][q];
-          end
-        end
-        port_data[p] = port_data[p] | port_group_data[p][g];
-      end
-    end
+  // row port data, two cycles after the grant, one select per port
+  for (genvar p = 0; p < NPorts; p++) begin : gen_port
+    rh_fetch_row_select #(
+        .Leaves(FanIn),
+        .Width (BeatBits)
+    ) u_select (
+        .clk_i   (clk_i),
+        .leaf_i  (row_req_i[p].bank[LeafW-1:0]),
+        .parity_i(row_req_i[p].row[0]),
+        .rows_i  (leaf_row_data),
+        .row_o   (row_data_o[p])
+    );
   end
 
   always_comb begin
