@@ -4,7 +4,7 @@ FETCH_BUILD := $(REPO)/build/fetch
 FETCH_DV := $(REPO)/dv/unit/fetch
 FETCH_VERILATOR ?= verilator
 # the testbenches build with -O0 C++ to keep compile time down; lint runs separately with -Wall
-FETCH_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -j 2 \
+FETCH_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -j 2 -I$(FETCH_DV) \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 FETCH_RTL := $(shell sed 's|^|$(REPO)/|' $(REPO)/rtl/fetch/rh_fetch.f)
@@ -40,7 +40,8 @@ fetch_params = $(subst $(comma), ,$(word 4,$(subst :, ,$(1))))
 comma := ,
 
 define FETCH_TEST_RULE
-$(FETCH_BUILD)/$(call fetch_name,$(1))/tb: $(call fetch_src,$(1)) $(FETCH_DV)/$(call fetch_top,$(1)).sv
+$(FETCH_BUILD)/$(call fetch_name,$(1))/tb: $(call fetch_src,$(1)) $(FETCH_DV)/$(call fetch_top,$(1)).sv \
+  $(FETCH_DV)/tb_kill_sweep.svh
 	@mkdir -p $$(@D)
 	$(FETCH_VERILATOR) $(FETCH_SIM_FLAGS) $(call fetch_params,$(1)) --top-module $(call fetch_top,$(1)) \
 	  -Mdir $$(@D) -o tb $(call fetch_src,$(1)) $(FETCH_DV)/$(call fetch_top,$(1)).sv > $$(@D)/build.log 2>&1 \

@@ -50,10 +50,10 @@ module tb_rh_fetch;
   rh_free_t      [   Lanes-1:0]               free_i;
   logic                                       rpt_valid_o;
   rh_report_t                                 rpt_o;
-  logic                                       kill_valid_i;
-  logic          [ RhSlotW-1:0]               kill_slot_i;
-  logic                                       quiet_valid_o;
-  logic          [ RhSlotW-1:0]               quiet_slot_o;
+  logic                                       kill_valid;
+  logic          [ RhSlotW-1:0]               kill_slot;
+  logic                                       quiet_valid;
+  logic          [ RhSlotW-1:0]               quiet_slot;
 
   rh_fetch #(
       .Cfg(Cfg)
@@ -82,10 +82,10 @@ module tb_rh_fetch;
       .free_i         (free_i),
       .rpt_valid_o    (rpt_valid_o),
       .rpt_o          (rpt_o),
-      .kill_valid_i   (kill_valid_i),
-      .kill_slot_i    (kill_slot_i),
-      .quiet_valid_o  (quiet_valid_o),
-      .quiet_slot_o   (quiet_slot_o)
+      .kill_valid_i   (kill_valid),
+      .kill_slot_i    (kill_slot),
+      .quiet_valid_o  (quiet_valid),
+      .quiet_slot_o   (quiet_slot)
   );
 
   // memory model
@@ -616,9 +616,9 @@ module tb_rh_fetch;
   int unsigned reports = 0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && quiet_valid_o && !sweep_active) begin
+    if (rst_ni && quiet_valid && !sweep_active) begin
       quiet_pulses++;
-      if (!kill_done || quiet_slot_o != groups[kill_group].cmd.slot) fail("unexpected quiet pulse");
+      if (!kill_done || quiet_slot != groups[kill_group].cmd.slot) fail("unexpected quiet pulse");
     end
     while (reports < groups.size() && groups[reports].killed) reports++;
     if (rst_ni && rpt_valid_o) begin
@@ -646,137 +646,20 @@ module tb_rh_fetch;
     end
   end
 
-  // kill sweep: a second kill one cycle before, in and one cycle after the quiet cycle of a first
-  // kill, of the same slot and of another; a reference trial gives the release cycle, and a slot is
-  // expected quiet in the first cycle it is killed, released and not killed again, lowest first
-  localparam int unsigned SweepSlot = 1;
-  localparam int unsigned SweepOther = 3;
+  // kill sweep
+  function automatic rh_group_cmd_t sweep_command(logic [RhSlotW-1:0] slot);
+    rh_group_cmd_t cmd;
+    cmd            = '0;
+    cmd.slot       = slot;
+    cmd.src_base   = RhAddrW'(64'h7000_0000);
+    cmd.run_log2   = RhRunLog2W'(4);
+    cmd.runs       = (RhRunW + 1)'(FanIn);
+    cmd.last_count = RhCountW'(16);
+    cmd.total      = RhCountW'(16 * FanIn);
+    return cmd;
+  endfunction
 
-  typedef enum int {
-    SweepIdle,
-    SweepSend,
-    SweepRun,
-    SweepDone
-  } sweep_e;
-
-  sweep_e                        sweep_state = SweepIdle;
-  bit                            sweep_check;
-  int                            sweep_offset;
-  int unsigned                   sweep_second;
-  longint unsigned               sweep_release;
-  longint unsigned               sweep_delay;
-  longint unsigned               sweep_kill_cycle;
-  longint unsigned               sweep_end;
-  int unsigned                   sweep_quiets;
-  int unsigned                   sweep_expected;
-  bit                            sweep_kill_valid = 1'b0;
-  logic            [RhSlotW-1:0] sweep_kill_slot = '0;
-  bit                            main_kill_valid;
-  logic            [RhSlotW-1:0] main_kill_slot;
-  bit                            model_killed            [RhSlots];
-
-  assign kill_valid_i = main_kill_valid || sweep_kill_valid;
-  assign kill_slot_i  = sweep_kill_valid ? sweep_kill_slot : main_kill_slot;
-
-  always @(posedge clk_i) begin
-    if (rst_ni && sweep_active) begin
-      int pick;
-      pick = -1;
-      for (int s = 0; s < RhSlots; s++) begin
-        if (pick < 0 && model_killed[s] && !(kill_valid_i && kill_slot_i == RhSlotW'(s))
-            && (s != SweepSlot || cycle >= sweep_release)) begin
-          pick = s;
-        end
-      end
-      if (quiet_valid_o) sweep_quiets++;
-      if (sweep_check && (quiet_valid_o != (pick >= 0)
-          || quiet_valid_o && quiet_slot_o != RhSlotW'(pick)))
-        fail($sformatf(
-             "sweep offset %0d slot %0d: quiet %0d slot %0d in cycle %0d, expected %0d",
-             sweep_offset,
-             sweep_second,
-             quiet_valid_o,
-             quiet_slot_o,
-             cycle - sweep_kill_cycle,
-             pick
-             ));
-      if (!sweep_check && quiet_valid_o && sweep_release == 0) begin
-        sweep_release = cycle;
-      end
-      if (quiet_valid_o) model_killed[quiet_slot_o] = 1'b0;
-      if (kill_valid_i) model_killed[kill_slot_i] = 1'b1;
-
-      case (sweep_state)
-        SweepSend: begin
-          sweep_cmd_valid <= 1'b1;
-          if (cmd_valid_i && cmd_ready_o) begin
-            sweep_cmd_valid  <= 1'b0;
-            sweep_kill_valid <= 1'b1;
-            sweep_kill_slot  <= RhSlotW'(SweepSlot);
-            sweep_kill_cycle = cycle + 1;
-            sweep_end        = cycle + 60;
-            if (sweep_check) sweep_release = sweep_kill_cycle + sweep_delay;
-            sweep_state <= SweepRun;
-          end
-        end
-        SweepRun: begin
-          sweep_kill_valid <= 1'b0;
-          if (sweep_check && longint'(cycle) + 1 == longint'(sweep_release) + sweep_offset) begin
-            sweep_kill_valid <= 1'b1;
-            sweep_kill_slot  <= RhSlotW'(sweep_second);
-          end
-          if (cycle == sweep_end) sweep_state <= SweepDone;
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  task automatic sweep_trial(bit check, int offset, int unsigned second);
-    sweep_check    = check;
-    sweep_offset   = offset;
-    sweep_second   = second;
-    sweep_quiets   = 0;
-    sweep_expected = !check ? 1 : second == SweepSlot && offset <= 0 ? 1 : 2;
-    if (!check) sweep_release = 0;
-    sweep_cmd            = '0;
-    sweep_cmd.slot       = RhSlotW'(SweepSlot);
-    sweep_cmd.src_base   = RhAddrW'(64'h7000_0000);
-    sweep_cmd.run_log2   = RhRunLog2W'(4);
-    sweep_cmd.runs       = (RhRunW + 1)'(FanIn);
-    sweep_cmd.last_count = RhCountW'(16);
-    sweep_cmd.total      = RhCountW'(16 * FanIn);
-    @(posedge clk_i);
-    sweep_state = SweepSend;
-    while (sweep_state != SweepDone) @(posedge clk_i);
-    sweep_state = SweepIdle;
-    if (sweep_quiets != sweep_expected)
-      fail($sformatf(
-           "sweep offset %0d slot %0d: %0d quiet pulses, expected %0d",
-           offset,
-           second,
-           sweep_quiets,
-           sweep_expected
-           ));
-    foreach (model_killed[s])
-      if (model_killed[s]) fail($sformatf("sweep offset %0d: slot %0d never quiet", offset, s));
-    if (!check) begin
-      sweep_delay = sweep_release - sweep_kill_cycle;
-      $display("kill sweep: slot %0d released %0d cycles after its kill", SweepSlot, sweep_delay);
-    end
-  endtask
-
-  task automatic kill_sweep();
-    foreach (model_killed[s]) model_killed[s] = 1'b0;
-    sweep_active = 1'b1;
-    sweep_trial(1'b0, 0, SweepSlot);
-    if (sweep_delay < 2) fail("kill sweep: the slot is released too early");
-    for (int offset = -1; offset <= 1; offset++) begin
-      sweep_trial(1'b1, offset, SweepSlot);
-      sweep_trial(1'b1, offset, SweepOther);
-    end
-    sweep_active = 1'b0;
-  endtask
+  `include "tb_kill_sweep.svh"
 
   // stimulus
   bit finished = 1'b0;
