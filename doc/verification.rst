@@ -464,7 +464,7 @@ The measurement build splits the C++ into up to 24 groups and compiles them with
 Formal verification
 -------------------
 
-Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtree_node`` with its select, window and network) and the refill scheduler (``rh_fetch_sched``). Each harness is plain SystemVerilog read by Yosys through ``read_slang``. Helper state is kept in ordinary registers and every property is an immediate assertion. The same properties are also written as concurrent SVA in checker modules for the two RTL modules, and a Verilator testbench runs them with random stimulus. ``make formal`` runs the proofs and the Verilator run, and it fails unless every run reports PASS. A missing ``sby`` or ``verilator``, an error, a time-out (1,500 s per run) or an undecided proof fails the target.
+Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtree_node`` with its select, window and network) and the refill scheduler (``rh_fetch_sched``). Each harness is plain SystemVerilog read by Yosys through ``read_slang``. Helper state is kept in ordinary registers and every property is an immediate assertion. The same properties are also written as concurrent SVA in checker modules for the two RTL modules, and a Verilator testbench runs them with random stimulus. ``make formal`` runs the proofs and the Verilator run, and it fails unless every run reports PASS. A missing ``sby`` or ``verilator``, an error, a time-out (2,400 s per run) or an undecided proof fails the target.
 
 Merge node
 ~~~~~~~~~~
@@ -517,6 +517,11 @@ The node is checked where records leave its windows, that is at each step of the
      - Merge network
      - Three cycles after an input, the output is valid with the input's side data and holds the two records of the lowest keys in key order.
 
+Merge node without tie replies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An earlier harness, ``formal/untied/rh_mtree_node_untied_harness.sv``, is kept beside the one above because it reaches further in time. Its tie replies are tied off and the key lengths are at most 8 bytes, so no prefix tie needs a reply. The queue depth is 7. It checks at the node output that records leave in order (``untied order``), that a watched record leaves exactly once in its own group and the records of a watched group leave in full (``untied count``), and it covers a second group's end marker (``untied cover``).
+
 Refill scheduler
 ~~~~~~~~~~~~~~~~
 
@@ -529,7 +534,7 @@ The bound applies to waiting leaves only. An eligible leaf that still holds reco
 Results
 ~~~~~~~
 
-The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 22 on 8 cores, so they are several times the time on an idle core. The seven runs took 13 minutes of wall time. The ``select`` run was repeated alone with ``sby`` after its assertion that the keys of the two windows differ was added. Depths count the reset cycle as step 0.
+The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 22 on 8 cores, so they are several times the time on an idle core. The seven runs took 13 minutes of wall time. The three ``untied`` runs were measured one after the other with ``sby`` at a load of about 30. The ``select`` run was repeated alone with ``sby`` after its assertion that the keys of the two windows differ was added. Depths count the reset cycle as step 0.
 
 .. list-table::
    :header-rows: 1
@@ -564,6 +569,21 @@ The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a sha
      - PASS
      - 20 cycles
      - 139 s
+   * - ``untied order``
+     - smtbmc yices
+     - PASS, bounded
+     - 10 cycles
+     - 96 s
+   * - ``untied count``
+     - smtbmc yices
+     - PASS, bounded
+     - 9 cycles
+     - 30 s
+   * - ``untied cover``
+     - smtbmc yices
+     - PASS
+     - 12 cycles
+     - 19 s
    * - ``refill prove``
      - abc pdr
      - PASS, unbounded

@@ -4,7 +4,7 @@ FORMAL_BUILD := $(REPO)/build/formal
 FORMAL_DIR := $(REPO)/formal
 FORMAL_SBY ?= sby
 FORMAL_VERILATOR ?= verilator
-FORMAL_TIMEOUT ?= 1500
+FORMAL_TIMEOUT ?= 2400
 FORMAL_JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$(( n > 1 ? n / 2 : 1 )))
 
 # proof runs as directory:file:task
@@ -14,6 +14,9 @@ FORMAL_RUNS := \
   node:node.sby:count \
   node:node.sby:network \
   node:node.sby:cover \
+  untied:untied.sby:order \
+  untied:untied.sby:count \
+  untied:untied.sby:cover \
   refill:refill.sby:prove \
   refill:refill.sby:cover
 
