@@ -182,14 +182,16 @@ module rh_check
   end
 
   // report
-  logic [2:0] detail_bits;
+  logic [        2:0] detail_bits;
+  logic [RhSlots-1:0] killing;
 
   assign detail_bits[CheckDetailOrder]    = order_bad_q;
   assign detail_bits[CheckDetailCount]    = count_q != cmd_q.count;
   assign detail_bits[CheckDetailChecksum] = sum_q != cmd_q.checksum;
 
+  // a kill that meets the report in the same cycle wins
   always_comb begin
-    rpt_valid_o    = finish_q && !killed[cmd_q.slot];
+    rpt_valid_o    = finish_q && !killing[cmd_q.slot];
     rpt_o          = '0;
     rpt_o.slot     = cmd_q.slot;
     rpt_o.count    = count_q;
@@ -212,8 +214,6 @@ module rh_check
     end
   end
 
-  // blocks and reports stop on the registered kill, so the kill of this cycle is unused
-  // verilator lint_off PINCONNECTEMPTY
   rh_quiet_track #(
       .Slots(RhSlots)
   ) u_quiet (
@@ -223,11 +223,10 @@ module rh_check
       .kill_slot_i  (kill_slot_i),
       .held_i       (slot_held),
       .killed_o     (killed),
-      .killing_o    (),
+      .killing_o    (killing),
       .quiet_valid_o(quiet_valid_o),
       .quiet_slot_o (quiet_slot_o)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net
@@ -245,6 +244,10 @@ module rh_check
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_valid_o |-> !pipe_busy || finish_q)
   else $error("rh_check: report with records in flight");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kill_valid_i && rpt_valid_o |-> kill_slot_i != rpt_o.slot)
+  else $error("rh_check: report in the cycle of a kill of its slot");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -64,12 +64,23 @@ module tb_rh_check;
   int unsigned quiets_seen = 0;
   rh_extract_report_t last_report;
 
+  int unsigned report_cycle = 0;
+  int unsigned accept_cycle = 0;
+  int unsigned blocks_taken = 0;
+  int unsigned cmds_taken = 0;
+
   always @(posedge clk_i) begin
     if (rst_ni && rpt_valid_o) begin
       reports_seen++;
-      last_report = rpt_o;
+      last_report  = rpt_o;
+      report_cycle = cycle;
     end
     if (rst_ni && quiet_valid_o) quiets_seen++;
+    if (rst_ni && chk_valid_i && chk_ready_o) begin
+      accept_cycle = cycle;
+      blocks_taken++;
+    end
+    if (rst_ni && cmd_valid_i && cmd_ready_o) cmds_taken++;
   end
 
   // every kill leaves one quiet owed for its slot, and a quiet never shares a cycle with a kill
@@ -331,6 +342,102 @@ module tb_rh_check;
     end
   endtask
 
+  // kills are driven at the falling edge so that they land in a chosen cycle number
+  task automatic kill_in_cycle(int unsigned slot, int unsigned at);
+    while (cycle < at) @(negedge clk_i);
+    if (cycle != at) begin
+      $display("FAIL kill planned for cycle %0d, now at %0d", at, cycle);
+      errors++;
+    end
+    kill_valid_i = 1'b1;
+    kill_slot_i  = RhSlotW'(slot);
+    @(negedge clk_i);
+    kill_valid_i = 1'b0;
+  endtask
+
+  // one job of a single full block that is also the last, driven and ended at falling edges
+  task automatic send_job(rh_check_cmd_t cmd, rh_joined_t recs[$]);
+    int unsigned taken;
+    taken       = cmds_taken;
+    cmd_valid_i = 1'b1;
+    cmd_i       = cmd;
+    do @(negedge clk_i); while (cmds_taken == taken);
+    cmd_valid_i = 1'b0;
+    taken       = blocks_taken;
+    chk_valid_i = 1'b1;
+    chk_slot_i  = cmd.slot;
+    chk_mask_i  = '1;
+    chk_last_i  = 1'b1;
+    for (int unsigned l = 0; l < Lanes; l++) chk_recs_i[l] = recs[l];
+    do @(negedge clk_i); while (blocks_taken == taken);
+    chk_valid_i = 1'b0;
+  endtask
+
+  // a kill lands offset cycles from the report cycle; with second set, another kill of the slot
+  // lands quiet_offset cycles from the quiet that the first kill gets on its own (lag cycles
+  // after it, measured by the run without a second kill)
+  task automatic run_report_kill(int unsigned slot, int offset, bit second, int quiet_offset,
+                                 int unsigned delay, inout int unsigned lag);
+    rh_joined_t    recs[$];
+    rh_check_cmd_t cmd;
+    int unsigned   reports_before;
+    int unsigned   quiets_before;
+    int unsigned   kill_at;
+    int unsigned   quiets_want;
+    logic [31:0]   sum;
+    make_records(recs, Lanes, 8);
+    sum = '0;
+    foreach (recs[k]) sum += recs[k].index ^ (recs[k].index << 11);
+    cmd            = '0;
+    cmd.slot       = RhSlotW'(slot);
+    cmd.enable     = 1'b1;
+    cmd.count      = RhCountW'(recs.size());
+    cmd.checksum   = sum;
+    cmd.key_len    = 6'd8;
+    reports_before = reports_seen;
+    quiets_before  = quiets_seen;
+
+    send_job(cmd, recs);
+    kill_at = accept_cycle + delay + 32'(offset);
+    kill_in_cycle(slot, kill_at);
+    quiets_want = 1;
+    if (second) begin
+      kill_in_cycle(slot, kill_at + lag + 32'(quiet_offset));
+      if (quiet_offset > 0) quiets_want = 2;
+    end
+    for (int unsigned w = 0; w < 40 && quiet_owed[slot]; w++) @(negedge clk_i);
+    if (!second) lag = quiet_cycle - kill_at;
+    repeat (10) @(negedge clk_i);
+
+    // the report stands only when the kill came after the report cycle
+    if (offset > 0) begin
+      if (reports_seen != reports_before + 1) begin
+        $display("FAIL kill %0d cycles after the report: %0d reports", offset,
+                 reports_seen - reports_before);
+        errors++;
+      end else if (last_report.slot != cmd.slot || last_report.status != StatusOk ||
+                   last_report.count != cmd.count || last_report.checksum != cmd.checksum) begin
+        $display("FAIL kill %0d cycles after the report: wrong report", offset);
+        errors++;
+      end
+    end else if (reports_seen != reports_before) begin
+      $display("FAIL kill %0d cycles from the report: the killed job was reported", offset);
+      errors++;
+    end
+    if (quiets_seen != quiets_before + quiets_want) begin
+      $display("FAIL kill %0d cycles from the report, second kill %0d from the quiet: %0d quiets",
+               offset, quiet_offset, quiets_seen - quiets_before);
+      errors++;
+    end
+    for (int unsigned s = 0; s < RhSlots; s++) begin
+      if (quiet_owed[s]) begin
+        $display("FAIL kill %0d cycles from the report: kill of slot %0d never answered", offset,
+                 s);
+        errors++;
+      end
+    end
+  endtask
+
   initial begin
     repeat (200000) @(posedge clk_i);
     $fatal(1, "FAIL tb_rh_check: watchdog");
@@ -366,6 +473,41 @@ module tb_rh_check;
         run_quiet_kill(1, 2, offset, 1'b0, delay);
       end
     end
+
+    // kill swept over the report cycle, then a second kill around the quiet that follows
+    begin
+      rh_joined_t    recs[$];
+      rh_check_cmd_t cmd;
+      int unsigned   delay;
+      int unsigned   lag;
+      int unsigned   reports_before;
+      make_records(recs, Lanes, 8);
+      cmd            = '0;
+      cmd.slot       = RhSlotW'(2);
+      cmd.count      = RhCountW'(recs.size());
+      reports_before = reports_seen;
+      @(negedge clk_i);
+      send_job(cmd, recs);
+      repeat (20) @(negedge clk_i);
+      delay = report_cycle - accept_cycle;
+      if (reports_seen != reports_before + 1 || delay == 0) begin
+        $display("FAIL report probe: no report after the last block");
+        errors++;
+      end
+      for (int offset = -2; offset <= 2; offset++) begin
+        lag = 0;
+        run_report_kill(3, offset, 1'b0, 0, delay, lag);
+        for (int quiet_offset = -1; quiet_offset <= 1; quiet_offset++) begin
+          // with the quiet one cycle after the kill, the cycle before it is the first kill
+          if (int'(lag) + quiet_offset >= 1) begin
+            run_report_kill(3, offset, 1'b1, quiet_offset, delay, lag);
+          end
+        end
+        @(posedge clk_i);
+        run_case(CaseGood);
+      end
+    end
+
     if (errors != 0) $fatal(1, "FAIL tb_rh_check: %0d errors", errors);
     $display("PASS tb_rh_check lanes %0d: %0d reports, %0d quiet pulses", Lanes, reports_seen,
              quiets_seen);
