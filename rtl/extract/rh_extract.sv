@@ -39,7 +39,6 @@ module rh_extract
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned MaxKey = Cfg.max_key;
   localparam int unsigned BeatBits = rh_beat_bits(Cfg);
-  localparam int unsigned BeatBytes = rh_beat_bytes(Cfg);
   localparam int unsigned OutDepth = 6;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned Levels = $clog2(Lanes);
@@ -57,86 +56,83 @@ module rh_extract
   } out_t;
 
   // job bookkeeping per slot
-  logic                 [       RhSlots-1:0]                     present_q;
-  logic                 [       RhSlots-1:0]                     killed;
-  logic                 [       RhSlots-1:0]                     failed_q;
-  logic                 [       RhSlots-1:0]                     killing;
+  logic              [    RhSlots-1:0]                             present_q;
+  logic              [    RhSlots-1:0]                             killed;
+  logic              [    RhSlots-1:0]                             failed_q;
+  logic              [    RhSlots-1:0]                             killing;
 
   // request side
-  logic                                                          drop_valid;
-  logic                 [       RhSlotW-1:0]                     drop_slot;
-  logic                                                          job_valid;
-  logic                                                          job_ready;
-  rh_extract_job_t                                               job;
-  logic                                                          next_valid;
-  logic                                                          next_ready;
-  rh_extract_job_t                                               next_job;
-  logic                                                          burst_valid;
-  logic                                                          burst_ready;
-  rh_extract_burst_t                                             burst;
-  logic                                                          burst_idle;
-  logic                                                          fail_valid;
-  logic                 [       RhSlotW-1:0]                     fail_slot;
-  logic                                                          beat_valid;
-  logic                                                          beat_ready;
-  rh_extract_beat_t                                              beat;
-  logic                 [      BeatBits-1:0]                     beat_data;
+  logic                                                            drop_valid;
+  logic              [    RhSlotW-1:0]                             drop_slot;
+  logic                                                            job_valid;
+  logic                                                            job_ready;
+  rh_extract_job_t                                                 job;
+  logic                                                            next_valid;
+  logic                                                            next_ready;
+  rh_extract_job_t                                                 next_job;
+  logic                                                            burst_valid;
+  logic                                                            burst_ready;
+  rh_extract_burst_t                                               burst;
+  logic                                                            burst_idle;
+  logic                                                            fail_valid;
+  logic              [    RhSlotW-1:0]                             fail_slot;
+  logic                                                            beat_valid;
+  logic                                                            beat_ready;
+  rh_extract_beat_t                                                beat;
+  logic              [   BeatBits-1:0]                             beat_data;
 
   // pipeline
-  logic                                                          space;
-  logic                                                          s1_valid;
-  logic                 [       RhSlotW-1:0]                     s1_slot;
-  logic                 [         Lanes-1:0]                     s1_mask;
-  logic                                                          s1_last;
-  logic                                                          s1_error;
-  logic                 [               1:0]                     s1_resp;
-  logic                 [         Lanes-1:0][        31:0]       s1_index;
-  logic                 [8*RhHeaderSpan-1:0]                     s1_wide;
-  logic                 [         Lanes-1:1][BeatBits-1:0]       s1_narrow;
-  rh_extract_key_byte_t [    RhKeyBytes-1:0]                     s1_key;
-  logic                 [   RhMaxFields-1:0][         5:0]       s1_field_start;
-  logic                                                          s2_valid_q;
-  logic                 [       RhSlotW-1:0]                     s2_slot_q;
-  logic                 [         Lanes-1:0]                     s2_mask_q;
-  logic                                                          s2_last_q;
-  logic                                                          s2_error_q;
-  logic                 [               1:0]                     s2_resp_q;
-  logic                 [         Lanes-1:0][        31:0]       s2_index_q;
-  rh_extract_key_byte_t [    RhKeyBytes-1:0]                     s2_key_q;
-  logic                 [   RhMaxFields-1:0][         5:0]       s2_field_start_q;
-  logic                                                          s3_valid_q;
-  logic                 [       RhSlotW-1:0]                     s3_slot_q;
-  logic                 [         Lanes-1:0]                     s3_mask_q;
-  logic                                                          s3_last_q;
-  logic                                                          s3_error_q;
-  logic                 [               1:0]                     s3_resp_q;
-  logic                 [         Lanes-1:0][        31:0]       s3_index_q;
-  logic                 [         Lanes-1:0][  MaxKey-1:0][ 7:0] s3_key;
+  logic                                                            space;
+  logic                                                            s1_valid;
+  logic              [    RhSlotW-1:0]                             s1_slot;
+  logic              [      Lanes-1:0]                             s1_mask;
+  logic                                                            s1_last;
+  logic                                                            s1_error;
+  logic              [            1:0]                             s1_resp;
+  logic              [      Lanes-1:0][           31:0]            s1_index;
+  logic              [      Lanes-1:0][RhMaxFields-1:0][ 7:0][7:0] s1_bytes;
+  rh_extract_field_t [RhMaxFields-1:0]                             s1_fields;
+  logic                                                            s2_valid_q;
+  logic              [    RhSlotW-1:0]                             s2_slot_q;
+  logic              [      Lanes-1:0]                             s2_mask_q;
+  logic                                                            s2_last_q;
+  logic                                                            s2_error_q;
+  logic              [            1:0]                             s2_resp_q;
+  logic              [      Lanes-1:0][           31:0]            s2_index_q;
+  rh_extract_field_t [RhMaxFields-1:0]                             s2_fields_q;
+  logic                                                            s3_valid_q;
+  logic              [    RhSlotW-1:0]                             s3_slot_q;
+  logic              [      Lanes-1:0]                             s3_mask_q;
+  logic                                                            s3_last_q;
+  logic                                                            s3_error_q;
+  logic              [            1:0]                             s3_resp_q;
+  logic              [      Lanes-1:0][           31:0]            s3_index_q;
+  logic              [      Lanes-1:0][     MaxKey-1:0][ 7:0]      s3_key;
 
   // output
-  out_t                                                          push_entry;
-  logic                                                          out_valid;
-  logic                                                          out_ready;
-  out_t                                                          head;
-  logic                 [     OutCountW-1:0]                     out_count;
-  logic                                                          out_in_ready;
-  logic                                                          drop_head;
-  logic                                                          sent;
-  logic                 [              31:0]                     count_q;
-  logic                 [         Lanes-1:0][        31:0]       sum_q;
-  logic                 [              31:0]                     count_next;
-  logic                 [         Lanes-1:0][        31:0]       sum_next;
-  logic                 [    LaneCountW-1:0]                     sent_count;
+  out_t                                                            push_entry;
+  logic                                                            out_valid;
+  logic                                                            out_ready;
+  out_t                                                            head;
+  logic              [  OutCountW-1:0]                             out_count;
+  logic                                                            out_in_ready;
+  logic                                                            drop_head;
+  logic                                                            sent;
+  logic              [           31:0]                             count_q;
+  logic              [      Lanes-1:0][           31:0]            sum_q;
+  logic              [           31:0]                             count_next;
+  logic              [      Lanes-1:0][           31:0]            sum_next;
+  logic              [ LaneCountW-1:0]                             sent_count;
 
   // report reduction
-  logic                 [          Levels:0]                     red_valid_q;
-  logic                 [          Levels:0][ RhSlotW-1:0]       red_slot_q;
-  logic                 [          Levels:0]                     red_error_q;
-  logic                 [          Levels:0][         1:0]       red_resp_q;
-  logic                 [          Levels:0][        31:0]       red_count_q;
-  logic                 [          Levels:0][   Lanes-1:0][31:0] red_sum_q;
-  logic                                                          exit_valid;
-  logic                 [       RhSlotW-1:0]                     exit_slot;
+  logic              [       Levels:0]                             red_valid_q;
+  logic              [       Levels:0][    RhSlotW-1:0]            red_slot_q;
+  logic              [       Levels:0]                             red_error_q;
+  logic              [       Levels:0][            1:0]            red_resp_q;
+  logic              [       Levels:0][           31:0]            red_count_q;
+  logic              [       Levels:0][      Lanes-1:0][31:0]      red_sum_q;
+  logic                                                            exit_valid;
+  logic              [    RhSlotW-1:0]                             exit_slot;
 
   // request generator
   rh_extract_req #(
@@ -209,60 +205,40 @@ module rh_extract
   rh_extract_span #(
       .Cfg(Cfg)
   ) u_span (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .job_valid_i        (job_valid),
-      .job_ready_o        (job_ready),
-      .job_i              (job),
-      .beat_valid_i       (beat_valid),
-      .beat_ready_o       (beat_ready),
-      .beat_i             (beat),
-      .beat_data_i        (beat_data),
-      .killed_i           (killed),
-      .space_i            (space),
-      .group_valid_o      (s1_valid),
-      .group_slot_o       (s1_slot),
-      .group_mask_o       (s1_mask),
-      .group_last_o       (s1_last),
-      .group_error_o      (s1_error),
-      .group_resp_o       (s1_resp),
-      .group_index_o      (s1_index),
-      .group_wide_o       (s1_wide),
-      .group_narrow_o     (s1_narrow),
-      .group_key_o        (s1_key),
-      .group_field_start_o(s1_field_start)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_i         (job),
+      .beat_valid_i  (beat_valid),
+      .beat_ready_o  (beat_ready),
+      .beat_i        (beat),
+      .beat_data_i   (beat_data),
+      .killed_i      (killed),
+      .space_i       (space),
+      .group_valid_o (s1_valid),
+      .group_slot_o  (s1_slot),
+      .group_mask_o  (s1_mask),
+      .group_last_o  (s1_last),
+      .group_error_o (s1_error),
+      .group_resp_o  (s1_resp),
+      .group_index_o (s1_index),
+      .group_bytes_o (s1_bytes),
+      .group_fields_o(s1_fields)
   );
 
-  // key select and map per lane
-  rh_extract_key #(
-      .Cfg        (Cfg),
-      .WindowBytes(RhHeaderSpan)
-  ) u_key_wide (
-      .clk_i            (clk_i),
-      .select_i         (s1_valid),
-      .window_i         (s1_wide),
-      .select_key_i     (s1_key),
-      .map_i            (s2_valid_q),
-      .map_key_i        (s2_key_q),
-      .map_field_start_i(s2_field_start_q),
-      .key_o            (s3_key[0])
-  );
-
-  for (genvar j = 1; j < Lanes; j++) begin : gen_key
-    localparam int unsigned NarrowBytes = rh_extract_narrow_bytes(BeatBytes, j);
-
+  // key map and placement per lane
+  for (genvar j = 0; j < Lanes; j++) begin : gen_key
     rh_extract_key #(
-        .Cfg        (Cfg),
-        .WindowBytes(NarrowBytes)
+        .Cfg(Cfg)
     ) u_key (
-        .clk_i            (clk_i),
-        .select_i         (s1_valid),
-        .window_i         (s1_narrow[j][8*NarrowBytes-1:0]),
-        .select_key_i     (s1_key),
-        .map_i            (s2_valid_q),
-        .map_key_i        (s2_key_q),
-        .map_field_start_i(s2_field_start_q),
-        .key_o            (s3_key[j])
+        .clk_i         (clk_i),
+        .map_i         (s1_valid),
+        .bytes_i       (s1_bytes[j]),
+        .map_fields_i  (s1_fields),
+        .place_i       (s2_valid_q),
+        .place_fields_i(s2_fields_q),
+        .key_o         (s3_key[j])
     );
   end
 
@@ -278,14 +254,13 @@ module rh_extract
 
   always_ff @(posedge clk_i) begin
     if (s1_valid) begin
-      s2_slot_q        <= s1_slot;
-      s2_mask_q        <= s1_mask;
-      s2_last_q        <= s1_last;
-      s2_error_q       <= s1_error;
-      s2_resp_q        <= s1_resp;
-      s2_index_q       <= s1_index;
-      s2_key_q         <= s1_key;
-      s2_field_start_q <= s1_field_start;
+      s2_slot_q   <= s1_slot;
+      s2_mask_q   <= s1_mask;
+      s2_last_q   <= s1_last;
+      s2_error_q  <= s1_error;
+      s2_resp_q   <= s1_resp;
+      s2_index_q  <= s1_index;
+      s2_fields_q <= s1_fields;
     end
     if (s2_valid_q) begin
       s3_slot_q  <= s2_slot_q;

@@ -2,67 +2,95 @@ module rh_extract_key
   import rh_pkg::*;
   import rh_extract_pkg::*;
 #(
-    parameter rh_cfg_t     Cfg         = RhCfgDefault,
-    parameter int unsigned WindowBytes = RhHeaderSpan
+    parameter rh_cfg_t Cfg = RhCfgDefault
 ) (
     input logic clk_i,
 
-    input logic                                     select_i,
-    input logic                 [8*WindowBytes-1:0] window_i,
-    input rh_extract_key_byte_t [   RhKeyBytes-1:0] select_key_i,
+    input logic                                          map_i,
+    input logic              [RhMaxFields-1:0][7:0][7:0] bytes_i,
+    input rh_extract_field_t [RhMaxFields-1:0]           map_fields_i,
 
-    input logic                                        map_i,
-    input rh_extract_key_byte_t [ RhKeyBytes-1:0]      map_key_i,
-    input logic                 [RhMaxFields-1:0][5:0] map_field_start_i,
+    input logic                                place_i,
+    input rh_extract_field_t [RhMaxFields-1:0] place_fields_i,
 
     output logic [Cfg.max_key-1:0][7:0] key_o
 );
 
   localparam int unsigned MaxKey = Cfg.max_key;
-  localparam int unsigned OffsetW = WindowBytes > 1 ? $clog2(WindowBytes) : 1;
 
-  logic [WindowBytes-1:0][7:0] window_bytes;
-  logic [     MaxKey-1:0][7:0] raw_q;
-  logic [     MaxKey-1:0][7:0] mapped;
-  logic [RhMaxFields-1:0]      sign;
+  logic [RhMaxFields-1:0][       7:0][7:0] mapped;
+  logic [RhMaxFields-1:0][       7:0][7:0] mapped_q;
+  logic [RhMaxFields-1:0][MaxKey-1:0][7:0] field_keys;
+  logic [     MaxKey-1:0][       7:0]      placed;
 
-  assign window_bytes = window_i;
-
-  // byte select
-  always_ff @(posedge clk_i) begin
-    if (select_i) begin
-      for (int unsigned k = 0; k < MaxKey; k++) begin
-        raw_q[k] <= window_bytes[select_key_i[k].offset[OffsetW-1:0]];
-      end
-    end
-  end
-
-  // order-preserving map
+  // byte order, order-preserving map and size mask per field
   always_comb begin
     for (int unsigned f = 0; f < RhMaxFields; f++) begin
-      sign[f] = 1'b0;
-      for (int unsigned k = 0; k < MaxKey; k++) begin
-        if (map_field_start_i[f] == 6'(k)) begin
-          sign[f] = raw_q[k][7];
-        end
-      end
-    end
-    for (int unsigned k = 0; k < MaxKey; k++) begin
+      logic [7:0][7:0] ordered;
+      logic [3:0] size;
       logic negative;
       logic [7:0] flip;
-      negative = map_key_i[k].float_num && sign[map_key_i[k].field];
-      flip = {8{negative ^ map_key_i[k].descending}};
-      if (map_key_i[k].first && (map_key_i[k].signed_int || (map_key_i[k].float_num && !negative)))
-      begin
-        flip[7] = !flip[7];
+      size = 4'(1) << map_fields_i[f].size_log2;
+      for (int unsigned i = 0; i < 8; i++) begin
+        ordered[i] = bytes_i[f][i];
+        if (!map_fields_i[f].big_endian) begin
+          ordered[i] = bytes_i[f][3'(size-4'd1-4'(i))];
+        end
       end
-      mapped[k] = map_key_i[k].used ? raw_q[k] ^ flip : '0;
+      negative = map_fields_i[f].float_num && ordered[0][7];
+      flip = {8{negative ^ map_fields_i[f].descending}};
+      for (int unsigned i = 0; i < 8; i++) begin
+        mapped[f][i] = ordered[i] ^ flip;
+        if (i == 0 && (map_fields_i[f].signed_int || map_fields_i[f].float_num && !negative)) begin
+          mapped[f][i][7] = !mapped[f][i][7];
+        end
+        if (!map_fields_i[f].used || 4'(i) >= size) begin
+          mapped[f][i] = '0;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (map_i) begin
-      key_o <= mapped;
+      mapped_q <= mapped;
+    end
+  end
+
+  // field placement
+  // Field f starts at key byte f or later, and at most 7 bytes later per field before it, so
+  // only that range of start positions gets a shifter stage.
+  for (genvar f = 0; f < RhMaxFields; f++) begin : gen_place
+    localparam int unsigned Reach = 7 * f < MaxKey - 1 - f ? 7 * f : MaxKey - 1 - f;
+    localparam int ShiftW = $clog2(Reach + 1);
+
+    logic [MaxKey+7:0][7:0] field_bytes;
+    logic [       5:0]      shift;
+
+    assign shift = place_fields_i[f].start - 6'(f);
+
+    always_comb begin
+      field_bytes = (8 * (MaxKey + 8))'(mapped_q[f]) << (8 * f);
+      for (int b = 0; b < 6; b++) begin
+        if (b < ShiftW && shift[b]) begin
+          field_bytes = field_bytes << (8 << b);
+        end
+      end
+    end
+
+    assign field_keys[f] = field_bytes[MaxKey-1:0];
+  end
+
+  always_comb begin
+    placed = '0;
+    for (int unsigned f = 0; f < RhMaxFields; f++) begin
+      placed = placed | field_keys[f];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (place_i) begin
+      key_o <= placed;
     end
   end
 

@@ -22,26 +22,26 @@ package rh_extract_pkg;
     return bytes;
   endfunction
 
-  // one key byte of the schema
+  // one field of the schema, offset relative to the lowest field offset
   typedef struct packed {
     logic [7:0] offset;
-    logic [2:0] field;
-    logic       used;
-    logic       first;
+    logic [1:0] size_log2;
+    logic       big_endian;
     logic       signed_int;
     logic       float_num;
     logic       descending;
-  } rh_extract_key_byte_t;
+    logic       used;
+    logic [5:0] start;
+  } rh_extract_field_t;
 
   // job as handed from the request generator to the span assembler
   typedef struct packed {
-    logic [RhSlotW-1:0]                    slot;
-    logic [RhCountW-1:0]                   count;
-    logic [RhxPosW-1:0]                    limit;
-    logic [RhMaxLanes:0][RhxPosW-1:0]      start;
-    logic [RhMaxLanes:0][RhxPosW-1:0]      step;
-    logic [RhMaxFields-1:0][5:0]           field_start;
-    rh_extract_key_byte_t [RhKeyBytes-1:0] key;
+    logic [RhSlotW-1:0]                  slot;
+    logic [RhCountW-1:0]                 count;
+    logic [RhxPosW-1:0]                  limit;
+    logic [RhMaxLanes:0][RhxPosW-1:0]    start;
+    logic [RhMaxLanes:0][RhxPosW-1:0]    step;
+    rh_extract_field_t [RhMaxFields-1:0] fields;
   } rh_extract_job_t;
 
   // issued burst, in request order

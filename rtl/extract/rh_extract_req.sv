@@ -32,7 +32,6 @@ module rh_extract_req
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
-  localparam int unsigned MaxKey = Cfg.max_key;
   localparam int unsigned BeatBytes = rh_beat_bytes(Cfg);
   localparam int unsigned BeatLog = rh_beat_log2(Cfg);
   localparam int unsigned BeatAddrW = RhAddrW - BeatLog;
@@ -58,53 +57,52 @@ module rh_extract_req
     StMarker
   } state_e;
 
-  state_e                                              state_q;
-  logic                                                alive_q;
-  rh_extract_cmd_t                                     cmd_q;
-  logic                 [            4:0]              step_q;
-  logic                 [            7:0]              lo_q;
-  logic                 [            8:0]              hi_q;
-  logic                 [            6:0]              key_pos_q;
-  rh_extract_key_byte_t [ RhKeyBytes-1:0]              key_q;
-  logic                 [RhMaxFields-1:0][        5:0] field_start_q;
-  logic                 [    RhAddrW-1:0]              mcand_q;
-  logic                 [    StrideW-1:0]              mplier_q;
-  logic                 [    RhAddrW-1:0]              product_q;
-  logic                 [   RhMaxLanes:0][RhxPosW-1:0] steps_q;
-  logic                 [   RhMaxLanes:0][RhxPosW-1:0] start_q;
-  logic                 [    RhxPosW-1:0]              limit_q;
-  logic                 [            8:0]              width_q;
-  logic                 [    RhAddrW-1:0]              span_q;
-  logic                 [    RhAddrW-1:0]              end_q;
-  logic                 [    RhAddrW-1:0]              last_q;
-  logic                                                sparse_q;
-  logic                 [  BeatAddrW-1:0]              beat_q;
-  logic                 [    BeatAddrW:0]              remaining_q;
-  logic                 [   RhCountW-1:0]              headers_q;
-  logic                 [  RhxDeltaW-1:0]              prev_q;
-  logic                                                first_q;
-  logic                                                split_q;
-  logic                 [   ReserveW-1:0]              reserved_q;
-  logic                                                marker_wait_q;
-  logic                                                req_valid_q;
-  rh_mem_req_t                                         req_q;
+  state_e                                           state_q;
+  logic                                             alive_q;
+  rh_extract_cmd_t                                  cmd_q;
+  logic              [            4:0]              step_q;
+  logic              [            7:0]              lo_q;
+  logic              [            8:0]              hi_q;
+  logic              [            6:0]              key_pos_q;
+  rh_extract_field_t [RhMaxFields-1:0]              fields_q;
+  logic              [    RhAddrW-1:0]              mcand_q;
+  logic              [    StrideW-1:0]              mplier_q;
+  logic              [    RhAddrW-1:0]              product_q;
+  logic              [   RhMaxLanes:0][RhxPosW-1:0] steps_q;
+  logic              [   RhMaxLanes:0][RhxPosW-1:0] start_q;
+  logic              [    RhxPosW-1:0]              limit_q;
+  logic              [            8:0]              width_q;
+  logic              [    RhAddrW-1:0]              span_q;
+  logic              [    RhAddrW-1:0]              end_q;
+  logic              [    RhAddrW-1:0]              last_q;
+  logic                                             sparse_q;
+  logic              [  BeatAddrW-1:0]              beat_q;
+  logic              [    BeatAddrW:0]              remaining_q;
+  logic              [   RhCountW-1:0]              headers_q;
+  logic              [  RhxDeltaW-1:0]              prev_q;
+  logic                                             first_q;
+  logic                                             split_q;
+  logic              [   ReserveW-1:0]              reserved_q;
+  logic                                             marker_wait_q;
+  logic                                             req_valid_q;
+  rh_mem_req_t                                      req_q;
 
-  logic                                                stopped;
-  logic                                                accept;
-  logic                                                out_free;
-  logic                                                issue_ok;
-  logic                                                issue;
-  logic                                                marker_push;
-  logic                 [       LenW-1:0]              burst_len;
-  logic                 [  BeatAddrW-1:0]              burst_first;
-  logic                 [  BeatAddrW-1:0]              burst_last;
-  logic                                                burst_end;
-  logic                                                header_done;
-  logic                 [  BeatAddrW-1:0]              span_beat;
-  logic                 [  BeatAddrW-1:0]              end_beat;
-  logic                                                crosses;
-  logic                 [    BeatAddrW:0]              dense_len;
-  logic                 [  RhxDeltaW-1:0]              burst_delta;
+  logic                                             stopped;
+  logic                                             accept;
+  logic                                             out_free;
+  logic                                             issue_ok;
+  logic                                             issue;
+  logic                                             marker_push;
+  logic              [       LenW-1:0]              burst_len;
+  logic              [  BeatAddrW-1:0]              burst_first;
+  logic              [  BeatAddrW-1:0]              burst_last;
+  logic                                             burst_end;
+  logic                                             header_done;
+  logic              [  BeatAddrW-1:0]              span_beat;
+  logic              [  BeatAddrW-1:0]              end_beat;
+  logic                                             crosses;
+  logic              [    BeatAddrW:0]              dense_len;
+  logic              [  RhxDeltaW-1:0]              burst_delta;
 
   assign stopped = stop_i[cmd_q.slot];
   assign accept = cmd_valid_i && cmd_ready_o;
@@ -187,14 +185,13 @@ module rh_extract_req
   // job to the span assembler
   assign job_valid_o = state_q == StJob && !stopped;
   always_comb begin
-    job_o             = '0;
-    job_o.slot        = cmd_q.slot;
-    job_o.count       = cmd_q.count;
-    job_o.limit       = limit_q;
-    job_o.start       = start_q;
-    job_o.step        = steps_q;
-    job_o.field_start = field_start_q;
-    job_o.key         = key_q;
+    job_o        = '0;
+    job_o.slot   = cmd_q.slot;
+    job_o.count  = cmd_q.count;
+    job_o.limit  = limit_q;
+    job_o.start  = start_q;
+    job_o.step   = steps_q;
+    job_o.fields = fields_q;
   end
 
   assign drop_valid_o = state_q inside {StSetup, StSum0, StSum1, StSum2, StSum3, StJob} &&
@@ -298,16 +295,15 @@ module rh_extract_req
   // schema, product and span
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      cmd_q         <= cmd_i;
-      lo_q          <= 8'hff;
-      hi_q          <= '0;
-      key_pos_q     <= '0;
-      key_q         <= '0;
-      field_start_q <= '0;
-      mcand_q       <= RhAddrW'(cmd_i.count - 1'b1);
-      mplier_q      <= cmd_i.hdr_stride[StrideW-1:0];
-      product_q     <= '0;
-      steps_q       <= '0;
+      cmd_q     <= cmd_i;
+      lo_q      <= 8'hff;
+      hi_q      <= '0;
+      key_pos_q <= '0;
+      fields_q  <= '0;
+      mcand_q   <= RhAddrW'(cmd_i.count - 1'b1);
+      mplier_q  <= cmd_i.hdr_stride[StrideW-1:0];
+      product_q <= '0;
+      steps_q   <= '0;
     end
 
     if (state_q == StSetup) begin
@@ -325,22 +321,15 @@ module rh_extract_req
         if (field_end > hi_q) begin
           hi_q <= field_end;
         end
-        for (int unsigned k = 0; k < MaxKey; k++) begin
-          logic [6:0] pos;
-          pos = 7'(k) - key_pos_q;
-          if (7'(k) >= key_pos_q && pos < 7'(size)) begin
-            key_q[k].offset <= cmd_q.fields[step_q[2:0]].big_endian ? offset + 8'(pos) :
-                offset + 8'(size) - 8'd1 - 8'(pos);
-            key_q[k].field <= step_q[2:0];
-            key_q[k].used <= 1'b1;
-            key_q[k].first <= pos == '0;
-            key_q[k].signed_int <= cmd_q.fields[step_q[2:0]].ftype == FieldSigned;
-            key_q[k].float_num <= cmd_q.fields[step_q[2:0]].ftype == FieldFloat;
-            key_q[k].descending <= cmd_q.fields[step_q[2:0]].descending;
-          end
-        end
-        field_start_q[step_q[2:0]] <= 6'(key_pos_q);
-        key_pos_q <= key_pos_q + 7'(size);
+        fields_q[step_q[2:0]].offset     <= offset;
+        fields_q[step_q[2:0]].size_log2  <= cmd_q.fields[step_q[2:0]].size_log2;
+        fields_q[step_q[2:0]].big_endian <= cmd_q.fields[step_q[2:0]].big_endian;
+        fields_q[step_q[2:0]].signed_int <= cmd_q.fields[step_q[2:0]].ftype == FieldSigned;
+        fields_q[step_q[2:0]].float_num  <= cmd_q.fields[step_q[2:0]].ftype == FieldFloat;
+        fields_q[step_q[2:0]].descending <= cmd_q.fields[step_q[2:0]].descending;
+        fields_q[step_q[2:0]].used       <= 1'b1;
+        fields_q[step_q[2:0]].start      <= 6'(key_pos_q);
+        key_pos_q                        <= key_pos_q + 7'(size);
       end
 
       // shift and add multiply of (count - 1) by the stride
@@ -367,8 +356,8 @@ module rh_extract_req
       last_q   <= span_q + product_q;
       end_q    <= span_q + RhAddrW'(width_q) - 1'b1;
       sparse_q <= 18'(cmd_q.hdr_stride[StrideW-1:0]) >= 18'(width_q) + 18'(BeatBytes);
-      for (int unsigned k = 0; k < MaxKey; k++) begin
-        key_q[k].offset <= key_q[k].offset - lo_q;
+      for (int unsigned f = 0; f < RhMaxFields; f++) begin
+        fields_q[f].offset <= fields_q[f].offset - lo_q;
       end
     end
 

@@ -19,17 +19,15 @@ module rh_extract_span
     input logic [RhSlots-1:0] killed_i,
     input logic               space_i,
 
-    output logic                                                             group_valid_o,
-    output logic                 [       RhSlotW-1:0]                        group_slot_o,
-    output logic                 [     Cfg.lanes-1:0]                        group_mask_o,
-    output logic                                                             group_last_o,
-    output logic                                                             group_error_o,
-    output logic                 [               1:0]                        group_resp_o,
-    output logic                 [     Cfg.lanes-1:0][                 31:0] group_index_o,
-    output logic                 [8*RhHeaderSpan-1:0]                        group_wide_o,
-    output logic                 [     Cfg.lanes-1:1][rh_beat_bits(Cfg)-1:0] group_narrow_o,
-    output rh_extract_key_byte_t [    RhKeyBytes-1:0]                        group_key_o,
-    output logic                 [   RhMaxFields-1:0][                  5:0] group_field_start_o
+    output logic                                                           group_valid_o,
+    output logic              [    RhSlotW-1:0]                            group_slot_o,
+    output logic              [  Cfg.lanes-1:0]                            group_mask_o,
+    output logic                                                           group_last_o,
+    output logic                                                           group_error_o,
+    output logic              [            1:0]                            group_resp_o,
+    output logic              [  Cfg.lanes-1:0][           31:0]           group_index_o,
+    output logic              [  Cfg.lanes-1:0][RhMaxFields-1:0][7:0][7:0] group_bytes_o,
+    output rh_extract_field_t [RhMaxFields-1:0]                            group_fields_o
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
@@ -43,41 +41,39 @@ module rh_extract_span
   localparam int unsigned PairBase = (WindowBeats - 2) * BeatBytes;
   localparam int unsigned LaneCountW = $clog2(Lanes + 1);
 
-  logic                                                          active_q;
-  logic                 [             RhSlotW-1:0]               slot_q;
-  logic                 [             RhxPosW-1:0]               limit_q;
-  logic                 [                 Lanes:0][ RhxPosW-1:0] step_q;
-  logic                 [         RhMaxFields-1:0][         5:0] field_start_q;
-  rh_extract_key_byte_t [          RhKeyBytes-1:0]               key_q;
-  logic                 [            RhCountW-1:0]               remaining_q;
-  logic                 [                    31:0]               index_q;
-  logic                 [                 Lanes:0][ RhxPosW-1:0] pos_q;
-  logic                 [                 Lanes:0][ RhxPosW-1:0] pos_d;
-  logic                                                          failed_q;
-  logic                 [                     1:0]               fail_resp_q;
-  logic                 [         WindowBeats-1:0][BeatBits-1:0] buffer_q;
-  logic                                                          cur_valid_q;
-  logic                                                          cur_end_q;
+  logic                                              active_q;
+  logic              [    RhSlotW-1:0]               slot_q;
+  logic              [    RhxPosW-1:0]               limit_q;
+  logic              [        Lanes:0][ RhxPosW-1:0] step_q;
+  rh_extract_field_t [RhMaxFields-1:0]               fields_q;
+  logic              [   RhCountW-1:0]               remaining_q;
+  logic              [           31:0]               index_q;
+  logic              [        Lanes:0][ RhxPosW-1:0] pos_q;
+  logic              [        Lanes:0][ RhxPosW-1:0] pos_d;
+  logic                                              failed_q;
+  logic              [            1:0]               fail_resp_q;
+  logic              [WindowBeats-1:0][BeatBits-1:0] buffer_q;
+  logic                                              cur_valid_q;
+  logic                                              cur_end_q;
 
-  logic                                                          discard;
-  logic                 [                 Lanes:0]               ends_here;
-  logic                 [               Lanes-1:0]               lane_mask;
-  logic                 [          LaneCountW-1:0]               taken;
-  logic                                                          finishes;
-  logic                                                          go;
-  logic                                                          emit;
-  logic                                                          consume;
-  logic                                                          normal_end;
-  logic                                                          discard_end;
-  logic                                                          marker_pop;
-  logic                                                          beat_load;
-  logic                                                          job_end;
-  logic                                                          activate;
-  logic                                                          token;
-  logic                 [             RhxPosW-1:0]               advance;
-  logic                 [             RhxPosW-1:0]               delta_bytes;
-  logic                 [WindowBeats*BeatBits-1:0]               buffer_flat;
-  logic                 [          2*BeatBits-1:0]               pair_flat;
+  logic                                              discard;
+  logic              [        Lanes:0]               ends_here;
+  logic              [      Lanes-1:0]               lane_mask;
+  logic              [ LaneCountW-1:0]               taken;
+  logic                                              finishes;
+  logic                                              go;
+  logic                                              emit;
+  logic                                              consume;
+  logic                                              normal_end;
+  logic                                              discard_end;
+  logic                                              marker_pop;
+  logic                                              beat_load;
+  logic                                              job_end;
+  logic                                              activate;
+  logic                                              token;
+  logic              [    RhxPosW-1:0]               advance;
+  logic              [    RhxPosW-1:0]               delta_bytes;
+  logic              [2*BeatBytes-1:0][         7:0] pair;
 
   // after a bus error or a kill the job sends no more keys and only drains its read data
   assign discard = failed_q || killed_i[slot_q];
@@ -177,8 +173,7 @@ module rh_extract_span
   // schema of the active job
   always_ff @(posedge clk_i) begin
     if (activate) begin
-      key_q         <= job_i.key;
-      field_start_q <= job_i.field_start;
+      fields_q <= job_i.fields;
     end
   end
 
@@ -192,8 +187,7 @@ module rh_extract_span
     end
   end
 
-  assign buffer_flat = buffer_q;
-  assign pair_flat   = {buffer_q[WindowBeats-1], buffer_q[WindowBeats-2]};
+  assign pair = {buffer_q[WindowBeats-1], buffer_q[WindowBeats-2]};
 
   // group register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -216,22 +210,68 @@ module rh_extract_span
       for (int unsigned j = 0; j < Lanes; j++) begin
         group_index_o[j] <= index_q + 32'(j);
       end
-      group_key_o         <= key_q;
-      group_field_start_o <= field_start_q;
-      group_wide_o        <= (8 * RhHeaderSpan)'(buffer_flat >> {pos_q[0][WideShiftW-1:0], 3'b000});
+      group_fields_o <= fields_q;
     end
   end
 
-  // narrow windows
-  for (genvar j = 1; j < Lanes; j++) begin : gen_narrow
-    localparam int unsigned NarrowBits = 8 * rh_extract_narrow_bytes(BeatBytes, j);
-    logic [PairShiftW-1:0] pair_start;
+  // field windows
+  // Lane 0 takes every field straight from the whole beat buffer. A lane above 0 only holds
+  // headers with a stride below beat / lane, which start in the older of the two newest beats,
+  // so it cuts its narrow window from those beats first and its fields from that window.
+  for (genvar j = 0; j < Lanes; j++) begin : gen_lane
+    localparam int unsigned SourceBytes =
+        j == 0 ? WindowBeats * BeatBytes : rh_extract_narrow_bytes(
+        BeatBytes, j
+    );
+    localparam int unsigned AddrW = j == 0 ? WideShiftW : $clog2(SourceBytes);
 
-    assign pair_start = PairShiftW'(pos_q[j] - RhxPosW'(PairBase));
+    logic [SourceBytes-1:0][7:0] source;
+    logic [      AddrW-1:0]      base;
 
-    always_ff @(posedge clk_i) begin
-      if (emit) begin
-        group_narrow_o[j] <= BeatBits'(NarrowBits'(pair_flat >> {pair_start, 3'b000}));
+    if (j == 0) begin : gen_wide
+      assign source = buffer_q;
+      assign base   = pos_q[0][WideShiftW-1:0];
+    end else begin : gen_narrow
+      logic [PairShiftW-1:0] pair_start;
+      logic [2*BeatBytes-1:0][7:0] window;
+
+      assign pair_start = PairShiftW'(pos_q[j] - RhxPosW'(PairBase));
+
+      always_comb begin
+        window = pair;
+        for (int b = PairShiftW - 1; b >= 0; b--) begin
+          if (pair_start[b]) begin
+            window = window >> (8 << b) | window & ~({(16 * BeatBytes) {1'b1}} >> (8 << b));
+          end
+        end
+      end
+
+      assign source = window[SourceBytes-1:0];
+      assign base   = '0;
+    end
+
+    for (genvar f = 0; f < RhMaxFields; f++) begin : gen_field
+      logic [      AddrW-1:0]      addr;
+      logic [SourceBytes-1:0][7:0] shifted;
+
+      assign addr = base + AddrW'(fields_q[f].offset);
+
+      // The top address bit goes first, so every stage keeps only the bytes still in reach. The
+      // top bytes of a stage keep their value instead of taking zeros, because no used byte comes
+      // from past the source, and that saves their select.
+      always_comb begin
+        shifted = source;
+        for (int b = AddrW - 1; b >= 0; b--) begin
+          if (addr[b]) begin
+            shifted = shifted >> (8 << b) | shifted & ~({(8 * SourceBytes) {1'b1}} >> (8 << b));
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (emit) begin
+          group_bytes_o[j][f] <= shifted[7:0];
+        end
       end
     end
   end
