@@ -55,6 +55,19 @@ module rh_extract
     logic [Lanes-1:0][MaxKey-1:0][7:0] key;
   } out_t;
 
+  typedef struct packed {
+    logic [RhSlotW-1:0] slot;
+    logic [Lanes-1:0]   mask;
+    logic               last;
+    logic               error;
+    logic [1:0]         resp;
+  } out_control_t;
+
+  typedef struct packed {
+    logic [31:0]            index;
+    logic [MaxKey-1:0][7:0] key;
+  } out_lane_t;
+
   // job bookkeeping per slot
   logic              [    RhSlots-1:0]                             present_q;
   logic              [    RhSlots-1:0]                             killed;
@@ -114,6 +127,8 @@ module rh_extract
   logic                                                            out_valid;
   logic                                                            out_ready;
   out_t                                                            head;
+  out_control_t                                                    head_control;
+  out_lane_t         [      Lanes-1:0]                             head_lane;
   logic              [  OutCountW-1:0]                             out_count;
   logic                                                            out_in_ready;
   logic                                                            drop_head;
@@ -273,6 +288,8 @@ module rh_extract
   end
 
   // output buffer
+  // Each lane has its own queue, pushed and popped with the control queue, because one queue of
+  // whole groups would be inferred as a flop memory above the synthesis limit.
   always_comb begin
     push_entry       = '0;
     push_entry.slot  = s3_slot_q;
@@ -285,19 +302,60 @@ module rh_extract
   end
 
   rh_fifo #(
-      .T    (out_t),
+      .T    (out_control_t),
       .Depth(OutDepth)
   ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s3_valid_q),
-      .in_ready_o (out_in_ready),
-      .in_data_i  (push_entry),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(s3_valid_q),
+      .in_ready_o(out_in_ready),
+      .in_data_i(
+      '{
+          slot: push_entry.slot,
+          mask: push_entry.mask,
+          last: push_entry.last,
+          error: push_entry.error,
+          resp: push_entry.resp
+      }
+      ),
       .out_valid_o(out_valid),
       .out_ready_i(out_ready),
-      .out_data_o (head),
-      .count_o    (out_count)
+      .out_data_o(head_control),
+      .count_o(out_count)
   );
+
+  for (genvar j = 0; j < Lanes; j++) begin : gen_out_lane
+    // verilator lint_off PINCONNECTEMPTY
+    // the lane queues move with the control queue, whose flags and count stand for them
+    rh_fifo #(
+        .T    (out_lane_t),
+        .Depth(OutDepth)
+    ) u_out_lane (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (s3_valid_q),
+        .in_ready_o (),
+        .in_data_i  ('{index: push_entry.index[j], key: push_entry.key[j]}),
+        .out_valid_o(),
+        .out_ready_i(out_ready),
+        .out_data_o (head_lane[j]),
+        .count_o    ()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end
+
+  always_comb begin
+    head       = '0;
+    head.slot  = head_control.slot;
+    head.mask  = head_control.mask;
+    head.last  = head_control.last;
+    head.error = head_control.error;
+    head.resp  = head_control.resp;
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      head.index[j] = head_lane[j].index;
+      head.key[j]   = head_lane[j].key;
+    end
+  end
 
   // tokens and records of killed slots leave without a handshake
   assign drop_head = out_valid && (killed[head.slot] || head.mask == '0);
