@@ -50,7 +50,9 @@ rtl/mtree/rh_mtree_node.sv
 rtl/mtree/rh_mtree.sv
 rtl/tiebreak/rh_tiebreak_arb.sv
 rtl/tiebreak/rh_tiebreak_context.sv
+rtl/tiebreak/rh_tiebreak_compare.sv
 rtl/tiebreak/rh_tiebreak_engine.sv
+rtl/tiebreak/rh_tiebreak_port.sv
 rtl/tiebreak/rh_tiebreak.sv
 rtl/write/rh_write_pack.sv
 rtl/write/rh_write.sv

@@ -38,15 +38,40 @@ module rh_tiebreak
   localparam int unsigned Contexts = 2 * RhEngines;
   localparam int unsigned ContextW = $clog2(Contexts);
   localparam int unsigned Pairs = Items / 2;
-  localparam int unsigned PairW = $clog2(Pairs);
-  localparam int unsigned RowBytes = Lanes * 16;
-  localparam int unsigned OffsetW = $clog2(RowBytes);
+  localparam int unsigned GranuleW = Lanes > 1 ? $clog2(Lanes) : 1;
   localparam int unsigned KeyWords = (Cfg.max_key + 7) / 8;
   localparam int unsigned KeyBytes = 8 * KeyWords;
+  localparam int unsigned WordW = KeyWords > 1 ? $clog2(KeyWords) : 1;
+  localparam int unsigned Cands = Contexts * Pairs / RowPorts;
 
   // every pair of a context has one fixed port, so each key byte has one source
   function automatic int unsigned port_of(int unsigned owner, int unsigned pair);
     return (pair + owner * Pairs) % RowPorts;
+  endfunction
+
+  // candidates of a port in context order, then pair order
+  function automatic int unsigned cand_of(int unsigned owner, int unsigned pair);
+    int unsigned count;
+    count = 0;
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      for (int unsigned j = 0; j < Pairs; j++) begin
+        if ((c < owner || (c == owner && j < pair)) && port_of(c, j) == port_of(owner, pair)) begin
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned pair_at(int unsigned port, int unsigned cand);
+    for (int unsigned c = 0; c < Contexts; c++) begin
+      for (int unsigned j = 0; j < Pairs; j++) begin
+        if (port_of(c, j) == port && cand_of(c, j) == cand) begin
+          return c * Pairs + j;
+        end
+      end
+    end
+    return 0;
   endfunction
 
   logic         [    Nodes-1:0]                                       node_gnt;
@@ -63,13 +88,13 @@ module rh_tiebreak
   rh_tie_item_t [ Contexts-1:0][  Items-1:0]                          context_items;
   logic         [ Contexts-1:0][  Pairs-1:0]                          context_read_valid;
   rh_row_req_t  [ Contexts-1:0][  Pairs-1:0]                          context_read;
-  logic         [ Contexts-1:0][  Pairs-1:0][ 1:0][ OffsetW-1:0]      context_read_offset;
+  logic         [ Contexts-1:0][  Pairs-1:0][ 1:0][GranuleW-1:0]      context_read_granule;
   logic         [ Contexts-1:0][  Pairs-1:0]                          context_read_gnt;
   logic         [ Contexts-1:0][  Pairs-1:0]                          context_arrive;
   rh_row_req_t  [ Contexts-1:0][  Pairs-1:0]                          context_arrive_row;
   logic         [ Contexts-1:0][  Pairs-1:0][ 1:0][KeyBytes-1:0][7:0] context_arrive_key;
   logic         [ Contexts-1:0][  Items-1:0][63:0]                    context_word;
-  logic         [ Contexts-1:0]                                       context_shift;
+  logic         [RhEngines-1:0][  WordW-1:0]                          word_index;
   logic         [ Contexts-1:0]                                       context_release;
 
   logic         [RhEngines-1:0]                                       engine_busy;
@@ -117,111 +142,84 @@ module rh_tiebreak
     ) u_context (
         .clk_i,
         .rst_ni,
-        .accept_i     (accept && free_context == ContextW'(c)),
-        .hdr_i        (tie_req_hdr_i[node_idx]),
-        .items_i      (tie_req_items_i[node_idx]),
-        .kill_valid_i (kill_valid_i),
-        .kill_slot_i  (kill_slot_i),
-        .busy_o       (context_busy[c]),
-        .dead_o       (context_dead[c]),
-        .loaded_o     (context_loaded[c]),
-        .hdr_o        (context_hdr[c]),
-        .items_o      (context_items[c]),
-        .read_valid_o (context_read_valid[c]),
-        .read_o       (context_read[c]),
-        .read_offset_o(context_read_offset[c]),
-        .read_gnt_i   (context_read_gnt[c]),
-        .arrive_i     (context_arrive[c]),
-        .arrive_row_i (context_arrive_row[c]),
-        .arrive_key_i (context_arrive_key[c]),
-        .word_o       (context_word[c]),
-        .shift_i      (context_shift[c]),
-        .release_i    (context_release[c])
+        .accept_i      (accept && free_context == ContextW'(c)),
+        .hdr_i         (tie_req_hdr_i[node_idx]),
+        .items_i       (tie_req_items_i[node_idx]),
+        .kill_valid_i  (kill_valid_i),
+        .kill_slot_i   (kill_slot_i),
+        .busy_o        (context_busy[c]),
+        .dead_o        (context_dead[c]),
+        .loaded_o      (context_loaded[c]),
+        .hdr_o         (context_hdr[c]),
+        .items_o       (context_items[c]),
+        .read_valid_o  (context_read_valid[c]),
+        .read_o        (context_read[c]),
+        .read_granule_o(context_read_granule[c]),
+        .read_gnt_i    (context_read_gnt[c]),
+        .arrive_i      (context_arrive[c]),
+        .arrive_row_i  (context_arrive_row[c]),
+        .arrive_key_i  (context_arrive_key[c]),
+        .word_index_i  (word_index[c/2]),
+        .word_o        (context_word[c]),
+        .release_i     (context_release[c])
     );
   end
 
-  // row ports, the read of the highest tree level first
-  typedef struct packed {
-    logic                    valid;
-    logic [ContextW-1:0]     owner;
-    logic [PairW-1:0]        pair;
-    rh_row_req_t             row;
-    logic [1:0][OffsetW-1:0] offset;
-  } flight_t;
-
-  logic    [RowPorts-1:0]                                      port_pick;
-  logic    [RowPorts-1:0][    ContextW-1:0]                    port_owner;
-  logic    [RowPorts-1:0][       PairW-1:0]                    port_pair;
-  flight_t [RowPorts-1:0][RhRowLatency-1:0]                    flight_q;
-  logic    [RowPorts-1:0][             1:0][KeyBytes-1:0][7:0] port_key;
+  // row ports, each with the pairs of every context that use it
+  logic        [RowPorts-1:0][Cands-1:0]                             cand_valid;
+  logic        [RowPorts-1:0][Cands-1:0][ RhNodeW-1:0]               cand_node;
+  rh_row_req_t [RowPorts-1:0][Cands-1:0]                             cand_row;
+  logic        [RowPorts-1:0][Cands-1:0][         1:0][GranuleW-1:0] cand_granule;
+  logic        [RowPorts-1:0][Cands-1:0]                             port_gnt;
+  logic        [RowPorts-1:0][Cands-1:0]                             port_arrive;
+  rh_row_req_t [RowPorts-1:0]                                        port_row;
+  logic        [RowPorts-1:0][      1:0][KeyBytes-1:0][         7:0] port_key;
 
   for (genvar p = 0; p < RowPorts; p++) begin : gen_port
-    always_comb begin
-      logic [RhNodeW-1:0] best;
-      port_pick[p]  = 1'b0;
-      port_owner[p] = '0;
-      port_pair[p]  = '0;
-      best          = '1;
-      for (int c = 0; c < Contexts; c++) begin
-        for (int j = 0; j < Pairs; j++) begin
-          if (port_of(
-                  c, j
-              ) == p && context_read_valid[c][j] &&
-                  (!port_pick[p] || context_hdr[c].node < best)) begin
-            port_pick[p]  = 1'b1;
-            port_owner[p] = ContextW'(c);
-            port_pair[p]  = PairW'(j);
-            best          = context_hdr[c].node;
-          end
-        end
-      end
+    for (genvar k = 0; k < Cands; k++) begin : gen_cand
+      localparam int unsigned Owner = pair_at(p, k) / Pairs;
+      localparam int unsigned Pair = pair_at(p, k) % Pairs;
+
+      assign cand_valid[p][k]   = context_read_valid[Owner][Pair];
+      assign cand_node[p][k]    = context_hdr[Owner].node;
+      assign cand_row[p][k]     = context_read[Owner][Pair];
+      assign cand_granule[p][k] = context_read_granule[Owner][Pair];
     end
 
-    assign row_req_valid_o[p] = port_pick[p];
-    assign row_req_o[p]       = context_read[port_owner[p]][port_pair[p]];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        flight_q[p] <= '0;
-      end else begin
-        flight_q[p][0] <= '{
-            valid: port_pick[p] && row_gnt_i[p],
-            owner: port_owner[p],
-            pair: port_pair[p],
-            row: row_req_o[p],
-            offset: context_read_offset[port_owner[p]][port_pair[p]]
-        };
-        for (int d = 1; d < RhRowLatency; d++) begin
-          flight_q[p][d] <= flight_q[p][d-1];
-        end
-      end
-    end
-
-    // the row turned so that each record of the pair starts at byte 0
-    for (genvar m = 0; m < 2; m++) begin : gen_member
-      for (genvar b = 0; b < KeyBytes; b++) begin : gen_byte
-        logic [OffsetW-1:0] index;
-        assign index = flight_q[p][RhRowLatency-1].offset[m] + OffsetW'(b % RowBytes);
-        assign port_key[p][m][b] = row_data_i[p][8*index+:8];
-      end
-    end
+    rh_tiebreak_port #(
+        .Cfg  (Cfg),
+        .Cands(Cands)
+    ) u_port (
+        .clk_i,
+        .rst_ni,
+        .cand_valid_i   (cand_valid[p]),
+        .cand_node_i    (cand_node[p]),
+        .cand_row_i     (cand_row[p]),
+        .cand_granule_i (cand_granule[p]),
+        .row_req_valid_o(row_req_valid_o[p]),
+        .row_req_o      (row_req_o[p]),
+        .row_gnt_i      (row_gnt_i[p]),
+        .row_data_i     (row_data_i[p]),
+        .gnt_o          (port_gnt[p]),
+        .arrive_o       (port_arrive[p]),
+        .arrive_row_o   (port_row[p]),
+        .arrive_key_o   (port_key[p])
+    );
   end
 
   // grants and arrivals back to the pairs
   for (genvar c = 0; c < Contexts; c++) begin : gen_route
     for (genvar j = 0; j < Pairs; j++) begin : gen_pair
       localparam int unsigned Port = port_of(c, j);
-      // the offsets of an arrival are used at the port, not in the pair
-      // verilator lint_off UNUSEDSIGNAL
-      flight_t arrival;
-      // verilator lint_on UNUSEDSIGNAL
+      localparam int unsigned Cand = cand_of(c, j);
 
-      assign arrival = flight_q[Port][RhRowLatency-1];
-      assign context_read_gnt[c][j] = port_pick[Port] && row_gnt_i[Port] &&
-                                  port_owner[Port] == ContextW'(c) && port_pair[Port] == PairW'(j);
-      assign context_arrive[c][j] = arrival.valid && arrival.owner == ContextW'(c) &&
-                                arrival.pair == PairW'(j);
-      assign context_arrive_row[c][j] = arrival.row;
+      if (Cand >= Cands) begin : gen_bad_spread
+        $error("rh_tiebreak: the pairs do not spread evenly over the row ports");
+      end
+
+      assign context_read_gnt[c][j]   = port_gnt[Port][Cand];
+      assign context_arrive[c][j]     = port_arrive[Port][Cand];
+      assign context_arrive_row[c][j] = port_row[Port];
       assign context_arrive_key[c][j] = port_key[Port];
     end
   end
@@ -238,7 +236,7 @@ module rh_tiebreak
         .context_hdr_i    (context_hdr[2*e+:2]),
         .context_items_i  (context_items[2*e+:2]),
         .context_word_i   (context_word[2*e+:2]),
-        .context_shift_o  (context_shift[2*e+:2]),
+        .word_index_o     (word_index[e]),
         .context_release_o(context_release[2*e+:2]),
         .kill_valid_i     (kill_valid_i),
         .kill_slot_i      (kill_slot_i),
@@ -303,10 +301,6 @@ module rh_tiebreak
     end
   end
 
-  for (genvar p = 0; p < RowPorts; p++) begin : gen_port_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (row_gnt_i[p] && !row_req_valid_o[p]) == 1'b0)
-    else $error("rh_tiebreak: grant on idle port %0d", p);
-  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

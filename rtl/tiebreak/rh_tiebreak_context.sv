@@ -4,10 +4,10 @@ module rh_tiebreak_context
     parameter rh_cfg_t Cfg = RhCfgDefault,
     localparam int unsigned Items = rh_tie_items(Cfg),
     localparam int unsigned Pairs = Items / 2,
-    localparam int unsigned RowBytes = Cfg.lanes * 16,
-    localparam int unsigned OffsetW = $clog2(RowBytes),
+    localparam int unsigned GranuleW = Cfg.lanes > 1 ? $clog2(Cfg.lanes) : 1,
     localparam int unsigned KeyWords = (Cfg.max_key + 7) / 8,
-    localparam int unsigned KeyBytes = 8 * KeyWords
+    localparam int unsigned KeyBytes = 8 * KeyWords,
+    localparam int unsigned WordW = KeyWords > 1 ? $clog2(KeyWords) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,18 +27,21 @@ module rh_tiebreak_context
 
     output logic        [Pairs-1:0]                         read_valid_o,
     output rh_row_req_t [Pairs-1:0]                         read_o,
-    output logic        [Pairs-1:0][1:0][ OffsetW-1:0]      read_offset_o,
+    output logic        [Pairs-1:0][1:0][GranuleW-1:0]      read_granule_o,
     input  logic        [Pairs-1:0]                         read_gnt_i,
     input  logic        [Pairs-1:0]                         arrive_i,
     input  rh_row_req_t [Pairs-1:0]                         arrive_row_i,
     input  logic        [Pairs-1:0][1:0][KeyBytes-1:0][7:0] arrive_key_i,
 
+    input  logic [WordW-1:0]       word_index_i,
     output logic [Items-1:0][63:0] word_o,
-    input  logic                   shift_i,
     input  logic                   release_i
 );
 
   localparam int unsigned ByteW = $clog2(RhBufBytes);
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned OffsetW = $clog2(Lanes * 16);
+  localparam int unsigned Chunks = (KeyBytes + 15) / 16;
 
   logic                                        busy_q;
   logic                                        killed_q;
@@ -47,11 +50,11 @@ module rh_tiebreak_context
   rh_tie_item_t [Items-1:0]                    items_q;
   logic         [Items-1:0][         1:0]      pending_q;
   logic         [Items-1:0][         1:0]      waiting_q;
-  logic         [Items-1:0][KeyBytes-1:0][7:0] key_q;
+  logic         [Items-1:0][KeyBytes-1:0][7:0] key;
 
   logic         [Items-1:0][         1:0]      needed;
   rh_row_req_t  [Items-1:0][         1:0]      item_row;
-  logic         [Items-1:0][ OffsetW-1:0]      item_offset;
+  logic         [Items-1:0][GranuleW-1:0]      item_granule;
 
   assign kill_hit = busy_q && kill_valid_i && kill_slot_i == hdr_q.slot;
 
@@ -60,13 +63,13 @@ module rh_tiebreak_context
     logic [ByteW-1:0] start_byte;
     logic [ByteW-1:0] end_byte;
 
-    assign start_byte     = {items_q[i].seq[7:0], 4'h0};
-    assign end_byte       = start_byte + ByteW'(hdr_q.key_len) - 1'b1;
-    assign item_offset[i] = start_byte[OffsetW-1:0];
-    assign item_row[i][0] = '{bank: items_q[i].run, row: RhRowW'(start_byte >> OffsetW)};
-    assign item_row[i][1] = '{bank: items_q[i].run, row: RhRowW'(end_byte >> OffsetW)};
-    assign needed[i][0]   = pending_q[i][0];
-    assign needed[i][1]   = pending_q[i][1] && item_row[i][1] != item_row[i][0];
+    assign start_byte      = {items_q[i].seq[7:0], 4'h0};
+    assign end_byte        = start_byte + ByteW'(hdr_q.key_len) - 1'b1;
+    assign item_granule[i] = GranuleW'(items_q[i].seq);
+    assign item_row[i][0]  = '{bank: items_q[i].run, row: RhRowW'(start_byte >> OffsetW)};
+    assign item_row[i][1]  = '{bank: items_q[i].run, row: RhRowW'(end_byte >> OffsetW)};
+    assign needed[i][0]    = pending_q[i][0];
+    assign needed[i][1]    = pending_q[i][1] && item_row[i][1] != item_row[i][0];
   end
 
   // one read per pair and cycle, the first row still needed
@@ -82,8 +85,8 @@ module rh_tiebreak_context
       end
     end
 
-    assign read_offset_o[j][0] = item_offset[2*j];
-    assign read_offset_o[j][1] = item_offset[2*j+1];
+    assign read_granule_o[j][0] = item_granule[2*j];
+    assign read_granule_o[j][1] = item_granule[2*j+1];
   end
 
   // read state and key store
@@ -137,34 +140,47 @@ module rh_tiebreak_context
     if (accept_i) begin
       hdr_q   <= hdr_i;
       items_q <= items_i;
-      key_q   <= '0;
-    end else if (shift_i) begin
-      for (int i = 0; i < Items; i++) begin
-        key_q[i] <= key_q[i] >> 64;
-      end
-    end else begin
-      // arriving rows, aligned to each record's first byte, fill the bytes that lie in them
-      for (int j = 0; j < Pairs; j++) begin
-        for (int m = 0; m < 2; m++) begin
-          for (int part = 0; part < 2; part++) begin
-            if (arrive_i[j] && waiting_q[2*j+m][part] && item_row[2*j+m][part] == arrive_row_i[j]) begin
-              for (int b = 0; b < KeyBytes; b++) begin
-                if (32'(b) < 32'(hdr_q.key_len) &&
-                    (32'(item_offset[2*j+m]) + 32'(b) >= RowBytes) == part[0]) begin
-                  key_q[2*j+m][b] <= arrive_key_i[j][m][b];
-                end
-              end
-            end
-          end
-        end
-      end
     end
   end
 
-  // key byte 0 is the most significant byte of word 0
+  // key store, written by 16-byte chunks of the aligned rows
+  for (genvar i = 0; i < Items; i++) begin : gen_store
+    localparam int unsigned Pair = i / 2;
+    localparam int unsigned Member = i % 2;
+
+    for (genvar k = 0; k < Chunks; k++) begin : gen_chunk
+      localparam int unsigned First = 16 * k;
+      localparam int unsigned Bytes = KeyBytes - First < 16 ? KeyBytes - First : 16;
+      logic                  in_second;
+      logic                  write;
+      logic [Bytes-1:0][7:0] chunk_q;
+
+      assign in_second = 32'(item_granule[i]) + k >= Lanes;
+      assign write = arrive_i[Pair] && (in_second ?
+          waiting_q[i][1] && item_row[i][1] == arrive_row_i[Pair] :
+          waiting_q[i][0] && item_row[i][0] == arrive_row_i[Pair]);
+
+      always_ff @(posedge clk_i) begin
+        if (write) begin
+          chunk_q <= arrive_key_i[Pair][Member][First+:Bytes];
+        end
+      end
+
+      assign key[i][First+:Bytes] = chunk_q;
+    end
+  end
+
+  // bytes past key_len are stale and are masked by the engine
   for (genvar i = 0; i < Items; i++) begin : gen_word
-    for (genvar b = 0; b < 8; b++) begin : gen_byte
-      assign word_o[i][63-8*b-:8] = key_q[i][b];
+    always_comb begin
+      word_o[i] = '0;
+      for (int w = 0; w < KeyWords; w++) begin
+        if (word_index_i == WordW'(w)) begin
+          for (int b = 0; b < 8; b++) begin
+            word_o[i][63-8*b-:8] = key[i][8*w+b];
+          end
+        end
+      end
     end
   end
 
@@ -178,9 +194,6 @@ module rh_tiebreak_context
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_i |-> !busy_q)
   else $error("rh_tiebreak_context: request into a busy context");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) shift_i |-> loaded_o)
-  else $error("rh_tiebreak_context: compare before every key is in");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) (arrive_i & ~{Pairs{busy_q}}) == '0)
   else $error("rh_tiebreak_context: row for an idle context");

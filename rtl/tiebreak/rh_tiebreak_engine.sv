@@ -3,18 +3,20 @@ module rh_tiebreak_engine
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
     localparam int unsigned Items = rh_tie_items(Cfg),
-    localparam int unsigned Window = rh_tie_window(Cfg)
+    localparam int unsigned Window = rh_tie_window(Cfg),
+    localparam int unsigned KeyWords = (Cfg.max_key + 7) / 8,
+    localparam int unsigned WordW = KeyWords > 1 ? $clog2(KeyWords) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic         [1:0]                  context_loaded_i,
-    input  logic         [1:0]                  context_dead_i,
-    input  rh_tie_hdr_t  [1:0]                  context_hdr_i,
-    input  rh_tie_item_t [1:0][Items-1:0]       context_items_i,
-    input  logic         [1:0][Items-1:0][63:0] context_word_i,
-    output logic         [1:0]                  context_shift_o,
-    output logic         [1:0]                  context_release_o,
+    input  logic         [      1:0]                  context_loaded_i,
+    input  logic         [      1:0]                  context_dead_i,
+    input  rh_tie_hdr_t  [      1:0]                  context_hdr_i,
+    input  rh_tie_item_t [      1:0][Items-1:0]       context_items_i,
+    input  logic         [      1:0][Items-1:0][63:0] context_word_i,
+    output logic         [WordW-1:0]                  word_index_o,
+    output logic         [      1:0]                  context_release_o,
 
     input logic               kill_valid_i,
     input logic [RhSlotW-1:0] kill_slot_i,
@@ -67,22 +69,51 @@ module rh_tiebreak_engine
   assign last_word = active_q && !abort && word_q + 1'b1 == words;
   assign abort     = active_q && context_dead_i[current_q];
 
-  // word compares over every cross pair, most significant word first
+  // the context and word under compare; a start compares word 0 of the new context
+  logic                   compare_context;
+  logic                   continuing;
+  logic [      5:0]       compare_len;
+  logic [      7:0]       byte_mask;
+  logic [     63:0]       word_mask;
+  logic [Items-1:0][63:0] word;
+
+  assign continuing      = active_q && !abort;
+  assign compare_context = continuing ? current_q : start_context;
+  assign word_index_o    = continuing ? WordW'(word_q) : '0;
+  assign compare_len     = context_hdr_i[compare_context].key_len;
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      byte_mask[b] = {2'b00, (continuing ? word_q : 3'd0), 3'(b)} < {2'b00, compare_len};
+      word_mask[63-8*b-:8] = {8{byte_mask[b]}};
+    end
+    for (int i = 0; i < Items; i++) begin
+      word[i] = context_word_i[compare_context][i] & word_mask;
+    end
+  end
+
+  // cross compares, one row of B words per A word
   logic [Window-1:0][Window-1:0] word_less;
   logic [Window-1:0][Window-1:0] word_differ;
-  logic [ Items-1:0][      63:0] word;
   logic                          word_tied;
 
-  assign word = context_word_i[start?start_context : current_q];
+  for (genvar i = 0; i < Window; i++) begin : gen_row
+    rh_tiebreak_compare #(
+        .Width(Window)
+    ) u_compare (
+        .a_i     (word[i]),
+        .b_i     (word[Window+:Window]),
+        .less_o  (word_less[i]),
+        .differ_o(word_differ[i])
+    );
+  end
 
   always_comb begin
     word_tied = 1'b0;
     for (int i = 0; i < Window; i++) begin
       for (int j = 0; j < Window; j++) begin
-        word_less[i][j]   = word[i] < word[Window+j];
-        word_differ[i][j] = word[i] != word[Window+j];
-        if (context_items_i[start ? start_context : current_q][i].valid &&
-            context_items_i[start ? start_context : current_q][Window+j].valid && !word_differ[i][j]) begin
+        if (context_items_i[compare_context][i].valid &&
+            context_items_i[compare_context][Window+j].valid && !word_differ[i][j]) begin
           word_tied = 1'b1;
         end
       end
@@ -125,15 +156,6 @@ module rh_tiebreak_engine
       end else if (active_q) begin
         word_q <= word_q + 1'b1;
       end
-    end
-  end
-
-  always_comb begin
-    context_shift_o = '0;
-    if (start) begin
-      context_shift_o[start_context] = 1'b1;
-    end else if (active_q && !abort) begin
-      context_shift_o[current_q] = 1'b1;
     end
   end
 
@@ -260,6 +282,9 @@ module rh_tiebreak_engine
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> context_hdr_i[start_context].key_len > 6'd8)
   else $error("rh_tiebreak_engine: request for a key of one word");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) continuing |-> context_loaded_i[current_q])
+  else $error("rh_tiebreak_engine: compare before every key is in");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) finish_q |-> !active_q || current_q != finish_context_q)
   else $error("rh_tiebreak_engine: context compared again precedes its reply");
