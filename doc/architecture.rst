@@ -281,9 +281,9 @@ Engines
 
 ``rh_tiebreak`` has four engines. Each engine has one compare array and two request contexts, so it accepts a request while its other context is reading or comparing. At most one request is accepted per cycle, from the highest tree level that asks, round robin inside a level. It goes to a context of an idle engine if there is one, otherwise to any free context. An array finishes the context it is comparing before it starts the other one, with the context of the higher level first. A request of a slot killed in the same cycle is not accepted.
 
-A context reads the rows that hold bytes 0 to ``key_len`` - 1 of each item (one or two rows per record). The 12 engine row ports (``RhEnginePorts`` = 3 per engine) are shared by all contexts. At the default a context has 12 pairs, one on each port. Items 2j and 2j + 1 of a context form a pair that always uses one port, the port (j + c x ``w``) mod 12 for context c, so every key byte has one source port and no crossbar is needed. When both items of a pair sit in the same row, one read serves both. Each port serves, every cycle, the pending read of the context whose node is at the highest level. Each port has two aligners that rotate the arriving row to the start of the pair's two records, and each item stores its key bytes (5 words at ``max_key`` 40) as they arrive.
+A context reads the rows that hold bytes 0 to ``key_len`` - 1 of each item (one or two rows per record). The 12 engine row ports (``RhEnginePorts`` = 3 per engine) are shared by all contexts. At the default a context has 12 pairs, one on each port. Items 2j and 2j + 1 of a context form a pair that always uses one port, the port (j + c x ``w``) mod 12 for context c, so every key byte has one source port and no crossbar is needed. When both items of a pair sit in the same row, one read serves both. Each port serves, every cycle, the pending read of the context whose node is at the highest level, and among equal nodes the lowest context number. Records start on 16-byte granules, so each port has two aligners that turn the arriving row by whole granules to the start of the pair's two records. Each item stores its key (5 words at ``max_key`` 40) in 16-byte chunks, and each chunk is written from the row that holds it. The store is not cleared between requests.
 
-Once all keys of a context are in, the engine's array compares them word-serially, 8 bytes per cycle, most significant word first, over ceil(``key_len`` / 8) cycles. The array holds ``w`` x ``w`` (144) cross comparators of 64 bits with a decided and a less flag per pair. Bytes past ``key_len`` are masked. In the next cycle the co-rank of A[i] (the B items before it) is the count of zeros in row i of the less matrix, and likewise for B. A[i] is at position i plus its co-rank. The settled counts follow from the last items of both halves and the two ended flags. The reply is registered and goes to every node on the engine's reply port.
+Once all keys of a context are in, the engine's array compares them word-serially, 8 bytes per cycle, most significant word first, over ceil(``key_len`` / 8) cycles. The engine reads the word by its index from the context's store and masks the bytes past ``key_len``, which can hold the trace index, the next record or an earlier request. The array holds ``w`` x ``w`` (144) cross comparators of 64 bits, a module of ``w`` comparators for each A item, with a decided and a less flag per pair. In the next cycle the co-rank of A[i] (the B items before it) is the count of zeros in row i of the less matrix, and likewise for B. A[i] is at position i plus its co-rank. The settled counts follow from the last items of both halves and the two ended flags. The reply is registered and goes to every node on the engine's reply port.
 
 Kill and changes of job
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -375,7 +375,7 @@ Comparators and storage at the default:
    * - cross comparators
      - 4 arrays x 144 pairs x 64 bits, with a 6-bit run id compare per pair
    * - engine contexts
-     - 8 x 24 items x (40 key bytes, handle and read flags), about 65 kbit
+     - 8 x 24 items x (40 key bytes, handle and read flags), about 65 kbit in flops
    * - reply registers
      - 4 x 167 bits
    * - request register per node
@@ -386,6 +386,8 @@ Comparators and storage at the default:
      - 2 x 27 records of 80 bits and a 7-bit rank state, 4.7 kbit per node
    * - all 31 nodes
      - about 280 kbit
+
+The key store of the contexts is kept in flops rather than behind ``rh_ram_1r1w``, because a context can take a row on each of the 12 ports in one cycle and its engine reads a word of all 24 items at once.
 
 The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The staging of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
 
