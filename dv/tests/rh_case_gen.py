@@ -211,8 +211,26 @@ def random_count(rng, cfg, budget):
     return int(rng.integers(700, max(701, budget)))
 
 
+def tie_prefix(rng, fields, count, stride, groups):
+    """Place the fields back to back and tie the first 8 key bytes in groups of records."""
+    key_len = sum(spec["size"] for spec in fields)
+    offset = int(rng.integers(0, min(stride, 256) - key_len + 1))
+    group = int(rng.choice(groups))
+    start = 0
+    for spec in fields:
+        spec["offset"] = offset
+        if start == 0:
+            prefixes = max(1, min(count // group, 1 << (8 * spec["size"])))
+            spec["values"] = f"small:{prefixes}"
+        elif start < 8:
+            spec["values"] = "const"
+        offset += spec["size"]
+        start += spec["size"]
+
+
 def random_job(rng, cfg, uid, settings):
-    key_len = int(rng.integers(1, cfg.max_key + 1))
+    shortest, longest = settings.get("key_len", (1, cfg.max_key))
+    key_len = int(rng.integers(min(shortest, cfg.max_key), min(longest, cfg.max_key) + 1))
     sizes = random_sizes(rng, key_len)
     stride = int(rng.integers(max(sizes), 300)) if rng.random() < 0.85 else int(rng.integers(300, 4000))
     limit = min(stride, 256)
@@ -220,10 +238,14 @@ def random_job(rng, cfg, uid, settings):
     count = random_count(rng, cfg, settings.get("max_count", 3000))
     if stride > 1000:
         count = min(count, 300)
+    if "prefix_groups" in settings:
+        stride = max(stride, key_len)
+        tie_prefix(rng, fields, count, stride, settings["prefix_groups"])
     # the trace length only matters to validation unless gather is on
     trace_len = int(rng.choice([240, 241, 243, 255, 256, 1000, 1021, 4096, 4097, 65535, 65536,
                                 int(rng.integers(240, 65537))]))
-    gather = bool(rng.random() < settings.get("gather", 0.3)) and count * trace_len <= 300_000
+    gather = (bool(rng.random() < settings.get("gather", 0.3))
+              and count * trace_len <= settings.get("gather_bytes", 300_000))
     run_log2 = 0 if rng.random() < 0.4 else int(rng.integers(4, 13))
     spec = {"count": count, "stride": stride, "trace_len": trace_len, "gather": gather,
             "run_log2": run_log2, "ring": "high" if rng.random() < 0.4 else "normal",
@@ -298,9 +320,15 @@ def expand_random(case, cfg_name):
                 if spec["gather"] and rng.random() < 0.5:
                     window = "trace_out"
                 access = {"scratch": "any", "header": "r", "trace_out": "w"}[window]
+                wait = int(rng.integers(1, 40))
+                if "final_pass_aborts" in settings and rng.random() < settings["final_pass_aborts"]:
+                    # index writes come from the final pass only, so this lands inside it
+                    window, access = "index", "w"
+                    bursts = -(-4 * spec["count"] // 1024)
+                    wait = max(1, round(bursts * float(rng.uniform(0.25, 0.75))))
                 events.append(("abort", [
                     {"do": "await", "job": uid, "window": window, "access": access,
-                     "events": int(rng.integers(1, 40)), "limit": 3_000_000},
+                     "events": wait, "limit": 3_000_000},
                     {"do": "abort", "job": uid}]))
         script += [step for kind, step in events if kind == "error"]
         script.append({"do": "submit", "jobs": uids})
