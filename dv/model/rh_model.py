@@ -224,6 +224,51 @@ def plan_job(desc, cfg, global_reg=1):
                 passes=passes, region_bytes=region, regions=regions)
 
 
+# GLOBAL as each job takes it
+
+GLOBAL_RESET = 0x1
+
+
+class GlobalRegister:
+    """GLOBAL values that each descriptor can take, following the host's steps in order.
+
+    A job takes GLOBAL in the cycle its descriptor is accepted, when HEAD moves past it.
+    Software sees only the write responses, the doorbells and the HEAD values it reads,
+    so a descriptor rung but not yet seen passed by HEAD can take any value written meanwhile.
+    """
+
+    def __init__(self, value=GLOBAL_RESET):
+        self.value = value
+        self.placed = {}
+        self.pending = {}
+        self.choices = {}
+
+    def place(self, ring, uid):
+        self.placed.setdefault(ring, []).append(uid)
+
+    def doorbell(self, ring):
+        for uid in self.placed.pop(ring, []):
+            self.choices.setdefault(uid, set()).add(self.value)
+            self.pending.setdefault(ring, []).append(uid)
+
+    def write(self, value):
+        self.value = value
+        for uids in self.pending.values():
+            for uid in uids:
+                self.choices[uid].add(value)
+
+    def head_reached_tail(self, ring):
+        self.pending.pop(ring, None)
+
+    def reset(self):
+        self.value = GLOBAL_RESET
+        self.placed.clear()
+        self.pending.clear()
+
+    def taken(self, uid):
+        return sorted(self.choices.get(uid, ()))
+
+
 # windows
 
 @dataclass

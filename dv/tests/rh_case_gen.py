@@ -356,7 +356,7 @@ class CaseBuilder:
         self.arrays = {}
         self.reads = []
         self.measures = []
-        self.global_reg = 1
+        self.global_reg = model.GLOBAL_RESET
         self.ring_log2 = case.get("ring_log2", {"high": 4, "normal": 4})
         self.cpl_log2 = case.get("cpl_log2", 5)
 
@@ -393,7 +393,10 @@ class CaseBuilder:
                                 hdr_stride=stride, trace_len=trace_len, fields=words[:8])
 
         # headers
-        global_reg = int(spec.get("global", self.global_reg))
+        global_reg = self.job_globals[uid]
+        if "global" in spec and int(spec["global"]) != global_reg:
+            raise ValueError(f"job {uid} is drawn for GLOBAL {int(spec['global']):#x}, "
+                             f"the script gives it {global_reg:#x}")
         headers = self.rng.integers(0, 256, (count, max(stride, 1)), dtype=np.uint8)
         probe = model.Descriptor(**{**desc.__dict__})
         plan = model.plan_job(probe, cfg, global_reg)
@@ -477,8 +480,6 @@ class CaseBuilder:
         rings = []
         for uid in uids:
             job = self.jobs[uid]
-            if job["global"] != self.global_reg:
-                raise ValueError("GLOBAL changed between job build and submission")
             self.emit("JOB", uid, f"{job['tag']:x}", len(job["windows"]))
             for name, lo, hi, read, write in job["windows"]:
                 self.emit("WIN", name, f"{lo:x}", f"{hi:x}", read, write)
@@ -507,12 +508,14 @@ class CaseBuilder:
             self.global_reg = int(value, 0) if isinstance(value, str) else value
             self.emit("W", "24", f"{self.global_reg:x}")
 
-        for uid, spec in enumerate(case.get("jobs", [])):
-            self.build_job(uid, spec)
-
         script = case.get("script")
         if script is None:
             script = [{"do": "setup"}, {"do": "submit"}, {"do": "wait"}]
+        specs = case.get("jobs", [])
+        self.job_globals = self.global_values(specs, script)
+        for uid, spec in enumerate(specs):
+            self.build_job(uid, spec)
+
         completions = 0
         for step in script:
             action = step["do"]
@@ -541,8 +544,6 @@ class CaseBuilder:
             elif action == "write":
                 value = step["value"]
                 value = int(value, 0) if isinstance(value, str) else value
-                if step["reg"] == "GLOBAL":
-                    self.global_reg = value
                 self.emit("W", f"{self.reg_addr(step['reg']):x}", f"{value & 0xFFFFFFFF:x}")
             elif action == "read":
                 self.emit("R", f"{self.reg_addr(step['reg']):x}")
@@ -595,6 +596,38 @@ class CaseBuilder:
 
         self.dump_outputs()
         self.emit("END")
+
+    def global_values(self, specs, script):
+        """GLOBAL of every job, from the order of GLOBAL writes, doorbells and HEAD reads."""
+        register = model.GlobalRegister(self.global_reg)
+        for step in script:
+            action = step["do"]
+            if action == "write" and self.reg_addr(step["reg"]) == REGISTERS["GLOBAL"]:
+                value = step["value"]
+                register.write(int(value, 0) if isinstance(value, str) else value)
+            elif action == "submit":
+                rings = []
+                for uid in step.get("jobs", range(len(specs))):
+                    ring = RINGS[specs[uid].get("ring", "normal")]
+                    register.place(ring, uid)
+                    if step.get("doorbell_each", False):
+                        register.doorbell(ring)
+                    elif ring not in rings:
+                        rings.append(ring)
+                for ring in rings:
+                    register.doorbell(ring)
+            elif action == "wait_head":
+                register.head_reached_tail(RINGS[step["ring"]])
+            elif action in ("reset", "reset_block", "reset_read"):
+                register.reset()
+        values = []
+        for uid in range(len(specs)):
+            taken = register.taken(uid)
+            if len(taken) > 1:
+                raise ValueError(f"job {uid} can take GLOBAL "
+                                 + " or ".join(f"{value:#x}" for value in taken))
+            values.append(taken[0] if taken else self.global_reg)
+        return values
 
     @staticmethod
     def reg_addr(name):
