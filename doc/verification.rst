@@ -69,7 +69,9 @@ A copy of the monitor that took the slot of every write as the neighbouring slot
 Reference model and independent check
 -------------------------------------
 
-``dv/model/rh_model.py`` predicts one job from its descriptor, its header array, the configuration and GLOBAL as it stood when the job was accepted. It covers validation in the specified order, key normalization for every field type, size, byte order and direction, the stable sort, run length and pass planning, scratch need, the windows, the index list, the gather output, the scratch regions left by the last pass that wrote each of them, and the completion entry with its index checksum.
+``dv/model/rh_model.py`` predicts one job from its descriptor, its header array, the configuration and GLOBAL as the job took it when its descriptor was accepted. It covers validation in the specified order, key normalization for every field type, size, byte order and direction, the stable sort, run length and pass planning, scratch need, the windows, the index list, the gather output, the scratch regions left by the last pass that wrote each of them, and the completion entry with its index checksum.
+
+Acceptance is seen by software only as HEAD moving past the descriptor, so the model gives a job a GLOBAL value only where the host's steps fix it. A GLOBAL write whose response returned before the doorbell applies, and a write issued after a HEAD read does not apply to the descriptors which that HEAD value had passed. Any other write between the doorbell and such a HEAD read leaves the job free to take either value. ``rh_case_gen.py`` replays every case script through this rule before it builds the jobs, and generation fails when a job could take more than one value.
 
 ``dv/model/rh_lexsort.py`` shares no code with the model. It decodes each field to its numeric value (unsigned, two's complement, or binary32 and binary64 ranked by totalOrder through a class, value, zero-sign and NaN-payload column), ranks the values, reverses the rank for descending fields and calls ``numpy.lexsort`` with the trace index as the last tie-break.
 
@@ -159,11 +161,13 @@ Test plan
 Random cases
 ~~~~~~~~~~~~
 
-A case with a ``random`` entry is drawn from its name and build by ``rh_case_gen.py``. It runs two or three batches of two to four jobs through both rings. Each job has a random schema of one to eight fields whose sizes add up to a key length drawn from 1 to MAX_KEY, with every size, type, byte order and direction and random offsets that may overlap. Field values are random, heavily tied, constant, equal but for the low byte, in sequence, or special integers and floats. Counts range from 0 through small counts that are not multiples of LANES up to a few thousand, trace lengths from 240 to 65,536 including odd ones, and run_log2 is 0 or 4 to 12. About a third of the jobs gather, when their traces take at most 300,000 bytes. Between batches the case waits until both rings are drained into slots and then may write GLOBAL with a new run cap, and sometimes with the output check disabled. Read data of different IDs is always interleaved beat by beat, and the memory latency, the stall rate of each channel and reordering are drawn once per case.
+A case with a ``random`` entry is drawn from its name and build by ``rh_case_gen.py``. It runs two or three batches of two to four jobs through both rings. Each job has a random schema of one to eight fields whose sizes add up to a key length drawn from 1 to MAX_KEY, with every size, type, byte order and direction and random offsets that may overlap. Field values are random, heavily tied, constant, equal but for the low byte, in sequence, or special integers and floats. Counts range from 0 through small counts that are not multiples of LANES up to a few thousand, trace lengths from 240 to 65,536 including odd ones, and run_log2 is 0 or 4 to 12. About a third of the jobs gather, when their traces take at most 300,000 bytes. Between batches the case may write GLOBAL with a new run cap, and sometimes with the output check disabled. It first reads HEAD of both rings until HEAD equals TAIL, so the earlier jobs keep the value they took. Read data of different IDs is always interleaved beat by beat, and the memory latency, the stall rate of each channel and reordering are drawn once per case.
 
 About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a header beat holding key bytes, an index-list write, a region 0 read or write, a trace read or a trace-output write) and must end with BUS_ERROR and the unit and response that the beat implies. About a quarter are aborted once they have made a drawn number of accesses to their scratch, header or trace-output window. Such a job must end with ABORTED within 4,096 cycles of the ABORT write, or exactly as the model predicts when its completion entry was written before the ABORT write ended. Every other job must match the model and lexsort, and every request is checked by the monitor.
 
-``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the small build its 13 cases took 20 minutes one at a time, the longest 251 seconds. At the default build its 10 cases took 28 minutes of one core, the longest 306 seconds. The default and range results below were measured before the run generation was redesigned, and the small results after it.
+``random_tied_pumice``, ``random_tied_rowan`` and ``random_tied_sienna`` run at the default configuration only and weight the draw towards the tie path. Their keys are 24 to 40 bytes long, with the fields placed back to back, and the first 8 key bytes of a job tie in groups of about 2, 4, 8 or 32 records, while the later fields are drawn as above. About 70 % of their jobs gather when the traces take at most 1,000,000 bytes. Most of their aborts come at a drawn index-list write, a quarter to three quarters of the way through the final pass, because only the final pass writes the index list.
+
+``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the small build its 13 cases took 20 minutes one at a time, the longest 251 seconds. At the default build it holds 13 cases, the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. The default cases ran two at a time on the shared machine at a load of about 30, and a case then took 75 to 1,036 seconds. The run was stopped at the deadline of the measurement, so the cases not counted in the table below did not finish and have no result.
 
 .. list-table::
    :header-rows: 1
@@ -180,6 +184,10 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
      - 10
      - default
      - 10 passed
+   * - ``test-random``
+     - 3 tied seeds
+     - default
+     - not finished (``random_tied_pumice`` and ``random_tied_rowan`` were running, ``random_tied_sienna`` had not started)
 
 Configuration range
 ~~~~~~~~~~~~~~~~~~~
@@ -224,7 +232,7 @@ Configuration range
    * - ``range_bus_error``
      - SLVERR on an index-list write, DECERR on a run generation write and SLVERR on a header read, while a fourth job runs.
 
-The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) on the shared machine at a load of about 14, and the cases ran one at a time. ``test-range`` is not part of CI, because its three builds alone take about 41 minutes of one core.
+The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) and the cases ran one at a time on the shared machine. The ``shortkey`` and ``narrow`` results were measured on the current tree at a load of about 30. The ``wide`` result was measured at a load of about 14 before the tie path and the run generation were redesigned. Its build on the current tree needs about 5 GB of memory and was killed once when the machine ran out of it, so it has not run again. ``test-range`` is not part of CI, because its three builds alone take about 41 minutes of one core.
 
 .. list-table::
    :header-rows: 1
@@ -238,12 +246,12 @@ The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) on the 
      - 19.1 minutes
      - 6 passed
    * - ``shortkey``
-     - 8.3 minutes
-     - 3.7 minutes
+     - 19.5 minutes
+     - 6.0 minutes
      - 6 passed
    * - ``narrow``
-     - 7.7 minutes
-     - 7.5 minutes
+     - 8.7 minutes
+     - 6.9 minutes
      - 6 passed
 
 Unit testbenches
