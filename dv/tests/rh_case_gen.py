@@ -211,8 +211,26 @@ def random_count(rng, cfg, budget):
     return int(rng.integers(700, max(701, budget)))
 
 
+def tie_prefix(rng, fields, count, stride, groups):
+    """Place the fields back to back and tie the first 8 key bytes in groups of records."""
+    key_len = sum(spec["size"] for spec in fields)
+    offset = int(rng.integers(0, min(stride, 256) - key_len + 1))
+    group = int(rng.choice(groups))
+    start = 0
+    for spec in fields:
+        spec["offset"] = offset
+        if start == 0:
+            prefixes = max(1, min(count // group, 1 << (8 * spec["size"])))
+            spec["values"] = f"small:{prefixes}"
+        elif start < 8:
+            spec["values"] = "const"
+        offset += spec["size"]
+        start += spec["size"]
+
+
 def random_job(rng, cfg, uid, settings):
-    key_len = int(rng.integers(1, cfg.max_key + 1))
+    shortest, longest = settings.get("key_len", (1, cfg.max_key))
+    key_len = int(rng.integers(min(shortest, cfg.max_key), min(longest, cfg.max_key) + 1))
     sizes = random_sizes(rng, key_len)
     stride = int(rng.integers(max(sizes), 300)) if rng.random() < 0.85 else int(rng.integers(300, 4000))
     limit = min(stride, 256)
@@ -220,10 +238,14 @@ def random_job(rng, cfg, uid, settings):
     count = random_count(rng, cfg, settings.get("max_count", 3000))
     if stride > 1000:
         count = min(count, 300)
+    if "prefix_groups" in settings:
+        stride = max(stride, key_len)
+        tie_prefix(rng, fields, count, stride, settings["prefix_groups"])
     # the trace length only matters to validation unless gather is on
     trace_len = int(rng.choice([240, 241, 243, 255, 256, 1000, 1021, 4096, 4097, 65535, 65536,
                                 int(rng.integers(240, 65537))]))
-    gather = bool(rng.random() < settings.get("gather", 0.3)) and count * trace_len <= 300_000
+    gather = (bool(rng.random() < settings.get("gather", 0.3))
+              and count * trace_len <= settings.get("gather_bytes", 300_000))
     run_log2 = 0 if rng.random() < 0.4 else int(rng.integers(4, 13))
     spec = {"count": count, "stride": stride, "trace_len": trace_len, "gather": gather,
             "run_log2": run_log2, "ring": "high" if rng.random() < 0.4 else "normal",
@@ -298,9 +320,15 @@ def expand_random(case, cfg_name):
                 if spec["gather"] and rng.random() < 0.5:
                     window = "trace_out"
                 access = {"scratch": "any", "header": "r", "trace_out": "w"}[window]
+                wait = int(rng.integers(1, 40))
+                if "final_pass_aborts" in settings and rng.random() < settings["final_pass_aborts"]:
+                    # index writes come from the final pass only, so this lands inside it
+                    window, access = "index", "w"
+                    bursts = -(-4 * spec["count"] // 1024)
+                    wait = max(1, round(bursts * float(rng.uniform(0.25, 0.75))))
                 events.append(("abort", [
                     {"do": "await", "job": uid, "window": window, "access": access,
-                     "events": int(rng.integers(1, 40)), "limit": 3_000_000},
+                     "events": wait, "limit": 3_000_000},
                     {"do": "abort", "job": uid}]))
         script += [step for kind, step in events if kind == "error"]
         script.append({"do": "submit", "jobs": uids})
@@ -328,7 +356,7 @@ class CaseBuilder:
         self.arrays = {}
         self.reads = []
         self.measures = []
-        self.global_reg = 1
+        self.global_reg = model.GLOBAL_RESET
         self.ring_log2 = case.get("ring_log2", {"high": 4, "normal": 4})
         self.cpl_log2 = case.get("cpl_log2", 5)
 
@@ -365,7 +393,10 @@ class CaseBuilder:
                                 hdr_stride=stride, trace_len=trace_len, fields=words[:8])
 
         # headers
-        global_reg = int(spec.get("global", self.global_reg))
+        global_reg = self.job_globals[uid]
+        if "global" in spec and int(spec["global"]) != global_reg:
+            raise ValueError(f"job {uid} is drawn for GLOBAL {int(spec['global']):#x}, "
+                             f"the script gives it {global_reg:#x}")
         headers = self.rng.integers(0, 256, (count, max(stride, 1)), dtype=np.uint8)
         probe = model.Descriptor(**{**desc.__dict__})
         plan = model.plan_job(probe, cfg, global_reg)
@@ -449,8 +480,6 @@ class CaseBuilder:
         rings = []
         for uid in uids:
             job = self.jobs[uid]
-            if job["global"] != self.global_reg:
-                raise ValueError("GLOBAL changed between job build and submission")
             self.emit("JOB", uid, f"{job['tag']:x}", len(job["windows"]))
             for name, lo, hi, read, write in job["windows"]:
                 self.emit("WIN", name, f"{lo:x}", f"{hi:x}", read, write)
@@ -479,12 +508,14 @@ class CaseBuilder:
             self.global_reg = int(value, 0) if isinstance(value, str) else value
             self.emit("W", "24", f"{self.global_reg:x}")
 
-        for uid, spec in enumerate(case.get("jobs", [])):
-            self.build_job(uid, spec)
-
         script = case.get("script")
         if script is None:
             script = [{"do": "setup"}, {"do": "submit"}, {"do": "wait"}]
+        specs = case.get("jobs", [])
+        self.job_globals = self.global_values(specs, script)
+        for uid, spec in enumerate(specs):
+            self.build_job(uid, spec)
+
         completions = 0
         for step in script:
             action = step["do"]
@@ -513,8 +544,6 @@ class CaseBuilder:
             elif action == "write":
                 value = step["value"]
                 value = int(value, 0) if isinstance(value, str) else value
-                if step["reg"] == "GLOBAL":
-                    self.global_reg = value
                 self.emit("W", f"{self.reg_addr(step['reg']):x}", f"{value & 0xFFFFFFFF:x}")
             elif action == "read":
                 self.emit("R", f"{self.reg_addr(step['reg']):x}")
@@ -567,6 +596,38 @@ class CaseBuilder:
 
         self.dump_outputs()
         self.emit("END")
+
+    def global_values(self, specs, script):
+        """GLOBAL of every job, from the order of GLOBAL writes, doorbells and HEAD reads."""
+        register = model.GlobalRegister(self.global_reg)
+        for step in script:
+            action = step["do"]
+            if action == "write" and self.reg_addr(step["reg"]) == REGISTERS["GLOBAL"]:
+                value = step["value"]
+                register.write(int(value, 0) if isinstance(value, str) else value)
+            elif action == "submit":
+                rings = []
+                for uid in step.get("jobs", range(len(specs))):
+                    ring = RINGS[specs[uid].get("ring", "normal")]
+                    register.place(ring, uid)
+                    if step.get("doorbell_each", False):
+                        register.doorbell(ring)
+                    elif ring not in rings:
+                        rings.append(ring)
+                for ring in rings:
+                    register.doorbell(ring)
+            elif action == "wait_head":
+                register.head_reached_tail(RINGS[step["ring"]])
+            elif action in ("reset", "reset_block", "reset_read"):
+                register.reset()
+        values = []
+        for uid in range(len(specs)):
+            taken = register.taken(uid)
+            if len(taken) > 1:
+                raise ValueError(f"job {uid} can take GLOBAL "
+                                 + " or ".join(f"{value:#x}" for value in taken))
+            values.append(taken[0] if taken else self.global_reg)
+        return values
 
     @staticmethod
     def reg_addr(name):
