@@ -59,7 +59,7 @@ module rh_mtree_node
   rh_tree_rec_t [        1:0][  Lanes-1:0]            window;
   logic         [        1:0][  Lanes-1:0]            ranked;
   logic         [        1:0][  Lanes-1:0][RankW-1:0] rank;
-  rh_tree_rec_t [        1:0][ Window-1:0]            ahead;
+  rh_tie_item_t [        1:0][ Window-1:0]            ahead;
   logic         [        1:0][ CountW-1:0]            count;
   logic         [        1:0][ CountW-1:0]            settled;
   logic         [        1:0]                         ended;
@@ -251,11 +251,11 @@ module rh_mtree_node
       pad_inside = 1'b0;
       for (int i = 0; i < Window; i++) begin
         ahead_items[x][i] = '{
-            valid: CountW'(i) < unsettled[x] && !ahead[x][i].pad,
+            valid: CountW'(i) < unsettled[x] && ahead[x][i].valid,
             run: ahead[x][i].run,
             seq: ahead[x][i].seq
         };
-        if (CountW'(i) < unsettled[x] && ahead[x][i].pad) begin
+        if (CountW'(i) < unsettled[x] && !ahead[x][i].valid) begin
           pad_inside = 1'b1;
         end
       end

@@ -27,7 +27,7 @@ module rh_mtree_window
     output rh_tree_rec_t [  Lanes-1:0]            recs_o,
     output logic         [  Lanes-1:0]            ranked_o,
     output logic         [  Lanes-1:0][RankW-1:0] rank_o,
-    output rh_tree_rec_t [ Window-1:0]            ahead_o,
+    output rh_tie_item_t [ Window-1:0]            ahead_o,
     output logic         [ CountW-1:0]            count_o,
     output logic         [ CountW-1:0]            settled_o,
     output logic                                  ended_o,
@@ -50,7 +50,6 @@ module rh_mtree_window
 );
 
   localparam int unsigned FifoCountW = $clog2(Depth + 1);
-  localparam int unsigned RecW = $bits(rh_tree_rec_t);
 
   typedef struct packed {
     logic                     last;
@@ -112,30 +111,70 @@ module rh_mtree_window
   assign head_pop = head_dead || take_end || append;
 
   // staging with the head block placed behind the held records
-  logic [Staging*RecW-1:0] placed;
-  logic [Staging*RecW-1:0] held_mask;
+  // the shifts below move whole records in log2 steps, because a shift by a record count times
+  // the record width would be built as a bit-level barrel shifter over the whole staging
+  rh_tree_rec_t [   CountW:0][Staging-1:0]            placed;
+  logic         [   CountW:0][Staging-1:0][RankW-1:0] settle_placed;
+  rh_tree_rec_t [    TakeW:0][Staging-1:0]            shifted;
+  logic         [    TakeW:0][Staging-1:0][RankW-1:0] rank_shifted;
+  logic         [Staging-1:0]                         settle_mask;
 
-  assign held_mask = ~({(Staging * RecW) {1'b1}} << (count_q * RecW));
-  assign placed    = (Staging * RecW)'(head.recs) << (count_q * RecW);
-  assign extended  = append ? (staging_q & held_mask) | (placed & ~held_mask) : staging_q;
-
-  // settled records are the head of the staging, and the ranks of newly settled items land
-  // behind them
-  logic [Staging-1:0] settle_mask;
-  logic [Staging*RankW-1:0] settle_placed;
-
-  assign settle_mask   = settle_i ? ~({Staging{1'b1}} << settle_count_i) << settled_q : '0;
-  assign settle_placed = (Staging * RankW)'(settle_ranks_i) << (settled_q * RankW);
-
-  always_comb begin
-    for (int p = 0; p < Staging; p++) begin
-      rank_set[p] = settle_mask[p] ? settle_placed[p*RankW+:RankW] : rank_q[p];
+  for (genvar p = 0; p < Staging; p++) begin : gen_place_in
+    if (p < Lanes) begin : gen_block
+      assign placed[0][p] = head.recs[p];
+    end else begin : gen_empty
+      assign placed[0][p] = '0;
+    end
+    if (p < Window) begin : gen_ranks
+      assign settle_placed[0][p] = settle_ranks_i[p];
+    end else begin : gen_no_ranks
+      assign settle_placed[0][p] = '0;
     end
   end
 
+  for (genvar k = 0; k < CountW; k++) begin : gen_place
+    for (genvar p = 0; p < Staging; p++) begin : gen_position
+      if (p >= 2 ** k) begin : gen_from
+        assign placed[k+1][p] = count_q[k] ? placed[k][p-2**k] : placed[k][p];
+        assign settle_placed[k+1][p] = settled_q[k] ? settle_placed[k][p-2**k] : settle_placed[k][p];
+      end else begin : gen_fill
+        assign placed[k+1][p] = count_q[k] ? '0 : placed[k][p];
+        assign settle_placed[k+1][p] = settled_q[k] ? '0 : settle_placed[k][p];
+      end
+    end
+  end
+
+  // settled records are the head of the staging, and the ranks of newly settled items land
+  // behind them
+  assign settle_mask = settle_i ? ~({Staging{1'b1}} << settle_count_i) << settled_q : '0;
+
+  for (genvar p = 0; p < Staging; p++) begin : gen_extend
+    assign extended[p] = append && CountW'(p) >= count_q ? placed[CountW][p] : staging_q[p];
+    assign rank_set[p] = settle_mask[p] ? settle_placed[CountW][p] : rank_q[p];
+  end
+
   // window shift
-  assign staging_d = take_i ? extended >> (take_count_i * RecW) : extended;
-  assign rank_d    = take_i ? rank_set >> (take_count_i * RankW) : rank_set;
+  assign shifted[0]      = extended;
+  assign rank_shifted[0] = rank_set;
+
+  for (genvar k = 0; k < TakeW; k++) begin : gen_take
+    logic shift;
+
+    assign shift = take_i && take_count_i[k];
+
+    for (genvar p = 0; p < Staging; p++) begin : gen_position
+      if (p + 2 ** k < Staging) begin : gen_from
+        assign shifted[k+1][p]      = shift ? shifted[k][p+2**k] : shifted[k][p];
+        assign rank_shifted[k+1][p] = shift ? rank_shifted[k][p+2**k] : rank_shifted[k][p];
+      end else begin : gen_fill
+        assign shifted[k+1][p]      = shift ? '0 : shifted[k][p];
+        assign rank_shifted[k+1][p] = shift ? '0 : rank_shifted[k][p];
+      end
+    end
+  end
+
+  assign staging_d = shifted[TakeW];
+  assign rank_d    = rank_shifted[TakeW];
 
   always_comb begin
     count_d = count_q;
@@ -218,16 +257,31 @@ module rh_mtree_window
     assign holds_o[s] = queued_q != '0 || ((count_q != '0 || ended_q) && slot_q == RhSlotW'(s));
   end
 
-  // records from the first unsettled one, for a request
-  // only the first window of the shifted staging goes into a request
-  // verilator lint_off UNUSEDSIGNAL
-  rh_tree_rec_t [Staging-1:0] ahead_all;
-  // verilator lint_on UNUSEDSIGNAL
+  // handles from the first unsettled record, for a request
+  rh_tie_item_t [CountW:0][Staging-1:0] ahead;
 
-  assign ahead_all = staging_q >> (settled_q * RecW);
-  assign ahead_o   = ahead_all[Window-1:0];
+  for (genvar p = 0; p < Staging; p++) begin : gen_ahead_in
+    assign ahead[0][p] = '{
+            valid: !staging_q[p].pad,
+            run: staging_q[p].run,
+            seq: staging_q[p].seq
+        };
+  end
 
-  assign recs_o    = staging_q[Lanes-1:0];
+  // past the staging the shift reads a zero record, which is not a pad
+  for (genvar k = 0; k < CountW; k++) begin : gen_ahead
+    for (genvar p = 0; p < Staging; p++) begin : gen_position
+      if (p + 2 ** k < Staging) begin : gen_from
+        assign ahead[k+1][p] = settled_q[k] ? ahead[k][p+2**k] : ahead[k][p];
+      end else begin : gen_fill
+        assign ahead[k+1][p] = settled_q[k] ? '{valid: 1'b1, default: '0} : ahead[k][p];
+      end
+    end
+  end
+
+  assign ahead_o = ahead[CountW][Window-1:0];
+
+  assign recs_o  = staging_q[Lanes-1:0];
   for (genvar i = 0; i < Lanes; i++) begin : gen_ranked
     assign ranked_o[i] = CountW'(i) < settled_q;
   end
