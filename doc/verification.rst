@@ -179,7 +179,7 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
    * - ``test-random``
      - 13
      - small
-     - 12 passed, ``random_lagoon`` fails (listed)
+     - 12 passed on the tree before HEAD moved to acceptance; ``random_lagoon``, which failed there, passed alone on the current tree, and the other 12 were not run again
    * - ``test-random``
      - 10
      - default

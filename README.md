@@ -68,7 +68,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.92 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
-| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 cases, `random_lagoon` listed in the known issues | `test-random` |
+| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 before HEAD moved to acceptance; `random_lagoon`, which failed there, passes on the current tree (the other 12 not run again) | `test-random` |
 | The same, default build | every job exact or ended as specified | 10 of 10 cases, run before the new tie path and run generation were merged | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build, run before the new tie path and run generation were merged | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 97.3 % and 96.5 %, small 96.3 % and 97.0 %, every cover bin hit but the two excluded with their reasons | `coverage-default`, `coverage-small` |
@@ -88,7 +88,6 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,637 and 3,457 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.993 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.869 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`), after four attempts. The best figure of those attempts was 0.995. Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
-- `random_lagoon` (small build, `make test-random`) fails on the point at which a job takes GLOBAL. The specification applies GLOBAL when a descriptor is accepted into a slot, which can come several cycles after HEAD has passed it, and software cannot see that moment. The case writes GLOBAL as soon as HEAD has passed, so the design gives the job the new run cap (three runs of 512 records, as specified) while the model expects the old one (one run). Either GLOBAL should be taken when HEAD passes the descriptor, or software needs a visible acceptance point. The index list and completion are exact.
 - Synthesis has not finished for `rh_fetch` (stopped after 36 minutes in ABC, its row-port read crossbar of 16 ports x 512 bits x 64 sources is about 0.5 million two-input selects, and with the three engine ports per engine it is now 20 ports), `rh_tiebreak` (stopped in technology mapping after 35 minutes), `rh_rungen` (the new design passed the flow's memory check and was stopped in technology mapping), `rh_host` with the multiplexers (`syn-unit-synth-rh_syn_host`, not started) and the whole default build. The row-port crossbar now selects from a one-hot source decoded in the grant cycle, which has not been synthesized.
 - `make synth-small` on the earlier run generation gave 1,488,735 cells and a worst setup slack of -464.5 ps, in a block-merge stage of the old `rh_rungen` (an inverter driving 73 loads before buffering). That design is gone, and the whole small block has not been synthesized again.
 - `rh_extract` is 438,587 cells at the default, mostly two byte-select networks (103k cells in `rh_extract_span` and 155k in the key-byte select), far past the 40,000 cells that a unit layout can take here.
