@@ -69,15 +69,16 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 before HEAD moved to acceptance; `random_lagoon`, which failed there, passes on the current tree (the other 12 not run again) | `test-random` |
-| The same, default build | every job exact or ended as specified | 10 of 10 cases, run before the new tie path and run generation were merged | `test-random` |
-| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build, run before the new tie path and run generation were merged | `test-range` |
+| The same, default build | every job exact or ended as specified | 10 of 10 seeds on the current tree; the three tied seeds had not finished | `test-random` |
+| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and at 64/2/16 on the current tree; 6 of 6 at 64/8/40 before the new tie path and run generation were merged, and its rebuild was stopped for lack of memory | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 97.3 % and 96.5 %, small 96.3 % and 97.0 %, every cover bin hit but the two excluded with their reasons | `coverage-default`, `coverage-small` |
 | Mutants killed | 30 rows, at most two waived | 31 of 32 rows killed, M32 waived as equivalent by argument | `mutants` |
-| Merge node proof (2 lanes, 4-bit keys, tie replies tied off): nothing lost or duplicated, order, end markers | proof | bounded, depth 9 and 10 | `formal` |
+| Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
+| Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) | `formal` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq` | no negative slack | +654, +610, +208, +505 and +326 ps (cells in `syn/README.rst`) | `syn-unit-synth-<unit>` |
-| Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +249.9 ps setup, 183,401 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
-| Timing of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_host` with the multiplexers, and of the whole block | no negative slack | not measured on this RTL (see known issues) | `syn-unit-synth-<unit>`, `synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +610, +208, +505, +326 and +594 ps (cells in `syn/README.rst`) | `syn-unit-synth-<unit>` |
+| Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +419.4 ps setup, 95,488 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
+| Timing of `rh_fetch`, `rh_rungen`, `rh_tiebreak` and of the whole block | no negative slack | not measured on this RTL (see known issues) | `syn-unit-synth-<unit>`, `synth` |
 | Layout, whole block at FAN_IN 8, LANES 2, and units at the default | routed, no DRC, no negative slack | not run | `pnr` |
 
 Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID.
@@ -88,19 +89,21 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,637 and 3,457 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.993 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.869 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`), after four attempts. The best figure of those attempts was 0.995. Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
-- Synthesis has not finished for `rh_fetch` (stopped after 36 minutes in ABC, its row-port read crossbar of 16 ports x 512 bits x 64 sources is about 0.5 million two-input selects, and with the three engine ports per engine it is now 20 ports), `rh_tiebreak` (stopped in technology mapping after 35 minutes), `rh_rungen` (the new design passed the flow's memory check and was stopped in technology mapping), `rh_host` with the multiplexers (`syn-unit-synth-rh_syn_host`, not started) and the whole default build. The row-port crossbar now selects from a one-hot source decoded in the grant cycle, which has not been synthesized.
-- `make synth-small` on the earlier run generation gave 1,488,735 cells and a worst setup slack of -464.5 ps, in a block-merge stage of the old `rh_rungen` (an inverter driving 73 loads before buffering). That design is gone, and the whole small block has not been synthesized again.
-- `rh_extract` is 438,587 cells at the default, mostly two byte-select networks (103k cells in `rh_extract_span` and 155k in the key-byte select), far past the 40,000 cells that a unit layout can take here.
+- Synthesis has no figure yet for `rh_fetch`, `rh_tiebreak`, `rh_rungen` or the whole default build (`make syn-unit-synth-<unit>`, `make synth-default`). The three unit runs were started on one core each on a machine loaded about fourfold and had not finished at the landing. The row-port crossbar of `rh_fetch` is now one `rh_fetch_row_select` per port, so ABC maps each port on its own, and the tiebreak row ports turn a row by 16-byte granules instead of bytes (122,373 word-level cells of `rh_tiebreak` before mapping became 37,024). `synth-default` was not started, because the units are not yet all timed.
+- `make synth-small` on the earlier run generation gave 1,488,735 cells and a worst setup slack of -464.5 ps, in a block-merge stage of the old `rh_rungen` (an inverter driving 73 loads before buffering). That design is gone. A `synth-small` run of the current tree was started on one core and had not finished at the landing.
+- `rh_extract` is 254,704 cells at the default (`make syn-unit-synth-rh_extract`, 438,587 before each lane cut one 8-byte window per field), 115,793 of them in `rh_extract_span` and about 12,600 in each lane's key select, still far past the 40,000 cells that a unit layout can take here.
+- The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
 - The gate-level checks (`make gate-reset`, `make gate-top`, `dv/gate/`) have not run on a real netlist: Icarus ran out of memory at 10.5 GB on the 1.5 million-cell small netlist on a shared machine, and `gate-top` was not started.
-- The merge node proof (`make formal`) is bounded at depth 9 for nothing lost or duplicated and 10 for order, and its harness ties the tie replies off, so it covers neither two complete groups with a tie reply nor the new tie protocol. An unbounded proof by induction was built for the earlier node and does not apply to the node of this landing.
+- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,899 groups and 5,731 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
-- `abort_behind_end_marker` at the default build takes 2,511 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. The tree reports the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` report it 2,451 and 2,483 cycles after, when the older job ahead of it finishes: `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,653 cycles. With the earlier, slower run generation the aborted job's merge probably began only after the older job had drained, which would explain the 70 cycles; that was not traced.
+- `abort_behind_end_marker` at the default build takes 2,511 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. A probe of each unit's quiet pulse showed the tree reporting the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` 2,451 and 2,483 cycles after, when the older job ahead of it finishes. By reading the RTL (not probed term by term), `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,653 cycles. With the earlier, slower run generation the aborted job's merge probably began only after the older job had drained, which would explain the 70 cycles; that was not traced.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
+- The completion ring's stop after 16 failed writes and its move to a new base are tested in `tb_rh_host` only. The top-level case of the reset procedure with every completion write failing (`reset_procedure_failing_completion`, review row H3) is not written, and review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) has no directed test.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
-- The merge node meets 400 MHz before placement (+249.9 ps, `make syn-unit-synth-rh_mtree_node`) but is 183,401 cells with 12,162 flops at the default, so the 31 nodes of the tree come to about 5.7 million cells. The three-block staging per input, the 6-bit rank in the select key and the per-input windows dominate. The engines, with about 65 kbit of key store in flops and four arrays of 144 cross comparators of 64 bits, have not been synthesized.
+- The merge node meets 400 MHz before placement (+419.4 ps, `make syn-unit-synth-rh_mtree_node`) but is 95,488 cells with 12,162 flops at the default (183,401 before its staging shifts moved whole records), so the 31 nodes of the tree come to about 3.0 million cells. The two input windows hold about 63 % of a node's cells by a generic Yosys count. The engines of `rh_tiebreak`, with about 65 kbit of key store in flops, have no mapped figure yet.
 
 ## Layout
 
