@@ -654,15 +654,15 @@ Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``, by f
      - Branches
      - Cover bins
    * - default
-     - 95.2 %
-     - 95.7 %
+     - 96.4 %
+     - 96.1 %
      - 94 of 94 hit, 2 excluded
    * - small
-     - 93.7 %
      - 95.3 %
+     - 96.6 %
      - 94 of 94 hit, 1 excluded
 
-The figures were measured by ``make coverage-default`` and ``make coverage-small``. Two cover bins are excluded. WINDOW_FAULT only follows a request outside the job's windows, which the design never issues, and the guard's rejection path is run in ``make test-host``. Three merge passes are only reached at the small build, because at FAN_IN 32 a third pass needs more than 1,024 runs.
+The figures were measured by ``make coverage-default`` and ``make coverage-small`` in a clean run of ``.ci/run`` on the current tree. Two cover bins are excluded. WINDOW_FAULT only follows a request outside the job's windows, which the design never issues, and the guard's rejection path is run in ``make test-host``. Three merge passes are only reached at the small build, because at FAN_IN 32 a third pass needs more than 1,024 runs.
 
 The coverage build of the default configuration is the heaviest step of CI. On this machine, shared with other runs at a load of about 14 on 8 cores, its Verilator build took 205 s with two jobs, and its 22 cases took 1,348 s one at a time, the longest 178 s (``abort_behind_end_marker``), and 842 s two at a time. The small build took 146 s to compile and 441 s in all with two jobs. Both builds run side by side under ``make -j``, each with half of ``nproc`` jobs for compiling and for cases (``COV_JOBS``).
 

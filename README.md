@@ -47,7 +47,7 @@ The test command is `make ci`, which `.ci/run` calls after installing the Python
 
 The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (FAN_IN 8, LANES 2, MAX_KEY 24).
 
-`.ci/run` runs `make ci` with three quarters of the cores, and every target sizes its own jobs from `nproc`. The last clean run took 3,393 s on an 8-core machine that other builds shared at the time.
+`.ci/run` runs `make ci` with three quarters of the cores, and every target sizes its own jobs from `nproc`. The last clean run took 4,708 s on an 8-core machine that four single-core synthesis runs shared at the time.
 
 ## Results
 
@@ -71,8 +71,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 before HEAD moved to acceptance; `random_lagoon`, which failed there, passes on the current tree (the other 12 not run again) | `test-random` |
 | The same, default build | every job exact or ended as specified | 10 of 10 seeds on the current tree; the three tied seeds had not finished | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and at 64/2/16 on the current tree; 6 of 6 at 64/8/40 before the new tie path and run generation were merged, and its rebuild was stopped for lack of memory | `test-range` |
-| Line and branch coverage of the RTL | 90 % | default 97.3 % and 96.5 %, small 96.3 % and 97.0 %, every cover bin hit but the two excluded with their reasons | `coverage-default`, `coverage-small` |
-| Mutants killed | 30 rows, at most two waived | 31 of 32 rows killed, M32 waived as equivalent by argument | `mutants` |
+| Line and branch coverage of the RTL | 90 % | default 96.4 % and 96.1 %, small 95.3 % and 96.6 %, every cover bin hit but the two excluded with their reasons | `coverage-default`, `coverage-small` |
+| Mutants killed | 30 rows, at most two waived | 34 of 35 rows killed, M32 waived as equivalent by argument | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) | `formal` |
