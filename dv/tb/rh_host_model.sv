@@ -101,6 +101,50 @@ package rh_host_pkg;
       if (resp != 2'b00) tb_error("REG_RESP", $sformatf("read %03h resp %0d", addr, resp));
     endtask
 
+    // Two writes, the second presented a given number of cycles after the first. The block may
+    // take the second before it answers the first, so both responses can land on any pair of
+    // edges. The cycles at which the responses are seen are returned.
+    task automatic write_pair(logic [11:0] first_addr, logic [31:0] first_data,
+                              logic [11:0] second_addr, logic [31:0] second_data,
+                              int unsigned delay, output longint unsigned first_done,
+                              output longint unsigned second_done);
+      logic [11:0] addr[2] = '{first_addr, second_addr};
+      logic [31:0] data[2] = '{first_data, second_data};
+      int unsigned aw_sent = 0;
+      int unsigned w_sent = 0;
+      int unsigned answered = 0;
+      int unsigned elapsed = 0;
+      first_done  = 0;
+      second_done = 0;
+      req.aw.prot = '0;
+      req.w.strb  = 4'hF;
+      req.b_ready = 1'b1;
+      while (answered < 2) begin
+        req.aw_valid = aw_sent < 2 && (aw_sent == 0 || elapsed >= delay);
+        req.aw.addr  = addr[aw_sent%2];
+        req.w_valid  = w_sent < 2 && (w_sent == 0 || elapsed >= delay);
+        req.w.data   = data[w_sent%2];
+        drive();
+        @(vif.cb);
+        elapsed++;
+        if (req.aw_valid && vif.cb.rsp.aw_ready) aw_sent++;
+        if (req.w_valid && vif.cb.rsp.w_ready) w_sent++;
+        if (vif.cb.rsp.b_valid) begin
+          if (vif.cb.rsp.b_resp != 2'b00)
+            tb_error("REG_RESP", $sformatf("write %03h resp %0d", addr[answered], vif.cb.rsp.b_resp
+                     ));
+          if (answered == 0) first_done = cycle;
+          else second_done = cycle;
+          answered++;
+        end
+        if (elapsed > AccessLimit) tb_watchdog("register write pair not answered");
+      end
+      req.aw_valid = 1'b0;
+      req.w_valid  = 1'b0;
+      req.b_ready  = 1'b0;
+      drive();
+    endtask
+
     // rings
     function automatic logic [11:0] ring_reg(int ring, int unsigned offset);
       return (ring == 0 ? RegHringBaseLo : RegNringBaseLo) + 12'(offset);
@@ -132,6 +176,21 @@ package rh_host_pkg;
       write(RegCringSize, log2);
       write(RegCringHead, 0);
       write(RegCringTail, 0);
+    endtask
+
+    // a stopped completion ring takes new place and indexes
+    task automatic move_cpl(longint unsigned base, int unsigned log2, int unsigned index);
+      cpl_base = base;
+      cpl_log2 = log2;
+      cpl_head = index;
+      env.cpl_lo = base;
+      env.cpl_hi = base + (longint'(32) << log2);
+      env.cpl_valid = 1;
+      write(RegCringBaseLo, base[31:0]);
+      write(RegCringBaseHi, 32'(base >> 32));
+      write(RegCringSize, log2);
+      write(RegCringHead, index);
+      write(RegCringTail, index);
     endtask
 
     function automatic void post(int ring, logic [1023:0] desc);

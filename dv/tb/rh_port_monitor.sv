@@ -103,8 +103,11 @@ module rh_port_monitor
                 env.ring_lo[ring]
             ) && hi <= round_up(
                 env.ring_hi[ring]
-            ))
+            )) begin
           contained = 1;
+          env.desc_reads[ring]++;
+          env.desc_read_cycle[ring] = cycle;
+        end
       end
       if (!contained) env.violation("VIOL_RING", where);
       if (slot > 0) env.violation("VIOL_SLOT", {where, " host request with a nonzero slot"});
@@ -206,6 +209,8 @@ module rh_port_monitor
           int unsigned tag = beat.data[8*offset+:32];
           job_t job = env.find_active_tag(tag);
           tb_note($sformatf("CPLWRITE %0d %08h", cycle, tag));
+          if (env.cpl_tries.exists(tag)) env.cpl_tries[tag]++;
+          else env.cpl_tries[tag] = 1;
           if (job != null) begin
             env.release_job(job);
             job.active = 0;

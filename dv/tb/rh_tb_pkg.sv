@@ -197,6 +197,10 @@ package rh_tb_pkg;
     longint unsigned ar_count;
     longint unsigned aw_count;
     int unsigned mem_outstanding;
+    // completion write attempts by tag, descriptor reads by ring
+    int unsigned cpl_tries[int unsigned];
+    int unsigned desc_reads[2];
+    longint unsigned desc_read_cycle[2];
     // job bound to each slot of the AXI ID, from its first request to its completion entry
     job_t slot_job[4];
 

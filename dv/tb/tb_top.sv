@@ -276,6 +276,65 @@ module tb_top;
         code = $fscanf(case_fd, "%h %d", a, b);
         host.setup_cpl(a, b);
       end
+      "CMOVE": begin
+        code = $fscanf(case_fd, "%h %d %d", a, b, c);
+        host.move_cpl(a, int'(b), int'(c));
+      end
+      "TRIES": begin
+        code = $fscanf(case_fd, "%h", a);
+        tb_note(
+            $sformatf(
+            "TRIES %08h %0d", a[31:0], env.cpl_tries.exists(a[31:0]) ? env.cpl_tries[a[31:0]] : 0));
+      end
+      "RACE": begin
+        // doorbell and CTRL write placed a given number of cycles apart, in either order
+        logic [31:0] head_before;
+        logic [31:0] head_settled;
+        logic [31:0] head_later;
+        logic [31:0] value;
+        longint unsigned tail_done;
+        longint unsigned ctrl_done;
+        longint unsigned start;
+        int unsigned reads_before;
+        int unsigned reads_settled;
+        int unsigned reads_later;
+        code = $fscanf(case_fd, "%d %d %h %d %d", a, b, c, d, e);
+        host.read(host.ring_reg(int'(a), 'hC), head_before);
+        reads_before = env.desc_reads[a];
+        if (d != 0)
+          host.write_pair(RegCtrl, 32'(c), host.ring_reg(int'(a), 'h10), host.ring_tail[a], int'(b),
+                          ctrl_done, tail_done);
+        else
+          host.write_pair(host.ring_reg(int'(a), 'h10), host.ring_tail[a], RegCtrl, 32'(c), int'(b),
+                          tail_done, ctrl_done);
+        start = cycle;
+        forever begin
+          host.read(RegStatus, value);
+          if ((value & 32'h600) == 0) break;
+          if (cycle - start > e) tb_watchdog($sformatf("STATUS stays at %08h after a race", value));
+          host.tick(4);
+        end
+        host.read(host.ring_reg(int'(a), 'hC), head_settled);
+        reads_settled = env.desc_reads[a];
+        host.tick(64);
+        host.read(host.ring_reg(int'(a), 'hC), head_later);
+        reads_later = env.desc_reads[a];
+        tb_note($sformatf(
+                "RACE %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                a,
+                b,
+                d,
+                tail_done,
+                ctrl_done,
+                head_before,
+                head_settled,
+                head_later,
+                reads_before,
+                reads_settled,
+                reads_later,
+                reads_settled != reads_before ? env.desc_read_cycle[a] : 0
+                ));
+      end
       "JOB": begin
         job_t job;
         code = $fscanf(case_fd, "%d %h %d", a, b, c);

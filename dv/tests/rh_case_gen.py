@@ -343,6 +343,30 @@ def expand_random(case, cfg_name):
     return expanded
 
 
+def expand_race(case):
+    """One small job per point of a sweep of the doorbell against a CTRL write that disables
+    the rings. The ring is enabled again after each point, so every job completes."""
+    sweep = case["race_sweep"]
+    jobs = []
+    script = [{"do": "setup"}]
+    counts = sweep.get("counts", [37])
+    for number, (ctrl_first, delay) in enumerate(sweep["points"]):
+        spec = json.loads(json.dumps(sweep["job"]))
+        spec["count"] = counts[number % len(counts)]
+        spec["ring"] = "high" if number % 2 == 0 else "normal"
+        spec["tag"] = sweep.get("tag_base", 0x800) + number
+        jobs.append(spec)
+        script += [{"do": "race", "job": number, "delay": delay, "ctrl_first": bool(ctrl_first),
+                    "ctrl": sweep.get("ctrl", 4)},
+                   {"do": "write", "reg": "CTRL", "value": 7},
+                   {"do": "wait", "completions": number + 1}]
+    script.append({"do": "poll", "reg": "STATUS", "mask": "0x1", "expect": 1})
+    script.append({"do": "read", "reg": "STATUS", "expect": "0x1", "mask": "0xFFF"})
+    expanded = dict(case)
+    expanded.update({"jobs": jobs, "script": script})
+    return expanded
+
+
 class CaseBuilder:
     def __init__(self, case, cfg_name, out_dir):
         self.case = case
@@ -356,9 +380,12 @@ class CaseBuilder:
         self.arrays = {}
         self.reads = []
         self.measures = []
+        self.tries = []
+        self.races = []
         self.global_reg = model.GLOBAL_RESET
         self.ring_log2 = case.get("ring_log2", {"high": 4, "normal": 4})
         self.cpl_log2 = case.get("cpl_log2", 5)
+        self.cpl_base = CPL_BASE
 
     def emit(self, *words):
         self.lines.append(" ".join(str(w) for w in words))
@@ -472,20 +499,36 @@ class CaseBuilder:
     def setup(self, step):
         for name, ring in RINGS.items():
             self.emit("RING", ring, f"{RING_BASE + ring * 0x10000:x}", self.ring_log2.get(name, 4))
-        self.emit("CRING", f"{CPL_BASE:x}", self.cpl_log2)
+        self.cpl_base = int(str(step.get("cpl_base", CPL_BASE)), 0)
+        self.emit("CRING", f"{self.cpl_base:x}", self.cpl_log2)
         self.emit("W", "10", f"{step.get('ctrl', 7):x}")
+
+    def post(self, uid):
+        job = self.jobs[uid]
+        self.emit("JOB", uid, f"{job['tag']:x}", len(job["windows"]))
+        for name, lo, hi, read, write in job["windows"]:
+            self.emit("WIN", name, f"{lo:x}", f"{hi:x}", read, write)
+        value = int.from_bytes(bytes.fromhex(job["desc"]), "little")
+        self.emit("DESC", job["ring"], uid, f"{value:x}")
+        job["submitted"] = True
+
+    def race(self, step):
+        uid = step["job"]
+        self.post(uid)
+        ring = self.jobs[uid]["ring"]
+        name = next(key for key, value in RINGS.items() if value == ring)
+        self.emit("RACE", ring, int(step["delay"]), f"{int(step.get('ctrl', 4)):x}",
+                  int(step.get("ctrl_first", False)), int(step.get("limit", 100_000)))
+        self.races.append({"job": uid, "ring": ring, "delay": int(step["delay"]),
+                           "ctrl_first": bool(step.get("ctrl_first", False)),
+                           "log2": int(self.ring_log2.get(name, 4))})
 
     def submit(self, step):
         uids = step.get("jobs", list(self.jobs))
         rings = []
         for uid in uids:
             job = self.jobs[uid]
-            self.emit("JOB", uid, f"{job['tag']:x}", len(job["windows"]))
-            for name, lo, hi, read, write in job["windows"]:
-                self.emit("WIN", name, f"{lo:x}", f"{hi:x}", read, write)
-            value = int.from_bytes(bytes.fromhex(job["desc"]), "little")
-            self.emit("DESC", job["ring"], uid, f"{value:x}")
-            job["submitted"] = True
+            self.post(uid)
             if job["ring"] not in rings:
                 rings.append(job["ring"])
             if step.get("doorbell_each", False):
@@ -575,6 +618,22 @@ class CaseBuilder:
                 self.corrupt_scratch(step)
             elif action == "active":
                 self.emit("ACTIVE", step["job"], int(step.get("expect", True)))
+            elif action == "race":
+                self.race(step)
+            elif action == "tries":
+                self.emit("TRIES", f"{self.jobs[step['job']]['tag']:x}")
+                self.tries.append({"job": step["job"], "tag": self.jobs[step["job"]]["tag"],
+                                   "expect": int(step["expect"])})
+            elif action == "error_cring":
+                # every completion write to the ring as it stands fails
+                resp = int(per_cfg(step.get("resp", 2), self.cfg_name))
+                self.emit("ERR", f"{self.cpl_base:x}",
+                          f"{self.cpl_base + (32 << self.cpl_log2):x}", resp, 2)
+            elif action == "move_cring":
+                base = int(str(step["base"]), 0)
+                self.emit("CMOVE", f"{base:x}", int(step["log2"]), int(step["index"]))
+                self.cpl_base = base
+                self.cpl_log2 = int(step["log2"])
             elif action == "clear_errors":
                 self.emit("ERRCLR")
             elif action == "memory":
@@ -616,6 +675,10 @@ class CaseBuilder:
                         rings.append(ring)
                 for ring in rings:
                     register.doorbell(ring)
+            elif action == "race":
+                ring = RINGS[specs[step["job"]].get("ring", "normal")]
+                register.place(ring, step["job"])
+                register.doorbell(ring)
             elif action == "wait_head":
                 register.head_reached_tail(RINGS[step["ring"]])
             elif action in ("reset", "reset_block", "reset_read"):
@@ -717,7 +780,8 @@ class CaseBuilder:
         (self.out / "case.txt").write_text("\n".join(self.lines) + "\n")
         meta = {"name": self.case["name"], "cfg": self.cfg_name,
                 "cfg_values": [self.cfg.fan_in, self.cfg.lanes, self.cfg.max_key],
-                "jobs": self.jobs, "reads": self.reads, "measures": self.measures}
+                "jobs": self.jobs, "reads": self.reads, "measures": self.measures,
+                "tries": self.tries, "races": self.races}
         (self.out / "case.json").write_text(json.dumps(meta, indent=1))
         np.savez_compressed(self.out / "data.npz", **self.arrays)
 
@@ -736,6 +800,8 @@ def main():
     case = load_case(args.case)
     if "random" in case:
         case = expand_random(case, args.cfg)
+    if "race_sweep" in case:
+        case = expand_race(case)
     builder = CaseBuilder(case, args.cfg, args.out)
     builder.run()
     builder.write()

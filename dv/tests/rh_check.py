@@ -27,6 +27,8 @@ class Results:
         self.patches = []
         self.dumps = {}
         self.measures = {}
+        self.tries = []
+        self.races = []
         self.errors = []
         self.watchdog = None
         self.monitor = None
@@ -70,6 +72,10 @@ class Results:
                     self.aborts.append((int(words[1], 16), int(words[2]), int(words[3])))
                 elif tag == "CORRUPT":
                     self.patches.append((int(words[1]), int(words[2], 16), int(words[3])))
+                elif tag == "TRIES":
+                    self.tries.append((int(words[1], 16), int(words[2])))
+                elif tag == "RACE":
+                    self.races.append([int(w) for w in words[1:13]])
                 elif tag == "MEASURE":
                     self.measures[words[1]] = float(words[2])
                 elif tag == "MON":
@@ -144,6 +150,8 @@ class Checker:
         if res.config is not None and res.config != self.meta["cfg_values"]:
             self.fail(f"testbench built for {res.config}, case wants {self.meta['cfg_values']}")
         self.check_registers()
+        self.check_tries()
+        self.check_races()
         self.check_jobs()
         self.check_measures()
         return not self.failures
@@ -162,6 +170,70 @@ class Checker:
             if (got[1] & mask) != (want["expect"] & mask):
                 self.fail(f"read {number} of {want['reg']}: expected {want['expect'] & mask:08x} "
                           f"(mask {mask:08x}), seen {got[1] & mask:08x}")
+
+    def check_tries(self):
+        """Completion write attempts of a job, counted by the port monitor."""
+        expected = self.meta.get("tries", [])
+        seen = self.results.tries
+        if len(seen) != len(expected) and self.results.ended:
+            self.fail(f"{len(seen)} write attempt counts logged, {len(expected)} expected")
+        for want, (tag, count) in zip(expected, seen):
+            if tag != want["tag"] or count != want["expect"]:
+                self.fail(f"job {want['job']} tag {want['tag']:08x}: {want['expect']} completion "
+                          f"write attempts expected, seen {count}")
+
+    def check_races(self):
+        """A doorbell and a CTRL write that disables the rings, placed around each other.
+
+        No descriptor read starts after the edge of the CTRL write response, and one that has
+        started is accepted. A doorbell answered after that edge therefore starts no read. With
+        the CTRL response after the doorbell response the specification gives no read latency,
+        so either outcome is allowed, but a read that happened must be accepted, and once
+        STATUS bits 9 and 10 are clear neither HEAD nor the reads may move again.
+        """
+        expected = self.meta.get("races", [])
+        seen = self.results.races
+        if len(seen) != len(expected) and self.results.ended:
+            self.fail(f"{len(seen)} race points logged, {len(expected)} expected")
+        left = []
+        late = []
+        taken = []
+        for want, line in zip(expected, seen):
+            (ring, delay, ctrl_first, tail_done, ctrl_done, head_before, head_settled, head_later,
+             reads_before, reads_settled, reads_later, read_cycle) = line
+            size = 1 << want["log2"]
+            name = (f"race job {want['job']} ring {ring} "
+                    f"{'CTRL' if ctrl_first else 'doorbell'} first, delay {delay}")
+            offset = ctrl_done - tail_done
+            moved = (head_settled - head_before) % size
+            reads = reads_settled - reads_before
+            if moved > 1:
+                self.fail(f"{name}: HEAD moved by {moved} for one entry")
+            if reads != moved:
+                self.fail(f"{name}: {reads} descriptor reads, HEAD moved by {moved}")
+            if head_later != head_settled or reads_later != reads_settled:
+                self.fail(f"{name}: HEAD {head_settled} to {head_later}, reads {reads_settled} to "
+                          f"{reads_later} after STATUS bits 9 and 10 were clear")
+            if offset < 0 and (moved or reads):
+                self.fail(f"{name}: CTRL answered {-offset} cycles before the doorbell, "
+                          f"yet the descriptor was read")
+            if not moved:
+                left.append(offset)
+            elif read_cycle > ctrl_done:
+                late.append((offset, read_cycle - ctrl_done))
+            else:
+                taken.append(offset)
+        # a sweep that never reaches one of the outcomes tests nothing
+        if expected and (not left or not (late or taken)):
+            self.fail(f"race sweep misses an outcome: not read at CTRL offsets {sorted(left)}, "
+                      f"read with the request after the CTRL response at {sorted(late)}, "
+                      f"read before it at {sorted(taken)}")
+        elif expected:
+            self.notes.append(f"RACE not read at CTRL offsets {sorted(set(left))}")
+            self.notes.append("RACE read request after the CTRL response at offsets "
+                              + " ".join(f"{o}(+{d})" for o, d in sorted(set(late))))
+            self.notes.append(f"RACE read request before the CTRL response at offsets "
+                              f"{sorted(set(taken))}")
 
     def check_jobs(self):
         by_tag = {}
