@@ -153,7 +153,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - With every completion write failing, the stopped completion ring kept its entry and the slots of finished jobs, so the reset procedure never reached idle.
      - high
      - A stopped completion ring takes BASE, SIZE, HEAD and TAIL writes, and the held entry goes to the new ring base plus TAIL x 32 once CTRL bit 2 is set again. The reset procedure says how to move the ring.
-     - held entry sent to a moved ring (``make test-host``), ``reset_procedure_failing_completion`` (``make test-top``), not yet written
+     - held entry sent to a moved ring (``make test-host``), ``reset_procedure_failing_completion`` (``make test-top``)
    * - H4
      - Commit was not defined, so the slot state and the outcome of an ABORT during a failing completion write were open.
      - medium
@@ -178,7 +178,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - A descriptor read decided in the cycle of the CTRL write that disables the ring reaches the AXI port after the write response.
      - low
      - The reset procedure says that no read starts after the edge of the write response, and that the request of one started before can follow it.
-     - no directed test
+     - ``descriptor_read_ctrl_race`` (``make test-top``), at the distances between the two write responses that the register port allows
    * - T1
      - The tie path budget counted 14.1 settled records per full request of 2 x 8 items. The expected count is 12.9, and with staging of 16 the root gave 1.03 to 1.24 records per cycle at 10 to 12-cycle round trips.
      - medium

@@ -153,6 +153,10 @@ Test plan
 
    * - ``reset_procedure_idle``
      - The reset procedure with the memory still running. After a job has completed, two jobs run and both descriptor rings are disabled, both jobs are aborted, their completions are awaited and STATUS is polled until the idle bit is set. The block is then reset alone. The memory must hold no transaction at that point. The registers must read their reset values, and a new job with gather must be exact.
+   * - ``reset_procedure_failing_completion``
+     - The reset procedure while every write to the completion ring fails, with SLVERR at the default build and DECERR at the small one. A short job and two long jobs run. The port monitor counts the write attempts of each entry. The short job's entry must be sent exactly 16 times before the ring stops, and then CTRL bit 2 must be clear, STATUS bit 8 and IRQ_STATUS bit 3 set, ``irq_o`` high, the idle bit clear and TAIL and PERF_JOBS at 0. The procedure then writes CTRL with bit 2 set and both descriptor rings disabled, which sends the held entry again with a fresh count of 16, and aborts the two long jobs. The ring must stop again after 32 attempts in all, the block must stay busy, and nothing may be written for the aborted jobs. The ring is moved to 16 entries at a new base with HEAD and TAIL at 13, and the four registers must read back. Once CTRL bit 2 is set again, the three completions must arrive at entries 13, 14 and 15 of the new ring with one attempt each, TAIL must wrap to 0 and the idle bit must be set. The block is then reset alone, and two more jobs, with the completion ring at a third base, must be exact.
+   * - ``descriptor_read_ctrl_race``
+     - A doorbell and a CTRL write that disables both descriptor rings, presented 0 to 24 cycles apart in either order. The host presents the second write before the first is answered, and records the clock edge of each write response. Each of 18 points publishes one small job on the high or the normal ring, waits until STATUS bits 9 and 10 are clear, and reads HEAD then and 64 cycles later. With the CTRL response before the doorbell response, the descriptor must not be read. With the CTRL response after it, the specification gives no read latency, so the read may or may not happen, but a read must be accepted. HEAD must move by at most one entry and by as many entries as the port monitor saw descriptor reads, and neither may change once the two bits are clear. The sweep must hold points of both outcomes. The rings are then enabled again, and every job must complete once and be exact. The register port answers two writes at least two cycles apart, so the two responses never land on neighbouring edges. At both builds the descriptor was not read at CTRL responses two and three cycles before the doorbell response and was read at every distance after it, and at two to four cycles after it the read request reached the AXI port one to three cycles after the CTRL response.
    * - ``random_amber``, ``random_basalt``, ``random_cobalt``
      - Random multi-job cases at the small configuration, described below.
    * - ``fetch_error_beside_three_pass``

@@ -102,7 +102,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
 - `abort_behind_end_marker` at the default build takes 2,511 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. A probe of each unit's quiet pulse showed the tree reporting the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` 2,451 and 2,483 cycles after, when the older job ahead of it finishes. By reading the RTL (not probed term by term), `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,653 cycles. With the earlier, slower run generation the aborted job's merge probably began only after the older job had drained, which would explain the 70 cycles; that was not traced.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
-- The completion ring's stop after 16 failed writes and its move to a new base are tested in `tb_rh_host` only. The top-level case of the reset procedure with every completion write failing (`reset_procedure_failing_completion`, review row H3) is not written, and review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) has no directed test.
+- Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure allows this, although its text names only a read started in the cycle before the response.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - The merge node meets 400 MHz before placement (+419.4 ps, `make syn-unit-synth-rh_mtree_node`) but is 95,488 cells with 12,162 flops at the default (183,401 before its staging shifts moved whole records), so the 31 nodes of the tree come to about 3.0 million cells. The two input windows hold about 63 % of a node's cells by a generic Yosys count. The engines of `rh_tiebreak`, with about 65 kbit of key store in flops, have no mapped figure yet.
 
