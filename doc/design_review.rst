@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, and a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in ``doc/verification.rst``. Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, and a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in ``doc/verification.rst``. Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -204,3 +204,28 @@ The plan was reviewed before design work by reviewers who had not written it and
      - low
      - Stated in the architecture. The staging takes no block past an end marker until the group closes.
      - back-to-back groups of different key lengths with the root stalled 70 % of the time (``make test-mtree``)
+   * - J1
+     - ``lanes`` 4, a run of 4,096 records, the front waiting for a credit with the run's last two beats in the input registers, and a kill of the slot at cycle t. At t + 1 the unit drops the group being assembled and queues a closing group, but the text drops neither queued beat, so they later send the run's last group and the run ends twice. The quiet waits only for the half fill, the drain and the run writer, so it can come at t + 2 with the beats still queued, and they can join the next job's first run in the reused slot.
+     - medium
+     - The text must say that, from the cycle in which the unit acts on a kill, beats of the slot leave the input registers and are dropped, and that beats and commands of a slot waiting in the unit hold its quiet. It should also say that the two input registers form one two-entry queue that a beat passes in one cycle.
+     - no directed test. Some kills of the sweeps in ``make test-rungen`` find beats of the killed run in the input registers, but at ``lanes`` 4 none finds its last beat there.
+   * - J2
+     - ``lanes`` 8, a job of 24 records with beats in consecutive cycles. A full group is sent at cycle c and the partial last group at c + 1. The same happens at any ``lanes`` when a job of at most ``lanes`` records follows another job's last group, and when a kill's closing group follows a group sent in the kill's own cycle. The text derives the spacing from the rate, and the second group would reach level 0 in the swap cycle of the first.
+     - medium
+     - The text must state that in the cycle after the front sends a group or a closing group it sends none and takes no key beat. A full group then takes three cycles at ``lanes`` 8 and five at ``lanes`` 4, still above the one record per cycle of the cut.
+     - short runs and odd counts at ``lanes`` 4 and 8, where the spacing cycle holds back a group, with the sort network's assertion against groups in consecutive cycles (``make test-rungen``)
+   * - J3
+     - The run writer presents a request for a slot at cycle t - 1, the write multiplexer does not take it, and the slot is killed at t. The text says that the writer starts no write burst of the slot at t, which withdraws a presented request before it is taken and breaks the handshake rule.
+     - low
+     - A request already presented stays up until it is taken, its burst is written in full and its response is taken before the quiet. Only bursts not yet presented are dropped.
+     - no directed test, the kill sweeps do not aim a kill at a refused request
+   * - J4
+     - The register account gives 15,930 bits for 45 cascade records and 33,630 bits for 95 drain records, 354 bits a record against the 353 stated for ``max_key`` 40. The run writer's budget row waits for a whole 1 KiB burst, but the account holds ten 16-byte granules in the writer, and the burst buffer is in neither the account nor the storage table.
+     - low
+     - Give the bits a record carries in the cascade and the drain, and list the writer's burst buffer in the storage table.
+     - no test, a text correction
+   * - J5
+     - Row G3 counts 15.5 KiB of RAM and about 8.1 KiB of registers beside the halves. With the stores of stages 0 to 3 in flops and the new account, about 8 KiB of RAM and 24.5 KiB of flops (about 17 KiB of record registers and 7.5 KiB of stores) sit beside the halves, so the figures of G3 no longer hold.
+     - low
+     - Restate G3 with the new figures. The flop count is then measured against the area of ``make syn-unit-synth-rh_rungen``.
+     - the area of ``make syn-unit-synth-rh_rungen`` when it has run on the changed design
