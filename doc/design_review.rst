@@ -137,8 +137,6 @@ The plan was reviewed before design work by reviewers who had not written it and
      - low
      - A group being assembled is dropped. A run that has sent a group but not its last is closed with one pad record marked as its end, and no closing group follows a run that has ended.
      - kills at every beat of a group, some in the beat that ends a run, each with another job behind (``make test-rungen``)
-     - Two block-merge stages ahead of the halves, so that only the last pass uses a half and filling overlaps it. The rate over one run and over four runs is in the README, and the one-record target is listed while it is missed.
-     - run generation rate (``make test-rungen``)
    * - H1
      - Software disables a ring and writes HEAD while a descriptor that has been read waits for acceptance. The job runs anyway, HEAD never passes it or skips the next entry, and ABORT and the reset procedure miss it.
      - high
