@@ -74,6 +74,7 @@ module rh_tiebreak
     return 0;
   endfunction
 
+  logic         [    Nodes-1:0]                                       node_live;
   logic         [    Nodes-1:0]                                       node_gnt;
   logic         [ NodeIdxW-1:0]                                       node_idx;
   logic                                                               node_any;
@@ -100,13 +101,22 @@ module rh_tiebreak
   logic         [RhEngines-1:0]                                       engine_busy;
   logic         [RhEngines-1:0][RhSlotW-1:0]                          engine_slot;
 
+  // a request of a slot being killed is never taken
+  // The kill is matched on every node before the arbiter, so no slot select of the granted node
+  // lies between valid and ready.
+  always_comb begin
+    for (int n = 0; n < Nodes; n++) begin
+      node_live[n] = tie_req_valid_i[n] && !(kill_valid_i && kill_slot_i == tie_req_hdr_i[n].slot);
+    end
+  end
+
   // node selection, higher levels first
   rh_tiebreak_arb #(
       .Nodes(Nodes)
   ) u_arb (
       .clk_i,
       .rst_ni,
-      .req_i  (tie_req_valid_i),
+      .req_i  (node_live),
       .take_i (accept),
       .gnt_o  (node_gnt),
       .idx_o  (node_idx),
@@ -130,9 +140,7 @@ module rh_tiebreak
     end
   end
 
-  // a request of a slot being killed is never taken
-  assign accept = node_any && context_free &&
-                  !(kill_valid_i && kill_slot_i == tie_req_hdr_i[node_idx].slot);
+  assign accept = node_any && context_free;
   assign tie_req_ready_o = accept ? node_gnt : '0;
 
   // request contexts
