@@ -279,7 +279,7 @@ A and B never hold records of the same run, so a cross pair that ties on all key
 Engines
 ^^^^^^^
 
-``rh_tiebreak`` has four engines. Each engine has one compare array and two request contexts, so it accepts a request while its other context is reading or comparing. At most one request is accepted per cycle, from the highest tree level that asks, round robin inside a level. It goes to a context of an idle engine if there is one, otherwise to any free context. An array finishes the context it is comparing before it starts the other one, with the context of the higher level first. A request of a slot killed in the same cycle is not accepted.
+``rh_tiebreak`` has four engines. Each engine has one compare array and two request contexts, so it accepts a request while its other context is reading or comparing. At most one request is accepted per cycle, from the highest tree level that asks, round robin inside a level. It goes to a context of an idle engine if there is one, otherwise to any free context. A request of a slot killed in the same cycle takes no part in the choice of the node and is not accepted. An array finishes the context it is comparing before it starts the other one, with the context of the higher level first.
 
 A context reads the rows that hold bytes 0 to ``key_len`` - 1 of each item (one or two rows per record). The 12 engine row ports (``RhEnginePorts`` = 3 per engine) are shared by all contexts. At the default a context has 12 pairs, one on each port. Items 2j and 2j + 1 of a context form a pair that always uses one port, the port (j + c x ``w``) mod 12 for context c, so every key byte has one source port and no crossbar is needed. When both items of a pair sit in the same row, one read serves both. Each port serves, every cycle, the pending read of the context whose node is at the highest level, and among equal nodes the lowest context number. Records start on 16-byte granules, so each port has two aligners that turn the arriving row by whole granules to the start of the pair's two records. Each item stores its key (5 words at ``max_key`` 40) in 16-byte chunks, and each chunk is written from the row that holds it. The store is not cleared between requests.
 
