@@ -3,34 +3,64 @@
 GATE_BUILD := $(BUILD)/gate
 GATE_NETLIST ?= $(BUILD)/syn/top_small/results/asap7/top_small/base/1_2_yosys.v
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_VENDOR_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_LIBERTY = $(foreach group,AO INVBUF OA SEQ SIMPLE, \
+  $(firstword $(wildcard $(GATE_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*)))
 GATE_MODELS := $(REPO)/syn/models/fakeregfile_128x64.sv
 GATE_CASE ?= odd_counts
+GATE_TIME := /usr/bin/time -v
+GATE_CELL_MODELS := $(PYTHON) $(REPO)/dv/gate/cell_models.py $(GATE_LIBERTY)
 
-.PHONY: gate gate-reset gate-top gate-inputs
+.PHONY: gate gate-reset gate-top gate-cells gate-inputs
 
-gate: gate-reset gate-top
+gate: gate-cells gate-reset gate-top
 
-# a check that cannot find its netlist or cell models fails
+# a check that cannot find its netlist, Liberty files or cell models fails
 gate-inputs:
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	@test $(words $(GATE_LIBERTY)) -eq 5 || { echo "FAIL gate: Liberty files missing"; exit 1; }
 	@test -n "$(wildcard $(GATE_CELL_DIR)/*RVT*.v)" || { echo "FAIL gate: no cell models"; exit 1; }
 
-# every flop starts at X in Icarus, and the control outputs must be known through reset
-gate-reset: gate-inputs
+# generated cell models against the vendor's, every combinational cell exhaustively
+gate-cells:
+	@test $(words $(GATE_LIBERTY)) -eq 5 || { echo "FAIL gate: Liberty files missing"; exit 1; }
 	@mkdir -p $(GATE_BUILD)
-	iverilog -g2012 -o $(GATE_BUILD)/reset.vvp -s tb_gate_reset $(REPO)/dv/gate/tb_gate_reset.sv \
-	  $(GATE_NETLIST) $(GATE_MODELS) $(GATE_CELLS) > $(GATE_BUILD)/reset.build.log 2>&1 \
+	$(PYTHON) $(REPO)/dv/gate/cell_check.py $(GATE_LIBERTY) --vendor $(GATE_VENDOR_CELLS) \
+	  --folder $(GATE_BUILD)/cells > $(GATE_BUILD)/cells.log 2>&1 || true
+	@grep -v "sorry:" $(GATE_BUILD)/cells.log | tail -5
+	@grep -q "^PASS cell_check" $(GATE_BUILD)/cells.log
+
+# The netlist is rewritten onto primitives generated from the Liberty views, because the
+# vendor models cost Icarus about 14 KB per cell instance and the netlist would not fit in
+# memory. Every flop starts at X and the control outputs must be known through reset.
+gate-reset: gate-inputs
+	@mkdir -p $(GATE_BUILD)/reset
+	$(GATE_CELL_MODELS) --primitives $(GATE_BUILD)/reset/primitives.v \
+	  --netlist $(GATE_NETLIST) --netlist-out $(GATE_BUILD)/reset/netlist.v
+	$(GATE_TIME) iverilog -g2012 -o $(GATE_BUILD)/reset/reset.vvp -s tb_gate_reset \
+	  $(REPO)/dv/gate/tb_gate_reset.sv $(GATE_BUILD)/reset/netlist.v $(GATE_MODELS) \
+	  $(GATE_BUILD)/reset/primitives.v > $(GATE_BUILD)/reset.build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/reset.build.log; exit 1; }
-	vvp -n $(GATE_BUILD)/reset.vvp > $(GATE_BUILD)/reset.log 2>&1; tail -5 $(GATE_BUILD)/reset.log
+	@grep -E "Maximum resident|Elapsed" $(GATE_BUILD)/reset.build.log
+	$(GATE_TIME) vvp -n $(GATE_BUILD)/reset/reset.vvp > $(GATE_BUILD)/reset.log 2>&1; \
+	  grep -v "^\s" $(GATE_BUILD)/reset.log | tail -5; \
+	  grep -E "Maximum resident|Elapsed" $(GATE_BUILD)/reset.log
 	@grep -q "^PASS tb_gate_reset" $(GATE_BUILD)/reset.log
 
-# one top-level case through the netlist, with rh_top replaced by its gate-level stand-in
+# One top-level case through the netlist, with rh_top replaced by its gate-level stand-in. The
+# cells are written inline as assignments and always blocks, which Verilator holds in about half
+# the memory of the module form. The timeline monitor is left out, because it binds to signals
+# inside rh_top, which the netlist does not keep.
+GATE_TB_SRC = $(filter-out dv/tb/rh_tb_timeline.sv,$(TB_SRC))
+
 gate-top: gate-inputs
 	@mkdir -p $(GATE_BUILD)/top
-	cd $(REPO) && $(VERILATOR) $(TB_FLAGS) -Wno-SPECIFYIGN $(call tb_defines,small) \
-	  rtl/common/rh_pkg.sv dv/gate/rh_top_gate.sv $(GATE_NETLIST) $(GATE_MODELS) $(GATE_CELLS) \
-	  $(TB_SRC) -Mdir $(GATE_BUILD)/top/obj -o ../Vtb_top > $(GATE_BUILD)/top.build.log 2>&1 \
+	$(GATE_CELL_MODELS) --inline --netlist $(GATE_NETLIST) --netlist-out $(GATE_BUILD)/top/netlist.v
+	cd $(REPO) && $(GATE_TIME) $(VERILATOR) $(TB_FLAGS) -j 1 --build-jobs 1 $(call tb_defines,small) \
+	  rtl/common/rh_pkg.sv dv/gate/rh_top_gate.sv $(GATE_BUILD)/top/netlist.v $(GATE_MODELS) \
+	  $(GATE_TB_SRC) -Mdir $(GATE_BUILD)/top/obj -o ../Vtb_top > $(GATE_BUILD)/top.build.log 2>&1 \
 	  || { tail -40 $(GATE_BUILD)/top.build.log; exit 1; }
+	@grep -E "Maximum resident|Elapsed" $(GATE_BUILD)/top.build.log
 	$(PYTHON) $(REPO)/dv/tests/rh_run.py --case $(GATE_CASE) --cfg small --build $(GATE_BUILD)/top \
 	  --jobs 1 --timeout 7200

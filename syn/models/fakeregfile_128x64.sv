@@ -11,17 +11,29 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] storage[128];
+  localparam int Words = 128;
 
+  logic [63:0] storage[Words];
+
+  // An unknown enable or address makes the words it could reach unknown, so that a four-state
+  // simulator never reads a known value that the macro would not hold.
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
+    if (wen_in === 1'b1 && !$isunknown(waddr_in)) begin
       storage[waddr_in] <= (storage[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end else if (wen_in !== 1'b0 && !$isunknown(waddr_in)) begin
+      storage[waddr_in] <= (storage[waddr_in] & ~wmask_in) | ({64{1'bx}} & wmask_in);
+    end else if (wen_in !== 1'b0) begin
+      for (int word = 0; word < Words; word++) begin
+        storage[word] <= (storage[word] & ~wmask_in) | ({64{1'bx}} & wmask_in);
+      end
     end
   end
 
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in === 1'b1 && !$isunknown(raddr_in)) begin
       rdata_out <= storage[raddr_in];
+    end else if (ren_in !== 1'b0) begin
+      rdata_out <= {64{1'bx}};
     end
   end
 
