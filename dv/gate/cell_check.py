@@ -89,18 +89,49 @@ def testbench(cells, seed):
     return '\n'.join(netlist) + '\n', '\n'.join(bench) + '\n'
 
 
-def run(folder, sources):
-    os.makedirs(folder, exist_ok=True)
-    subprocess.run(['iverilog', '-g2012', '-o', 'check.vvp', '-s', 'tb_cell_check'] + sources,
-                   cwd=folder, check=True)
-    subprocess.run(['vvp', '-n', 'check.vvp'], cwd=folder, check=True,
-                   stdout=subprocess.DEVNULL)
+def timed(command, folder, name, quiet=False):
+    """Run a tool under /usr/bin/time and return its peak resident memory in MB."""
+    memory = os.path.join(folder, f'{name}.memory')
+    subprocess.run(['/usr/bin/time', '-f', '%M', '-o', memory] + command, cwd=folder, check=True,
+                   stdout=subprocess.DEVNULL if quiet else None)
+    with open(memory) as text:
+        return int(text.read().split()[-1]) / 1024
+
+
+def read_trace(folder):
     trace = {}
     with open(os.path.join(folder, 'trace.txt')) as text:
         for line in text:
             index, step, inputs, outputs = line.split()
             trace[(int(index), int(step))] = (inputs, outputs)
     return trace
+
+
+def run(folder, sources, memory=None):
+    os.makedirs(folder, exist_ok=True)
+    build = timed(['iverilog', '-g2012', '-o', 'check.vvp', '-s', 'tb_cell_check'] + sources,
+                  folder, 'build')
+    simulation = timed(['vvp', '-n', 'check.vvp'], folder, 'run', quiet=True)
+    if memory is not None:
+        memory.append(f'iverilog {build:.0f} MB, vvp {simulation:.0f} MB')
+    return read_trace(folder)
+
+
+def run_verilator(folder, sources, memory, hier_config=None):
+    os.makedirs(folder, exist_ok=True)
+    if hier_config:
+        sources = ['--hierarchical', hier_config] + sources
+    front = timed(['verilator', '--cc', '--exe', '--main', '--timing', '--timescale', '1ns/1ps',
+                   '-Wno-fatal', '-Wno-lint', '-Wno-style', '-Wno-UNOPTFLAT', '--x-assign',
+                   'unique', '--x-initial', 'unique', '-CFLAGS', '-O0', '--top-module',
+                   'tb_cell_check', '-Mdir', 'obj', '-o', '../simulation'] + sources,
+                  folder, 'verilator', quiet=True)
+    build = timed(['make', '-C', 'obj', '-f', 'Vtb_cell_check.mk', '-j', '1'], folder, 'build',
+                  quiet=True)
+    simulation = timed(['./simulation'], folder, 'run', quiet=True)
+    memory.append(f'verilator {front:.0f} MB, C++ build at -j1 {build:.0f} MB, simulation '
+                  f'{simulation:.0f} MB')
+    return read_trace(folder)
 
 
 def expected_combinational(vendor, index, inputs_msb_first):
@@ -155,8 +186,8 @@ def compare(cells, vendor, model, form, with_unknowns):
 PORT = re.compile(r'^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\S+);')
 
 
-def netlist_bench(netlist, top, cycles, seed):
-    """Seeded random inputs on every cycle, with a reset at the start and one in the middle."""
+def netlist_bench(netlist, top, cycles):
+    """Random inputs on every cycle, with a reset at the start and one in the middle."""
     ports = []
     inside = False
     with open(netlist) as text:
@@ -172,8 +203,8 @@ def netlist_bench(netlist, top, cycles, seed):
                     ports.append((port.group(1), port.group(4), width))
     if not ports:
         raise ValueError(f'{netlist}: no ports of {top}')
-    bench = ['`timescale 1ns / 1ps', 'module tb_cell_check;', '  integer trace, cycle, seed;',
-             "  reg clk_i = 1'b0;", "  reg rst_ni = 1'b0;"]
+    bench = ['`timescale 1ns / 1ps', 'module tb_cell_check;', '  integer trace, cycle;',
+             "  reg [31:0] state = 32'h2545f491;", "  reg clk_i = 1'b0;", "  reg rst_ni = 1'b0;"]
     for direction, name, width in ports:
         if name in ('clk_i', 'rst_ni'):
             continue
@@ -181,18 +212,26 @@ def netlist_bench(netlist, top, cycles, seed):
         bench.append(f'  {kind} [{width - 1}:0] {name};')
     connections = ',\n'.join(f'      .{name}({name})' for _direction, name, _width in ports)
     bench += [f'  {top} u_netlist (', connections, '  );', '  always #1.25 clk_i = ~clk_i;']
+
+    # a xorshift generator, so that Icarus and Verilator see the same inputs
+    bench += ['  function automatic [31:0] shuffle(input [31:0] value);',
+              '    reg [31:0] next;', '    begin', '      next = value ^ (value << 13);',
+              '      next = next ^ (next >> 17);', '      shuffle = next ^ (next << 5);',
+              '    end', '  endfunction']
     outputs = [name for direction, name, _width in ports if direction == 'output']
     inputs = [(name, width) for direction, name, width in ports
               if direction == 'input' and name not in ('clk_i', 'rst_ni')]
-    bench += ['  initial begin', '    trace = $fopen("trace.txt", "w");', f'    seed = {seed};',
+    bench += ['  initial begin', '    trace = $fopen("trace.txt", "w");',
               f'    for (cycle = 0; cycle < {cycles}; cycle = cycle + 1) begin',
               '      @(negedge clk_i);',
               f'      $fdisplay(trace, "0 %0d - %b", cycle, {{{", ".join(outputs)}}});',
               f"      rst_ni = !(cycle < 4 || (cycle >= {cycles // 2} && cycle < {cycles // 2 + 3}));"]
     for name, width in inputs:
-        words = (width + 31) // 32
-        parts = ', '.join('$random(seed)' for _ in range(words))
-        bench.append(f'      {name} = {{{parts}}};')
+        for word in range((width + 31) // 32):
+            low = word * 32
+            high = min(width, low + 32) - 1
+            bench.append('      state = shuffle(state);')
+            bench.append(f'      {name}[{high}:{low}] = state[{high - low}:0];')
     bench += ['    end', '    $fclose(trace);', '    $finish;', '  end', 'endmodule']
     return '\n'.join(bench) + '\n'
 
@@ -203,7 +242,7 @@ def check_netlist(options, by_name):
     os.makedirs(folder, exist_ok=True)
     netlist = os.path.abspath(options.netlist)
     with open(os.path.join(folder, 'tb_cell_check.v'), 'w') as out:
-        out.write(netlist_bench(netlist, options.top, options.cycles, 12345))
+        out.write(netlist_bench(netlist, options.top, options.cycles))
     with open(os.path.join(folder, 'models.v'), 'w') as out:
         for cell in by_name.values():
             out.write(cell.module('') + '\n')
@@ -212,32 +251,45 @@ def check_netlist(options, by_name):
             for primitive in cell.primitives():
                 if primitive:
                     out.write(primitive + '\n')
-    cell_models.rewrite(netlist, os.path.join(folder, 'netlist_primitives.v'), by_name)
-    cell_models.rewrite(netlist, os.path.join(folder, 'netlist_inline.v'), by_name, inline=True)
+    count = cell_models.rewrite(netlist, os.path.join(folder, 'netlist_primitives.v'), by_name)
+    hier_config = os.path.join(folder, 'hier.vlt') if options.hier_cells else None
+    cell_models.rewrite(netlist, os.path.join(folder, 'netlist_inline.v'), by_name, inline=True,
+                        hier_config=hier_config, hier_cells=options.hier_cells, top=options.top)
     extra = [os.path.abspath(path) for path in options.models]
-    common = ['../tb_cell_check.v'] + extra
-    vendor = run(os.path.join(folder, 'vendor'), common + [netlist] +
-                 [os.path.abspath(path) for path in options.vendor])
+    bench = [os.path.join(folder, 'tb_cell_check.v')] + extra
+    memory = {form: [] for form in ('vendor models', 'primitive form', 'inline form',
+                                    'module form', 'inline form in Verilator')}
+    vendor = run(os.path.join(folder, 'vendor'), bench + [netlist] +
+                 [os.path.abspath(path) for path in options.vendor], memory['vendor models'])
     traces = {
         'primitive form': run(os.path.join(folder, 'primitives'),
-                              common + ['../netlist_primitives.v', '../primitives.v']),
-        'inline form': run(os.path.join(folder, 'inline'), common + ['../netlist_inline.v']),
-        'module form': run(os.path.join(folder, 'modules'), common + [netlist, '../models.v']),
+                              bench + ['../netlist_primitives.v', '../primitives.v'],
+                              memory['primitive form']),
+        'inline form': run(os.path.join(folder, 'inline'), bench + ['../netlist_inline.v'],
+                           memory['inline form']),
+        'module form': run(os.path.join(folder, 'modules'), bench + [netlist, '../models.v'],
+                           memory['module form']),
+        'inline form in Verilator': run_verilator(os.path.join(folder, 'verilator'),
+                                                  bench + ['../netlist_inline.v'],
+                                                  memory['inline form in Verilator'], hier_config),
     }
+    print(f'{options.top}: {count} cell instances, {options.cycles} cycles')
+    for form, figures in memory.items():
+        print(f'{form}: peak memory {", ".join(figures)}')
     status = 0
     for form, trace in traces.items():
         differing = []
         sharper = duller = compared = 0
         for key, (_inputs, reference) in sorted(vendor.items()):
-            outputs = trace[key][1] if key in trace else None
             cycle = key[1]
-            if outputs is None:
+            if key not in trace:
                 differing.append(f'{form}: cycle {cycle} missing')
                 continue
-            # the forms for two-state Verilator are compared once the first reset is over
+            # the two-state forms are compared once the first reset is over
             if form != 'primitive form' and cycle < 5:
                 continue
             compared += 1
+            outputs = trace[key][1]
             for got, ref in zip(outputs, reference):
                 if ref != 'x' and got != ref and (got != 'x' or form != 'primitive form'):
                     differing.append(f'{form}: cycle {cycle} differs')
@@ -265,6 +317,8 @@ def main():
     parser.add_argument('--top', help='top module of --netlist, with ports clk_i and rst_ni')
     parser.add_argument('--cycles', type=int, default=2000)
     parser.add_argument('--models', nargs='*', default=[], help='models of the macros')
+    parser.add_argument('--hier-cells', type=int, default=0,
+                        help='verilate the modules of at least this many cells on their own')
     options = parser.parse_args()
 
     liberty = {}

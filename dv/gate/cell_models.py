@@ -293,7 +293,7 @@ class Cell:
 
     # inline form, two-state, for Verilator
 
-    def statements(self, name, connections, indent):
+    def statements(self, name, connections, indent, tied):
         """Continuous assignments and always blocks that stand for one instance."""
         names = dict(connections)
         for pin in self.inputs:
@@ -307,7 +307,10 @@ class Cell:
             names[self.var] = state
             names[self.var_inverse] = '~' + state
             parts = self.parts
-            forcing = [part for part in ('clear', 'preset') if parts[part]]
+            # A clear or preset that a tie cell holds inactive is left out, because Verilator
+            # would otherwise see the state driven from two always blocks.
+            forcing = [part for part in ('clear', 'preset')
+                       if parts[part] and not self.held_off(parts[part], connections, tied)]
             events = [parts['clocked_on'].edge(names)] + [parts[part].edge(names) for part in forcing]
             lines.append(f'reg {state};')
             lines.append(f"always @({' or '.join(events)})")
@@ -333,6 +336,20 @@ class Cell:
             if connections.get(pin):
                 lines.append(f'assign {connections[pin]} = {self.functions[pin].verilog(names)};')
         return [indent + line + '\n' for line in lines]
+
+    @staticmethod
+    def held_off(function, connections, tied):
+        values = {}
+        for pin in function.names():
+            net = connections[pin].strip()
+            constant = re.fullmatch(r"1'[bh]([01])", net)
+            if constant:
+                values[pin] = int(constant.group(1))
+            elif net in tied:
+                values[pin] = tied[net]
+            else:
+                return False
+        return function.value(values) == 0
 
     # primitive form
 
@@ -439,19 +456,19 @@ def prime_cubes(table, count, value):
     return primes
 
 
-def rewrite(netlist, output, cells, inline=False):
-    """Replace every instance of a modelled cell by its primitives or by inline statements."""
-    count = 0
-    with open(netlist) as source, open(output, 'w') as out:
-        out.write('`timescale 1ns / 1ps\n')
+def instances(netlist, cells):
+    """Lines of a netlist, with every instance of a modelled cell read into its connections."""
+    module = None
+    with open(netlist) as source:
         lines = iter(source)
         for line in lines:
+            if line.startswith('module '):
+                module = line.split()[1].split('(')[0]
             instance = INSTANCE.match(line.rstrip('\n'))
             if not instance or instance.group(2) not in cells:
-                out.write(line)
+                yield module, line, None
                 continue
             indent, cell, name = instance.groups()
-            cell = cells[cell]
             connections = {}
             for body in lines:
                 if body.strip() == ');':
@@ -460,9 +477,110 @@ def rewrite(netlist, output, cells, inline=False):
                 if not connection:
                     raise ValueError(f'{netlist}: cannot read "{body.strip()}" in {name}')
                 connections[connection.group(1)] = connection.group(2).lstrip()
+            yield module, line, (indent, cells[cell], name, connections)
+
+
+def tied_nets(netlist, cells):
+    """Nets of each module that a tie cell or a constant holds, with their values."""
+    ties = {name: cell for name, cell in cells.items() if not cell.inputs and cell.outputs}
+    tied = {}
+    for module, _line, instance in instances(netlist, ties):
+        if instance:
+            _indent, cell, _name, connections = instance
+            for pin, net in connections.items():
+                tied.setdefault(module, {})[net.strip()] = cell.functions[pin].value({})
+    return tied
+
+
+def hierarchy(netlist, cells):
+    """Cell count of every module and the modules that it instantiates."""
+    own = {}
+    children = {}
+    module = None
+    for module, line, instance in instances(netlist, cells):
+        own.setdefault(module, 0)
+        if instance:
+            own[module] += 1
+            continue
+        other = INSTANCE.match(line.rstrip('\n'))
+        if other and module and not line.startswith('module '):
+            children.setdefault(module, []).append(other.group(2))
+    modules = set(own)
+    children = {name: [child for child in kids if child in modules]
+                for name, kids in children.items()}
+    return own, children
+
+
+def plain_name(name, taken):
+    """A simple identifier for an escaped module name."""
+    base = re.sub(r'\W', '_', name.lstrip('\\').strip()).strip('_') or 'module'
+    plain = base
+    while plain in taken:
+        plain += '_'
+    taken.add(plain)
+    return plain
+
+
+def hier_blocks(netlist, cells, threshold, top, renames):
+    """Modules of at least threshold cells below them, each verilated on its own."""
+    own, children = hierarchy(netlist, cells)
+    below = {}
+
+    def size(name):
+        if name not in below:
+            below[name] = own.get(name, 0) + sum(size(child) for child in children.get(name, []))
+        return below[name]
+
+    blocks = {name for name in own if name != top and name and size(name) >= threshold}
+    unit = {}
+
+    def alone(name):
+        if name not in unit:
+            unit[name] = own.get(name, 0) + sum(0 if child in blocks else alone(child)
+                                                for child in children.get(name, []))
+        return unit[name]
+
+    largest = max([top] + sorted(blocks), key=alone)
+    print(f'{len(blocks)} hierarchical blocks of at least {threshold} cells below {top} '
+          f'({size(top)} cells); the largest verilation is {renames.get(largest, largest)} '
+          f'with {alone(largest)} cells of its own')
+    return sorted(renames.get(name, name) for name in blocks)
+
+
+def rewrite(netlist, output, cells, inline=False, hier_config=None, hier_cells=0, top=None):
+    """Replace every instance of a modelled cell by its primitives or by inline statements."""
+    count = 0
+    tied = tied_nets(netlist, cells) if inline else {}
+
+    # Verilator configuration names a module by a plain identifier, so the inline form renames
+    # the escaped module names that hierarchical synthesis writes.
+    renames = {}
+    if inline:
+        taken = set()
+        with open(netlist) as source:
+            for line in source:
+                if line.startswith('module \\'):
+                    name = line[len('module '):].split(' ')[0] + ' '
+                    renames[name.strip()] = plain_name(name, taken)
+        if hier_config:
+            blocks = hier_blocks(netlist, cells, hier_cells, top, renames)
+            with open(hier_config, 'w') as out:
+                out.write('`verilator_config\n')
+                for name in blocks:
+                    out.write(f'hier_block -module "{name}"\n')
+
+    with open(output, 'w') as out:
+        out.write('`timescale 1ns / 1ps\n')
+        for module, line, instance in instances(netlist, cells):
+            if not instance:
+                if renames:
+                    line = rename_line(line, renames)
+                out.write(line)
+                continue
+            indent, cell, name, connections = instance
             count += 1
             if inline:
-                out.writelines(cell.statements(name, connections, indent))
+                out.writelines(cell.statements(name, connections, indent, tied.get(module, {})))
                 continue
             for pin, primitive in cell.primitive_names().items():
                 target = connections.get(pin, '')
@@ -478,6 +596,19 @@ def rewrite(netlist, output, cells, inline=False):
     return count
 
 
+def rename_line(line, renames):
+    if line.startswith('module \\'):
+        name = line[len('module '):].split(' ')[0]
+        if name in renames:
+            return 'module ' + renames[name] + line[len('module ') + len(name):]
+        return line
+    instance = INSTANCE.match(line.rstrip('\n'))
+    if instance and instance.group(2) in renames:
+        indent, kind, name = instance.groups()
+        return f'{indent}{renames[kind]} {name} (\n'
+    return line
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -489,6 +620,10 @@ def main():
     parser.add_argument('--netlist-out', help='rewritten netlist')
     parser.add_argument('--inline', action='store_true',
                         help='rewrite onto continuous assignments and always blocks instead')
+    parser.add_argument('--hier-config', help='Verilator configuration of hierarchical blocks')
+    parser.add_argument('--hier-cells', type=int, default=100000,
+                        help='smallest hierarchical block, in cells below it')
+    parser.add_argument('--top', help='top module of the netlist')
     options = parser.parse_args()
 
     liberty = {}
@@ -518,7 +653,8 @@ def main():
                     if primitive:
                         out.write(primitive + '\n')
     if options.netlist:
-        count = rewrite(options.netlist, options.netlist_out, cells, options.inline)
+        count = rewrite(options.netlist, options.netlist_out, cells, options.inline,
+                        options.hier_config, options.hier_cells, options.top)
         form = 'inline' if options.inline else 'on primitives'
         print(f'{options.netlist_out}: {count} cell instances {form}')
     return 0
