@@ -34,6 +34,8 @@ gate-cells:
 # a unit netlist of syn-unit-synth-<unit> on the vendor models against the primitive, inline and
 # module forms, cycle by cycle under random inputs, with the peak memory of every build
 GATE_UNIT ?= rh_check
+# with a value, Verilator takes the modules of at least this many cells as hierarchical blocks
+GATE_UNIT_HIER_CELLS ?=
 GATE_UNIT_NETLIST = $(SYN_BUILD)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/1_2_yosys.v
 
 gate-unit:
@@ -42,6 +44,7 @@ gate-unit:
 	@mkdir -p $(GATE_BUILD)
 	$(PYTHON) $(REPO)/dv/gate/cell_check.py $(GATE_LIBERTY) --vendor $(GATE_VENDOR_CELLS) \
 	  --models $(GATE_MODELS) --netlist $(GATE_UNIT_NETLIST) --top $(GATE_UNIT) \
+	  $(if $(GATE_UNIT_HIER_CELLS),--hier-cells $(GATE_UNIT_HIER_CELLS)) \
 	  --folder $(GATE_BUILD)/unit-$(GATE_UNIT) > $(GATE_BUILD)/unit-$(GATE_UNIT).log 2>&1 || true
 	@grep -v -e "sorry:" -e "^%Warning" -e "^ " $(GATE_BUILD)/unit-$(GATE_UNIT).log | tail -12
 	@grep -q "^PASS netlist_check" $(GATE_BUILD)/unit-$(GATE_UNIT).log
