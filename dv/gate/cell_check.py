@@ -117,10 +117,8 @@ def run(folder, sources, memory=None):
     return read_trace(folder)
 
 
-def run_verilator(folder, sources, memory, hier_config=None):
+def run_verilator(folder, sources, memory):
     os.makedirs(folder, exist_ok=True)
-    if hier_config:
-        sources = ['--hierarchical', hier_config] + sources
     front = timed(['verilator', '--cc', '--exe', '--main', '--timing', '--timescale', '1ns/1ps',
                    '-Wno-fatal', '-Wno-lint', '-Wno-style', '-Wno-UNOPTFLAT', '--x-assign',
                    'unique', '--x-initial', 'unique', '-CFLAGS', '-O0', '--top-module',
@@ -252,9 +250,7 @@ def check_netlist(options, by_name):
                 if primitive:
                     out.write(primitive + '\n')
     count = cell_models.rewrite(netlist, os.path.join(folder, 'netlist_primitives.v'), by_name)
-    hier_config = os.path.join(folder, 'hier.vlt') if options.hier_cells else None
-    cell_models.rewrite(netlist, os.path.join(folder, 'netlist_inline.v'), by_name, inline=True,
-                        hier_config=hier_config, hier_cells=options.hier_cells, top=options.top)
+    cell_models.rewrite(netlist, os.path.join(folder, 'netlist_inline.v'), by_name, inline=True)
     extra = [os.path.abspath(path) for path in options.models]
     bench = [os.path.join(folder, 'tb_cell_check.v')] + extra
     memory = {form: [] for form in ('vendor models', 'primitive form', 'inline form',
@@ -271,7 +267,7 @@ def check_netlist(options, by_name):
                            memory['module form']),
         'inline form in Verilator': run_verilator(os.path.join(folder, 'verilator'),
                                                   bench + ['../netlist_inline.v'],
-                                                  memory['inline form in Verilator'], hier_config),
+                                                  memory['inline form in Verilator']),
     }
     print(f'{options.top}: {count} cell instances, {options.cycles} cycles')
     for form, figures in memory.items():
@@ -317,8 +313,6 @@ def main():
     parser.add_argument('--top', help='top module of --netlist, with ports clk_i and rst_ni')
     parser.add_argument('--cycles', type=int, default=2000)
     parser.add_argument('--models', nargs='*', default=[], help='models of the macros')
-    parser.add_argument('--hier-cells', type=int, default=0,
-                        help='verilate the modules of at least this many cells on their own')
     options = parser.parse_args()
 
     liberty = {}

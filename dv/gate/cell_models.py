@@ -492,89 +492,15 @@ def tied_nets(netlist, cells):
     return tied
 
 
-def hierarchy(netlist, cells):
-    """Cell count of every module and the modules that it instantiates."""
-    own = {}
-    children = {}
-    module = None
-    for module, line, instance in instances(netlist, cells):
-        own.setdefault(module, 0)
-        if instance:
-            own[module] += 1
-            continue
-        other = INSTANCE.match(line.rstrip('\n'))
-        if other and module and not line.startswith('module '):
-            children.setdefault(module, []).append(other.group(2))
-    modules = set(own)
-    children = {name: [child for child in kids if child in modules]
-                for name, kids in children.items()}
-    return own, children
-
-
-def plain_name(name, taken):
-    """A simple identifier for an escaped module name."""
-    base = re.sub(r'\W', '_', name.lstrip('\\').strip()).strip('_') or 'module'
-    plain = base
-    while plain in taken:
-        plain += '_'
-    taken.add(plain)
-    return plain
-
-
-def hier_blocks(netlist, cells, threshold, top, renames):
-    """Modules of at least threshold cells below them, each verilated on its own."""
-    own, children = hierarchy(netlist, cells)
-    below = {}
-
-    def size(name):
-        if name not in below:
-            below[name] = own.get(name, 0) + sum(size(child) for child in children.get(name, []))
-        return below[name]
-
-    blocks = {name for name in own if name != top and name and size(name) >= threshold}
-    unit = {}
-
-    def alone(name):
-        if name not in unit:
-            unit[name] = own.get(name, 0) + sum(0 if child in blocks else alone(child)
-                                                for child in children.get(name, []))
-        return unit[name]
-
-    largest = max([top] + sorted(blocks), key=alone)
-    print(f'{len(blocks)} hierarchical blocks of at least {threshold} cells below {top} '
-          f'({size(top)} cells); the largest verilation is {renames.get(largest, largest)} '
-          f'with {alone(largest)} cells of its own')
-    return sorted(renames.get(name, name) for name in blocks)
-
-
-def rewrite(netlist, output, cells, inline=False, hier_config=None, hier_cells=0, top=None):
+def rewrite(netlist, output, cells, inline=False):
     """Replace every instance of a modelled cell by its primitives or by inline statements."""
     count = 0
     tied = tied_nets(netlist, cells) if inline else {}
-
-    # Verilator configuration names a module by a plain identifier, so the inline form renames
-    # the escaped module names that hierarchical synthesis writes.
-    renames = {}
-    if inline:
-        taken = set()
-        with open(netlist) as source:
-            for line in source:
-                if line.startswith('module \\'):
-                    name = line[len('module '):].split(' ')[0] + ' '
-                    renames[name.strip()] = plain_name(name, taken)
-        if hier_config:
-            blocks = hier_blocks(netlist, cells, hier_cells, top, renames)
-            with open(hier_config, 'w') as out:
-                out.write('`verilator_config\n')
-                for name in blocks:
-                    out.write(f'hier_block -module "{name}"\n')
 
     with open(output, 'w') as out:
         out.write('`timescale 1ns / 1ps\n')
         for module, line, instance in instances(netlist, cells):
             if not instance:
-                if renames:
-                    line = rename_line(line, renames)
                 out.write(line)
                 continue
             indent, cell, name, connections = instance
@@ -596,19 +522,6 @@ def rewrite(netlist, output, cells, inline=False, hier_config=None, hier_cells=0
     return count
 
 
-def rename_line(line, renames):
-    if line.startswith('module \\'):
-        name = line[len('module '):].split(' ')[0]
-        if name in renames:
-            return 'module ' + renames[name] + line[len('module ') + len(name):]
-        return line
-    instance = INSTANCE.match(line.rstrip('\n'))
-    if instance and instance.group(2) in renames:
-        indent, kind, name = instance.groups()
-        return f'{indent}{renames[kind]} {name} (\n'
-    return line
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -620,10 +533,6 @@ def main():
     parser.add_argument('--netlist-out', help='rewritten netlist')
     parser.add_argument('--inline', action='store_true',
                         help='rewrite onto continuous assignments and always blocks instead')
-    parser.add_argument('--hier-config', help='Verilator configuration of hierarchical blocks')
-    parser.add_argument('--hier-cells', type=int, default=100000,
-                        help='smallest hierarchical block, in cells below it')
-    parser.add_argument('--top', help='top module of the netlist')
     options = parser.parse_args()
 
     liberty = {}
@@ -653,8 +562,7 @@ def main():
                     if primitive:
                         out.write(primitive + '\n')
     if options.netlist:
-        count = rewrite(options.netlist, options.netlist_out, cells, options.inline,
-                        options.hier_config, options.hier_cells, options.top)
+        count = rewrite(options.netlist, options.netlist_out, cells, options.inline)
         form = 'inline' if options.inline else 'on primitives'
         print(f'{options.netlist_out}: {count} cell instances {form}')
     return 0

@@ -34,8 +34,6 @@ gate-cells:
 # a unit netlist of syn-unit-synth-<unit> on the vendor models against the primitive, inline and
 # module forms, cycle by cycle under random inputs, with the peak memory of every build
 GATE_UNIT ?= rh_check
-# with a value, Verilator takes the modules of at least this many cells as hierarchical blocks
-GATE_UNIT_HIER_CELLS ?=
 GATE_UNIT_NETLIST = $(SYN_BUILD)/$(GATE_UNIT)/results/asap7/$(GATE_UNIT)/base/1_2_yosys.v
 
 gate-unit:
@@ -44,7 +42,6 @@ gate-unit:
 	@mkdir -p $(GATE_BUILD)
 	$(PYTHON) $(REPO)/dv/gate/cell_check.py $(GATE_LIBERTY) --vendor $(GATE_VENDOR_CELLS) \
 	  --models $(GATE_MODELS) --netlist $(GATE_UNIT_NETLIST) --top $(GATE_UNIT) \
-	  $(if $(GATE_UNIT_HIER_CELLS),--hier-cells $(GATE_UNIT_HIER_CELLS)) \
 	  --folder $(GATE_BUILD)/unit-$(GATE_UNIT) > $(GATE_BUILD)/unit-$(GATE_UNIT).log 2>&1 || true
 	@grep -v -e "sorry:" -e "^%Warning" -e "^ " $(GATE_BUILD)/unit-$(GATE_UNIT).log | tail -12
 	@grep -q "^PASS netlist_check" $(GATE_BUILD)/unit-$(GATE_UNIT).log
@@ -71,19 +68,11 @@ gate-reset: gate-inputs
 # the memory of the module form. The timeline monitor is left out, because it binds to signals
 # inside rh_top, which the netlist does not keep.
 GATE_TB_SRC = $(filter-out dv/tb/rh_tb_timeline.sv,$(TB_SRC))
-# Modules with at least this many cells below them are verilated one at a time as hierarchical
-# blocks, because Verilator needs about 8 KB per cell and the flat netlist would not fit. An
-# empty value verilates the netlist flat.
-GATE_HIER_CELLS ?= 100000
-GATE_HIER = $(if $(GATE_HIER_CELLS),--hier-config $(GATE_BUILD)/top/hier.vlt \
-  --hier-cells $(GATE_HIER_CELLS))
 
 gate-top: gate-inputs
 	@mkdir -p $(GATE_BUILD)/top
-	$(GATE_CELL_MODELS) --inline --netlist $(GATE_NETLIST) --netlist-out $(GATE_BUILD)/top/netlist.v \
-	  --top rh_top_flat $(GATE_HIER)
+	$(GATE_CELL_MODELS) --inline --netlist $(GATE_NETLIST) --netlist-out $(GATE_BUILD)/top/netlist.v
 	cd $(REPO) && $(GATE_TIME) $(VERILATOR) $(TB_FLAGS) -j 1 --build-jobs 1 $(call tb_defines,small) \
-	  $(if $(GATE_HIER_CELLS),--hierarchical $(GATE_BUILD)/top/hier.vlt) \
 	  rtl/common/rh_pkg.sv dv/gate/rh_top_gate.sv $(GATE_BUILD)/top/netlist.v $(GATE_MODELS) \
 	  $(GATE_TB_SRC) -Mdir $(GATE_BUILD)/top/obj -o ../Vtb_top > $(GATE_BUILD)/top.build.log 2>&1 \
 	  || { tail -40 $(GATE_BUILD)/top.build.log; exit 1; }
