@@ -12,6 +12,7 @@ ATTRIBUTE = re.compile(r'^\s*(\w+)\s*:\s*"?([^";]*)"?\s*;')
 TOKEN = re.compile(r'\s*(!|\*|\+|\^|\(|\)|\'|[A-Za-z_][A-Za-z0-9_]*|[01])')
 INSTANCE = re.compile(r'^(\s*)(\S+)\s+(\\\S+ |\S+)\s*\($')
 CONNECTION = re.compile(r'^\s*\.(\w+)\((.*)\),?$')
+ATTRIBUTES = re.compile(r'^\s*\(\*.*\*\)\s*$')
 
 # flop outputs change this long after the clock edge, so that a clock reaching two flops through
 # a different number of zero-delay cells cannot race the data between them
@@ -501,7 +502,9 @@ def rewrite(netlist, output, cells, inline=False):
         out.write('`timescale 1ns / 1ps\n')
         for module, line, instance in instances(netlist, cells):
             if not instance:
-                out.write(line)
+                # source attributes cost Icarus about a tenth of its memory and are of no use here
+                if not ATTRIBUTES.match(line):
+                    out.write(line)
                 continue
             indent, cell, name, connections = instance
             count += 1
