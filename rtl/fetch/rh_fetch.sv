@@ -59,7 +59,8 @@ module rh_fetch
   localparam int unsigned Groups = 4;
   localparam int unsigned GroupW = 2;
   localparam int unsigned InflightW = $clog2(RhRdBursts + 1);
-  localparam int unsigned SchedLatency = 1 + (LeafW + 1) / 2;
+  // scheduler registers, then one cycle for the leaf to apply an issue
+  localparam int unsigned SchedLatency = 2 + (LeafW + 1) / 2;
   localparam int unsigned CoolW = $clog2(SchedLatency + 1);
   localparam int unsigned UnitFetch = 3;
 
@@ -235,60 +236,43 @@ module rh_fetch
   end
 
   // leaves
-  logic       [   FanIn-1:0]                              leaf_elig;
-  logic       [   FanIn-1:0]                              leaf_urgent;
-  logic       [   FanIn-1:0]                              leaf_starved;
-  logic       [   FanIn-1:0][RhPrefixW-1:0]               leaf_key;
-  logic       [   FanIn-1:0][   BurstW-1:0]               leaf_burst_beats;
-  logic       [   FanIn-1:0][BeatAddrW-1:0]               leaf_burst_addr;
-  logic       [   FanIn-1:0][  RhSlotW-1:0]               leaf_burst_slot;
-  logic       [   FanIn-1:0][   GroupW-1:0]               leaf_burst_group;
-  logic       [   FanIn-1:0]                              leaf_issue;
-  logic       [   FanIn-1:0]                              leaf_done_valid;
-  logic       [   FanIn-1:0][   GroupW-1:0]               leaf_done_group;
-  rx_state_t  [   FanIn-1:0]                              leaf_rx_state;
-  logic       [   FanIn-1:0][   GroupW-1:0]               leaf_rx_group;
-  logic       [   FanIn-1:0]                              leaf_beat;
-  logic       [   FanIn-1:0][   NPorts-1:0]               leaf_gnt;
-  logic       [   FanIn-1:0][          1:0][BeatBits-1:0] leaf_row_data;
-  logic       [   FanIn-1:0][  RhSlots-1:0]               leaf_holds;
+  logic       [FanIn-1:0]                              leaf_elig;
+  logic       [FanIn-1:0]                              leaf_offer;
+  logic       [FanIn-1:0]                              leaf_urgent;
+  logic       [FanIn-1:0]                              leaf_starved;
+  logic       [FanIn-1:0][RhPrefixW-1:0]               leaf_key;
+  logic       [FanIn-1:0][   BurstW-1:0]               leaf_burst_beats;
+  logic       [FanIn-1:0][BeatAddrW-1:0]               leaf_burst_addr;
+  logic       [FanIn-1:0][  RhSlotW-1:0]               leaf_burst_slot;
+  logic       [FanIn-1:0][   GroupW-1:0]               leaf_burst_group;
+  logic       [FanIn-1:0]                              leaf_issue;
+  logic       [FanIn-1:0]                              leaf_done_valid;
+  logic       [FanIn-1:0][   GroupW-1:0]               leaf_done_group;
+  logic       [FanIn-1:0][   GroupW-1:0]               leaf_rx_group;
+  logic       [FanIn-1:0][   NPorts-1:0]               leaf_gnt;
+  logic       [FanIn-1:0][          1:0][BeatBits-1:0] leaf_row_data;
+  logic       [FanIn-1:0][  RhSlots-1:0]               leaf_holds;
 
-  // read data, registered once before the decode
-  logic                                                   r_valid_q;
-  rh_rd_rsp_t                                             r_rsp_q;
-  logic       [BeatBits-1:0]                              r_data_q;
-  logic       [   LeafW-1:0]                              r_leaf;
-  rx_update_t                                             r_update;
+  // read response for the group counts, while every leaf registers its own beats
+  logic                                                r_valid_q;
+  rh_rd_rsp_t                                          r_rsp_q;
+  logic       [LeafW-1:0]                              r_leaf;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
       r_rsp_q   <= '0;
-      r_data_q  <= '0;
     end else begin
       r_valid_q <= rd_rsp_valid_i;
       if (rd_rsp_valid_i) begin
-        r_rsp_q  <= rd_rsp_i;
-        r_data_q <= rd_data_i;
+        r_rsp_q <= rd_rsp_i;
       end
     end
   end
 
   assign r_leaf = r_rsp_q.tag[LeafW-1:0];
 
-  rh_fetch_decode #(
-      .Cfg        (Cfg),
-      .rx_state_t (rx_state_t),
-      .rx_update_t(rx_update_t)
-  ) u_decode (
-      .beat_i  (r_data_q),
-      .state_i (leaf_rx_state[r_leaf]),
-      .update_o(r_update)
-  );
-
   for (genvar i = 0; i < FanIn; i++) begin : gen_leaf
-    assign leaf_beat[i] = r_valid_q && r_leaf == LeafW'(i);
-
     rh_fetch_leaf #(
         .Cfg        (Cfg),
         .NPorts     (NPorts),
@@ -305,8 +289,9 @@ module rh_fetch
         .desc_valid_i    (disp_state_q == DispEmit && !disp_killed && disp_leaf_q == LeafW'(i)),
         .desc_ready_o    (desc_ready[i]),
         .desc_i          (disp_desc),
-        .killed_i        (killed),
+        .killing_i       (killing),
         .elig_o          (leaf_elig[i]),
+        .offer_o         (leaf_offer[i]),
         .urgent_o        (leaf_urgent[i]),
         .starved_o       (leaf_starved[i]),
         .key_o           (leaf_key[i]),
@@ -317,12 +302,10 @@ module rh_fetch
         .issue_i         (leaf_issue[i]),
         .run_done_valid_o(leaf_done_valid[i]),
         .run_done_group_o(leaf_done_group[i]),
-        .rx_state_o      (leaf_rx_state[i]),
         .rx_group_o      (leaf_rx_group[i]),
-        .beat_valid_i    (leaf_beat[i]),
-        .beat_last_i     (r_rsp_q.last),
-        .beat_data_i     (r_data_q),
-        .update_i        (r_update),
+        .rsp_valid_i     (rd_rsp_valid_i && rd_rsp_i.tag[LeafW-1:0] == LeafW'(i)),
+        .rsp_last_i      (rd_rsp_i.last),
+        .rsp_data_i      (rd_data_i),
         .row_req_valid_i (row_req_valid_i),
         .row_req_i       (row_req_i),
         .row_gnt_o       (leaf_gnt[i]),
@@ -341,6 +324,12 @@ module rh_fetch
   // refill scheduler
   logic                        pick_valid;
   logic        [    LeafW-1:0] pick_idx;
+  logic        [    FanIn-1:0] pick_onehot;
+  logic                        pick_offer;
+  logic        [   BurstW-1:0] pick_beats;
+  logic        [BeatAddrW-1:0] pick_addr;
+  logic        [  RhSlotW-1:0] pick_slot;
+  logic        [   GroupW-1:0] pick_group;
   logic                        issue;
   logic        [    CoolW-1:0] cool_q;
   logic        [InflightW-1:0] inflight_q;
@@ -363,15 +352,31 @@ module rh_fetch
       .pick_idx_o  (pick_idx)
   );
 
+  // the picked leaf's offer, selected one-hot to keep the pick's fan-out low
+  always_comb begin
+    pick_onehot = '0;
+    pick_onehot[pick_idx] = 1'b1;
+    pick_offer = 1'b0;
+    pick_beats = '0;
+    pick_addr = '0;
+    pick_slot = '0;
+    pick_group = '0;
+    for (int unsigned i = 0; i < FanIn; i++) begin
+      if (pick_onehot[i]) begin
+        pick_offer = pick_offer | leaf_offer[i];
+        pick_beats = pick_beats | leaf_burst_beats[i];
+        pick_addr  = pick_addr | leaf_burst_addr[i];
+        pick_slot  = pick_slot | leaf_burst_slot[i];
+        pick_group = pick_group | leaf_burst_group[i];
+      end
+    end
+  end
+
   // picks made before the last issue took effect are ignored, so every pick is exact
-  assign issue  = pick_valid && cool_q == '0 && leaf_elig[pick_idx]
+  assign issue  = pick_valid && cool_q == '0 && pick_offer
                   && inflight_q != InflightW'(RhRdBursts) && (!ar_valid_q || rd_req_ready_i);
   assign r_last = r_valid_q && r_rsp_q.last;
-
-  always_comb begin
-    leaf_issue = '0;
-    leaf_issue[pick_idx] = issue;
-  end
+  assign leaf_issue = issue ? pick_onehot : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -388,9 +393,9 @@ module rh_fetch
       inflight_q <= inflight_q + InflightW'(issue) - InflightW'(r_last);
       if (issue) begin
         ar_valid_q <= 1'b1;
-        ar_q.slot  <= leaf_burst_slot[pick_idx];
-        ar_q.addr  <= {leaf_burst_addr[pick_idx], BeatLog2'(0)};
-        ar_q.len   <= 8'(leaf_burst_beats[pick_idx] - 1'b1);
+        ar_q.slot  <= pick_slot;
+        ar_q.addr  <= {pick_addr, BeatLog2'(0)};
+        ar_q.len   <= 8'(pick_beats - 1'b1);
         ar_q.tag   <= RhTagW'(pick_idx);
       end else if (rd_req_ready_i) begin
         ar_valid_q <= 1'b0;
@@ -407,7 +412,7 @@ module rh_fetch
   logic              head_report;
   logic              head_retire;
 
-  assign issue_group = leaf_burst_group[pick_idx];
+  assign issue_group = pick_group;
   assign last_group = leaf_rx_group[r_leaf];
   assign head_report = head_valid && !head_entry.killed && head_entry.done == '1
                        && head_entry.bursts == '0;

@@ -20,10 +20,12 @@ module rh_fetch_leaf
     output logic  desc_ready_o,
     input  desc_t desc_i,
 
-    input logic [RhSlots-1:0] killed_i,
+    // slots killed now or earlier, registered once in every leaf
+    input logic [RhSlots-1:0] killing_i,
 
     // refill requests
     output logic                                                elig_o,
+    output logic                                                offer_o,
     output logic                                                urgent_o,
     output logic                                                starved_o,
     output logic [                               RhPrefixW-1:0] key_o,
@@ -35,13 +37,11 @@ module rh_fetch_leaf
     output logic                                                run_done_valid_o,
     output logic [                                  GroupW-1:0] run_done_group_o,
 
-    // read data
-    output rx_state_t                      rx_state_o,
-    output logic       [       GroupW-1:0] rx_group_o,
-    input  logic                           beat_valid_i,
-    input  logic                           beat_last_i,
-    input  logic       [Cfg.lanes*128-1:0] beat_data_i,
-    input  rx_update_t                     update_i,
+    // read data, registered in every leaf
+    output logic [       GroupW-1:0] rx_group_o,
+    input  logic                     rsp_valid_i,
+    input  logic                     rsp_last_i,
+    input  logic [Cfg.lanes*128-1:0] rsp_data_i,
 
     // banked row port
     input  logic        [NPorts-1:0]                    row_req_valid_i,
@@ -70,7 +70,6 @@ module rh_fetch_leaf
   localparam int unsigned Rows = rh_buf_rows(Cfg);
   localparam int unsigned RowIdxW = $clog2(Rows);
   localparam int unsigned RowPtrW = RowIdxW + 1;
-  localparam int unsigned SubRows = Rows / 2;
   localparam int unsigned RqRows = Rows + RunDepth;
   localparam int unsigned RqIdxW = $clog2(RqRows);
   localparam int unsigned RqPtrW = RqIdxW + 1;
@@ -85,6 +84,7 @@ module rh_fetch_leaf
   localparam int unsigned StageDepth = 4;
   localparam int unsigned StageCountW = $clog2(StageDepth + 1);
   localparam int unsigned SlotCountW = $clog2(StageDepth + 2);
+  localparam int unsigned RemLowW = $clog2(Lanes + 1);
 
   typedef struct packed {
     logic [RhSlotW-1:0]   slot;
@@ -115,6 +115,34 @@ module rh_fetch_leaf
     return ptr + 1'b1;
   endfunction
 
+  function automatic logic [3:0] rem_clip(logic [RhCountW-1:0] count);
+    return count > RhCountW'(Lanes) ? 4'(Lanes + 1) : 4'(count);
+  endfunction
+
+  // kill flags and read beats are registered in every leaf, so that no flop drives all leaves
+  logic [ RhSlots-1:0] killed_q;
+  logic                beat_valid_q;
+  logic                beat_last_q;
+  logic [BeatBits-1:0] beat_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      killed_q     <= '0;
+      beat_valid_q <= 1'b0;
+      beat_last_q  <= 1'b0;
+    end else begin
+      killed_q     <= killing_i;
+      beat_valid_q <= rsp_valid_i;
+      beat_last_q  <= rsp_last_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_i) begin
+      beat_data_q <= rsp_data_i;
+    end
+  end
+
   // descriptor queue, two entries
   desc_t [1:0] dq_q;
   logic  [1:0] dq_valid_q;
@@ -129,8 +157,8 @@ module rh_fetch_leaf
   always_comb begin
     logic [1:0] keep;
     logic [1:0] fill;
-    keep[0]       = dq_valid_q[0] && !killed_i[dq_q[0].slot] && !start_run;
-    keep[1]       = dq_valid_q[1] && !killed_i[dq_q[1].slot];
+    keep[0]       = dq_valid_q[0] && !killed_q[dq_q[0].slot] && !start_run;
+    keep[1]       = dq_valid_q[1] && !killed_q[dq_q[1].slot];
     dq_next       = dq_q;
     dq_next_valid = '0;
     fill          = '0;
@@ -182,6 +210,10 @@ module rh_fetch_leaf
   logic                 iss_killed;
   logic                 iss_stop;
   logic                 iss_finish;
+  logic                 elig;
+  logic                 offer_q;
+  logic [   BurstW-1:0] offer_beats_q;
+  logic                 issue_q;
 
   logic [  RowPtrW-1:0] used;
   logic [    RowPtrW:0] room;
@@ -194,9 +226,9 @@ module rh_fetch_leaf
   logic [  RhSlotW-1:0] flight_slot_q;
   logic                 slot_clear;
 
-  assign iss_killed = killed_i[ri_q[iss_entry_q].slot];
-  assign start_run  = !iss_active_q && dq_valid_q[0] && !killed_i[dq_q[0].slot] && !ri_full;
-  assign iss_stop   = iss_active_q && iss_killed;
+  assign iss_killed = killed_q[ri_q[iss_entry_q].slot];
+  assign start_run  = !iss_active_q && dq_valid_q[0] && !killed_q[dq_q[0].slot] && !ri_full;
+  assign iss_stop   = iss_active_q && iss_killed && !issue_q;
 
   always_comb begin
     used        = reserve_q - free_q;
@@ -207,13 +239,17 @@ module rh_fetch_leaf
     burst       = 32'(room) < 32'(full_burst) ? BurstW'(room) : full_burst;
   end
 
-  assign elig_o        = iss_active_q && !iss_killed && room != '0 && slot_clear
-                         && (32'(room) >= 32'(full_burst) || starved);
-  assign burst_beats_o = burst;
+  // rh_fetch issues the registered offer, and the leaf applies the issue in the next cycle with the
+  // offer held still. The cool-down in rh_fetch keeps the next issue away until the offer has seen it.
+  assign elig          = iss_active_q && !killing_i[ri_q[iss_entry_q].slot] && room != '0
+                         && slot_clear && (32'(room) >= 32'(full_burst) || starved);
+  assign elig_o = elig;
+  assign offer_o = offer_q;
+  assign burst_beats_o = offer_beats_q;
   assign burst_addr_o = iss_addr_q;
   assign burst_slot_o = ri_q[iss_entry_q].slot;
   assign burst_group_o = ri_q[iss_entry_q].group;
-  assign iss_finish = issue_i && iss_left_q == BeatsW'(burst);
+  assign iss_finish = issue_q && iss_left_q == BeatsW'(offer_beats_q);
 
   always_comb begin
     run_done_valid_o = 1'b0;
@@ -227,25 +263,28 @@ module rh_fetch_leaf
   end
 
   // receive side
-  logic [ RhCountW-1:0] rx_remaining_q;
-  logic                 rx_started_q;
-  logic [          1:0] rx_phase_q;
-  logic                 rx_pending_q;
-  logic [   RqPtrW-1:0] rx_pending_row_q;
-  logic [  RowPtrW-1:0] wr_row_q;
-  logic [ LaneLog2-1:0] rq_lane_q;
-  logic [   RqPtrW-1:0] rq_row_q;
-  logic [RhPrefixW-1:0] last_prefix_q;
-  logic                 got_any_q;
-  logic [InflightW-1:0] inflight_q;
+  logic      [ RhCountW-1:0]      rx_remaining_q;
+  logic                           rx_started_q;
+  logic      [          1:0]      rx_phase_q;
+  logic                           rx_pending_q;
+  logic      [   RqPtrW-1:0]      rx_pending_row_q;
+  logic      [  RowPtrW-1:0]      wr_row_q;
+  logic      [ LaneLog2-1:0]      rq_lane_q;
+  logic      [   RqPtrW-1:0]      rq_row_q;
+  logic      [RhPrefixW-1:0]      last_prefix_q;
+  logic                           got_any_q;
+  logic      [InflightW-1:0]      inflight_q;
 
-  logic                 rx_valid;
-  logic [  RunPtrW-1:0] rx_ptr;
-  logic [  RunIdxW-1:0] rx_entry;
-  logic [ RhCountW-1:0] rx_remaining;
-  logic                 rx_killed;
-  logic                 rx_apply;
-  logic                 rx_kill_close;
+  logic                           rx_valid;
+  logic      [  RunPtrW-1:0]      rx_ptr;
+  logic      [  RunIdxW-1:0]      rx_entry;
+  logic      [ RhCountW-1:0]      rx_remaining;
+  logic      [ RhCountW-1:0]      rx_remaining_next;
+  logic      [ RunDepth-1:0][3:0] entry_clip;
+  logic                           rx_killed;
+  logic                           rx_apply;
+  logic                           rx_kill_close;
+  rx_state_t                      rx_state;
 
   always_comb begin
     rx_valid = 1'b0;
@@ -261,30 +300,59 @@ module rh_fetch_leaf
     rx_entry = rx_ptr[RunIdxW-1:0];
   end
 
+  always_comb begin
+    for (int unsigned e = 0; e < RunDepth; e++) begin
+      entry_clip[e] = rem_clip(ri_q[e].count);
+    end
+  end
+
   assign rx_remaining = rx_started_q ? rx_remaining_q : ri_q[rx_entry].count;
-  assign rx_killed = killed_i[ri_q[rx_entry].slot];
-  assign rx_apply = beat_valid_i && rx_valid && !rx_killed;
+  assign rx_killed = killed_q[ri_q[rx_entry].slot];
+  assign rx_apply = beat_valid_q && rx_valid && !rx_killed;
   assign rx_kill_close = rx_valid && rx_killed && ri_q[rx_entry].issued_all
                          && ri_q[rx_entry].bursts == '0;
 
   always_comb begin
-    rx_state_o              = '0;
-    rx_state_o.valid        = rx_valid;
-    rx_state_o.killed       = rx_killed;
-    rx_state_o.rec_code     = ri_q[rx_entry].rec_code;
-    rx_state_o.rem_clip     = rx_remaining > RhCountW'(Lanes) ? 4'(Lanes + 1) : 4'(rx_remaining);
-    rx_state_o.phase        = rx_phase_q;
-    rx_state_o.pending      = rx_pending_q;
-    rx_state_o.wr_row       = wr_row_q;
-    rx_state_o.rq_lane      = rq_lane_q;
-    rx_state_o.rq_row       = rq_row_q;
-    rx_state_o.rq_row_next  = rq_next(rq_row_q);
-    rx_state_o.rq_row_next2 = rq_next(rq_next(rq_row_q));
+    rx_state              = '0;
+    rx_state.valid        = rx_valid;
+    rx_state.killed       = rx_killed;
+    rx_state.rec_code     = ri_q[rx_entry].rec_code;
+    rx_state.rem_clip     = rx_started_q ? rem_clip(rx_remaining_q) : entry_clip[rx_entry];
+    rx_state.phase        = rx_phase_q;
+    rx_state.pending      = rx_pending_q;
+    rx_state.wr_row       = wr_row_q;
+    rx_state.rq_lane      = rq_lane_q;
+    rx_state.rq_row       = rq_row_q;
+    rx_state.rq_row_next  = rq_next(rq_row_q);
+    rx_state.rq_row_next2 = rq_next(rq_next(rq_row_q));
   end
 
   assign rx_group_o = ri_q[rx_entry].group;
 
+  rx_update_t update;
+
+  rh_fetch_decode #(
+      .Cfg        (Cfg),
+      .rx_state_t (rx_state_t),
+      .rx_update_t(rx_update_t)
+  ) u_decode (
+      .beat_i  (beat_data_q),
+      .state_i (rx_state),
+      .update_o(update)
+  );
+
+  // remaining records: only the borrow of the low bits reaches the high bits, as a select
+  always_comb begin
+    logic [RemLowW:0] low;
+    logic [RhCountW-RemLowW-1:0] high;
+    low = {1'b0, rx_remaining[RemLowW-1:0]} - (RemLowW + 1)'(update.taken);
+    high = rx_remaining[RhCountW-1:RemLowW];
+    rx_remaining_next = {low[RemLowW] ? high - 1'b1 : high, low[RemLowW-1:0]};
+  end
+
+  // rows are committed to the reader a cycle late, because the record queue writes are registered
   logic [RqPtrW-1:0] commit_row;
+  logic [RqPtrW-1:0] commit_row_q;
 
   assign commit_row = rx_pending_q ? rx_pending_row_q : rq_row_q;
 
@@ -316,10 +384,10 @@ module rh_fetch_leaf
 
   assign out_valid = ri_out_q != ri_wr_q;
   assign out_entry = ri_q[ri_out_q[RunIdxW-1:0]];
-  assign out_killed = killed_i[out_entry.slot];
+  assign out_killed = killed_q[out_entry.slot];
   assign out_at_end = out_entry.closed && rq_rd_q == out_entry.rq_end;
   assign out_read     = out_valid && !out_killed && !out_entry.empty && !out_at_end
-                        && rq_rd_q != commit_row
+                        && rq_rd_q != commit_row_q
                         && 32'(stage_count) + 32'(rd_pending_q) <= StageDepth - 2;
   assign out_push_end = out_valid && !out_killed && (out_entry.empty || out_at_end)
                         && !rd_pending_q && stage_in_ready;
@@ -334,21 +402,38 @@ module rh_fetch_leaf
     end
   end
 
-  // record queue, one ram per lane
-  logic    [Lanes-1:0] rq_we;
-  rq_rec_t [Lanes-1:0] rq_rdata;
+  // record queue, one ram per lane, written from a register stage
+  logic    [Lanes-1:0]             rq_we_q;
+  logic    [Lanes-1:0][RqIdxW-1:0] rq_waddr_q;
+  rq_rec_t [Lanes-1:0]             rq_wdata_q;
+  rq_rec_t [Lanes-1:0]             rq_rdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_we_q      <= '0;
+      commit_row_q <= '0;
+    end else begin
+      rq_we_q      <= rx_apply ? update.rq_we : '0;
+      commit_row_q <= commit_row;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      rq_waddr_q[l] <= update.rq_waddr[l][RqIdxW-1:0];
+    end
+    rq_wdata_q <= update.rq_wdata;
+  end
 
   for (genvar l = 0; l < Lanes; l++) begin : gen_rq
-    assign rq_we[l] = rx_apply && update_i.rq_we[l];
-
     rh_ram_1r1w #(
         .Width($bits(rq_rec_t)),
         .Depth(RqRows)
     ) u_rq (
         .clk_i  (clk_i),
-        .we_i   (rq_we[l]),
-        .waddr_i(update_i.rq_waddr[l][RqIdxW-1:0]),
-        .wdata_i(update_i.rq_wdata[l]),
+        .we_i   (rq_we_q[l]),
+        .waddr_i(rq_waddr_q[l]),
+        .wdata_i(rq_wdata_q[l]),
         .re_i   (out_read),
         .raddr_i(rq_rd_q[RqIdxW-1:0]),
         .rdata_o(rq_rdata[l])
@@ -389,8 +474,8 @@ module rh_fetch_leaf
   );
 
   // blocks of a killed slot leave the stage without being offered
-  assign leaf_valid_o = stage_valid && !killed_i[stage_out.slot];
-  assign stage_pop    = stage_valid && (leaf_ready_i || killed_i[stage_out.slot]);
+  assign leaf_valid_o = stage_valid && !killed_q[stage_out.slot];
+  assign stage_pop    = stage_valid && (leaf_ready_i || killed_q[stage_out.slot]);
   assign leaf_end_o   = stage_out.end_marker;
   assign leaf_slot_o  = stage_out.slot;
   assign leaf_recs_o  = stage_out.recs;
@@ -420,7 +505,7 @@ module rh_fetch_leaf
 
   assign head_valid  = ri_free_q != ri_wr_q;
   assign head_entry  = ri_q[ri_free_q[RunIdxW-1:0]];
-  assign head_killed = killed_i[head_entry.slot];
+  assign head_killed = killed_q[head_entry.slot];
 
   always_comb begin
     free_any  = 1'b0;
@@ -479,6 +564,9 @@ module rh_fetch_leaf
       got_any_q        <= 1'b0;
       inflight_q       <= '0;
       flight_slot_q    <= '0;
+      offer_q          <= 1'b0;
+      offer_beats_q    <= '0;
+      issue_q          <= 1'b0;
       rq_rd_q          <= '0;
       rd_pending_q     <= 1'b0;
       rd_pad_q         <= '0;
@@ -487,12 +575,19 @@ module rh_fetch_leaf
       // burst counts per run
       for (int unsigned e = 0; e < RunDepth; e++) begin
         ri_q[e].bursts <= ri_q[e].bursts
-                          + InflightW'(issue_i && iss_entry_q == RunIdxW'(e))
-                          - InflightW'(beat_valid_i && beat_last_i && rx_entry == RunIdxW'(e));
+                          + InflightW'(issue_q && iss_entry_q == RunIdxW'(e))
+                          - InflightW'(beat_valid_q && beat_last_q && rx_entry == RunIdxW'(e));
       end
-      inflight_q <= inflight_q + InflightW'(issue_i) - InflightW'(beat_valid_i && beat_last_i);
-      if (issue_i) begin
+      inflight_q <= inflight_q + InflightW'(issue_q) - InflightW'(beat_valid_q && beat_last_q);
+      if (issue_q) begin
         flight_slot_q <= ri_q[iss_entry_q].slot;
+      end
+
+      // offer
+      offer_q <= elig;
+      issue_q <= issue_i;
+      if (!issue_i) begin
+        offer_beats_q <= burst;
       end
 
       // new run
@@ -521,39 +616,39 @@ module rh_fetch_leaf
         end
       end
 
-      // burst issued
-      if (issue_i) begin
-        iss_addr_q <= iss_addr_q + BeatAddrW'(burst);
-        iss_left_q <= iss_left_q - BeatsW'(burst);
-        reserve_q  <= reserve_q + RowPtrW'(burst);
+      // burst issued in the previous cycle
+      if (issue_q) begin
+        iss_addr_q <= iss_addr_q + BeatAddrW'(offer_beats_q);
+        iss_left_q <= iss_left_q - BeatsW'(offer_beats_q);
+        reserve_q  <= reserve_q + RowPtrW'(offer_beats_q);
       end
       if (iss_finish || iss_stop) begin
         iss_active_q                 <= 1'b0;
         ri_q[iss_entry_q].issued_all <= 1'b1;
-        ri_q[iss_entry_q].end_row    <= reserve_q + (issue_i ? RowPtrW'(burst) : '0);
+        ri_q[iss_entry_q].end_row    <= reserve_q + (issue_q ? RowPtrW'(offer_beats_q) : '0);
       end
 
       // received beat
-      if (beat_valid_i) begin
+      if (beat_valid_q) begin
         wr_row_q <= wr_row_q + 1'b1;
       end
       if (rx_apply) begin
-        rx_remaining_q   <= rx_remaining - RhCountW'(update_i.taken);
-        rx_started_q     <= !update_i.close;
-        rx_phase_q       <= update_i.phase;
-        rx_pending_q     <= update_i.pending;
-        rx_pending_row_q <= update_i.pending_row;
-        rq_lane_q        <= update_i.rq_lane;
-        rq_row_q         <= update_i.rq_row;
-        if (update_i.last_valid) begin
-          last_prefix_q <= update_i.last_prefix;
+        rx_remaining_q   <= rx_remaining_next;
+        rx_started_q     <= !update.close;
+        rx_phase_q       <= update.phase;
+        rx_pending_q     <= update.pending;
+        rx_pending_row_q <= update.pending_row;
+        rq_lane_q        <= update.rq_lane;
+        rq_row_q         <= update.rq_row;
+        if (update.last_valid) begin
+          last_prefix_q <= update.last_prefix;
           got_any_q     <= 1'b1;
         end
-        if (update_i.close) begin
+        if (update.close) begin
           ri_q[rx_entry].closed   <= 1'b1;
-          ri_q[rx_entry].end_seq  <= update_i.end_seq;
-          ri_q[rx_entry].end_lane <= update_i.end_lane;
-          ri_q[rx_entry].rq_end   <= update_i.rq_row;
+          ri_q[rx_entry].end_seq  <= update.end_seq;
+          ri_q[rx_entry].end_lane <= update.end_lane;
+          ri_q[rx_entry].rq_end   <= update.rq_row;
           got_any_q               <= 1'b0;
         end
       end else if (rx_kill_close) begin
@@ -568,7 +663,7 @@ module rh_fetch_leaf
       end
       if (!rx_valid) begin
         ri_rx_q <= ri_wr_q;
-      end else if (rx_apply && update_i.close || rx_kill_close) begin
+      end else if (rx_apply && update.close || rx_kill_close) begin
         ri_rx_q <= rx_ptr + 1'b1;
       end else begin
         ri_rx_q <= rx_ptr;
@@ -607,48 +702,21 @@ module rh_fetch_leaf
     end
   end
 
-  // row port: per sub-bank the lowest requesting port wins, and every port on the same row shares it
-  logic [1:0][NPorts-1:0] sub_req;
-  logic [1:0][NPorts-1:0] sub_gnt;
-  logic [1:0][RowIdxW-1:0] sub_row;
-  logic [1:0] sub_read;
-
-  always_comb begin
-    for (int unsigned q = 0; q < 2; q++) begin
-      logic found;
-      found      = 1'b0;
-      sub_row[q] = '0;
-      for (int unsigned p = 0; p < NPorts; p++) begin
-        sub_req[q][p] = row_req_valid_i[p] && row_req_i[p].bank == leaf_idx_i
-                        && row_req_i[p].row[0] == q[0];
-        if (sub_req[q][p] && !found) begin
-          found      = 1'b1;
-          sub_row[q] = row_req_i[p].row[RowIdxW-1:0];
-        end
-      end
-      sub_read[q] = found;
-      for (int unsigned p = 0; p < NPorts; p++) begin
-        sub_gnt[q][p] = sub_req[q][p] && row_req_i[p].row[RowIdxW-1:0] == sub_row[q];
-      end
-    end
-  end
-
-  assign row_gnt_o = sub_gnt[0] | sub_gnt[1];
-
-  for (genvar q = 0; q < 2; q++) begin : gen_bank
-    rh_ram_1r1w #(
-        .Width(BeatBits),
-        .Depth(SubRows)
-    ) u_bank (
-        .clk_i  (clk_i),
-        .we_i   (beat_valid_i && wr_row_q[0] == q[0]),
-        .waddr_i(wr_row_q[RowIdxW-1:1]),
-        .wdata_i(beat_data_i),
-        .re_i   (sub_read[q]),
-        .raddr_i(sub_row[q][RowIdxW-1:1]),
-        .rdata_o(row_data_o[q])
-    );
-  end
+  // stream buffer and its row port
+  rh_fetch_bank #(
+      .Cfg   (Cfg),
+      .NPorts(NPorts)
+  ) u_bank (
+      .clk_i          (clk_i),
+      .leaf_idx_i     (leaf_idx_i),
+      .write_i        (beat_valid_q),
+      .write_row_i    (wr_row_q[RowIdxW-1:0]),
+      .write_data_i   (beat_data_q),
+      .row_req_valid_i(row_req_valid_i),
+      .row_req_i      (row_req_i),
+      .row_gnt_o      (row_gnt_o),
+      .row_data_o     (row_data_o)
+  );
 
   // slots held
   always_comb begin
@@ -673,23 +741,24 @@ module rh_fetch_leaf
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net
   // verilator lint_off SYNCASYNCNET
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> elig_o)
-  else $error("rh_fetch_leaf %0d: burst issued while not eligible", leaf_idx_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_i |-> offer_q && !issue_q && iss_active_q && !iss_killed)
+  else $error("rh_fetch_leaf %0d: burst issued without an offer", leaf_idx_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) used <= RowPtrW'(Rows))
   else $error("rh_fetch_leaf %0d: buffer over-reserved", leaf_idx_i);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> rx_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q |-> rx_valid)
   else $error("rh_fetch_leaf %0d: read data without a run", leaf_idx_i);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i && beat_last_i |-> inflight_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q && beat_last_q |-> inflight_q != '0)
   else $error("rh_fetch_leaf %0d: burst end without a burst", leaf_idx_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_push |-> stage_in_ready)
   else $error("rh_fetch_leaf %0d: output stage overflow", leaf_idx_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    leaf_valid_o && !leaf_ready_i && !killed_i[leaf_slot_o] |=> stage_valid && $stable(
+    leaf_valid_o && !leaf_ready_i && !killed_q[leaf_slot_o] |=> stage_valid && $stable(
       stage_out
   ))
   else $error("rh_fetch_leaf %0d: block changed while stalled", leaf_idx_i);
