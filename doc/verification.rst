@@ -542,7 +542,7 @@ The bound applies to waiting leaves only. An eligible leaf that still holds reco
 Results
 ~~~~~~~
 
-The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 22 on 8 cores, so they are several times the time on an idle core. The seven runs took 13 minutes of wall time. The three ``untied`` runs were measured one after the other with ``sby`` at a load of about 30. The ``select`` run was repeated alone with ``sby`` after its assertion that the keys of the two windows differ was added. Depths count the reset cycle as step 0.
+The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 13 on 8 cores, so they are longer than the time on an idle core. The ten runs took about 5 minutes of wall time. Depths count the reset cycle as step 0.
 
 .. list-table::
    :header-rows: 1
@@ -556,37 +556,37 @@ The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a sha
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 780 s
+     - 294 s
    * - ``node select``
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 45 s
+     - 48 s
    * - ``node count``
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 262 s
+     - 60 s
    * - ``node network``
      - smtbmc yices
      - PASS, unbounded (induction)
      - 5 cycles
-     - 18 s
+     - 9 s
    * - ``node cover``
      - smtbmc yices
      - PASS
      - 20 cycles
-     - 139 s
+     - 86 s
    * - ``untied order``
      - smtbmc yices
      - PASS, bounded
      - 10 cycles
-     - 96 s
+     - 49 s
    * - ``untied count``
      - smtbmc yices
      - PASS, bounded
      - 9 cycles
-     - 30 s
+     - 26 s
    * - ``untied cover``
      - smtbmc yices
      - PASS
@@ -596,14 +596,14 @@ The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a sha
      - abc pdr
      - PASS, unbounded
      - none
-     - 26 s
+     - 9 s
    * - ``refill cover``
      - smtbmc yices
      - PASS
      - 30 cycles
-     - REFILL_139 s
+     - 3 s
 
-The first step of the select can come in step 4, and a group can close in step 5. The node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply: a reply can be applied in step 6 at the earliest and its records taken in step 7. On this design the solvers slow down sharply with depth. With yices, step 6 of ``order`` took 6 to 11 minutes, step 7 of ``order`` had not finished after 17 minutes, and step 7 of ``count`` had not finished after 21 minutes. abc bmc3 reached step 8 of an earlier version of ``order``, checked at the node output, after 240 s for that step alone. Two complete groups with a tie reply need 16 cycles, as the cover run shows, so they are left to the Verilator run of the same properties.
+The first step of the select can come in step 4, and a group can close in step 5. The node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply: a reply can be applied in step 6 at the earliest and its records taken in step 7. On this design the solvers slow down sharply with depth. With yices, step 6 of ``order`` took about 4.5 minutes in the run above (6 to 11 minutes at a higher load before), step 7 of ``order`` had not finished after 17 minutes, and step 7 of ``count`` had not finished after 21 minutes. abc bmc3 reached step 8 of an earlier version of ``order``, checked at the node output, after 240 s for that step alone. Two complete groups with a tie reply need 16 cycles, as the cover run shows, so they are left to the Verilator run of the same properties.
 
 The cover run reaches the following points:
 
