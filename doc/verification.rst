@@ -171,7 +171,7 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
 
 ``random_tied_pumice``, ``random_tied_rowan`` and ``random_tied_sienna`` run at the default configuration only and weight the draw towards the tie path. Their keys are 24 to 40 bytes long, with the fields placed back to back, and the first 8 key bytes of a job tie in groups of about 2, 4, 8 or 32 records, while the later fields are drawn as above. About 70 % of their jobs gather when the traces take at most 1,000,000 bytes. Most of their aborts come at a drawn index-list write, a quarter to three quarters of the way through the final pass, because only the final pass writes the index list.
 
-``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the small build its 13 cases took 20 minutes one at a time, the longest 251 seconds. At the default build it holds 13 cases, the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. The default cases ran two at a time on the shared machine at a load of about 30, and a case then took 75 to 1,036 seconds. They ran on the RTL as it stood before the granule-wide tiebreak ports, the record-wise node staging, the field windows of the extractor, the per-port row select and HEAD at acceptance were merged, and were not run again after those changes.
+``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the small build its 13 cases took 20 minutes one at a time, the longest 251 seconds. At the default build it holds 13 cases, the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. The default list was last run on the RTL of commit 7b34c37, through ``rh_run.py`` with the arguments of ``make test-random`` on the build of ``make tb-build-default``. Its cases ran two at a time on the shared machine at a load of about 10 to 15 and took 121 to 1,392 seconds each. The small list was not run again on that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -187,11 +187,11 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
    * - ``test-random``
      - 10
      - default
-     - 10 passed
+     - 10 passed on the RTL of 7b34c37
    * - ``test-random``
      - 3 tied seeds
      - default
-     - 3 passed (949, 632 and 329 s)
+     - 3 passed on the RTL of 7b34c37 (1,392, 986 and 826 s)
 
 Configuration range
 ~~~~~~~~~~~~~~~~~~~
@@ -236,7 +236,7 @@ Configuration range
    * - ``range_bus_error``
      - SLVERR on an index-list write, DECERR on a run generation write and SLVERR on a header read, while a fourth job runs.
 
-The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) and the cases ran one at a time on the shared machine. The ``shortkey`` and ``narrow`` results were measured at a load of about 30 on the RTL as it stood before the granule-wide tiebreak ports, the record-wise node staging, the field windows of the extractor, the per-port row select and HEAD at acceptance were merged. The ``wide`` result was measured at a load of about 14 before the tie path and the run generation were redesigned. Its build on the current tree needs about 5 GB of memory and was killed once when the machine ran out of it, so it has not run again. ``test-range`` is not part of CI, because its three builds alone take about 41 minutes of one core.
+The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) and the cases ran one at a time on the shared machine. The ``narrow`` result was measured on the RTL of commit 7b34c37 at a load of about 10 to 15, through ``rh_run.py`` with the arguments of ``make test-range`` on the build of ``make tb-build-narrow``, two cases at a time. Its build was stopped twice while the machine was short of memory and completed at the third attempt. The ``shortkey`` result was measured at a load of about 30 on the RTL as it stood before the granule-wide tiebreak ports, the record-wise node staging, the field windows of the extractor, the per-port row select and HEAD at acceptance were merged. The ``wide`` result was measured at a load of about 14 before the tie path and the run generation were redesigned. Its build on the current tree needs about 5 GB of memory and was killed once when the machine ran out of it, so it has not run again. ``test-range`` is not part of CI, because its three builds alone take about 41 minutes of one core.
 
 .. list-table::
    :header-rows: 1
@@ -255,8 +255,8 @@ The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) and the
      - 6 passed
    * - ``narrow``
      - 8.7 minutes
-     - 6.9 minutes
-     - 6 passed
+     - 6.9 minutes one at a time, and 21.7 minutes of case time two at a time on 7b34c37
+     - 6 passed, again on 7b34c37
 
 Unit testbenches
 ----------------
