@@ -271,7 +271,7 @@ module rh_mtree_window
   end
 
   // handles from the first unsettled record, for a request
-  // the shift fills with zero handles, which read as real records as before
+  // past the staging the shift reads a zero handle, which is not a pad
   typedef struct packed {
     logic              pad;
     logic [RhRunW-1:0] run;
