@@ -236,7 +236,7 @@ Configuration range
    * - ``range_bus_error``
      - SLVERR on an index-list write, DECERR on a run generation write and SLVERR on a header read, while a fourth job runs.
 
-The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) and the cases ran one at a time on the shared machine. The ``narrow`` result was measured on the RTL of commit 7b34c37 at a load of about 10 to 15, through ``rh_run.py`` with the arguments of ``make test-range`` on the build of ``make tb-build-narrow``, two cases at a time. Its build was stopped twice while the machine was short of memory and completed at the third attempt. The ``shortkey`` result was measured in the same way on the same RTL, with its build of ``make tb-build-shortkey``. The ``wide`` result was measured at a load of about 14 before the tie path and the run generation were redesigned. Its build on the current tree needs about 5 GB of memory and was killed once when the machine ran out of it, so it has not run again. ``test-range`` is not part of CI, because its three builds alone take about 41 minutes of one core.
+The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) on the shared machine. The build times and the run times of one case at a time in the table are from earlier runs. The ``narrow`` result was measured on the RTL of commit 7b34c37 at a load of about 10 to 15, through ``rh_run.py`` with the arguments of ``make test-range`` on the build of ``make tb-build-narrow``, two cases at a time. Its build was stopped twice while the machine was short of memory and completed at the third attempt. The ``shortkey`` result was measured in the same way on the same RTL, with its build of ``make tb-build-shortkey``. The ``wide`` result was measured at a load of about 14 before the tie path and the run generation were redesigned. Its build on the current tree needs about 5 GB of memory and was killed once when the machine ran out of it, so it has not run again. ``test-range`` is not part of CI, because its three builds alone take about 41 minutes of one core.
 
 .. list-table::
    :header-rows: 1
