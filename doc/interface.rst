@@ -585,7 +585,7 @@ Reset clears every register to its reset value, disables all rings and frees all
 
 STATUS bit 0 (idle) is set when no slot is busy, no descriptor is being read or waits for acceptance, no completion entry is being written or held, and no AXI transaction is pending or outstanding. To reset the block alone while the memory system keeps running, software brings it to idle with both descriptor rings disabled:
 
-#. Write CTRL with bits 0 and 1 cleared and bit 2 set. No descriptor read starts after the edge that raises the write response, although the read request of one started in the cycle before can reach the AXI port after the response.
+#. Write CTRL with bits 0 and 1 cleared and bit 2 set. No descriptor read starts after the edge that raises the write response. The request of a read that started before that edge can still reach the AXI port a few cycles after the response, because it passes the registers of the read multiplexer.
 #. Wait until STATUS bits 9 and 10 are clear. A descriptor read in progress at step 1 has then been accepted or has failed, and HEAD no longer moves.
 #. Read HEAD of both rings and write ABORT with the tag of every job whose descriptor HEAD has passed and whose completion has not arrived. An ABORT of a job whose completion is already committed misses with IRQ_STATUS bit 2, and that completion still arrives.
 #. Wait for the completions of those jobs, and then until STATUS bit 0 is set.
