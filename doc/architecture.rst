@@ -391,7 +391,7 @@ The key store of the contexts is kept in flops rather than behind ``rh_ram_1r1w`
 
 The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The staging of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
 
-The staging moves whole records. The appended block is placed at the held count, a step shifts the staging down by the records taken, and a request reads only the handles and pad flags from the settled count onwards. Each of these is built by ``rh_mtree_shift`` in log2 steps of one, two, four and more records, because a shift by a record count times the 80-bit record width becomes a bit-level barrel shifter over the whole 2,160-bit staging. Those bit-level shifters were most of the node's logic.
+The staging moves whole records. The appended block is placed at the held count, a step shifts the staging down by the records taken, and a request reads only the handles and pad flags from the settled count onwards. Each of these is built in log2 steps of one, two, four and more records, because a shift by a record count times the 80-bit record width becomes a bit-level barrel shifter over the whole 2,160-bit staging. Those bit-level shifters were most of the node's logic.
 
 Stream-buffer bound
 ~~~~~~~~~~~~~~~~~~~

@@ -481,7 +481,7 @@ Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtr
 Merge node
 ~~~~~~~~~~
 
-The harness ``formal/node/rh_mtree_node_harness.sv`` instantiates the node at FAN_IN 8, LANES 2 and MAX_KEY 16, with the queue depth (5) and reserve (4) that ``rh_mtree`` uses at two lanes. The node instance and the input rules are kept in ``formal/node/rh_mtree_node_stimulus.svh``, which the harness without tie replies includes as well. The inputs are free except for the following rules:
+The harness ``formal/node/rh_mtree_node_harness.sv`` instantiates the node at FAN_IN 8, LANES 2 and MAX_KEY 16, with the queue depth (5) and reserve (4) that ``rh_mtree`` uses at two lanes. Its inputs are free except for the following rules:
 
 - Reset is asserted in the first cycle only, and ``dead_i`` is tied low.
 - Both inputs carry one slot, chosen freely. The key lengths of all slots are free constants, and that of the slot in use is 1 to 16 bytes. A length above 8 bytes lets prefixes tie and brings in the tie path.
@@ -532,7 +532,7 @@ The node is checked where records leave its windows, that is at each step of the
 Merge node without tie replies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A second harness, ``formal/untied/rh_mtree_node_untied_harness.sv``, includes the same node instance and input rules at MAX_KEY 8 with a queue depth of 7, and reaches further in time. Its tie replies are tied off, and with keys of at most 8 bytes no prefix tie needs a reply. It checks at the node output that records leave in order (``untied order``), that a watched record leaves exactly once in its own group and the records of a watched group leave in full (``untied count``), and it covers a second group's end marker (``untied cover``).
+An earlier harness, ``formal/untied/rh_mtree_node_untied_harness.sv``, is kept beside the one above because it reaches further in time. Its tie replies are tied off and the key lengths are at most 8 bytes, so no prefix tie needs a reply. The queue depth is 7. It checks at the node output that records leave in order (``untied order``), that a watched record leaves exactly once in its own group and the records of a watched group leave in full (``untied count``), and it covers a second group's end marker (``untied cover``).
 
 Refill scheduler
 ~~~~~~~~~~~~~~~~
@@ -546,7 +546,7 @@ The bound applies to waiting leaves only. An eligible leaf that still holds reco
 Results
 ~~~~~~~
 
-The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 13 on 8 cores, so they are longer than the time on an idle core. The ten runs took about 5 minutes of wall time. Depths count the reset cycle as step 0.
+The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 22 on 8 cores, so they are several times the time on an idle core. The seven runs took 13 minutes of wall time. The three ``untied`` runs were measured one after the other with ``sby`` at a load of about 30. The ``select`` run was repeated alone with ``sby`` after its assertion that the keys of the two windows differ was added. Depths count the reset cycle as step 0.
 
 .. list-table::
    :header-rows: 1
@@ -560,37 +560,37 @@ The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a sha
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 294 s
+     - 780 s
    * - ``node select``
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 48 s
+     - 45 s
    * - ``node count``
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 60 s
+     - 262 s
    * - ``node network``
      - smtbmc yices
      - PASS, unbounded (induction)
      - 5 cycles
-     - 9 s
+     - 18 s
    * - ``node cover``
      - smtbmc yices
      - PASS
      - 20 cycles
-     - 86 s
+     - 139 s
    * - ``untied order``
      - smtbmc yices
      - PASS, bounded
      - 10 cycles
-     - 49 s
+     - 96 s
    * - ``untied count``
      - smtbmc yices
      - PASS, bounded
      - 9 cycles
-     - 26 s
+     - 30 s
    * - ``untied cover``
      - smtbmc yices
      - PASS
@@ -600,14 +600,14 @@ The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a sha
      - abc pdr
      - PASS, unbounded
      - none
-     - 9 s
+     - 26 s
    * - ``refill cover``
      - smtbmc yices
      - PASS
      - 30 cycles
-     - 3 s
+     - 3 s, from a later run of the same harness
 
-The first step of the select can come in step 4, and a group can close in step 5. The node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply: a reply can be applied in step 6 at the earliest and its records taken in step 7. On this design the solvers slow down sharply with depth. With yices, step 6 of ``order`` took about 4.5 minutes in the run above (6 to 11 minutes at a higher load before), step 7 of ``order`` had not finished after 17 minutes, and step 7 of ``count`` had not finished after 21 minutes. abc bmc3 reached step 8 of an earlier version of ``order``, checked at the node output, after 240 s for that step alone. Two complete groups with a tie reply need 16 cycles, as the cover run shows, so they are left to the Verilator run of the same properties.
+The first step of the select can come in step 4, and a group can close in step 5. The node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply: a reply can be applied in step 6 at the earliest and its records taken in step 7. On this design the solvers slow down sharply with depth. With yices, step 6 of ``order`` took 6 to 11 minutes, step 7 of ``order`` had not finished after 17 minutes, and step 7 of ``count`` had not finished after 21 minutes. abc bmc3 reached step 8 of an earlier version of ``order``, checked at the node output, after 240 s for that step alone. Two complete groups with a tie reply need 16 cycles, as the cover run shows, so they are left to the Verilator run of the same properties.
 
 The cover run reaches the following points:
 

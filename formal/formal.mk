@@ -25,7 +25,6 @@ FORMAL_SVA_SRC := \
   rtl/common/rh_fifo.sv \
   rtl/mtree/rh_mtree_select.sv \
   rtl/mtree/rh_mtree_network.sv \
-  rtl/mtree/rh_mtree_shift.sv \
   rtl/mtree/rh_mtree_window.sv \
   rtl/mtree/rh_mtree_node.sv \
   rtl/fetch/rh_fetch_sched.sv \

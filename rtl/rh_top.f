@@ -47,7 +47,6 @@ rtl/fetch/rh_fetch_row_select.sv
 rtl/fetch/rh_fetch.sv
 rtl/mtree/rh_mtree_select.sv
 rtl/mtree/rh_mtree_network.sv
-rtl/mtree/rh_mtree_shift.sv
 rtl/mtree/rh_mtree_window.sv
 rtl/mtree/rh_mtree_node.sv
 rtl/mtree/rh_mtree.sv

@@ -3,7 +3,6 @@ rtl/common/rh_fifo.sv
 rtl/common/rh_quiet_track.sv
 rtl/mtree/rh_mtree_select.sv
 rtl/mtree/rh_mtree_network.sv
-rtl/mtree/rh_mtree_shift.sv
 rtl/mtree/rh_mtree_window.sv
 rtl/mtree/rh_mtree_node.sv
 rtl/mtree/rh_mtree.sv

@@ -111,83 +111,70 @@ module rh_mtree_window
   assign head_pop = head_dead || take_end || append;
 
   // staging with the head block placed behind the held records
-  // the shifts move whole records in log2 steps, because a shift by a record count times the
-  // record width would be built as a bit-level barrel shifter over the whole staging
-  rh_tree_rec_t [Staging-1:0]            block;
-  rh_tree_rec_t [Staging-1:0]            placed;
-  logic         [Staging-1:0][RankW-1:0] new_ranks;
-  logic         [Staging-1:0][RankW-1:0] settle_placed;
-  logic         [Staging-1:0]            settle_mask;
-  logic         [  TakeW-1:0]            take_amount;
+  // the shifts below move whole records in log2 steps, because a shift by a record count times
+  // the record width would be built as a bit-level barrel shifter over the whole staging
+  rh_tree_rec_t [   CountW:0][Staging-1:0]            placed;
+  logic         [   CountW:0][Staging-1:0][RankW-1:0] settle_placed;
+  rh_tree_rec_t [    TakeW:0][Staging-1:0]            shifted;
+  logic         [    TakeW:0][Staging-1:0][RankW-1:0] rank_shifted;
+  logic         [Staging-1:0]                         settle_mask;
 
   for (genvar p = 0; p < Staging; p++) begin : gen_place_in
     if (p < Lanes) begin : gen_block
-      assign block[p] = head.recs[p];
+      assign placed[0][p] = head.recs[p];
     end else begin : gen_empty
-      assign block[p] = '0;
+      assign placed[0][p] = '0;
     end
     if (p < Window) begin : gen_ranks
-      assign new_ranks[p] = settle_ranks_i[p];
+      assign settle_placed[0][p] = settle_ranks_i[p];
     end else begin : gen_no_ranks
-      assign new_ranks[p] = '0;
+      assign settle_placed[0][p] = '0;
     end
   end
 
-  rh_mtree_shift #(
-      .T      (rh_tree_rec_t),
-      .Count  (Staging),
-      .AmountW(CountW),
-      .Up     (1'b1)
-  ) u_place (
-      .data_i  (block),
-      .amount_i(count_q),
-      .data_o  (placed)
-  );
-
-  rh_mtree_shift #(
-      .T      (logic [RankW-1:0]),
-      .Count  (Staging),
-      .AmountW(CountW),
-      .Up     (1'b1)
-  ) u_place_ranks (
-      .data_i  (new_ranks),
-      .amount_i(settled_q),
-      .data_o  (settle_placed)
-  );
+  for (genvar k = 0; k < CountW; k++) begin : gen_place
+    for (genvar p = 0; p < Staging; p++) begin : gen_position
+      if (p >= 2 ** k) begin : gen_from
+        assign placed[k+1][p] = count_q[k] ? placed[k][p-2**k] : placed[k][p];
+        assign settle_placed[k+1][p] = settled_q[k] ? settle_placed[k][p-2**k] : settle_placed[k][p];
+      end else begin : gen_fill
+        assign placed[k+1][p] = count_q[k] ? '0 : placed[k][p];
+        assign settle_placed[k+1][p] = settled_q[k] ? '0 : settle_placed[k][p];
+      end
+    end
+  end
 
   // settled records are the head of the staging, and the ranks of newly settled items land
   // behind them
   assign settle_mask = settle_i ? ~({Staging{1'b1}} << settle_count_i) << settled_q : '0;
 
   for (genvar p = 0; p < Staging; p++) begin : gen_extend
-    assign extended[p] = append && CountW'(p) >= count_q ? placed[p] : staging_q[p];
-    assign rank_set[p] = settle_mask[p] ? settle_placed[p] : rank_q[p];
+    assign extended[p] = append && CountW'(p) >= count_q ? placed[CountW][p] : staging_q[p];
+    assign rank_set[p] = settle_mask[p] ? settle_placed[CountW][p] : rank_q[p];
   end
 
   // window shift
-  assign take_amount = take_i ? take_count_i : '0;
+  assign shifted[0]      = extended;
+  assign rank_shifted[0] = rank_set;
 
-  rh_mtree_shift #(
-      .T      (rh_tree_rec_t),
-      .Count  (Staging),
-      .AmountW(TakeW),
-      .Up     (1'b0)
-  ) u_take (
-      .data_i  (extended),
-      .amount_i(take_amount),
-      .data_o  (staging_d)
-  );
+  for (genvar k = 0; k < TakeW; k++) begin : gen_take
+    logic shift;
 
-  rh_mtree_shift #(
-      .T      (logic [RankW-1:0]),
-      .Count  (Staging),
-      .AmountW(TakeW),
-      .Up     (1'b0)
-  ) u_take_ranks (
-      .data_i  (rank_set),
-      .amount_i(take_amount),
-      .data_o  (rank_d)
-  );
+    assign shift = take_i && take_count_i[k];
+
+    for (genvar p = 0; p < Staging; p++) begin : gen_position
+      if (p + 2 ** k < Staging) begin : gen_from
+        assign shifted[k+1][p]      = shift ? shifted[k][p+2**k] : shifted[k][p];
+        assign rank_shifted[k+1][p] = shift ? rank_shifted[k][p+2**k] : rank_shifted[k][p];
+      end else begin : gen_fill
+        assign shifted[k+1][p]      = shift ? '0 : shifted[k][p];
+        assign rank_shifted[k+1][p] = shift ? '0 : rank_shifted[k][p];
+      end
+    end
+  end
+
+  assign staging_d = shifted[TakeW];
+  assign rank_d    = rank_shifted[TakeW];
 
   always_comb begin
     count_d = count_q;
@@ -271,37 +258,30 @@ module rh_mtree_window
   end
 
   // handles from the first unsettled record, for a request
-  // past the staging the shift reads a zero handle, which is not a pad
-  typedef struct packed {
-    logic              pad;
-    logic [RhRunW-1:0] run;
-    logic [RhSeqW-1:0] seq;
-  } handle_t;
+  rh_tie_item_t [CountW:0][Staging-1:0] ahead;
 
-  handle_t [Staging-1:0] handles;
-  handle_t [ Window-1:0] ahead;
-
-  for (genvar p = 0; p < Staging; p++) begin : gen_handles
-    assign handles[p] = '{pad: staging_q[p].pad, run: staging_q[p].run, seq: staging_q[p].seq};
+  for (genvar p = 0; p < Staging; p++) begin : gen_ahead_in
+    assign ahead[0][p] = '{
+            valid: !staging_q[p].pad,
+            run: staging_q[p].run,
+            seq: staging_q[p].seq
+        };
   end
 
-  rh_mtree_shift #(
-      .T       (handle_t),
-      .Count   (Staging),
-      .AmountW (CountW),
-      .Up      (1'b0),
-      .OutCount(Window)
-  ) u_ahead (
-      .data_i  (handles),
-      .amount_i(settled_q),
-      .data_o  (ahead)
-  );
-
-  for (genvar i = 0; i < Window; i++) begin : gen_ahead
-    assign ahead_o[i] = '{valid: !ahead[i].pad, run: ahead[i].run, seq: ahead[i].seq};
+  // past the staging the shift reads a zero record, which is not a pad
+  for (genvar k = 0; k < CountW; k++) begin : gen_ahead
+    for (genvar p = 0; p < Staging; p++) begin : gen_position
+      if (p + 2 ** k < Staging) begin : gen_from
+        assign ahead[k+1][p] = settled_q[k] ? ahead[k][p+2**k] : ahead[k][p];
+      end else begin : gen_fill
+        assign ahead[k+1][p] = settled_q[k] ? '{valid: 1'b1, default: '0} : ahead[k][p];
+      end
+    end
   end
 
-  assign recs_o = staging_q[Lanes-1:0];
+  assign ahead_o = ahead[CountW][Window-1:0];
+
+  assign recs_o  = staging_q[Lanes-1:0];
   for (genvar i = 0; i < Lanes; i++) begin : gen_ranked
     assign ranked_o[i] = CountW'(i) < settled_q;
   end
