@@ -85,6 +85,13 @@ module rh_rungen
   } tag_info_t;
 
   typedef struct packed {
+    rh_key_rec_t [Lanes-1:0] recs;
+    logic [Lanes-1:0]        mask;
+    logic [RhSlotW-1:0]      slot;
+    logic                    last;
+  } beat_t;
+
+  typedef struct packed {
     logic [RhSlotW-1:0] slot;
     logic [1:0]         rec_code;
     logic [RhAddrW-1:0] run_addr;
@@ -93,19 +100,45 @@ module rh_rungen
   } run_t;
 
   // kill and quiet bookkeeping
+  logic               kill_valid_q;
+  logic [RhSlotW-1:0] kill_slot_q;
+  logic [RhSlots-1:0] kill_now;
   logic [RhSlots-1:0] killed;
   logic [RhSlots-1:0] holds;
+  logic [RhSlots-1:0] quiet_holds;
   logic [RhSlots-1:0] merge_holds;
   logic [RhSlots-1:0] writer_holds;
+
+  // the unit acts on a kill one cycle after the port, so no input reaches the halves
+  // combinationally, and only the report, the write request and the quiet see the port itself
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_valid_q <= 1'b0;
+      kill_slot_q  <= '0;
+    end else begin
+      kill_valid_q <= kill_valid_i;
+      kill_slot_q  <= kill_slot_i;
+    end
+  end
+
+  always_comb begin
+    kill_now = '0;
+    if (kill_valid_i) begin
+      kill_now[kill_slot_i] = 1'b1;
+    end
+  end
+
+  // a kill at the port holds back the quiet of its slot, as a kill in the quiet cycle does
+  assign quiet_holds = holds | kill_now;
 
   rh_quiet_track #(
       .Slots(RhSlots)
   ) u_quiet (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .kill_valid_i (kill_valid_i),
-      .kill_slot_i  (kill_slot_i),
-      .held_i       (holds),
+      .kill_valid_i (kill_valid_q),
+      .kill_slot_i  (kill_slot_q),
+      .held_i       (quiet_holds),
       // verilator lint_off PINCONNECTEMPTY
       .killed_o     (),
       // verilator lint_on PINCONNECTEMPTY
@@ -113,6 +146,57 @@ module rh_rungen
       .quiet_valid_o(quiet_valid_o),
       .quiet_slot_o (quiet_slot_o)
   );
+
+  // key beats enter through two registers, so the key port reaches no deep logic
+  beat_t [1:0] beat_q;
+  logic        beat_write_q;
+  logic        beat_read_q;
+  logic  [1:0] beat_count_q;
+  logic  [1:0] beat_count;
+  logic        beat_ready_q;
+  logic        key_drop;
+  logic        beat_push;
+  logic        beat_pop;
+  logic        beat_valid;
+  logic        beat_ready;
+  beat_t       beat;
+
+  // a beat of a killed slot is taken at once and dropped, so the key stream can stop
+  assign key_drop    = killed[key_slot_i] || kill_now[key_slot_i];
+  assign key_ready_o = beat_ready_q || key_drop;
+  assign beat_push   = key_valid_i && beat_ready_q && !key_drop;
+  assign beat_valid  = beat_count_q != '0;
+  assign beat_pop    = beat_valid && beat_ready;
+  assign beat        = beat_q[beat_read_q];
+  assign beat_count  = beat_count_q + 2'(beat_push) - 2'(beat_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_write_q <= 1'b0;
+      beat_read_q  <= 1'b0;
+      beat_count_q <= '0;
+      beat_ready_q <= 1'b0;
+    end else begin
+      beat_count_q <= beat_count;
+      beat_ready_q <= beat_count != 2'd2;
+      if (beat_push) begin
+        beat_write_q <= !beat_write_q;
+      end
+      if (beat_pop) begin
+        beat_read_q <= !beat_read_q;
+      end
+    end
+  end
+
+  // the free entry is loaded whether or not a beat arrives, so key_valid_i drives no enable
+  always_ff @(posedge clk_i) begin
+    if (beat_ready_q) begin
+      beat_q[beat_write_q].recs <= key_recs_i;
+      beat_q[beat_write_q].mask <= key_mask_i;
+      beat_q[beat_write_q].slot <= key_slot_i;
+      beat_q[beat_write_q].last <= key_last_i;
+    end
+  end
 
   // commands
   logic                              cmd_push;
@@ -180,6 +264,7 @@ module rh_rungen
   logic                close_pending_q;
   logic  [   TagW-1:0] close_tag_q;
   logic  [CreditW-1:0] credits_used_q;
+  logic                sort_busy_q;
 
   rec_t  [  Lanes-1:0] lane_recs;
   logic  [  LaneW-1:0] lane_count;
@@ -226,9 +311,9 @@ module rh_rungen
     lane_count = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       lane_recs[lane].pad   = 1'b0;
-      lane_recs[lane].key   = key_of(key_recs_i[lane].key, job.rec_code);
-      lane_recs[lane].index = key_recs_i[lane].index;
-      lane_count            = lane_count + LaneW'(key_mask_i[lane]);
+      lane_recs[lane].key   = key_of(beat.recs[lane].key, job.rec_code);
+      lane_recs[lane].index = beat.recs[lane].index;
+      lane_count            = lane_count + LaneW'(beat.mask[lane]);
     end
   end
 
@@ -241,18 +326,19 @@ module rh_rungen
 
   // a group that opens a run needs a free tag
   assign job_killed = job_valid && killed[job.slot];
-  assign credit_ok = 32'(credits_used_q) < GroupSlots;
+  // the sort network takes a group every second cycle at most
+  assign credit_ok = 32'(credits_used_q) < GroupSlots && !sort_busy_q;
   assign emit_ok = credit_ok && !close_pending_q && (!run_first || tag_any_free);
-  assign beat_drop = killed[key_slot_i];
-  assign key_ready_o = beat_drop ||
-      (job_valid && !job_killed && !flush_q && emit_ok && key_slot_i == job.slot);
-  assign beat_take = key_valid_i && key_ready_o && !beat_drop;
+  assign beat_drop = killed[beat.slot];
+  assign beat_ready = beat_drop ||
+      (job_valid && !job_killed && !flush_q && emit_ok && beat.slot == job.slot);
+  assign beat_take = beat_valid && beat_ready && !beat_drop;
   assign total = fill_count_q + FillW'(lane_count);
 
   assign emit    = !job_killed && emit_ok && (flush_q ||
-      (beat_take && (32'(total) >= Records || key_last_i)));
+      (beat_take && (32'(total) >= Records || beat.last)));
   assign job_end = !job_killed && emit_ok && (flush_q ||
-      (beat_take && key_last_i && 32'(total) <= Records));
+      (beat_take && beat.last && 32'(total) <= Records));
   assign job_pop = job_end || job_killed;
 
   // a run cut short by a kill is closed with one pad, so every stage sees its end
@@ -297,7 +383,9 @@ module rh_rungen
       run_tag_q       <= '0;
       close_pending_q <= 1'b0;
       close_tag_q     <= '0;
+      sort_busy_q     <= 1'b0;
     end else begin
+      sort_busy_q <= emit || emit_close;
       if (emit_close) begin
         close_pending_q <= 1'b0;
       end
@@ -331,7 +419,7 @@ module rh_rungen
         if (beat_take) begin
           if (32'(total) >= Records) begin
             fill_count_q <= total - FillW'(Records);
-            flush_q      <= key_last_i && 32'(total) > Records;
+            flush_q      <= beat.last && 32'(total) > Records;
           end else begin
             fill_count_q <= total;
           end
@@ -563,6 +651,7 @@ module rh_rungen
       .rpt_valid_o    (rpt_valid_o),
       .rpt_o          (rpt_o),
       .killed_i       (killed),
+      .kill_now_i     (kill_now),
       .holds_o        (writer_holds)
   );
 
@@ -583,13 +672,18 @@ module rh_rungen
     for (int unsigned slot = 0; slot < RhSlots; slot++) begin
       holds[slot] = cmd_count_q[slot] != '0 || merge_holds[slot] || writer_holds[slot];
     end
+    for (int unsigned entry = 0; entry < 2; entry++) begin
+      if (32'(beat_count_q) > entry) begin
+        holds[beat_q[beat_read_q^entry[0]].slot] = 1'b1;
+      end
+    end
   end
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    key_valid_i && !killed[key_slot_i] && job_valid && !job_killed && !flush_q |->
-        key_slot_i == job.slot)
+    beat_valid && !killed[beat.slot] && job_valid && !job_killed && !flush_q |->
+        beat.slot == job.slot)
   else $error("rh_rungen: key stream slot differs from the command");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

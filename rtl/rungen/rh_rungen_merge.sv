@@ -61,6 +61,10 @@ module rh_rungen_merge
     endcase
   endfunction
 
+  function automatic logic [PosW-1:0] size_of(logic [1:0] code);
+    return PosW'(code) + 1'b1;
+  endfunction
+
   half_state_e [Halves-1:0]                          half_state_q;
   run_t        [Halves-1:0]                          half_run_q;
   logic        [Halves-1:0][       Ways-1:0][PosW:0] half_start_q;
@@ -76,6 +80,7 @@ module rh_rungen_merge
   logic                                              fill_active_q;
   logic                                              fill_half_q;
   logic        [  PosW-1:0]                          fill_pos_q;
+  logic        [  PosW-1:0]                          fill_granule_q;
   logic                                              fill_block_start_q;
 
   tag_info_t                                         in_info;
@@ -86,6 +91,7 @@ module rh_rungen_merge
   logic                                              fill_go;
   logic                                              fill_half;
   logic        [  PosW-1:0]                          fill_pos;
+  logic        [  PosW-1:0]                          fill_granule;
   logic                                              block_start;
 
   // leaves
@@ -97,6 +103,7 @@ module rh_rungen_merge
   logic        [  Ways-1:0]                          leaf_gen_q;
   logic                                              read_from_q;
   logic        [  Ways-1:0][         PosW:0]         read_pos_q;
+  logic        [  Ways-1:0][       PosW-1:0]         read_granule_q;
   logic        [  Ways-1:0][         PosW:0]         read_end_q;
   logic        [  Ways-1:0]                          marker_sent_q;
   logic                                              read_valid_q;
@@ -149,6 +156,8 @@ module rh_rungen_merge
   logic                                              out_first_q;
   logic                                              out_last_q;
 
+  // the fill and every leaf keep their next granule in a register, so the macro addresses need
+  // no multiply by the record size
   for (genvar half = 0; half < Halves; half++) begin : gen_half
     assign half_killed[half] = killed_i[half_run_q[half].slot];
     assign half_write[half]  = fill_go && fill_half == half[0];
@@ -161,13 +170,11 @@ module rh_rungen_merge
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .write_i(half_write[half]),
-        .write_granule_i(granule_of(fill_pos, in_info.rec_code)),
+        .write_granule_i(fill_granule),
         .write_code_i(in_info.rec_code),
         .write_rec_i(in_item_i.rec),
         .read_i(half_read[half]),
-        .read_granule_i(granule_of(
-            read_pos_q[read_grant_way][PosW-1:0], half_run_q[half].rec_code
-        )),
+        .read_granule_i(read_granule_q[read_grant_way]),
         .read_code_i(half_run_q[half].rec_code),
         .read_rec_o(half_read_rec[half])
     );
@@ -192,6 +199,7 @@ module rh_rungen_merge
   assign fill_go        = in_valid_i && !in_dead && (fill_active_q || claim_ok);
   assign fill_half      = fill_active_q ? fill_half_q : claim_half;
   assign fill_pos       = fill_active_q ? fill_pos_q : '0;
+  assign fill_granule   = fill_active_q ? fill_granule_q : '0;
   assign block_start    = !fill_active_q || fill_block_start_q;
   assign in_ready_o     = fill_drop || fill_go;
   assign tag_free_o     = in_valid_i && in_ready_o && in_item_i.run_last;
@@ -343,6 +351,7 @@ module rh_rungen_merge
       fill_active_q      <= 1'b0;
       fill_half_q        <= 1'b0;
       fill_pos_q         <= '0;
+      fill_granule_q     <= '0;
       fill_block_start_q <= 1'b0;
       target_valid_q     <= 1'b0;
       target_half_q      <= 1'b0;
@@ -352,6 +361,7 @@ module rh_rungen_merge
       leaf_gen_q         <= '0;
       read_from_q        <= 1'b0;
       read_pos_q         <= '0;
+      read_granule_q     <= '0;
       read_end_q         <= '0;
       marker_sent_q      <= '1;
       read_valid_q       <= 1'b0;
@@ -364,6 +374,7 @@ module rh_rungen_merge
       // fill
       if (fill_go) begin
         fill_pos_q         <= fill_pos + 1'b1;
+        fill_granule_q     <= fill_granule + size_of(in_info.rec_code);
         fill_block_start_q <= in_item_i.last;
         if (!fill_active_q) begin
           fill_active_q                   <= 1'b1;
@@ -404,6 +415,9 @@ module rh_rungen_merge
       read_from_q  <= leaf_half_q[read_grant_way];
       if (read_issue) begin
         read_pos_q[read_grant_way] <= read_pos_q[read_grant_way] + 1'b1;
+        read_granule_q[read_grant_way] <= read_granule_q[read_grant_way] + size_of(
+            half_run_q[leaf_half_q[read_grant_way]].rec_code
+        );
       end
       for (int unsigned way = 0; way < Ways; way++) begin
         if (marker_push[way]) begin
@@ -411,10 +425,13 @@ module rh_rungen_merge
         end
         if (leaf_load[way]) begin
           marker_sent_q[way] <= 1'b0;
-          leaf_gen_q[way]    <= target_gen_q;
-          leaf_half_q[way]   <= target_half_q;
-          read_pos_q[way]    <= load_start[way];
-          read_end_q[way]    <= load_end[way];
+          leaf_gen_q[way] <= target_gen_q;
+          leaf_half_q[way] <= target_half_q;
+          read_pos_q[way] <= load_start[way];
+          read_granule_q[way] <= granule_of(
+              load_start[way][PosW-1:0], half_run_q[target_half_q].rec_code
+          );
+          read_end_q[way] <= load_end[way];
         end
       end
 

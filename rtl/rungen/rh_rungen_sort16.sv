@@ -16,8 +16,8 @@ module rh_rungen_sort16 #(
 
   localparam int unsigned Records = 16;
   localparam int unsigned Levels = 10;
-  localparam int unsigned StagesPerLevel = 2;
-  localparam int unsigned Latency = Levels * StagesPerLevel;
+  localparam int unsigned StepsPerLevel = 2;
+  localparam int unsigned Latency = Levels * StepsPerLevel + 1;
 
   // batcher merge size and distance of each level
   function automatic int level_merge(int level);
@@ -62,9 +62,12 @@ module rh_rungen_sort16 #(
     return -1;
   endfunction
 
-  rec_t [Levels:0][Records-1:0] level_recs;
-
-  assign level_recs[0] = in_recs_i;
+  // one register per level, loaded every second cycle at most, so each level compares and swaps
+  // the group it holds over two cycles
+  rec_t  [   Levels:0][Records-1:0] level_q;
+  rec_t  [ Levels-1:0][Records-1:0] level_next;
+  info_t [   Levels:0]              info_q;
+  logic  [Latency-1:0]              step_q;
 
   for (genvar level = 0; level < Levels; level++) begin : gen_level
     for (genvar lane = 0; lane < Records; lane++) begin : gen_lane
@@ -75,47 +78,47 @@ module rh_rungen_sort16 #(
             .rec_t(rec_t)
         ) u_cell (
             .clk_i (clk_i),
-            .a_i   (level_recs[level][lane]),
-            .b_i   (level_recs[level][Partner]),
-            .low_o (level_recs[level+1][lane]),
-            .high_o(level_recs[level+1][Partner])
+            .a_i   (level_q[level][lane]),
+            .b_i   (level_q[level][Partner]),
+            .low_o (level_next[level][lane]),
+            .high_o(level_next[level][Partner])
         );
       end else if (Partner < 0) begin : gen_pass
-        rec_t [StagesPerLevel-1:0] delay_q;
-
-        always_ff @(posedge clk_i) begin
-          delay_q[0] <= level_recs[level][lane];
-          delay_q[1] <= delay_q[0];
-        end
-
-        assign level_recs[level+1][lane] = delay_q[1];
+        assign level_next[level][lane] = level_q[level][lane];
       end
     end
   end
 
-  assign out_recs_o = level_recs[Levels];
-
-  // valid and side information
-  logic  [Latency-1:0] valid_q;
-  info_t [Latency-1:0] info_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      step_q <= '0;
     end else begin
-      valid_q <= {valid_q[Latency-2:0], in_valid_i};
+      step_q <= {step_q[Latency-2:0], in_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    info_q <= {info_q[Latency-2:0], in_info_i};
+    if (in_valid_i) begin
+      level_q[0] <= in_recs_i;
+      info_q[0]  <= in_info_i;
+    end
+    for (int unsigned level = 0; level < Levels; level++) begin
+      if (step_q[StepsPerLevel*level+1]) begin
+        level_q[level+1] <= level_next[level];
+        info_q[level+1]  <= info_q[level];
+      end
+    end
   end
 
-  assign out_valid_o = valid_q[Latency-1];
-  assign out_info_o  = info_q[Latency-1];
+  assign out_valid_o = step_q[Latency-1];
+  assign out_recs_o  = level_q[Levels];
+  assign out_info_o  = info_q[Levels];
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !step_q[0])
+  else $error("rh_rungen_sort16: groups in consecutive cycles");
+
   for (genvar lane = 0; lane < Records - 1; lane++) begin : gen_order_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_o |-> out_recs_o[lane] <= out_recs_o[lane+1])

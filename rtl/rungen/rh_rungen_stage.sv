@@ -47,6 +47,7 @@ module rh_rungen_stage
   // per side: store, pointers and block queue
   logic   [            1:0][        PtrW-1:0] write_ptr_q;
   logic   [            1:0][        PtrW-1:0] read_ptr_q;
+  logic   [            1:0][        PtrW-1:0] free_q;
   block_t [            1:0][       Queue-1:0] block_q;
   logic   [            1:0][      QueueW-1:0] block_head_q;
   logic   [            1:0][      QueueW-1:0] block_tail_q;
@@ -81,7 +82,6 @@ module rh_rungen_stage
   logic                                       merges;
   logic                                       starting;
   logic                                       side;
-  logic   [       PtrW-1:0]                   used;
   logic                                       room;
   logic                                       accept;
   logic   [     QueueW-1:0]                   block_slot;
@@ -94,11 +94,11 @@ module rh_rungen_stage
   assign merges   = 32'(in_code) <= Stage;
   assign starting = !block_open_q;
   assign side     = starting ? pair_open_q : block_side_q;
-  assign used     = write_ptr_q[side] - read_ptr_q[side];
 
-  // a block start needs a queue entry, and a first block also a pair entry
+  // a block start needs a queue entry, and a first block also a pair entry; the free space of
+  // each store is kept in a register, so the ready toward the previous stage needs no subtract
   always_comb begin
-    room = 32'(used) + 32'(in_size) <= Granules;
+    room = in_size <= free_q[side];
     if (starting && 32'(block_count_q[side]) == Queue) begin
       room = 1'b0;
     end
@@ -171,6 +171,7 @@ module rh_rungen_stage
     if (!rst_ni) begin
       write_ptr_q   <= '0;
       read_ptr_q    <= '0;
+      free_q        <= {2{PtrW'(Granules)}};
       block_head_q  <= '0;
       block_tail_q  <= '0;
       block_count_q <= '0;
@@ -192,6 +193,8 @@ module rh_rungen_stage
             block_head_q[s] <= block_head_q[s] + 1'b1;
           end
         end
+        free_q[s] <= free_q[s] - (accept && side == s[0] ? in_size : '0) +
+            (read_issue[s] ? read_size[s] : '0);
         block_count_q[s] <= block_count_q[s] +
             QueueCountW'(accept && starting && side == s[0]) -
             QueueCountW'(read_issue[s] && read_last[s]);
@@ -305,6 +308,10 @@ module rh_rungen_stage
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(PtrW'(write_ptr_q[s] - read_ptr_q[s])) <= Granules)
     else $error("rh_rungen_stage: store overrun");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(free_q[s]) + 32'(PtrW'(write_ptr_q[s] - read_ptr_q[s])) == Granules)
+    else $error("rh_rungen_stage: free space out of step with the pointers");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_issue[s] |-> PtrW'(write_ptr_q[s] - read_ptr_q[s]) >= read_size[s])

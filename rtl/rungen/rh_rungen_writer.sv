@@ -34,6 +34,7 @@ module rh_rungen_writer
     output rh_report_t rpt_o,
 
     input  logic [RhSlots-1:0] killed_i,
+    input  logic [RhSlots-1:0] kill_now_i,
     output logic [RhSlots-1:0] holds_o
 );
 
@@ -271,8 +272,9 @@ module rh_rungen_writer
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // a killed slot's bursts are dropped, except one already presented, which stays up until taken
-  assign req_send       = !killed_i[burst_head.slot] || req_held_q;
+  // a killed slot's bursts are dropped, except one already presented, which stays up until taken;
+  // the kill at the port counts here because the rest of the unit sees it a cycle later
+  assign req_send       = !(killed_i[burst_head.slot] || kill_now_i[burst_head.slot]) || req_held_q;
   assign wr_req_valid_o = burst_valid && req_send;
   assign wr_req_o.slot  = burst_head.slot;
   assign wr_req_o.addr  = burst_head.addr;
@@ -390,7 +392,7 @@ module rh_rungen_writer
     end
   end
 
-  assign rpt_valid_o = rpt_valid_q && !killed_i[rpt_q.slot];
+  assign rpt_valid_o = rpt_valid_q && !killed_i[rpt_q.slot] && !kill_now_i[rpt_q.slot];
   assign rpt_o       = rpt_q;
 
   always_comb begin
