@@ -100,9 +100,11 @@ The check command register holds one command. A third final pass therefore waits
 Run generation
 --------------
 
-``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). A pipelined 16-record odd-even merge sort network takes ``lanes`` records per cycle and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
+``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). Key beats enter through two input registers. A 16-record odd-even merge sort network takes a group every second cycle at most and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
 
-Each group from the sort network is one 16-record block. Three group registers take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 20 cycles in the network and only 16 in the cut.
+Each group from the sort network is one 16-record block. Three group registers take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 21 cycles in the network and only 16 in the cut.
+
+The network holds one register per level and one at its input. A level compares the two 177-bit halves of each pair in the first cycle and swaps in the second, and the group stays in the level's register for both. A group therefore leaves the network 21 cycles after it enters, and the front never sends groups in consecutive cycles. A group every second cycle is more than the cut takes, which is one every 16 cycles.
 
 Runs in flight carry a 3-bit tag into a table of eight entries, which holds the slot, the record size, the run address and the job-last flag. The front takes an entry with the first group of a run and stalls while none is free. The entry is released when the run's last record reaches the half fill, which latches the slot, size, address and job-last flag into the half when it claims it. The drain and the run writer use that copy, so a released tag can be reused at once.
 
@@ -150,6 +152,8 @@ Once the next run's half is full it becomes the leaves' target, and each leaf mo
 
 Records of a killed job are dropped where they stand: at the half fill, in the drain, whose leaves queue their end markers at once and whose root discards the run, and in the run writer. The half fill frees a half that the run was filling or that holds it full and waiting. A half that the leaves are reading is freed only by the leaves, and the leaves never start on a half whose slot is being killed in that cycle. Inside the cascade the records flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. A group still being assembled is dropped. If the front has already sent a group of the run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held once its table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
 
+The kill port is registered, and the unit acts on a kill one cycle after it arrives, so no input port reaches the halves or the sort network through logic. Three outputs look at the port itself to keep the kill's own cycle clean: the run writer neither starts a write burst nor reports for the slot, the quiet of the slot is held back, and a key beat of the slot is taken and dropped. A beat of a killed slot is always taken at once, so the key stream can stop.
+
 Run generation budget
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -164,7 +168,7 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
      - Comparators (353-bit at ``max_key`` 40)
    * - sort network
      - 1,024 at four records per cycle
-     - 20 cycles
+     - 21 cycles, after one cycle in the input registers
      - 63, each split into two 177-bit halves over two cycles
    * - group cut
      - 4,096
@@ -189,7 +193,43 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
 
 The fill of run ``r`` + 1 overlaps the drain of run ``r``. A half changes hands twice per run (drain to fill and fill to drain), and each handover costs a cycle or two, so a run completes every 4,096 cycles plus those handovers and any bubble of the cascade or the drain, just under one record per cycle. Reaching one record per cycle or more would need stages that retire two records per cycle in the cascade, the half ports and the drain. The cascade holds about 500 records before the first reaches a half, and the first fill is not overlapped, so from the first key to the last write of ``N`` runs the rate is at most ``N`` / (``N`` + 1), 0.87 for eight runs of 16-byte records. At 32 and 48 bytes a run has 2,048 and 1,024 records and the same bounds hold, above the 0.80 records per cycle that extraction delivers at a 240-byte header stride. ``make test-rungen`` prints, for each record size, the rate over eight runs from the first key and the steady-state rate between the first and the last run completion, and checks the steady-state rate. It also measures runs of 16 and 32 records of 32 and 48 bytes, where the handovers recur every few dozen cycles.
 
-The stores take 15.5 KiB of RAM beside the halves. Records are also held in registers, at 353 bits each at ``max_key`` 40: three groups of 16 (16,944 bits), the cascade windows and output registers (45 records, 15,930 bits), and the drain's leaf queues, windows and output registers (95 records, 33,630 bits), about 8.1 KiB in all. None of them is inferred as a memory above 4,096 bits.
+The halves and the stores of stage 4 are register-file macros. The stores of stages 0 to 3 (7.5 KiB) are flops, because ``rh_ram_1r1w`` keeps an array of at most 4,096 bits in flops and each of their banks holds 512 to 4,096 bits. Records are also held in registers, which are loaded whole or shifted and never read by a stored address. At ``max_key`` 40 a record is 353 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Records
+     - Bits at the default
+   * - key input registers
+     - two beats of four keys
+     - 2,830
+   * - group assembly
+     - 16
+     - 5,648
+   * - sort network, input and ten levels
+     - 176
+     - 62,128
+   * - group registers
+     - 48
+     - 16,944
+   * - cut and drain output registers
+     - 2
+     - 706
+   * - cascade windows and output registers
+     - 45
+     - 15,930
+   * - drain leaf queues, windows and output registers
+     - 95
+     - 33,630
+   * - run writer accumulator
+     - ten 16-byte granules
+     - 1,280
+   * - cascade stores of stages 0 to 3
+     - 7.5 KiB
+     - 61,440
+
+The sort network takes the largest share. Its size follows from splitting every compare over two cycles, which needs each level's group held for both. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 5,120 bits.
 
 Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 
@@ -448,10 +488,10 @@ Storage
      - 2 x 64 KiB
      - one write, one read
    * - run generation cascade stores
-     - 2 x (256 + 512 + 1,024 + 2,048 + 4,096) bytes, 15.5 KiB
+     - 2 x (256 + 512 + 1,024 + 2,048 + 4,096) bytes, 15.5 KiB, of which the 7.5 KiB of stages 0 to 3 are flops
      - one write, one read
-   * - run generation group registers, windows and leaf queues
-     - 188 records in registers, about 8.1 KiB at ``max_key`` 40
+   * - run generation registers (input, group assembly, sort network, groups, windows, leaf queues)
+     - 390 records, about 17 KiB at ``max_key`` 40
      - registers
    * - stream buffers
      - ``fan_in`` x 4 KiB in two sub-banks each
