@@ -102,7 +102,7 @@ Run generation
 
 ``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). Key beats enter through two input registers. A 16-record odd-even merge sort network takes a group every second cycle at most and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
 
-Each group from the sort network is one 16-record block. Three group registers take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 21 cycles in the network and only 16 in the cut.
+Each group from the sort network is one 16-record block. Three group registers take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 21 cycles in the network and only 16 in the cut. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
 
 The network holds one register per level and one at its input. A level compares the two 177-bit halves of each pair in the first cycle and swaps in the second, and the group stays in the level's register for both. A group therefore leaves the network 21 cycles after it enters, and the front never sends groups in consecutive cycles. A group every second cycle is more than the cut takes, which is one every 16 cycles.
 

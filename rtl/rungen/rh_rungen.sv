@@ -271,6 +271,7 @@ module rh_rungen
   logic                job_killed;
   logic                credit_ok;
   logic                emit_ok;
+  logic                beat_closes;
   logic                beat_drop;
   logic                beat_take;
   logic  [  FillW-1:0] total;
@@ -326,17 +327,19 @@ module rh_rungen
 
   // a group that opens a run needs a free tag
   assign job_killed = job_valid && killed[job.slot];
-  // the sort network takes a group every second cycle at most
   assign credit_ok = 32'(credits_used_q) < GroupSlots && !sort_busy_q;
   assign emit_ok = credit_ok && !close_pending_q && (!run_first || tag_any_free);
   assign beat_drop = killed[beat.slot];
-  assign beat_ready = beat_drop ||
-      (job_valid && !job_killed && !flush_q && emit_ok && beat.slot == job.slot);
-  assign beat_take = beat_valid && beat_ready && !beat_drop;
   assign total = fill_count_q + FillW'(lane_count);
+  assign beat_closes = 32'(total) >= Records || beat.last;
 
-  assign emit    = !job_killed && emit_ok && (flush_q ||
-      (beat_take && (32'(total) >= Records || beat.last)));
+  // only a beat that closes a group needs a credit, so the next group is already assembled when
+  // a credit returns and the network's latency stays hidden
+  assign beat_ready = beat_drop ||
+      (job_valid && !job_killed && !flush_q && (emit_ok || !beat_closes) && beat.slot == job.slot);
+  assign beat_take = beat_valid && beat_ready && !beat_drop;
+
+  assign emit = !job_killed && emit_ok && (flush_q || (beat_take && beat_closes));
   assign job_end = !job_killed && emit_ok && (flush_q ||
       (beat_take && beat.last && 32'(total) <= Records));
   assign job_pop = job_end || job_killed;
