@@ -104,7 +104,7 @@ Run generation
 
 Each group from the sort network is one 16-record block. Three group registers take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 21 cycles in the network and only 16 in the cut. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
 
-The network holds one register per level and one at its input. A level compares the two 177-bit halves of each pair in the first cycle and swaps in the second, and the group stays in the level's register for both. A group therefore leaves the network 21 cycles after it enters, and the front never sends groups in consecutive cycles. A group every second cycle is more than the cut takes, which is one every 16 cycles.
+The network holds one register per level and one at its input. A level compares the two 177-bit halves of each pair in the first cycle and swaps in the second, and the group stays in the level's register for both. A group therefore leaves the network 21 cycles after it enters. In the cycle after the front sends a group or a closing group it sends none, and a key beat that would close a group waits for that cycle. A group every second cycle is more than the cut takes, which is one every 16 cycles.
 
 Runs in flight carry a 3-bit tag into a table of eight entries, which holds the slot, the record size, the run address and the job-last flag. The front takes an entry with the first group of a run and stalls while none is free. The entry is released when the run's last record reaches the half fill, which latches the slot, size, address and job-last flag into the half when it claims it. The drain and the run writer use that copy, so a released tag can be reused at once.
 
@@ -152,7 +152,7 @@ Once the next run's half is full it becomes the leaves' target, and each leaf mo
 
 Records of a killed job are dropped where they stand: at the half fill, in the drain, whose leaves queue their end markers at once and whose root discards the run, and in the run writer. The half fill frees a half that the run was filling or that holds it full and waiting. A half that the leaves are reading is freed only by the leaves, and the leaves never start on a half whose slot is being killed in that cycle. Inside the cascade the records flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. A group still being assembled is dropped. If the front has already sent a group of the run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held once its table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
 
-The kill port is registered, and the unit acts on a kill one cycle after it arrives, so no input port reaches the halves or the sort network through logic. Three outputs look at the port itself to keep the kill's own cycle clean: the run writer neither starts a write burst nor reports for the slot, the quiet of the slot is held back, and a key beat of the slot is taken and dropped. A beat of a killed slot is always taken at once, so the key stream can stop.
+The kill port is registered, and the unit acts on a kill one cycle after it arrives, so no input port reaches the halves or the sort network through logic. From that cycle the key beats of the slot that wait in the input registers are dropped, and beats and commands of the slot still queued hold its quiet. Three outputs look at the port itself to keep the kill's own cycle clean: the run writer presents no new write request and no report for the slot, the quiet of the slot is held back, and a key beat of the slot is taken and dropped. A write request that was already presented stays up until it is taken, and its burst is written and answered before the quiet. Only bursts not yet presented are dropped. A beat of a killed slot is always taken at once, so the key stream can stop.
 
 Run generation budget
 ~~~~~~~~~~~~~~~~~~~~~
@@ -193,7 +193,7 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
 
 The fill of run ``r`` + 1 overlaps the drain of run ``r``. A half changes hands twice per run (drain to fill and fill to drain), and each handover costs a cycle or two, so a run completes every 4,096 cycles plus those handovers and any bubble of the cascade or the drain, just under one record per cycle. Reaching one record per cycle or more would need stages that retire two records per cycle in the cascade, the half ports and the drain. The cascade holds about 500 records before the first reaches a half, and the first fill is not overlapped, so from the first key to the last write of ``N`` runs the rate is at most ``N`` / (``N`` + 1), 0.87 for eight runs of 16-byte records. At 32 and 48 bytes a run has 2,048 and 1,024 records and the same bounds hold, above the 0.80 records per cycle that extraction delivers at a 240-byte header stride. ``make test-rungen`` prints, for each record size, the rate over eight runs from the first key and the steady-state rate between the first and the last run completion, and checks the steady-state rate. It also measures runs of 16 and 32 records of 32 and 48 bytes, where the handovers recur every few dozen cycles.
 
-The halves and the stores of stage 4 are register-file macros. The stores of stages 0 to 3 (7.5 KiB) are flops, because ``rh_ram_1r1w`` keeps an array of at most 4,096 bits in flops and each of their banks holds 512 to 4,096 bits. Records are also held in registers, which are loaded whole or shifted and never read by a stored address. At ``max_key`` 40 a record is 353 bits.
+The halves and the stores of stage 4 are register-file macros. The stores of stages 0 to 3 (7.5 KiB) are flops, because ``rh_ram_1r1w`` keeps an array of at most 4,096 bits in flops and each of their banks holds 512 to 4,096 bits. Records are also held in registers, which are loaded whole or shifted and never read by a stored address. At ``max_key`` 40 a record is 353 bits, and 354 bits in the cascade and the drain, which carry a block end or an end marker beside it.
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +229,7 @@ The halves and the stores of stage 4 are register-file macros. The stores of sta
      - 7.5 KiB
      - 61,440
 
-The sort network takes the largest share. Its size follows from splitting every compare over two cycles, which needs each level's group held for both. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 5,120 bits.
+The sort network takes the largest share. Its size follows from splitting every compare over two cycles, which needs each level's group held for both. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 5,120 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
 
 Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 
@@ -489,6 +489,9 @@ Storage
      - one write, one read
    * - run generation cascade stores
      - 2 x (256 + 512 + 1,024 + 2,048 + 4,096) bytes, 15.5 KiB, of which the 7.5 KiB of stages 0 to 3 are flops
+     - one write, one read
+   * - run writer burst buffer
+     - two 1 KiB bursts and their strobes, 2.25 KiB
      - one write, one read
    * - run generation registers (input, group assembly, sort network, groups, windows, leaf queues)
      - 390 records, about 17 KiB at ``max_key`` 40

@@ -79,6 +79,8 @@ module tb_rh_rungen;
   logic                            timed_kill_valid;
   logic            [  RhSlotW-1:0] timed_kill_slot;
   logic                            quiet_valid;
+  logic                            probe_kill_valid;
+  logic            [  RhSlotW-1:0] probe_kill_slot;
   logic            [  RhSlotW-1:0] quiet_slot;
 
   rh_rungen #(
@@ -115,8 +117,9 @@ module tb_rh_rungen;
 
   always #5 clk = !clk;
 
-  assign kill_valid = stream_kill_valid || timed_kill_valid;
-  assign kill_slot  = timed_kill_valid ? timed_kill_slot : stream_kill_slot;
+  assign kill_valid = stream_kill_valid || timed_kill_valid || probe_kill_valid;
+  assign kill_slot = probe_kill_valid ? probe_kill_slot :
+      (timed_kill_valid ? timed_kill_slot : stream_kill_slot);
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -165,9 +168,9 @@ module tb_rh_rungen;
   function automatic void add_job(int unsigned count, int unsigned rec_code, int unsigned run_log2,
                                   int kill_after_beats = -1, int kill_after_keys = -1,
                                   int error_burst = -1, int unsigned duplicates = 4,
-                                  bit partial_beats = 1'b1);
+                                  bit partial_beats = 1'b1, int slot = -1);
     job_t job;
-    job.slot = next_job % RhSlots;
+    job.slot = slot >= 0 ? slot : next_job % RhSlots;
     job.count = count;
     job.rec_code = rec_code;
     job.run_log2 = run_log2;
@@ -334,7 +337,9 @@ module tb_rh_rungen;
 
   always @(posedge clk) begin
     if (rst_n && kill_valid) begin
-      if (stream_kill_valid && timed_kill_valid) fail("two kills in one cycle");
+      if (32'(stream_kill_valid) + 32'(timed_kill_valid) + 32'(probe_kill_valid) > 1) begin
+        fail("two kills in one cycle");
+      end
       for (int index = 0; index < jobs.size(); index++) begin
         if (job_killed[index] && jobs[index].slot == kill_slot && !job_quiet[index] &&
             !job_reported[index]) begin
@@ -369,6 +374,64 @@ module tb_rh_rungen;
         timed_kill_slot  <= RhSlotW'(jobs[timed_kill_job].slot);
         if (!timed_kill_again) job_killed[timed_kill_job] = 1'b1;
         timed_kill_job = -1;
+      end
+    end
+  end
+
+  // probe kills, timed from the device's state: with both key input registers holding beats of
+  // the job and the second one its last, or in the cycle after a refused write request, with
+  // every request refused until eight cycles after the kill
+  int probe_queued_job = -1;
+  int probe_refused_job = -1;
+  int probe_hold_cycles = 0;
+  bit probe_queued_done = 1'b0;
+  bit probe_refused_done = 1'b0;
+  bit probe_refused_taken = 1'b0;
+  bit probe_refused_watch = 1'b0;
+  int unsigned probe_refused_requests = 0;
+  rh_mem_req_t probe_refused_req;
+
+  initial begin
+    probe_kill_valid = 1'b0;
+    probe_kill_slot  = '0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      probe_kill_valid <= 1'b0;
+      if (probe_queued_job >= 0 && !job_killed[probe_queued_job] &&
+          slot_job[jobs[probe_queued_job].slot] == probe_queued_job &&
+          u_dut.beat_count_q == 2'd2 &&
+          u_dut.beat_q[!u_dut.beat_read_q].last &&
+          u_dut.beat_q[!u_dut.beat_read_q].slot == RhSlotW'(jobs[probe_queued_job].slot) &&
+          u_dut.beat_q[u_dut.beat_read_q].slot == RhSlotW'(jobs[probe_queued_job].slot)) begin
+        probe_kill_valid <= 1'b1;
+        probe_kill_slot  <= RhSlotW'(jobs[probe_queued_job].slot);
+        job_killed[probe_queued_job] = 1'b1;
+        probe_queued_done = 1'b1;
+        probe_queued_job = -1;
+      end
+      if (probe_refused_watch && wr_req_valid && wr_req_ready && wr_req == probe_refused_req) begin
+        probe_refused_taken = 1'b1;
+        probe_refused_watch = 1'b0;
+      end
+      if (probe_hold_cycles > 0) begin
+        if (!wr_req_valid || wr_req != probe_refused_req) begin
+          fail("presented write request withdrawn or changed after the kill");
+        end
+        probe_hold_cycles--;
+        if (probe_hold_cycles == 0) req_ready_percent = 70;
+      end
+      if (probe_refused_job >= 0 && !job_killed[probe_refused_job] && wr_req_valid &&
+          !wr_req_ready && wr_req.slot == RhSlotW'(jobs[probe_refused_job].slot)) begin
+        probe_kill_valid <= 1'b1;
+        probe_kill_slot  <= RhSlotW'(jobs[probe_refused_job].slot);
+        job_killed[probe_refused_job] = 1'b1;
+        probe_refused_req = wr_req;
+        probe_refused_requests = requests_of_slot[jobs[probe_refused_job].slot];
+        probe_hold_cycles = 8;
+        probe_refused_watch = 1'b1;
+        probe_refused_done = 1'b1;
+        probe_refused_job = -1;
       end
     end
   end
@@ -584,6 +647,9 @@ module tb_rh_rungen;
         if (!job_killed[index] || job_quiet[index]) begin
           fail($sformatf("unexpected quiet for slot %0d", quiet_slot));
         end else begin
+          if (requests_of_slot[quiet_slot] != responses_of_slot[quiet_slot]) begin
+            fail($sformatf("quiet for slot %0d before the responses of its bursts", quiet_slot));
+          end
           job_quiet[index]      = 1'b1;
           quiet_cycle[index]    = cycle;
           slot_busy[quiet_slot] = 0;
@@ -860,6 +926,42 @@ module tb_rh_rungen;
       if (timed_kill_job >= 0) fail("timed kill never sent");
     end
     timed_kill_from_key = 1'b0;
+
+    // rungen_kill_queued_last_beats: a kill while both key input registers hold beats of the run,
+    // the second its last, with the next job of the same slot right behind; the last group is one
+    // beat, so its beat queues behind the previous group's closing beat
+    key_gap_percent     = 0;
+    req_ready_percent   = 100;
+    data_ready_percent  = 100;
+    rsp_latency_max     = 4;
+    probe_job           = next_job;
+    add_job(2 * 4096 - 16 + Lanes, 0, 12, .partial_beats(1'b0), .duplicates(16));
+    add_job(600, 0, 6, .slot(int'(jobs[probe_job].slot)));
+    probe_queued_job = probe_job;
+    wait_all_done();
+    if (!probe_queued_done || !job_quiet[probe_job] || !job_reported[probe_job+1]) begin
+      fail("rungen_kill_queued_last_beats: kill not sent, no quiet or next job not reported");
+    end
+    $display("CASE rungen_kill_queued_last_beats: quiet %0d cycles after the kill",
+             quiet_cycle[probe_job] - kill_cycle[probe_job]);
+
+    // rungen_kill_refused_request: a kill in the cycle after a refused write request of the job,
+    // which must stay up until taken and be answered before the quiet
+    key_gap_percent    = 20;
+    data_ready_percent = 70;
+    rsp_latency_max    = 40;
+    probe_job          = next_job;
+    add_job(3000, 1, 11);
+    add_job(200, 2, 4, .slot(int'(jobs[probe_job].slot)));
+    req_ready_percent = 0;
+    probe_refused_job = probe_job;
+    wait_all_done();
+    if (!probe_refused_done || !probe_refused_taken || !job_quiet[probe_job] ||
+        !job_reported[probe_job+1]) begin
+      fail("rungen_kill_refused_request: kill not sent, request not taken or no quiet");
+    end
+    $display("CASE rungen_kill_refused_request: quiet %0d cycles after the kill",
+             quiet_cycle[probe_job] - kill_cycle[probe_job]);
 
     repeat (50) @(posedge clk);
     if (errors != 0) begin
