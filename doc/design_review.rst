@@ -206,7 +206,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - ``lanes`` 4, a run of 4,096 records, the front waiting for a credit with the run's last two beats in the input registers, and a kill of the slot at cycle t. At t + 1 the unit drops the group being assembled and queues a closing group, but the text drops neither queued beat, so they later send the run's last group and the run ends twice. The quiet waits only for the half fill, the drain and the run writer, so it can come at t + 2 with the beats still queued, and they can join the next job's first run in the reused slot.
      - medium
      - The text must say that, from the cycle in which the unit acts on a kill, beats of the slot leave the input registers and are dropped, and that beats and commands of a slot waiting in the unit hold its quiet. It should also say that the two input registers form one two-entry queue that a beat passes in one cycle.
-     - no directed test. Some kills of the sweeps in ``make test-rungen`` find beats of the killed run in the input registers, but at ``lanes`` 4 none finds its last beat there.
+     - ``rungen_kill_queued_last_beats``, a kill with the run's last beats queued at the input and the next job in the same slot behind (``make test-rungen``, ``lanes`` 2, 4 and 8)
    * - J2
      - ``lanes`` 8, a job of 24 records with beats in consecutive cycles. A full group is sent at cycle c and the partial last group at c + 1. The same happens at any ``lanes`` when a job of at most ``lanes`` records follows another job's last group, and when a kill's closing group follows a group sent in the kill's own cycle. The text derives the spacing from the rate, and the second group would reach level 0 in the swap cycle of the first.
      - medium
@@ -216,7 +216,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - The run writer presents a request for a slot at cycle t - 1, the write multiplexer does not take it, and the slot is killed at t. The text says that the writer starts no write burst of the slot at t, which withdraws a presented request before it is taken and breaks the handshake rule.
      - low
      - A request already presented stays up until it is taken, its burst is written in full and its response is taken before the quiet. Only bursts not yet presented are dropped.
-     - no directed test, the kill sweeps do not aim a kill at a refused request
+     - ``rungen_kill_refused_request``, a kill in the cycle after a refused write request with ready held low for several cycles (``make test-rungen``, ``lanes`` 2, 4 and 8)
    * - J4
      - The register account gives 15,930 bits for 45 cascade records and 33,630 bits for 95 drain records, 354 bits a record against the 353 stated for ``max_key`` 40. The run writer's budget row waits for a whole 1 KiB burst, but the account holds ten 16-byte granules in the writer, and the burst buffer is in neither the account nor the storage table.
      - low
