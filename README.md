@@ -44,6 +44,7 @@ The test command is `make ci`, which `.ci/run` calls after installing the Python
 | `make coverage` | line, branch and cover-point coverage of the RTL from the top-level tests, at both shipped builds |
 | `make measure` | the use-case rates at the default build |
 | `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7, outside CI (see `syn/README.rst`) |
+| `make gate` | gate-level checks of the synthesized small build in Icarus Verilog 13 and Verilator, outside CI (see `syn/README.rst`) |
 
 The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (FAN_IN 8, LANES 2, MAX_KEY 24).
 
@@ -80,6 +81,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +419.4 ps setup, 95,488 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
 | Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | -1,989.3 ps (944,648 cells) and -539.6 ps (1,266,182 cells, 260,009 flops), missed (see known issues) | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
 | Timing of `rh_tiebreak` and of the whole block | no negative slack | not measured on this RTL (see known issues) | `syn-unit-synth-rh_tiebreak`, `synth` |
+| Synthesized small build (1,807,910 cells) leaving reset from X in Icarus | every control output known | known from the second clock edge, 5.6 GB peak | `gate-reset` |
+| Synthesized small build through one top-level case | passes | not run, about 13 GB needed (see known issues) | `gate-top` |
 | Layout, whole block at FAN_IN 8, LANES 2, and units at the default | routed, no DRC, no negative slack | not run | `pnr` |
 
 Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID.
@@ -94,7 +97,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `make synth-small` on the earlier run generation gave 1,488,735 cells and a worst setup slack of -464.5 ps, in a block-merge stage of the old `rh_rungen` (an inverter driving 73 loads before buffering). That design is gone. A `synth-small` run of the current tree was started on one core and had not finished at the landing.
 - `rh_extract` is 254,704 cells at the default (`make syn-unit-synth-rh_extract`, 438,587 before each lane cut one 8-byte window per field), 115,793 of them in `rh_extract_span` and about 12,600 in each lane's key select, still far past the 40,000 cells that a unit layout can take here.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
-- The gate-level checks (`make gate-reset`, `make gate-top`, `dv/gate/`) have not run on a real netlist: Icarus ran out of memory at 10.5 GB on the 1.5 million-cell small netlist on a shared machine, and `gate-top` was not started.
+- `make gate-top` has not run on the synthesized small build: the Verilator front end takes about 7.5 KB per cell (`make gate-unit` on the `rh_check` and `rh_gather` netlists), about 13 GB for the 1,807,910 cells of the current `make synth-small` netlist, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (every control output known from the second clock edge, 5.6 GB peak in Icarus, 6 minutes), with cell models generated from the Liberty views and checked against the vendor models by `make gate-cells` and `make gate-unit`.
 - The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,899 groups and 5,731 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
