@@ -56,11 +56,11 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
 | Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.91 | `measure` |
-| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.63 | `measure` |
+| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.64 | `measure` |
 | The same with 40-byte keys, and with prefixes tied in groups of about four records | | 1.09 with 40-byte keys, 1.66 with ties in groups of four | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
-| Use case 3: the same with the second job still generating runs | at most 256 | 8,637 (3,457 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 197 mid-pass, 171 mid-gather | `measure` |
+| Use case 3: the same with the second job still generating runs | at most 256 | 8,605 (3,394 in a second case) | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 196 mid-pass, 170 mid-gather | `measure` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
@@ -72,7 +72,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) on the RTL before this landing's tiebreak, merge node, extract, fetch and host changes, which were not run through these cases | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and at 64/2/16 on the RTL before this landing's tiebreak, merge node, extract, fetch and host changes; 6 of 6 at 64/8/40 before the new tie path and run generation, and its rebuild was stopped for lack of memory | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 96.4 % and 96.1 %, small 95.3 % and 96.6 %, every cover bin hit but the two excluded with their reasons | `coverage-default`, `coverage-small` |
-| Mutants killed | 30 rows, at most two waived | 34 of 35 rows killed, M32 waived as equivalent by argument | `mutants` |
+| Mutants killed | 30 rows, at most two waived | 34 of 35 rows killed, M32 waived as equivalent by argument, on the RTL before the fetch timing rework, which removed the line of M18 | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) | `formal` |
@@ -88,7 +88,7 @@ Both builds pass `make lint` and `make elab`. Every top-level case of `make test
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,637 and 3,457 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
+- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,605 and 3,394 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.993 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.869 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`), after four attempts. The best figure of those attempts was 0.995. Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` misses 400 MHz before placement by 1,989.3 ps (`make syn-unit-synth-rh_fetch`, 944,648 cells, 82,292 flops, 768 register-file macros): its worst path runs from a killed-slot flop through a leaf's request logic into the read decode, whose last gate drives a leaf's 64 run-queue macros unbuffered, and the logic ahead of that gate already takes about 1.6 ns. `rh_rungen` misses by 539.6 ps (`make syn-unit-synth-rh_rungen`, from `kill_valid_i` at the SDC's 750 ps input delay through two unbuffered fan-outs to a half's RAM macros; -40.4 ps flop to flop) and holds 1,266,182 cells with 260,009 flops, far more than its staging registers, not yet traced. Neither path has been reworked. `rh_tiebreak` spent more than 90 minutes of ABC on the first of its eight contexts (its row ports now turn a row by 16-byte granules, which cut the unit from 122,373 to 37,024 word-level cells before mapping) and has no figure, and `synth-default` was not started because the units are not yet all timed.
 - `make synth-small` on the earlier run generation gave 1,488,735 cells and a worst setup slack of -464.5 ps, in a block-merge stage of the old `rh_rungen` (an inverter driving 73 loads before buffering). That design is gone. A `synth-small` run of the current tree was started on one core and had not finished at the landing.
