@@ -57,11 +57,11 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
 | Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.91 | `measure` |
-| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.63 | `measure` |
+| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.64 | `measure` |
 | The same with 40-byte keys, and with prefixes tied in groups of about four records | | 1.09 with 40-byte keys, 1.66 with ties in groups of four | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
-| Use case 3: the same with the second job still generating runs | at most 256 | 8,637 (3,457 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 197 mid-pass, 171 mid-gather | `measure` |
+| Use case 3: the same with the second job still generating runs | at most 256 | 8,605 (3,394 in a second case) | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 196 mid-pass, 170 mid-gather | `measure` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
@@ -73,7 +73,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) on the RTL of commit 7b34c37 | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and at 64/2/16 on the RTL of commit 7b34c37; 6 of 6 at 64/8/40 before the new tie path and run generation, and its rebuild was stopped for lack of memory | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 96.4 % and 96.1 %, small 95.3 % and 96.6 %, every cover bin hit but the two excluded with their reasons | `coverage-default`, `coverage-small` |
-| Mutants killed | 30 rows, at most two waived | 34 of 35 rows killed, M32 waived as equivalent by argument | `mutants` |
+| Mutants killed | 30 rows, at most two waived | 34 of 35 rows killed, M32 waived as equivalent by argument, on the RTL before the fetch timing rework, which removed the line of M18 | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) | `formal` |
