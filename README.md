@@ -81,7 +81,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +419.4 ps setup, 95,488 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
 | Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | -1,989.3 ps (944,648 cells) and -315.8 ps flop to flop (1,381,568 cells, 212,114 flops), missed (see known issues) | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
 | `rh_tiebreak` at the default, 400 MHz, slow corner, before placement | no negative slack | +105.7 ps setup (+613.2 ps flop to flop), 638,414 cells, 67,827 flops | `syn-unit-synth-rh_tiebreak` |
-| Timing of the whole block | no negative slack | not measured on this RTL (see known issues) | `synth` |
+| Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | -51.3 ps (1,807,910 cells) on the RTL of commit 7b34c37, missed (see known issues); the default build not run | `synth-small`, `sta-small` |
 | Synthesized small build (1,807,910 cells) leaving reset from X in Icarus | every control output known | known from the second clock edge, 5.6 GB peak | `gate-reset` |
 | Synthesized small build through one top-level case | passes | not run, about 13 GB needed (see known issues) | `gate-top` |
 | Layout, whole block at FAN_IN 8, LANES 2, and units at the default | routed, no DRC, no negative slack | not run | `pnr` |
@@ -95,7 +95,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,637 and 3,457 idle write cycles, `make measure`, not run again after this landing's run generation changes). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.995 records per cycle (0.9946) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` misses 400 MHz before placement by 1,989.3 ps (`make syn-unit-synth-rh_fetch`, 944,648 cells, 82,292 flops, 768 register-file macros): its worst path runs from a killed-slot flop through a leaf's request logic into the read decode, whose last gate drives a leaf's 64 run-queue macros unbuffered, and the logic ahead of that gate already takes about 1.6 ns. `rh_rungen` misses by 315.8 ps (`make syn-unit-synth-rh_rungen`, 1,381,568 cells, 212,114 flops, 153 register-file macros), flop to flop: its worst path runs from the kill register through the drain's read requests and round-robin grant to a half's read address, and 1,093 ps of it is one inverter that drives 45 loads of the grant index unbuffered. Every path from an input port has at least +644.2 ps, and the flops are accounted for in the architecture manual. The flop stores of cascade stages 1 to 3, each bank below the RAM wrapper's 4,096-bit threshold, take 308,928 cells, and the sort network 391,932. The run was taken on the RTL before the change that lets the run generation front take key beats without a credit, which touches only the front's ready. `rh_fetch`'s path has not been reworked. `synth-default` has not been run.
-- `make synth-small` on the earlier run generation gave 1,488,735 cells and a worst setup slack of -464.5 ps, in a block-merge stage of the old `rh_rungen` (an inverter driving 73 loads before buffering). That design is gone. A `synth-small` run of the current tree was started on one core and had not finished at the landing.
+- `make synth-small` misses 400 MHz before placement by 51.3 ps (1,807,910 cells, 311,453 flops, 335 register-file macros), on the RTL of commit 7b34c37, before this landing's rework of `rh_fetch`, `rh_rungen` and `rh_tiebreak`. Its worst path runs from the kill slot register of `rh_jobseq` through the then unregistered kill input of `rh_rungen` to a half's read address, which the registered kill input now removes. The small build has not been synthesized again, and `synth-default` has not been run.
 - `rh_extract` is 254,704 cells at the default (`make syn-unit-synth-rh_extract`, 438,587 before each lane cut one 8-byte window per field), 115,793 of them in `rh_extract_span` and about 12,600 in each lane's key select, still far past the 40,000 cells that a unit layout can take here.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
 - `make gate-top` has not run on the synthesized small build: the Verilator front end takes about 7.5 KB per cell (`make gate-unit` on the `rh_check` and `rh_gather` netlists), about 13 GB for the 1,807,910 cells of the current `make synth-small` netlist, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (every control output known from the second clock edge, 5.6 GB peak in Icarus, 6 minutes), with cell models generated from the Liberty views and checked against the vendor models by `make gate-cells` and `make gate-unit`.
