@@ -78,7 +78,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) | `formal` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +610, +208, +505, +326 and +594 ps (cells in `syn/README.rst`) | `syn-unit-synth-<unit>` |
 | Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +419.4 ps setup, 95,488 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
-| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | -1,989.3 ps (944,648 cells) and -539.6 ps (1,266,182 cells, 260,009 flops), missed (see known issues) | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
+| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +219.0 ps (1,107,467 cells, +821.3 ps flop to flop), met, and -539.6 ps (1,266,182 cells, 260,009 flops), missed (see known issues) | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
 | Timing of `rh_tiebreak` and of the whole block | no negative slack | not measured on this RTL (see known issues) | `syn-unit-synth-rh_tiebreak`, `synth` |
 | Layout, whole block at FAN_IN 8, LANES 2, and units at the default | routed, no DRC, no negative slack | not run | `pnr` |
 
@@ -90,7 +90,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,605 and 3,394 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.993 records per cycle in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.869 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`), after four attempts. The best figure of those attempts was 0.995. Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
-- `rh_fetch` misses 400 MHz before placement by 1,989.3 ps (`make syn-unit-synth-rh_fetch`, 944,648 cells, 82,292 flops, 768 register-file macros): its worst path runs from a killed-slot flop through a leaf's request logic into the read decode, whose last gate drives a leaf's 64 run-queue macros unbuffered, and the logic ahead of that gate already takes about 1.6 ns. `rh_rungen` misses by 539.6 ps (`make syn-unit-synth-rh_rungen`, from `kill_valid_i` at the SDC's 750 ps input delay through two unbuffered fan-outs to a half's RAM macros; -40.4 ps flop to flop) and holds 1,266,182 cells with 260,009 flops, far more than its staging registers, not yet traced. Neither path has been reworked. `rh_tiebreak` spent more than 90 minutes of ABC on the first of its eight contexts (its row ports now turn a row by 16-byte granules, which cut the unit from 122,373 to 37,024 word-level cells before mapping) and has no figure, and `synth-default` was not started because the units are not yet all timed.
+- `rh_fetch` meets 400 MHz before placement since each leaf registers its kill flags, read beats and record queue writes (`make syn-unit-synth-rh_fetch`, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop). The earlier RTL missed by 1,989.3 ps. `rh_rungen` misses by 539.6 ps (`make syn-unit-synth-rh_rungen`, from `kill_valid_i` at the SDC's 750 ps input delay through two unbuffered fan-outs to a half's RAM macros; -40.4 ps flop to flop) and holds 1,266,182 cells with 260,009 flops, far more than its staging registers, not yet traced. The `rh_rungen` path has not been reworked. `rh_tiebreak` spent more than 90 minutes of ABC on the first of its eight contexts (its row ports now turn a row by 16-byte granules, which cut the unit from 122,373 to 37,024 word-level cells before mapping) and has no figure, and `synth-default` was not started because the units are not yet all timed.
 - `make synth-small` on the earlier run generation gave 1,488,735 cells and a worst setup slack of -464.5 ps, in a block-merge stage of the old `rh_rungen` (an inverter driving 73 loads before buffering). That design is gone. A `synth-small` run of the current tree was started on one core and had not finished at the landing.
 - `rh_extract` is 254,704 cells at the default (`make syn-unit-synth-rh_extract`, 438,587 before each lane cut one 8-byte window per field), 115,793 of them in `rh_extract_span` and about 12,600 in each lane's key select, still far past the 40,000 cells that a unit layout can take here.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
