@@ -100,6 +100,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
 - `make gate-top` has not run on the synthesized small build: the Verilator front end takes about 7.5 KB per cell (`make gate-unit` on the `rh_check` and `rh_gather` netlists), about 13 GB for the 1,807,910 cells of the current `make synth-small` netlist, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (every control output known from the second clock edge, 5.6 GB peak in Icarus, 6 minutes), with cell models generated from the Liberty views and checked against the vendor models by `make gate-cells` and `make gate-unit`.
 - The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,899 groups and 5,731 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
+- The refill bound proof (`make formal`, `formal/refill`) and the same properties in Verilator (`formal/sva`) model the caller of `rh_fetch_sched` as it was before the fetch timing rework. `rh_fetch` now registers each leaf's burst offer and applies an issue a cycle later, with a cool-down one cycle longer, so the proven bound of 4 decisions is not yet shown for the current caller.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
