@@ -60,8 +60,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.64 | `measure` |
 | The same with 40-byte keys, and with prefixes tied in groups of about four records | | 1.09 with 40-byte keys, 1.66 with ties in groups of four | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
-| Use case 3: the same with the second job still generating runs | at most 256 | 8,605 (3,394 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 196 mid-pass, 170 mid-gather | `measure` |
+| Use case 3: the same with the second job still generating runs | at most 256 | 8,591 (3,442 in a second case) | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 177 mid-pass, 210 mid-gather | `measure` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
@@ -92,7 +92,7 @@ Both builds pass `make lint` and `make elab`. Every top-level case of `make test
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,637 and 3,457 idle write cycles, `make measure`, not run again after this landing's run generation changes). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
+- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,591 and 3,442 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.995 records per cycle (0.9946) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` meets 400 MHz before placement since each leaf registers its kill flags, read beats and record queue writes (`make syn-unit-synth-rh_fetch`, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop); the earlier RTL missed by 1,989.3 ps. `rh_rungen` misses by 315.8 ps (`make syn-unit-synth-rh_rungen`, 1,381,568 cells, 212,114 flops, 153 register-file macros), flop to flop: its worst path runs from the kill register through the drain's read requests and round-robin grant to a half's read address, and 1,093 ps of it is one inverter that drives 45 loads of the grant index unbuffered. Every path from an input port has at least +644.2 ps, and the flops are accounted for in the architecture manual. The flop stores of cascade stages 1 to 3, each bank below the RAM wrapper's 4,096-bit threshold, take 308,928 cells, and the sort network 391,932. The run was taken on the RTL before the change that lets the run generation front take key beats without a credit, which touches only the front's ready. `synth-default` has not been run.
 - `make synth-small` misses 400 MHz before placement by 51.3 ps (1,807,910 cells, 311,453 flops, 335 register-file macros), on the RTL of commit 7b34c37, before this landing's rework of `rh_fetch`, `rh_rungen` and `rh_tiebreak`. Its worst path runs from the kill slot register of `rh_jobseq` through the then unregistered kill input of `rh_rungen` to a half's read address, which the registered kill input now removes. The small build has not been synthesized again, and `synth-default` has not been run.
@@ -105,7 +105,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
-- `abort_behind_end_marker` at the default build takes 2,511 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. A probe of each unit's quiet pulse showed the tree reporting the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` 2,451 and 2,483 cycles after, when the older job ahead of it finishes. By reading the RTL (not probed term by term), `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,653 cycles. With the earlier, slower run generation the aborted job's merge probably began only after the older job had drained, which would explain the 70 cycles; that was not traced.
+- `abort_behind_end_marker` at the default build takes 2,820 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. A probe of each unit's quiet pulse showed the tree reporting the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` 2,451 and 2,483 cycles after, when the older job ahead of it finishes. By reading the RTL (not probed term by term), `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,667 cycles. Those two figures come from the clean run of this landing, and the probe of the quiet pulses was made on the RTL before it. With the earlier, slower run generation the aborted job's merge probably began only after the older job had drained, which would explain the 70 cycles; that was not traced.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
 - Repeated code: `rh_mtree_window` writes its log2 record shift four times, `formal/untied` repeats the stimulus and node instance of the node harness, and `rh_rungen_pair` repeats part of `rh_rungen_node`. One shared shift module for the window, with the two harnesses sharing one stimulus file, passed a 3,000,000-cycle differential simulation against the window and every proof, but grew the node from 95,488 to 134,996 cells (`make syn-unit-synth-rh_mtree_node`), because the hierarchy kept the zero records above LANES from folding away. A version that takes the live input count gave 104,826 cells and was not finished, so neither is in the tree.
