@@ -72,8 +72,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 before HEAD moved to acceptance; `random_lagoon`, which failed there, passes on the current tree (the other 12 not run again) | `test-random` |
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) on the RTL of commit 7b34c37 | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and at 64/2/16 on the RTL of commit 7b34c37; 6 of 6 at 64/8/40 before the new tie path and run generation, and its rebuild was stopped for lack of memory | `test-range` |
-| Line and branch coverage of the RTL | 90 % | default 96.4 % and 96.1 %, small 95.3 % and 96.6 %, every cover bin hit but the two excluded with their reasons | `coverage-default`, `coverage-small` |
-| Mutants killed | 30 rows, at most two waived | 34 of 35 rows killed, M32 waived as equivalent by argument, on the RTL before the fetch timing rework, which removed the line of M18 | `mutants` |
+| Line and branch coverage of the RTL | 90 % | default 96.8 % and 96.7 %, small 96.1 % and 97.2 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build) | `coverage-default`, `coverage-small` |
+| Mutants killed | 30 rows, at most two waived | 33 of 34 rows killed, M32 waived as equivalent by argument. In the clean run of this landing M40 was reported as a moved line, so it ran again alone once its row followed the line, and `test-rungen-lanes2` killed it. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr), with the caller of the scheduler modelled as before the fetch timing rework (see known issues) | `formal` |
