@@ -165,17 +165,7 @@ package rh_host_pkg;
     endtask
 
     task automatic setup_cpl(longint unsigned base, int unsigned log2);
-      cpl_base = base;
-      cpl_log2 = log2;
-      cpl_head = 0;
-      env.cpl_lo = base;
-      env.cpl_hi = base + (longint'(32) << log2);
-      env.cpl_valid = 1;
-      write(RegCringBaseLo, base[31:0]);
-      write(RegCringBaseHi, 32'(base >> 32));
-      write(RegCringSize, log2);
-      write(RegCringHead, 0);
-      write(RegCringTail, 0);
+      move_cpl(base, log2, 0);
     endtask
 
     // a stopped completion ring takes new place and indexes
