@@ -11,8 +11,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# every macro that rh_ram_1r1w and rh_ram_1p can pick
+RH_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+  fakeram7_64x256 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram_512x8 fakeram_32x46 \
+  fakeram7_64x28 fakeram7_64x25 fakeram_64x22 fakeram7_64x21 fakeram_64x20
+export ADDITIONAL_LEFS = $(foreach macro,$(RH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

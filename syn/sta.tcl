@@ -1,10 +1,12 @@
 # slow-corner timing of a synthesized netlist, before placement
 set libs [glob -nocomplain $::env(RH_PLATFORM)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*]
-lappend libs $::env(RH_PLATFORM)/lib/NLDM/fakeregfile_128x64.lib
-if {[llength $libs] < 6} {
-  puts stderr "sta: slow-corner libraries missing"
+set macro_libs [glob -nocomplain $::env(RH_PLATFORM)/lib/NLDM/fakeram*.lib \
+  $::env(RH_PLATFORM)/lib/NLDM/fakeregfile*.lib]
+if {[llength $libs] < 5 || [llength $macro_libs] < 18} {
+  puts stderr "sta: slow-corner or macro libraries missing"
   exit 1
 }
+lappend libs {*}$macro_libs
 foreach lib $libs {
   read_liberty $lib
 }

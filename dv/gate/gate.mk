@@ -7,7 +7,7 @@ GATE_VENDOR_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR
 GATE_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_LIBERTY = $(foreach group,AO INVBUF OA SEQ SIMPLE, \
   $(firstword $(wildcard $(GATE_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*)))
-GATE_MODELS := $(REPO)/syn/models/fakeregfile_128x64.sv
+GATE_MODELS := $(sort $(wildcard $(REPO)/syn/models/*.sv))
 GATE_CASE ?= odd_counts
 GATE_TIME := /usr/bin/time -v
 GATE_CELL_MODELS := $(PYTHON) $(REPO)/dv/gate/cell_models.py $(GATE_LIBERTY)

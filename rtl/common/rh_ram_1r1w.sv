@@ -17,67 +17,175 @@ module rh_ram_1r1w #(
     $error("rh_ram_1r1w needs Depth >= 2");
   end
 
+  // platform register files
+  localparam int unsigned Macros = 3;
+
+  function automatic int unsigned macro_depth(int unsigned index);
+    case (index)
+      0: return 128;
+      1: return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(int unsigned index);
+    case (index)
+      0: return 64;
+      1: return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  function automatic longint unsigned macro_count(int unsigned index);
+    int unsigned depth_tiles;
+    int unsigned width_tiles;
+    depth_tiles = (Depth + macro_depth(index) - 1) / macro_depth(index);
+    width_tiles = (Width + macro_width(index) - 1) / macro_width(index);
+    return 64'(depth_tiles) * 64'(width_tiles);
+  endfunction
+
+  function automatic longint unsigned macro_bits(int unsigned index);
+    return macro_count(index) * 64'(macro_depth(index)) * 64'(macro_width(index));
+  endfunction
+
+  // fewest macro bits within 1.25 times the array, then fewest macros
+  function automatic int unsigned pick_macro();
+    int unsigned     best;
+    longint unsigned best_bits;
+    longint unsigned best_count;
+    longint unsigned bits;
+    longint unsigned count;
+    best       = Macros;
+    best_bits  = 0;
+    best_count = 0;
+    for (int unsigned index = 0; index < Macros; index++) begin
+      count = macro_count(index);
+      bits  = macro_bits(index);
+      if (64'(4) * bits <= 64'(5) * 64'(Depth) * 64'(Width)) begin
+        if (best == Macros || bits < best_bits || (bits == best_bits && count < best_count)) begin
+          best       = index;
+          best_bits  = bits;
+          best_count = count;
+        end
+      end
+    end
+    return best;
+  endfunction
+
 `ifdef RH_ASAP7_MACROS
-  localparam bit UseMacro = Width * Depth > 4096;
+  localparam int unsigned Choice = pick_macro();
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam int unsigned Choice = Macros;
 `endif
 
+  // the pick, zero for flops
+  localparam bit UseMacro = Choice < Macros;
+  localparam int unsigned MacroDepth = UseMacro ? macro_depth(Choice) : 0;
+  localparam int unsigned MacroWidth = UseMacro ? macro_width(Choice) : 0;
+  localparam int unsigned DepthTiles = UseMacro ? (Depth + macro_depth(
+      Choice
+  ) - 1) / macro_depth(
+      Choice
+  ) : 0;
+  localparam int unsigned WidthTiles = UseMacro ? (Width + macro_width(
+      Choice
+  ) - 1) / macro_width(
+      Choice
+  ) : 0;
+
   if (UseMacro) begin : gen_macro
-    // arrays past 4,096 bits are tiled from the PDK's 128 x 64 register file
-    localparam int unsigned MacroDepth = 128;
-    localparam int unsigned MacroWidth = 64;
-    localparam int unsigned MacroAddrW = 7;
-    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
-    localparam int unsigned AddrW = $clog2(Depth);
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned TileW = DepthTiles > 1 ? $clog2(DepthTiles) : 1;
 
-    logic [Cols*MacroWidth-1:0] write_word;
-    logic [Rows-1:0][Cols*MacroWidth-1:0] read_words;
-    logic [RowW-1:0] write_row;
-    logic [RowW-1:0] read_row;
-    logic [RowW-1:0] read_row_q;
-    logic [MacroAddrW-1:0] write_index;
-    logic [MacroAddrW-1:0] read_index;
+    logic [WidthTiles*MacroWidth-1:0]                            write_word;
+    logic [           DepthTiles-1:0][WidthTiles*MacroWidth-1:0] read_words;
+    logic [                TileW-1:0]                            write_tile;
+    logic [                TileW-1:0]                            read_tile;
+    logic [           MacroAddrW-1:0]                            write_index;
+    logic [           MacroAddrW-1:0]                            read_index;
 
-    assign write_word = (Cols * MacroWidth)'(wdata_i);
+    assign write_word = (WidthTiles * MacroWidth)'(wdata_i);
 
-    if (Rows > 1) begin : gen_rows
-      assign write_row   = waddr_i[AddrW-1:MacroAddrW];
-      assign read_row    = raddr_i[AddrW-1:MacroAddrW];
+    // upper address bits pick the depth tile
+    if (DepthTiles > 1) begin : gen_split
+      logic [TileW-1:0] read_tile_q;
+
+      assign write_tile  = TileW'(waddr_i >> MacroAddrW);
+      assign read_tile   = TileW'(raddr_i >> MacroAddrW);
       assign write_index = waddr_i[MacroAddrW-1:0];
       assign read_index  = raddr_i[MacroAddrW-1:0];
-    end else begin : gen_one_row
-      assign write_row   = '0;
-      assign read_row    = '0;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          read_tile_q <= read_tile;
+        end
+      end
+
+      assign rdata_o = Width'(read_words[read_tile_q]);
+    end else begin : gen_whole
+      assign write_tile  = '0;
+      assign read_tile   = '0;
       assign write_index = MacroAddrW'(waddr_i);
       assign read_index  = MacroAddrW'(raddr_i);
+      assign rdata_o     = Width'(read_words[0]);
     end
 
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        read_row_q <= read_row;
+    for (genvar tile = 0; tile < DepthTiles; tile++) begin : gen_tile
+      for (genvar slice = 0; slice < WidthTiles; slice++) begin : gen_slice
+        logic                  read_enable;
+        logic                  write_enable;
+        logic [MacroWidth-1:0] write_data;
+        logic [MacroWidth-1:0] read_data;
+
+        assign read_enable = re_i && read_tile == TileW'(tile);
+        assign write_enable = we_i && write_tile == TileW'(tile);
+        assign write_data = write_word[slice*MacroWidth+:MacroWidth];
+        assign read_words[tile][slice*MacroWidth+:MacroWidth] = read_data;
+
+        case (Choice)
+          0: begin : gen_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (clk_i),
+                .wclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (read_index),
+                .rdata_out(read_data),
+                .wen_in   (write_enable),
+                .waddr_in (write_index),
+                .wdata_in (write_data),
+                .wmask_in ({MacroWidth{1'b1}})
+            );
+          end
+          1: begin : gen_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (clk_i),
+                .wclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (read_index),
+                .rdata_out(read_data),
+                .wen_in   (write_enable),
+                .waddr_in (write_index),
+                .wdata_in (write_data),
+                .wmask_in ({MacroWidth{1'b1}})
+            );
+          end
+          default:
+          begin : gen_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (clk_i),
+                .wclk     (clk_i),
+                .ren_in   (read_enable),
+                .raddr_in (read_index),
+                .rdata_out(read_data),
+                .wen_in   (write_enable),
+                .waddr_in (write_index),
+                .wdata_in (write_data),
+                .wmask_in ({MacroWidth{1'b1}})
+            );
+          end
+        endcase
       end
     end
-
-    for (genvar row = 0; row < Rows; row++) begin : gen_row
-      for (genvar col = 0; col < Cols; col++) begin : gen_col
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (re_i && read_row == RowW'(row)),
-            .raddr_in (read_index),
-            .rdata_out(read_words[row][col*MacroWidth+:MacroWidth]),
-            .wen_in   (we_i && write_row == RowW'(row)),
-            .waddr_in (write_index),
-            .wdata_in (write_word[col*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}})
-        );
-      end
-    end
-
-    assign rdata_o = Width'(read_words[read_row_q]);
   end else begin : gen_flops
     logic [Width-1:0] storage_q[Depth];
 

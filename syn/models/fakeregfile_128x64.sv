@@ -1,4 +1,3 @@
-// simulation model of the PDK register file, written for the macro-mapped build
 module fakeregfile_128x64 (
     input  logic        rclk,
     input  logic        wclk,
@@ -29,6 +28,7 @@ module fakeregfile_128x64 (
     end
   end
 
+  // the read port keeps its last word until the next read
   always_ff @(posedge rclk) begin
     if (ren_in === 1'b1 && !$isunknown(raddr_in)) begin
       rdata_out <= storage[raddr_in];

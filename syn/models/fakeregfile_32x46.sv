@@ -1,0 +1,40 @@
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  localparam int Words = 32;
+
+  logic [45:0] storage[Words];
+
+  // An unknown enable or address makes the words it could reach unknown, so that a four-state
+  // simulator never reads a known value that the macro would not hold.
+  always_ff @(posedge wclk) begin
+    if (wen_in === 1'b1 && !$isunknown(waddr_in)) begin
+      storage[waddr_in] <= (storage[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end else if (wen_in !== 1'b0 && !$isunknown(waddr_in)) begin
+      storage[waddr_in] <= (storage[waddr_in] & ~wmask_in) | ({46{1'bx}} & wmask_in);
+    end else if (wen_in !== 1'b0) begin
+      for (int word = 0; word < Words; word++) begin
+        storage[word] <= (storage[word] & ~wmask_in) | ({46{1'bx}} & wmask_in);
+      end
+    end
+  end
+
+  // the read port keeps its last word until the next read
+  always_ff @(posedge rclk) begin
+    if (ren_in === 1'b1 && !$isunknown(raddr_in)) begin
+      rdata_out <= storage[raddr_in];
+    end else if (ren_in !== 1'b0) begin
+      rdata_out <= {46{1'bx}};
+    end
+  end
+
+endmodule
