@@ -20,6 +20,9 @@ module rh_ram_1r1w #(
   // platform register files
   localparam int unsigned Macros = 3;
 
+  // The choice is made only in the macro build, so that the elaboration-time functions add no
+  // lines to the coverage of simulation builds.
+`ifdef RH_ASAP7_MACROS
   function automatic int unsigned macro_depth(int unsigned index);
     case (index)
       0: return 128;
@@ -36,12 +39,12 @@ module rh_ram_1r1w #(
     endcase
   endfunction
 
+  function automatic int unsigned tiles(int unsigned size, int unsigned macro_size);
+    return (size + macro_size - 1) / macro_size;
+  endfunction
+
   function automatic longint unsigned macro_count(int unsigned index);
-    int unsigned depth_tiles;
-    int unsigned width_tiles;
-    depth_tiles = (Depth + macro_depth(index) - 1) / macro_depth(index);
-    width_tiles = (Width + macro_width(index) - 1) / macro_width(index);
-    return 64'(depth_tiles) * 64'(width_tiles);
+    return 64'(tiles(Depth, macro_depth(index))) * 64'(tiles(Width, macro_width(index)));
   endfunction
 
   function automatic longint unsigned macro_bits(int unsigned index);
@@ -72,26 +75,21 @@ module rh_ram_1r1w #(
     return best;
   endfunction
 
-`ifdef RH_ASAP7_MACROS
   localparam int unsigned Choice = pick_macro();
-`else
-  localparam int unsigned Choice = Macros;
-`endif
 
-  // the pick, zero for flops
   localparam bit UseMacro = Choice < Macros;
   localparam int unsigned MacroDepth = UseMacro ? macro_depth(Choice) : 0;
   localparam int unsigned MacroWidth = UseMacro ? macro_width(Choice) : 0;
-  localparam int unsigned DepthTiles = UseMacro ? (Depth + macro_depth(
-      Choice
-  ) - 1) / macro_depth(
-      Choice
-  ) : 0;
-  localparam int unsigned WidthTiles = UseMacro ? (Width + macro_width(
-      Choice
-  ) - 1) / macro_width(
-      Choice
-  ) : 0;
+  localparam int unsigned DepthTiles = UseMacro ? tiles(Depth, macro_depth(Choice)) : 0;
+  localparam int unsigned WidthTiles = UseMacro ? tiles(Width, macro_width(Choice)) : 0;
+`else
+  localparam int unsigned Choice = Macros;
+  localparam bit UseMacro = 1'b0;
+  localparam int unsigned MacroDepth = 0;
+  localparam int unsigned MacroWidth = 0;
+  localparam int unsigned DepthTiles = 0;
+  localparam int unsigned WidthTiles = 0;
+`endif
 
   if (UseMacro) begin : gen_macro
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
