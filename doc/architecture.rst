@@ -488,7 +488,7 @@ Storage
      - 2 x 64 KiB
      - one write, one read
    * - run generation cascade stores
-     - 2 x (256 + 512 + 1,024 + 2,048 + 4,096) bytes, 15.5 KiB, of which the 7.5 KiB of stages 0 to 3 are flops
+     - 2 x (256 + 512 + 1,024 + 2,048 + 4,096) bytes, 15.5 KiB, of which the 3.5 KiB of stages 0 to 2 are flops
      - one write, one read
    * - run writer burst buffer
      - two 1 KiB bursts and their strobes, 2.25 KiB
@@ -506,4 +506,156 @@ Storage
      - 32 x 1 KiB
      - one write, one read
 
-Every array sits behind ``rh_ram_1r1w`` or ``rh_ram_1p``.
+Every array sits behind ``rh_ram_1r1w`` (one write port and one read port) or ``rh_ram_1p`` (one port that either reads or writes). Read data are registered and appear in the cycle after the read. In the flop arrays and the macro models they are then held until the next read, and a write through ``rh_ram_1p`` leaves them unchanged. A read of ``rh_ram_1r1w`` at the address written in the same cycle returns the old word.
+
+Simulation builds keep every array in flops. With ``RH_ASAP7_MACROS`` defined, as synthesis defines it, each wrapper chooses one macro type at elaboration and tiles the array with it in depth and width. ``rh_ram_1r1w`` chooses among the platform's register files (``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and ``rh_ram_1p`` among its fifteen one-port RAMs (the ``fakeram7_*`` and ``fakeram_*`` macros, which have no write mask). Of the macros whose tiling holds at most 1.25 times the array's bits, the one with the fewest macro bits is taken, and of equals the one with the fewest macros. An array that no macro fits within that rule stays in flops. The upper address bits select the depth tile, and a tile index registered with the read selects its read data. The width tiles of a depth tile share its address and enables, and the spare bits of the last width tile are written as zeros and never read.
+
+The Liberty views of the macros do not say what the read data do between reads, so that hold is an assumption of the models in ``syn/models``, and a unit that must keep read data past the next cycle should register them. ``make test-common`` builds both wrappers with the models at 30 shapes, checks each pick against the expected macro and tiling, and compares every read with a reference array over random traffic.
+
+The arrays at the default build, and the choice of each, are listed below. Ratios are macro bits over the bits kept in those macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Instances
+     - Width x depth
+     - Choice
+     - Tiles, depth x width
+     - Ratio
+   * - ``rh_extract``
+     - header burst queue
+     - 1
+     - 25 x 128
+     - flops
+     -
+     -
+   * - ``rh_extract``
+     - header beat queue
+     - 1
+     - 530 x 128
+     - ``fakeregfile_32x46``
+     - 4 x 12
+     - 1.042
+   * - ``rh_rungen``
+     - cascade stores of stages 0, 1 and 2, per bank
+     - 8 each
+     - 128 x 4, 128 x 8, 128 x 16
+     - flops
+     -
+     -
+   * - ``rh_rungen``
+     - cascade stores of stage 3, per bank
+     - 8
+     - 128 x 32
+     - ``fakeregfile_32x46``
+     - 1 x 3
+     - 1.078
+   * - ``rh_rungen``
+     - cascade stores of stage 4, per bank
+     - 8
+     - 128 x 64
+     - ``fakeregfile_64x64``
+     - 1 x 2
+     - 1.000
+   * - ``rh_rungen``
+     - halves, per bank
+     - 8
+     - 128 x 1,024
+     - ``fakeregfile_128x64``
+     - 8 x 2
+     - 1.000
+   * - ``rh_rungen``
+     - run writer burst buffer
+     - 1
+     - 576 x 32
+     - ``fakeregfile_32x46``
+     - 1 x 13
+     - 1.038
+   * - ``rh_fetch``
+     - stream buffer sub-banks
+     - 64
+     - 512 x 32
+     - ``fakeregfile_32x46``
+     - 1 x 12
+     - 1.078
+   * - ``rh_fetch``
+     - leaf record queues, per lane
+     - 128
+     - 73 x 68
+     - flops
+     -
+     -
+   * - ``rh_write``
+     - beat buffer
+     - 1
+     - 576 x 32
+     - ``fakeregfile_32x46``
+     - 1 x 13
+     - 1.038
+   * - ``rh_gather``
+     - index queue
+     - 1
+     - 512 x 32
+     - ``fakeregfile_32x46``
+     - 1 x 12
+     - 1.078
+   * - ``rh_gather``
+     - reorder buffer
+     - 1
+     - 512 x 512
+     - ``fakeregfile_128x64``
+     - 4 x 8
+     - 1.000
+   * - ``rh_gather``
+     - write beat queue
+     - 1
+     - 577 x 64
+     - ``fakeregfile_32x46``
+     - 2 x 13
+     - 1.036
+
+Per unit at the default build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Macros
+     - Macro bits
+     - Bits kept in macros
+     - Ratio
+     - Bits in flop arrays
+   * - ``rh_extract``
+     - 48
+     - 70,656
+     - 67,840
+     - 1.042
+     - 3,200
+   * - ``rh_rungen``
+     - 181
+     - 1,168,576
+     - 1,165,312
+     - 1.003
+     - 28,672
+   * - ``rh_fetch``
+     - 768
+     - 1,130,496
+     - 1,048,576
+     - 1.078
+     - 635,392
+   * - ``rh_write``
+     - 13
+     - 19,136
+     - 18,432
+     - 1.038
+     - 0
+   * - ``rh_gather``
+     - 70
+     - 318,080
+     - 315,456
+     - 1.008
+     - 0
+
+The other units hold no array behind the wrappers. The leaf record queues of ``rh_fetch`` fit no register file within the rule (the closest, ``fakeregfile_32x46`` at 3 x 2 tiles, would hold 1.78 times their bits), so they are flops. Each holds 4,964 bits at the default and 9,636 bits at FAN_IN 8, LANES 2, which is over the 4,096 bits up to which the flow accepts a flop memory (``SYNTH_MEMORY_MAX_BITS``). Synthesis of ``rh_fetch`` and of the whole block will therefore stop at the flow's memory check until the queues take a shape that a register file fits. That run has not been made.

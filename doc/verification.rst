@@ -270,8 +270,8 @@ The hardest units have testbenches of their own, each with a model written in th
      - Unit
      - Checks
    * - ``test-common``
-     - FIFOs, register slice, arbiter
-     - random push and pop with backpressure against a queue model, arbiter grants against a pointer model
+     - FIFOs, register slice, arbiter, RAM wrappers
+     - random push and pop with backpressure against a queue model, arbiter grants against a pointer model, both RAM wrappers on the macro models at 30 shapes (each macro type, depth and width tiling, arrays left in flops, and shapes just inside and outside the 1.25 rule) with the macro and tiling of each checked and every read compared with a reference array
    * - ``test-host``
      - ``rh_host``, ``rh_axi_rd_mux``, ``rh_axi_wr_mux``
      - register map, rings and completions against a model, four clients against a memory with reordering, window edges, a rejected burst followed by another client's burst, reset in traffic, at LANES 2, 4 and 8
