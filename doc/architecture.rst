@@ -508,7 +508,7 @@ Storage
 
 Every array sits behind ``rh_ram_1r1w`` (one write port and one read port) or ``rh_ram_1p`` (one port that either reads or writes). Read data are registered and appear in the cycle after the read. In the flop arrays and the macro models they are then held until the next read, and a write through ``rh_ram_1p`` leaves them unchanged. A read of ``rh_ram_1r1w`` at the address written in the same cycle returns the old word.
 
-Simulation builds keep every array in flops. With ``RH_ASAP7_MACROS`` defined, as synthesis defines it, each wrapper chooses one macro type at elaboration and tiles the array with it in depth and width. ``rh_ram_1r1w`` chooses among the platform's register files (``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and ``rh_ram_1p`` among its fifteen one-port RAMs (the ``fakeram7_*`` and ``fakeram_*`` macros, which have no write mask). Of the macros whose tiling holds at most 1.25 times the array's bits, the one with the fewest macro bits is taken, and of equals the one with the fewest macros. An array that no macro fits within that rule stays in flops. The upper address bits select the depth tile, and a tile index registered with the read selects its read data. The width tiles of a depth tile share its address and enables, and the spare bits of the last width tile are written as zeros and never read.
+Simulation builds keep every array in flops. With ``RH_ASAP7_MACROS`` defined, as synthesis defines it, each wrapper chooses one macro type at elaboration and tiles the array with it in depth and width. ``rh_ram_1r1w`` chooses among the platform's register files (``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and ``rh_ram_1p`` among its fifteen one-port RAMs (the ``fakeram7_*`` and ``fakeram_*`` macros, which have no write mask). Of the macros whose tiling holds at most 1.25 times the array's bits, the one with the fewest macro bits is taken, and of equals the one with the fewest macros. An array that no macro fits within that rule stays in flops if it holds at most 4,096 bits, the largest flop memory that the flow accepts (``SYNTH_MEMORY_MAX_BITS``). A larger one takes the macro with the fewest bits all the same, because synthesis would refuse it in flops. The upper address bits select the depth tile, and a tile index registered with the read selects its read data. The width tiles of a depth tile share its address and enables, and the spare bits of the last width tile are written as zeros and never read.
 
 The Liberty views of the macros do not say what the read data do between reads, so that hold is an assumption of the models in ``syn/models``, and a unit that must keep read data past the next cycle should register them. ``make test-common`` builds both wrappers with the models at 30 shapes, checks each pick against the expected macro and tiling, and compares every read with a reference array over random traffic.
 
@@ -658,4 +658,4 @@ Per unit at the default build:
      - 1.008
      - 0
 
-The other units hold no array behind the wrappers. The leaf record queues of ``rh_fetch`` fit no register file within the rule (the closest, ``fakeregfile_32x46`` at 3 x 2 tiles, would hold 1.78 times their bits), so they are flops. Each holds 4,964 bits at the default and 9,636 bits at FAN_IN 8, LANES 2, which is over the 4,096 bits up to which the flow accepts a flop memory (``SYNTH_MEMORY_MAX_BITS``). Synthesis of ``rh_fetch`` and of the whole block will therefore stop at the flow's memory check until the queues take a shape that a register file fits. That run has not been made.
+The other units hold no array behind the wrappers. The leaf record queues of ``rh_fetch`` (73 x 68 bits per lane at the default, 4,964 bits) fit no register file within the rule, and they are past 4,096 bits, so each takes ``fakeregfile_32x46`` at 3 x 2 tiles, 1.78 times its bits. Over the unit that adds 128 queues of 8,832 macro bits for 635,392 stored bits, and ``rh_fetch`` comes to 2,260,992 macro bits for 1,683,968 stored, 1.34 times, over the rule until the queues are reshaped (for example all lanes in one word of 64 rows, which 14 macros of ``fakeregfile_32x46`` hold at 1.10 times). The table above gives the unit without the queues.

@@ -51,7 +51,9 @@ module rh_ram_1r1w #(
     return macro_count(index) * 64'(macro_depth(index)) * 64'(macro_width(index));
   endfunction
 
-  // fewest macro bits within 1.25 times the array, then fewest macros
+  // Fewest macro bits within 1.25 times the array, then fewest macros. An array past the flow's
+  // 4,096-bit limit for flop memories takes the fewest macro bits even past 1.25, because synthesis
+  // would refuse it in flops.
   function automatic int unsigned pick_macro();
     int unsigned     best;
     longint unsigned best_bits;
@@ -64,7 +66,7 @@ module rh_ram_1r1w #(
     for (int unsigned index = 0; index < Macros; index++) begin
       count = macro_count(index);
       bits  = macro_bits(index);
-      if (64'(4) * bits <= 64'(5) * 64'(Depth) * 64'(Width)) begin
+      if (64'(4) * bits <= 64'(5) * 64'(Depth) * 64'(Width) || 64'(Depth) * 64'(Width) > 64'(4096)) begin
         if (best == Macros || bits < best_bits || (bits == best_bits && count < best_count)) begin
           best       = index;
           best_bits  = bits;

@@ -15,13 +15,15 @@ module tb_rh_ram;
     int unsigned width_tiles;
   } shape_t;
 
-  localparam int unsigned Cases = 30;
+  localparam int unsigned Cases = 32;
   localparam int unsigned MaxWidth = 512;
   localparam int unsigned MinRandomCycles = 2000;
   localparam int unsigned WatchdogCycles = 40000;
 
-  // Expected picks, worked out by hand from the macro sizes. A zero macro depth means flops. The
-  // last two sit just outside and just inside the 1.25 rule (1.26 and 1.23).
+  // Expected picks, worked out by hand from the macro sizes. A zero macro depth means flops. Cases
+  // 28 and the default sit just outside and just inside the 1.25 rule (1.26 and 1.23). Cases 9 and
+  // 28 are past 4,096 bits, so they take the fewest macro bits although no macro fits within 1.25
+  // (1.78 and 1.26), and cases 29 and 30 stay in flops below that size (1.28 and 1.51).
   function automatic shape_t case_shape(int unsigned index);
     case (index)
       0: return '{KindTwoPort, 64, 128, 128, 64, 1, 1};
@@ -33,7 +35,7 @@ module tb_rh_ram;
       6: return '{KindTwoPort, 130, 200, 32, 46, 7, 3};
       7: return '{KindTwoPort, 128, 32, 32, 46, 1, 3};
       8: return '{KindTwoPort, 100, 20, 0, 0, 0, 0};
-      9: return '{KindTwoPort, 73, 68, 0, 0, 0, 0};
+      9: return '{KindTwoPort, 73, 68, 32, 46, 3, 2};
       10: return '{KindOnePort, 256, 64, 64, 256, 1, 1};
       11: return '{KindOnePort, 512, 64, 64, 256, 1, 2};
       12: return '{KindOnePort, 256, 256, 256, 256, 1, 1};
@@ -52,7 +54,9 @@ module tb_rh_ram;
       25: return '{KindOnePort, 20, 64, 64, 20, 1, 1};
       26: return '{KindOnePort, 60, 300, 64, 20, 5, 3};
       27: return '{KindOnePort, 10, 16, 0, 0, 0, 0};
-      28: return '{KindTwoPort, 73, 64, 0, 0, 0, 0};
+      28: return '{KindTwoPort, 73, 64, 32, 46, 2, 2};
+      29: return '{KindTwoPort, 46, 25, 0, 0, 0, 0};
+      30: return '{KindOnePort, 34, 100, 0, 0, 0, 0};
       default: return '{KindOnePort, 8, 830, 512, 8, 2, 1};
     endcase
   endfunction
