@@ -42,6 +42,7 @@ rtl/rungen/rh_rungen.sv
 rtl/fetch/rh_fetch_sched.sv
 rtl/fetch/rh_fetch_decode.sv
 rtl/fetch/rh_fetch_bank.sv
+rtl/fetch/rh_fetch_leaf_output.sv
 rtl/fetch/rh_fetch_leaf.sv
 rtl/fetch/rh_fetch_row_select.sv
 rtl/fetch/rh_fetch.sv

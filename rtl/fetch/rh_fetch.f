@@ -5,6 +5,7 @@ rtl/common/rh_ram_1r1w.sv
 rtl/fetch/rh_fetch_sched.sv
 rtl/fetch/rh_fetch_decode.sv
 rtl/fetch/rh_fetch_bank.sv
+rtl/fetch/rh_fetch_leaf_output.sv
 rtl/fetch/rh_fetch_leaf.sv
 rtl/fetch/rh_fetch_row_select.sv
 rtl/fetch/rh_fetch.sv

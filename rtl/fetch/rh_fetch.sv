@@ -491,22 +491,28 @@ module rh_fetch
     end
   end
 
-  // kill and quiet
+  // Kill and quiet. A killed group keeps its place in the queue and retires at the head, but it
+  // stops holding its slot as soon as its bursts are answered, so its quiet waits for no older group.
   logic [RhSlots-1:0] slot_held;
-  logic [GroupW-1:0]  group_offset;
-  logic [GroupW:0]    group_live;
-
-  assign group_live = alloc_ptr_q - head_ptr_q;
+  logic [ Groups-1:0] group_live;
+  logic [ Groups-1:0] group_holds;
+  logic [ GroupW-1:0] group_offset;
 
   always_comb begin
-    slot_held    = '0;
-    group_offset = '0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      group_offset   = GroupW'(g) - head_ptr_q[GroupW-1:0];
+      group_live[g]  = {1'b0, group_offset} < alloc_ptr_q - head_ptr_q;
+      group_holds[g] = group_live[g] && !(group_q[g].killed && group_q[g].bursts == '0);
+    end
+  end
+
+  always_comb begin
+    slot_held = '0;
     for (int unsigned i = 0; i < FanIn; i++) begin
       slot_held = slot_held | leaf_holds[i];
     end
     for (int unsigned g = 0; g < Groups; g++) begin
-      group_offset = GroupW'(g) - head_ptr_q[GroupW-1:0];
-      if ({1'b0, group_offset} < group_live) begin
+      if (group_holds[g]) begin
         slot_held[group_q[g].slot] = 1'b1;
       end
     end
@@ -549,6 +555,59 @@ module rh_fetch
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_last |-> inflight_q != '0)
   else $error("rh_fetch: burst end without a burst in flight");
+
+  // a killed group gets no new burst, so its count only falls
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !group_q[issue_group].killed)
+  else $error("rh_fetch: burst issued for a killed group");
+
+  // a slot reported quiet has no burst in flight and nothing in any leaf
+  logic [RhSlots-1:0] slot_bursts;
+  logic [RhSlots-1:0] leaf_held;
+
+  always_comb begin
+    slot_bursts = '0;
+    leaf_held   = '0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      if (group_live[g] && group_q[g].bursts != '0) begin
+        slot_bursts[group_q[g].slot] = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < FanIn; i++) begin
+      leaf_held = leaf_held | leaf_holds[i];
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quiet_valid_o |-> !slot_bursts[quiet_slot_o] && !leaf_held[quiet_slot_o]
+    && !(ar_valid_q && ar_q.slot == quiet_slot_o))
+  else $error("rh_fetch: slot %0d quiet with a burst or a leaf entry left", quiet_slot_o);
+
+  // after its quiet, a slot sees no request and no block until a command of it is taken again
+  logic [RhSlots-1:0] slot_quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_quiet_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < RhSlots; s++) begin
+        if (cmd_valid_i && cmd_ready_o && cmd_i.slot == RhSlotW'(s)) begin
+          slot_quiet_q[s] <= 1'b0;
+        end else if (quiet_valid_o && quiet_slot_o == RhSlotW'(s)) begin
+          slot_quiet_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_req_valid_o |-> !slot_quiet_q[rd_req_o.slot])
+  else $error("rh_fetch: read request of slot %0d after its quiet", rd_req_o.slot);
+
+  for (genvar i = 0; i < FanIn; i++) begin : gen_quiet_block
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leaf_valid_o[i] |-> !slot_quiet_q[leaf_slot_o[i]])
+    else $error("rh_fetch: leaf %0d offers a block of slot %0d after its quiet", i, leaf_slot_o[i]);
+  end
 
   // a starved leaf with room for a beat gets a burst within FanIn issues
   logic [FanIn-1:0][$clog2(FanIn+2)-1:0] starve_wait_q;

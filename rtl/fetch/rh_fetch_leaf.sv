@@ -81,9 +81,6 @@ module rh_fetch_leaf
   localparam int unsigned RunPtrW = RunIdxW + 1;
   localparam int unsigned BeatsW = $bits(desc_i.beats);
   localparam int unsigned InflightW = $clog2(RhRdBursts + 1);
-  localparam int unsigned StageDepth = 4;
-  localparam int unsigned StageCountW = $clog2(StageDepth + 1);
-  localparam int unsigned SlotCountW = $clog2(StageDepth + 2);
   localparam int unsigned RemLowW = $clog2(Lanes + 1);
 
   typedef struct packed {
@@ -101,12 +98,6 @@ module rh_fetch_leaf
     logic [RqPtrW-1:0]    rq_end;
     logic [RowPtrW-1:0]   end_row;
   } run_t;
-
-  typedef struct packed {
-    logic                     end_marker;
-    logic [RhSlotW-1:0]       slot;
-    rh_tree_rec_t [Lanes-1:0] recs;
-  } block_t;
 
   function automatic logic [RqPtrW-1:0] rq_next(logic [RqPtrW-1:0] ptr);
     if (ptr[RqIdxW-1:0] == RqIdxW'(RqRows - 1)) begin
@@ -193,6 +184,17 @@ module rh_fetch_leaf
   logic [ RunPtrW-1:0] ri_free_q;
   logic                ri_full;
 
+  // A run of a killed slot is marked dead and keeps the mark after the slot is reused, because it
+  // leaves the ring only behind older runs of this leaf, which may belong to another job.
+  logic [RunDepth-1:0] dead_q;
+  logic [RunDepth-1:0] entry_killed;
+
+  always_comb begin
+    for (int unsigned e = 0; e < RunDepth; e++) begin
+      entry_killed[e] = dead_q[e] || killed_q[ri_q[e].slot];
+    end
+  end
+
   assign ri_full = (ri_wr_q - ri_free_q) == RunPtrW'(RunDepth);
 
   function automatic logic ri_live(logic [RunPtrW-1:0] ptr, logic [RunPtrW-1:0] wr,
@@ -226,7 +228,7 @@ module rh_fetch_leaf
   logic [  RhSlotW-1:0] flight_slot_q;
   logic                 slot_clear;
 
-  assign iss_killed = killed_q[ri_q[iss_entry_q].slot];
+  assign iss_killed = entry_killed[iss_entry_q];
   assign start_run  = !iss_active_q && dq_valid_q[0] && !killed_q[dq_q[0].slot] && !ri_full;
   assign iss_stop   = iss_active_q && iss_killed && !issue_q;
 
@@ -241,7 +243,8 @@ module rh_fetch_leaf
 
   // rh_fetch issues the registered offer, and the leaf applies the issue in the next cycle with the
   // offer held still. The cool-down in rh_fetch keeps the next issue away until the offer has seen it.
-  assign elig          = iss_active_q && !killing_i[ri_q[iss_entry_q].slot] && room != '0
+  assign elig          = iss_active_q && !killing_i[ri_q[iss_entry_q].slot] && !dead_q[iss_entry_q]
+                         && room != '0
                          && slot_clear && (32'(room) >= 32'(full_burst) || starved);
   assign elig_o = elig;
   assign offer_o = offer_q;
@@ -307,7 +310,7 @@ module rh_fetch_leaf
   end
 
   assign rx_remaining = rx_started_q ? rx_remaining_q : ri_q[rx_entry].count;
-  assign rx_killed = killed_q[ri_q[rx_entry].slot];
+  assign rx_killed = entry_killed[rx_entry];
   assign rx_apply = beat_valid_q && rx_valid && !rx_killed;
   assign rx_kill_close = rx_valid && rx_killed && ri_q[rx_entry].issued_all
                          && ri_q[rx_entry].bursts == '0;
@@ -350,149 +353,55 @@ module rh_fetch_leaf
     rx_remaining_next = {low[RemLowW] ? high - 1'b1 : high, low[RemLowW-1:0]};
   end
 
-  // rows are committed to the reader a cycle late, because the record queue writes are registered
-  logic [RqPtrW-1:0] commit_row;
-  logic [RqPtrW-1:0] commit_row_q;
-
-  assign commit_row = rx_pending_q ? rx_pending_row_q : rq_row_q;
-
-  // output side
-  logic   [     RqPtrW-1:0] rq_rd_q;
-  logic                     rd_pending_q;
-  logic   [      Lanes-1:0] rd_pad_q;
-  logic   [    RhSlotW-1:0] rd_slot_q;
-  logic                     out_valid;
+  logic [ RqPtrW-1:0] commit_row;
+  logic [ RqPtrW-1:0] rq_rd;
+  logic               rd_pending;
+  logic               stage_empty;
+  logic [RunIdxW-1:0] out_idx;
+  logic               out_next;
+  logic [RhSlots-1:0] out_holds;
   // each side reads only its own fields of a run entry
   // verilator lint_off UNUSEDSIGNAL
-  run_t                     out_entry;
-  run_t                     head_entry;
+  run_t               out_entry;
+  run_t               head_entry;
   // verilator lint_on UNUSEDSIGNAL
-  logic                     out_killed;
-  logic                     out_at_end;
-  logic                     out_read;
-  logic                     out_push_end;
-  logic                     out_skip;
-  logic   [      Lanes-1:0] out_pad;
 
-  logic                     stage_in_ready;
-  logic                     stage_valid;
-  logic                     stage_pop;
-  block_t                   stage_in;
-  block_t                   stage_out;
-  logic   [StageCountW-1:0] stage_count;
-  logic                     stage_push;
+  assign commit_row = rx_pending_q ? rx_pending_row_q : rq_row_q;
+  assign out_idx = ri_out_q[RunIdxW-1:0];
+  assign out_entry = ri_q[out_idx];
 
-  assign out_valid = ri_out_q != ri_wr_q;
-  assign out_entry = ri_q[ri_out_q[RunIdxW-1:0]];
-  assign out_killed = killed_q[out_entry.slot];
-  assign out_at_end = out_entry.closed && rq_rd_q == out_entry.rq_end;
-  assign out_read     = out_valid && !out_killed && !out_entry.empty && !out_at_end
-                        && rq_rd_q != commit_row_q
-                        && 32'(stage_count) + 32'(rd_pending_q) <= StageDepth - 2;
-  assign out_push_end = out_valid && !out_killed && (out_entry.empty || out_at_end)
-                        && !rd_pending_q && stage_in_ready;
-  assign out_skip = out_valid && out_killed && out_entry.closed;
-
-  always_comb begin
-    out_pad = '0;
-    if (out_entry.closed && rq_next(rq_rd_q) == out_entry.rq_end && out_entry.end_lane != '0) begin
-      for (int unsigned l = 0; l < Lanes; l++) begin
-        out_pad[l] = LaneLog2'(l) >= out_entry.end_lane;
-      end
-    end
-  end
-
-  // record queue, one ram per lane, written from a register stage
-  logic    [Lanes-1:0]             rq_we_q;
-  logic    [Lanes-1:0][RqIdxW-1:0] rq_waddr_q;
-  rq_rec_t [Lanes-1:0]             rq_wdata_q;
-  rq_rec_t [Lanes-1:0]             rq_rdata;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rq_we_q      <= '0;
-      commit_row_q <= '0;
-    end else begin
-      rq_we_q      <= rx_apply ? update.rq_we : '0;
-      commit_row_q <= commit_row;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      rq_waddr_q[l] <= update.rq_waddr[l][RqIdxW-1:0];
-    end
-    rq_wdata_q <= update.rq_wdata;
-  end
-
-  for (genvar l = 0; l < Lanes; l++) begin : gen_rq
-    rh_ram_1r1w #(
-        .Width($bits(rq_rec_t)),
-        .Depth(RqRows)
-    ) u_rq (
-        .clk_i  (clk_i),
-        .we_i   (rq_we_q[l]),
-        .waddr_i(rq_waddr_q[l]),
-        .wdata_i(rq_wdata_q[l]),
-        .re_i   (out_read),
-        .raddr_i(rq_rd_q[RqIdxW-1:0]),
-        .rdata_o(rq_rdata[l])
-    );
-  end
-
-  always_comb begin
-    stage_in            = '0;
-    stage_in.end_marker = !rd_pending_q;
-    stage_in.slot       = rd_pending_q ? rd_slot_q : out_entry.slot;
-    if (rd_pending_q) begin
-      for (int unsigned l = 0; l < Lanes; l++) begin
-        stage_in.recs[l].pad = rd_pad_q[l];
-        stage_in.recs[l].run = leaf_idx_i;
-        if (!rd_pad_q[l]) begin
-          stage_in.recs[l].prefix = rq_rdata[l].prefix;
-          stage_in.recs[l].seq    = rq_rdata[l].seq;
-        end
-      end
-    end
-  end
-
-  assign stage_push = rd_pending_q || out_push_end;
-
-  rh_fifo #(
-      .T    (block_t),
-      .Depth(StageDepth)
-  ) u_stage (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (stage_push),
-      .in_ready_o (stage_in_ready),
-      .in_data_i  (stage_in),
-      .out_valid_o(stage_valid),
-      .out_ready_i(stage_pop),
-      .out_data_o (stage_out),
-      .count_o    (stage_count)
+  // record queue and output stage
+  rh_fetch_leaf_output #(
+      .Cfg     (Cfg),
+      .RunDepth(RunDepth),
+      .rq_rec_t(rq_rec_t)
+  ) u_output (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .leaf_idx_i    (leaf_idx_i),
+      .killed_i      (killed_q),
+      .rq_we_i       (rx_apply ? update.rq_we : '0),
+      .rq_waddr_i    (update.rq_waddr),
+      .rq_wdata_i    (update.rq_wdata),
+      .commit_row_i  (commit_row),
+      .out_valid_i   (ri_out_q != ri_wr_q),
+      .out_dead_i    (entry_killed[out_idx]),
+      .out_empty_i   (out_entry.empty),
+      .out_closed_i  (out_entry.closed),
+      .out_slot_i    (out_entry.slot),
+      .out_end_lane_i(out_entry.end_lane),
+      .out_rq_end_i  (out_entry.rq_end),
+      .out_next_o    (out_next),
+      .rq_rd_o       (rq_rd),
+      .rd_pending_o  (rd_pending),
+      .stage_empty_o (stage_empty),
+      .leaf_valid_o  (leaf_valid_o),
+      .leaf_ready_i  (leaf_ready_i),
+      .leaf_end_o    (leaf_end_o),
+      .leaf_slot_o   (leaf_slot_o),
+      .leaf_recs_o   (leaf_recs_o),
+      .holds_slot_o  (out_holds)
   );
-
-  // blocks of a killed slot leave the stage without being offered
-  assign leaf_valid_o = stage_valid && !killed_q[stage_out.slot];
-  assign stage_pop    = stage_valid && (leaf_ready_i || killed_q[stage_out.slot]);
-  assign leaf_end_o   = stage_out.end_marker;
-  assign leaf_slot_o  = stage_out.slot;
-  assign leaf_recs_o  = stage_out.recs;
-
-  logic [RhSlots-1:0][SlotCountW-1:0] stage_slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_slot_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < RhSlots; s++) begin
-        stage_slot_q[s] <= stage_slot_q[s]
-                           + SlotCountW'(stage_push && stage_in.slot == RhSlotW'(s))
-                           - SlotCountW'(stage_pop && stage_out.slot == RhSlotW'(s));
-      end
-    end
-  end
 
   // free side
   logic               head_valid;
@@ -505,7 +414,7 @@ module rh_fetch_leaf
 
   assign head_valid  = ri_free_q != ri_wr_q;
   assign head_entry  = ri_q[ri_free_q[RunIdxW-1:0]];
-  assign head_killed = killed_q[head_entry.slot];
+  assign head_killed = entry_killed[ri_free_q[RunIdxW-1:0]];
 
   always_comb begin
     free_any  = 1'b0;
@@ -529,7 +438,7 @@ module rh_fetch_leaf
   // slot issues only once the leaf has no burst in flight
   assign slot_clear = inflight_q == '0 || flight_slot_q == ri_q[iss_entry_q].slot;
 
-  assign starved = rq_rd_q == commit_row && !rd_pending_q && stage_count == '0 && inflight_q == '0;
+  assign starved = rq_rd == commit_row && !rd_pending && stage_empty && inflight_q == '0;
   assign fresh = !(rx_valid && rx_entry == iss_entry_q && got_any_q);
   assign starved_o = starved && iss_active_q && !iss_killed && room != '0;
   assign urgent_o = starved || fresh;
@@ -567,10 +476,7 @@ module rh_fetch_leaf
       offer_q          <= 1'b0;
       offer_beats_q    <= '0;
       issue_q          <= 1'b0;
-      rq_rd_q          <= '0;
-      rd_pending_q     <= 1'b0;
-      rd_pad_q         <= '0;
-      rd_slot_q        <= '0;
+      dead_q           <= '0;
     end else begin
       // burst counts per run
       for (int unsigned e = 0; e < RunDepth; e++) begin
@@ -590,8 +496,12 @@ module rh_fetch_leaf
         offer_beats_q <= burst;
       end
 
+      // dead runs
+      dead_q <= dead_q | entry_killed;
+
       // new run
       if (start_run) begin
+        dead_q[ri_wr_q[RunIdxW-1:0]] <= 1'b0;
         ri_q[ri_wr_q[RunIdxW-1:0]] <= '{
             slot: dq_q[0].slot,
             group: dq_q[0].group,
@@ -670,20 +580,8 @@ module rh_fetch_leaf
       end
 
       // output side
-      rd_pending_q <= out_read;
-      if (out_read) begin
-        rd_pad_q  <= out_pad;
-        rd_slot_q <= out_entry.slot;
-        rq_rd_q   <= rq_next(rq_rd_q);
-      end
-      if (out_push_end) begin
+      if (out_next) begin
         ri_out_q <= ri_out_q + 1'b1;
-      end
-      if (out_skip) begin
-        ri_out_q <= ri_out_q + 1'b1;
-        if (!out_entry.empty) begin
-          rq_rd_q <= out_entry.rq_end;
-        end
       end
 
       // free side
@@ -718,22 +616,29 @@ module rh_fetch_leaf
       .row_data_o     (row_data_o)
   );
 
-  // slots held
+  // Slots held. A dead run stops holding its slot once it issues nothing more and its bursts are
+  // answered, wherever it sits in the ring.
+  logic [RunDepth-1:0] entry_live;
+  logic [RunDepth-1:0] entry_released;
+
   always_comb begin
-    holds_slot_o = '0;
+    for (int unsigned e = 0; e < RunDepth; e++) begin
+      entry_live[e] = RunPtrW'(RunIdxW'(e) - ri_free_q[RunIdxW-1:0]) < ri_wr_q - ri_free_q;
+      entry_released[e] = dead_q[e] && ri_q[e].bursts == '0
+                          && !(iss_active_q && iss_entry_q == RunIdxW'(e));
+    end
+  end
+
+  always_comb begin
+    holds_slot_o = out_holds;
     for (int unsigned e = 0; e < 2; e++) begin
       if (dq_valid_q[e]) begin
         holds_slot_o[dq_q[e].slot] = 1'b1;
       end
     end
     for (int unsigned e = 0; e < RunDepth; e++) begin
-      if (ri_live(ri_free_q + RunPtrW'(e), ri_wr_q, ri_free_q)) begin
-        holds_slot_o[ri_q[ri_free_q[RunIdxW-1:0]+RunIdxW'(e)].slot] = 1'b1;
-      end
-    end
-    for (int unsigned s = 0; s < RhSlots; s++) begin
-      if (stage_slot_q[s] != '0) begin
-        holds_slot_o[s] = 1'b1;
+      if (entry_live[e] && !entry_released[e]) begin
+        holds_slot_o[ri_q[e].slot] = 1'b1;
       end
     end
   end
@@ -754,14 +659,16 @@ module rh_fetch_leaf
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q && beat_last_q |-> inflight_q != '0)
   else $error("rh_fetch_leaf %0d: burst end without a burst", leaf_idx_i);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_push |-> stage_in_ready)
-  else $error("rh_fetch_leaf %0d: output stage overflow", leaf_idx_i);
+  // a beat always belongs to a burst of the receiving run, so a run with no burst left gets none
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q |-> ri_q[rx_entry].bursts != '0)
+  else $error("rh_fetch_leaf %0d: read data for a run with no burst in flight", leaf_idx_i);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    leaf_valid_o && !leaf_ready_i && !killed_q[leaf_slot_o] |=> stage_valid && $stable(
-      stage_out
-  ))
-  else $error("rh_fetch_leaf %0d: block changed while stalled", leaf_idx_i);
+  // a run that released its slot keeps it released until it leaves the ring
+  for (genvar e = 0; e < RunDepth; e++) begin : gen_released
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_live[e] && entry_released[e] |=> !entry_live[e] || entry_released[e])
+    else $error("rh_fetch_leaf %0d: run %0d holds its slot again", leaf_idx_i, e);
+  end
 
   // the record queue never overruns unread rows
   function automatic int unsigned rq_used(logic [RqPtrW-1:0] wr, logic [RqPtrW-1:0] rd);
@@ -771,7 +678,7 @@ module rh_fetch_leaf
     return rows;
   endfunction
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_used(rq_row_q, rq_rd_q) < RqRows)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_used(rq_row_q, rq_rd) < RqRows)
   else $error("rh_fetch_leaf %0d: record queue overrun", leaf_idx_i);
   // verilator lint_on SYNCASYNCNET
 `endif
