@@ -21,6 +21,7 @@ module tb_rh_fetch;
   localparam int unsigned ScenarioOneSmallRun = 1;
   localparam int unsigned ScenarioBusError = 2;
   localparam int unsigned ScenarioKill = 3;
+  localparam int unsigned ScenarioKillBehind = 4;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -101,6 +102,7 @@ module tb_rh_fetch;
     rh_group_cmd_t cmd;
     int unsigned   rec_bytes;
     bit            killed;
+    bit            after_quiet;
   } group_t;
 
   typedef struct {
@@ -118,16 +120,22 @@ module tb_rh_fetch;
     longint unsigned beats;
   } run_t;
 
-  group_t          groups           [    $];
+  group_t          groups                                              [    $];
   int unsigned     merge_group = 0;
-  int unsigned     kill_group = 2;
+  int unsigned     kill_group = Scenario == ScenarioKillBehind ? 1 : 2;
   bit              kill_done = 1'b0;
   longint unsigned kill_cycle = 0;
   int unsigned     quiet_pulses = 0;
-  block_t          expect_blocks    [FanIn] [$];
-  run_t            leaf_runs        [FanIn] [$];
-  longint unsigned leaf_granule     [FanIn];
-  longint unsigned run_requested    [FanIn];
+  longint unsigned quiet_cycle = 0;
+  int unsigned     reports_at_kill = 0;
+  bit              kill_slot_reused = 1'b0;
+  block_t          expect_blocks                                       [FanIn] [$];
+  // the killed run's beats in each leaf, and those requested, which place the later runs
+  longint unsigned kill_run_beats                                      [FanIn];
+  longint unsigned kill_requested                                      [FanIn];
+  run_t            leaf_runs                                           [FanIn] [$];
+  longint unsigned leaf_granule                                        [FanIn];
+  longint unsigned run_requested                                       [FanIn];
 
   function automatic int unsigned granules_of(int unsigned rec_bytes);
     return rec_bytes / 16;
@@ -152,6 +160,7 @@ module tb_rh_fetch;
     g.cmd.key_len    = 6'(rec_bytes == 16 ? 8 : rec_bytes == 32 ? 24 : 40);
     g.rec_bytes      = rec_bytes;
     g.killed         = 1'b0;
+    g.after_quiet    = 1'b0;
     groups.push_back(g);
     run_bytes = longint'(rec_bytes) << run_log2;
     for (int unsigned i = 0; i < FanIn; i++) begin
@@ -204,6 +213,7 @@ module tb_rh_fetch;
         blk.seq        = '0;
         expect_blocks[i].push_back(blk);
       end
+      if (gi == kill_group) kill_run_beats[i] = beats;
       leaf_granule[i] += beats * Lanes;
     end
   endtask
@@ -219,13 +229,18 @@ module tb_rh_fetch;
       cmd_valid_i <= 1'b0;
     end else begin
       if (cmd_valid_i && cmd_ready_o && !sweep_active) begin
+        if (cmd_next > kill_group && cmd_i.slot == groups[kill_group].cmd.slot)
+          kill_slot_reused = 1'b1;
         cmd_next++;
       end
       if (sweep_active) begin
         cmd_valid_i <= sweep_cmd_valid;
         cmd_i       <= sweep_cmd;
       end else if (!(cmd_valid_i && !cmd_ready_o)) begin
-        if (cmd_next < groups.size() && $urandom_range(0, 3) != 0) begin
+        if (cmd_next < groups.size() && !(groups[cmd_next].after_quiet && quiet_pulses == 0)
+            && $urandom_range(
+                0, 3
+            ) != 0) begin
           cmd_valid_i <= 1'b1;
           cmd_i       <= groups[cmd_next].cmd;
         end else begin
@@ -251,6 +266,7 @@ module tb_rh_fetch;
   int unsigned     prefetch_reads = 0;
   int unsigned     max_in_flight = 0;
   int unsigned     group_beats_left      [    $];
+  int unsigned     group_beats_done      [    $];
   int unsigned     errors = 0;
   int unsigned     error_burst_group = 1;
   bit              error_done = 1'b0;
@@ -284,7 +300,8 @@ module tb_rh_fetch;
           void'(leaf_runs[leaf].pop_front());
           run_requested[leaf] = 0;
         end
-        if (kill_done && cycle > kill_cycle + 2 && rd_req_o.slot == groups[kill_group].cmd.slot)
+        if (kill_done && cycle > kill_cycle + 2 && !kill_slot_reused
+            && rd_req_o.slot == groups[kill_group].cmd.slot)
           fail("read request of a killed slot");
         if (leaf_runs[leaf].size() == 0) begin
           fail($sformatf("read for leaf %0d without a run", leaf));
@@ -301,6 +318,7 @@ module tb_rh_fetch;
           run_requested[leaf] += longint'(rd_req_o.len) + 1;
           if (run_requested[leaf] > r.beats) fail($sformatf("leaf %0d reads past its run", leaf));
           b.group = r.group;
+          if (r.group == kill_group) kill_requested[leaf] += longint'(rd_req_o.len) + 1;
           if (run_requested[leaf] >= r.beats) begin
             void'(leaf_runs[leaf].pop_front());
             run_requested[leaf] = 0;
@@ -354,6 +372,7 @@ module tb_rh_fetch;
           rd_rsp_i.last  <= b.sent + 1 == b.beats;
           rd_data_i      <= data;
           group_beats_left[b.group]--;
+          group_beats_done[b.group]++;
           tag_queue[t][0].sent++;
           if (b.sent + 1 == b.beats) begin
             void'(tag_queue[t].pop_front());
@@ -390,11 +409,12 @@ module tb_rh_fetch;
     end else begin
       // blocks taken this cycle
       for (int unsigned i = 0; i < FanIn; i++) begin
-        if (leaf_valid_o[i] && kill_done && cycle > kill_cycle + 1
+        if (leaf_valid_o[i] && kill_done && cycle > kill_cycle + 1 && !kill_slot_reused
             && leaf_slot_o[i] == groups[kill_group].cmd.slot) begin
           fail($sformatf("leaf %0d offers a block of the killed slot", i));
         end
-        if (leaf_valid_o[i] && leaf_ready_i[i] && kill_done && leaf_slot_o[i] == groups[kill_group].cmd.slot) begin
+        if (leaf_valid_o[i] && leaf_ready_i[i] && kill_done && !kill_slot_reused
+            && leaf_slot_o[i] == groups[kill_group].cmd.slot) begin
           // taken in the cycle of the kill
         end else if (leaf_valid_o[i] && leaf_ready_i[i]) begin
           block_t want;
@@ -402,6 +422,12 @@ module tb_rh_fetch;
             fail($sformatf("leaf %0d gave an unexpected block", i));
           end else begin
             want = expect_blocks[i].pop_front();
+            // a killed run reserves only the rows it requested, so the later runs start earlier
+            if (kill_done && want.group > kill_group) begin
+              for (int unsigned l = 0; l < Lanes; l++) begin
+                want.seq[l] = 9'(int'(want.seq[l]) - int'(kill_run_beats[i] - kill_requested[i]) * Lanes);
+              end
+            end
             if (leaf_end_o[i] != want.end_marker)
               fail($sformatf(
                    "leaf %0d group %0d: end marker %0d, expected %0d",
@@ -618,7 +644,14 @@ module tb_rh_fetch;
   always @(posedge clk_i) begin
     if (rst_ni && quiet_valid && !sweep_active) begin
       quiet_pulses++;
+      quiet_cycle = cycle;
       if (!kill_done || quiet_slot != groups[kill_group].cmd.slot) fail("unexpected quiet pulse");
+      // the killed group sits behind a live one, whose report must not come first
+      if (Scenario == ScenarioKillBehind && (reports != reports_at_kill || rpt_valid_o))
+        fail(
+            $sformatf(
+            "quiet of the killed group after %0d reports, at the kill %0d", reports, reports_at_kill
+            ));
     end
     while (reports < groups.size() && groups[reports].killed) reports++;
     if (rst_ni && rpt_valid_o) begin
@@ -661,6 +694,45 @@ module tb_rh_fetch;
 
   `include "tb_kill_sweep.svh"
 
+  task automatic wait_idle();
+    bit idle;
+    idle = 1'b0;
+    for (longint unsigned c = 0; c < WatchdogCycles && !idle; c++) begin
+      @(posedge clk_i);
+      while (reports < groups.size() && groups[reports].killed) reports++;
+      idle = reports == groups.size() && merge_group == groups.size() && write_queue.size() == 0
+             && batch.size() == 0;
+      for (int unsigned i = 0; i < FanIn; i++) begin
+        if (expect_blocks[i].size() != 0) idle = 1'b0;
+      end
+    end
+    if (!idle) $fatal(1, "FAIL tb_rh_fetch: watchdog with group %0d unfinished", merge_group);
+  endtask
+
+  // The sweep again with a live group ahead of the killed command, still being merged. The quiet
+  // pulses must come in the cycles of the sweep without it, and before the group ahead reports.
+  task automatic kill_sweep_behind();
+    for (int offset = -1; offset <= 1; offset++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        int unsigned     older;
+        longint unsigned merged;
+        older = groups.size();
+        add_group(2 * k, FanIn, 9, 6, 16, 64'h4000_0000 + 64'h100_0000 * older, 1'b0);
+        group_beats_left.push_back(0);
+        group_beats_done.push_back(0);
+        merged = records_merged;
+        while (cmd_next <= older || records_merged < merged + 40) @(posedge clk_i);
+        sweep_active = 1'b1;
+        sweep_trial(1'b1, offset, k == 0 ? SweepSlot : SweepOther);
+        sweep_active = 1'b0;
+        if (reports > older)
+          fail($sformatf(
+               "sweep behind offset %0d: the group ahead reported before the trial ended", offset));
+        wait_idle();
+      end
+    end
+  endtask
+
   // stimulus
   bit finished = 1'b0;
 
@@ -670,6 +742,8 @@ module tb_rh_fetch;
     for (int unsigned i = 0; i < FanIn; i++) begin
       leaf_granule[i]  = 0;
       run_requested[i] = 0;
+      kill_run_beats[i] = 0;
+      kill_requested[i] = 0;
       leaf_group[i]    = 0;
     end
     main_kill_valid = 1'b0;
@@ -684,6 +758,18 @@ module tb_rh_fetch;
     if (Scenario == ScenarioOneSmallRun) begin
       // every record of leaf 0 sorts first, the other leaves hold full buffers meanwhile
       add_group(1, FanIn, 8, 200, 48, base, 1'b1);
+    end else if (Scenario == ScenarioKillBehind) begin
+      // Runs of twice a buffer ahead of the killed group, whose last leaf has a short run, so that
+      // leaf loads the killed group behind its end marker while the others still stream. The last
+      // group reuses the killed slot once it is quiet.
+      add_group(0, FanIn, 9, 6, 16, base, 1'b0);
+      for (int unsigned g = 1; g < 5; g++) begin
+        base += 64'h100_0000;
+        add_group(g == 4 ? 1 : g, g == kill_group ? FanIn : $urandom_range(1, FanIn), 5,
+                  $urandom_range(1, 32), 16 * $urandom_range(1, 3),
+                  base + BeatBytes * $urandom_range(0, 4096 / BeatBytes - 1), 1'b0);
+      end
+      groups[4].after_quiet = 1'b1;
     end else begin
       for (int unsigned g = 0; g < 6; g++) begin
         int unsigned runs;
@@ -701,6 +787,7 @@ module tb_rh_fetch;
     end
     for (int unsigned g = 0; g < groups.size(); g++) begin
       group_beats_left.push_back(0);
+      group_beats_done.push_back(0);
       $display("group %0d: slot %0d runs %0d run_log2 %0d last %0d rec %0d base %h", g,
                groups[g].cmd.slot, groups[g].cmd.runs, groups[g].cmd.run_log2,
                groups[g].cmd.last_count, groups[g].rec_bytes, groups[g].cmd.src_base);
@@ -713,11 +800,18 @@ module tb_rh_fetch;
       @(posedge clk_i);
       while (reports < groups.size() && groups[reports].killed) reports++;
       finished = reports == groups.size() && merge_group == groups.size() && write_queue.size() == 0
-                 && batch.size() == 0 && (Scenario != ScenarioKill || quiet_pulses == 1);
+                 && batch.size() == 0
+                 && (Scenario != ScenarioKill && Scenario != ScenarioKillBehind || quiet_pulses == 1);
 
-      // kill one group's slot once its command was taken and its merge has started
+      // Kill one group's slot once its command was taken and its merge has started. In the other
+      // kill scenario the group is second in the queue, some of its data is in a leaf, and the group
+      // ahead is still being merged and has not reported.
       if (Scenario == ScenarioKill && !kill_done && cmd_next > kill_group && merge_group == kill_group
-          && records_merged > 40) begin
+          && records_merged > 40
+          || Scenario == ScenarioKillBehind && !kill_done && cmd_next > kill_group
+          && merge_group == 0 && reports == 0 && !rpt_valid_o && records_merged > 40
+          && group_beats_done[kill_group] != 0) begin
+        reports_at_kill = reports;
         main_kill_valid <= 1'b1;
         main_kill_slot  <= groups[kill_group].cmd.slot;
         kill_done    = 1'b1;
@@ -756,7 +850,15 @@ module tb_rh_fetch;
       $fatal(1, "watchdog");
     end
     repeat (20) @(posedge clk_i);
+    if ((Scenario == ScenarioKill || Scenario == ScenarioKillBehind) && !kill_done)
+      fail("the kill was never issued");
+    if (Scenario == ScenarioKillBehind)
+      $display("kill behind: quiet %0d cycles after the kill", quiet_cycle - kill_cycle);
     if (Scenario == ScenarioKill) kill_sweep();
+    if (Scenario == ScenarioKillBehind) begin
+      kill_sweep();
+      kill_sweep_behind();
+    end
     if (Scenario == ScenarioRandom && prefetch_reads == 0)
       fail("no read of a later group before the merge reached it");
     if (errors != 0) $fatal(1, "FAIL tb_rh_fetch: %0d errors", errors);
