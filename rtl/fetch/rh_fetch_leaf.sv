@@ -243,8 +243,7 @@ module rh_fetch_leaf
 
   // rh_fetch issues the registered offer, and the leaf applies the issue in the next cycle with the
   // offer held still. The cool-down in rh_fetch keeps the next issue away until the offer has seen it.
-  assign elig          = iss_active_q && !killing_i[ri_q[iss_entry_q].slot] && !dead_q[iss_entry_q]
-                         && room != '0
+  assign elig          = iss_active_q && !killing_i[ri_q[iss_entry_q].slot] && room != '0
                          && slot_clear && (32'(room) >= 32'(full_burst) || starved);
   assign elig_o = elig;
   assign offer_o = offer_q;
@@ -662,6 +661,11 @@ module rh_fetch_leaf
   // a beat always belongs to a burst of the receiving run, so a run with no burst left gets none
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q |-> ri_q[rx_entry].bursts != '0)
   else $error("rh_fetch_leaf %0d: read data for a run with no burst in flight", leaf_idx_i);
+
+  // a dead run still being issued keeps its slot killed, so the kill flag alone blocks its offer
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iss_active_q && dead_q[iss_entry_q] |-> killing_i[ri_q[iss_entry_q].slot])
+  else $error("rh_fetch_leaf %0d: dead run issuing after its slot was released", leaf_idx_i);
 
   // a run that released its slot keeps it released until it leaves the ring
   for (genvar e = 0; e < RunDepth; e++) begin : gen_released
