@@ -240,7 +240,7 @@ Merge phase
 
 The refill scheduler picks, among leaves with data left and room for a burst, the one whose last received record has the smallest prefix. The tree consumes keys in ascending order, so this prefix forecasts when the buffer will drain, and the rule is earliest deadline first ("An Efficient Packet Scheduling Algorithm With Deadline Guarantees for Input-Queued Switches", IEEE/ACM Transactions on Networking, 2007, Section I, where EDF is the baseline). Only the earliest-deadline-first rule is taken from it. A leaf that has received nothing for its run goes first, and ties rotate round robin. Each leaf registers its offer of a burst, and ``rh_fetch`` issues the picked leaf's offer and then waits for the scheduler pipeline and one more cycle, in which the leaf applies the issue, so the next pick already sees it.
 
-From the cycle of a kill no leaf offers a burst of the slot, although an offer registered in the cycle before can still be issued in it. The dispatcher drops the slot's command, each leaf drops its queued descriptors of the slot, the run being issued stops after the burst already taken, and blocks of the slot leave a leaf's output stage without being offered. The leaf keeps its run entries, stream buffer and record queue in ring order, and it can hold the tail of an older job's run with the killed job's run behind its end marker. A killed run therefore stays in the ring and is freed in turn behind the older runs, but it is marked dead, and so is every block of the slot in the output stage. The marks stay set after the slot has been reused. A dead run holds its slot only while it is still being issued or has bursts in flight, and a dead block not at all. A killed group likewise keeps its place in the group queue and retires without a report when it reaches the head, but holds its slot only while it has bursts in flight. The quiet of a killed slot therefore waits for the slot's own bursts and never for an older group or run.
+From the cycle of a kill no leaf offers a burst of the slot, although an offer registered in the cycle before can still be issued in it. The dispatcher drops the slot's command, each leaf drops its queued descriptors of the slot, the run being issued stops after the burst already taken, and blocks of the slot leave a leaf's output stage without being offered. The leaf keeps its run entries, stream buffer and record queue in ring order, and it can hold the tail of an older job's run with the killed job's run behind its end marker. A killed run therefore stays in the ring and is freed in turn behind the older runs, but it is marked dead, and so is every block of the slot in the output stage. The marks stay set after the slot has been reused. A dead run holds its slot only while it is still being issued or has bursts in flight, and a dead block not at all. A killed group likewise keeps its place in the group queue and retires without a report when it reaches the head, but holds its slot only while it has bursts in flight. The quiet of a killed slot therefore waits for the slot's own bursts in flight and never for an older group or run.
 
 Each merge node keeps a window of the next ``lanes`` records of each input. Its one-cycle select compares window A's record i with window B's record ``lanes`` - 1 - i, counts the records that A contributes (k), and advances A by k and B by ``lanes`` - k. Both windows then enter a ``lanes`` + ``lanes`` odd-even merge network that is pipelined outside the loop, and the lower ``lanes`` records go up to the parent's input FIFO.
 
@@ -450,7 +450,7 @@ The window guard acts where the multiplexer grants a request. A request outside 
 Errors and abort
 ----------------
 
-``rh_jobseq`` ends a job on any error report, on a window fault and on an abort. It pulses ``kill`` with the slot to every unit. Each unit drops that slot's commands and tokens, issues no new request for it, takes the responses of its bursts in flight and then pulses ``quiet``. The quiet of ``rh_fetch`` waits only for the slot's own bursts, never for an older job's groups or runs ahead of the killed one. Once all eight units are quiet, ``rh_jobseq`` completes the job and frees the slot. The abort is matched against the live slots in the same cycle in which completions are committed, so a job either completes normally or is aborted, never both.
+``rh_jobseq`` ends a job on any error report, on a window fault and on an abort. It pulses ``kill`` with the slot to every unit. Each unit drops that slot's commands and tokens, issues no new request for it, takes the responses of its bursts in flight and then pulses ``quiet``. The quiet of ``rh_fetch`` waits for the slot's own commands, runs and bursts, never for an older job's groups or runs ahead of them. Once all eight units are quiet, ``rh_jobseq`` completes the job and frees the slot. The abort is matched against the live slots in the same cycle in which completions are committed, so a job either completes normally or is aborted, never both.
 
 Budgets
 -------
