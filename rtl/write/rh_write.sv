@@ -82,13 +82,15 @@ module rh_write
     logic          started;
     logic          ended;
     logic [4:0]    bursts;
+    logic [4:0]    sent;
     logic          error;
     logic [1:0]    resp;
     rh_group_cmd_t cmd;
   } group_t;
 
-  logic [RhSlots-1:0] killed;
   logic [RhSlots-1:0] killing;
+  logic [RhSlots-1:0] dropping_q;
+  logic [Groups-1:0] group_killed;
 
   // group table
   group_t [Groups-1:0] group_q;
@@ -146,8 +148,32 @@ module rh_write
   logic root_take;
   logic root_drop;
 
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      group_killed[g] = group_q[g].killed;
+    end
+  end
+
+  // A killed slot can be reported quiet while the tree still holds some of its blocks behind an
+  // older group, so its blocks are dropped until the slot's next group command is presented. That
+  // command comes only after every unit has reported the slot quiet, long before its first block
+  // can reach the root.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropping_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < RhSlots; s++) begin
+        if (killing[s]) begin
+          dropping_q[s] <= 1'b1;
+        end else if (cmd_valid_i && cmd_i.slot == RhSlotW'(s)) begin
+          dropping_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // root intake
-  assign root_drop = root_valid_i && killed[root_slot_i];
+  assign root_drop = root_valid_i && dropping_q[root_slot_i];
   assign root_take    = root_valid_i && !root_drop && cur_valid && !cur_entry.killed
                         && (!rq_q.valid || rq_adv);
   assign root_ready_o = root_take || root_drop;
@@ -161,7 +187,7 @@ module rh_write
   logic                           rq_killed;
 
   assign rq_granules = granules_of(group_q[rq_q.group].cmd.rec_code);
-  assign rq_killed   = killed[rq_q.slot];
+  assign rq_killed   = group_killed[rq_q.group];
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
@@ -297,7 +323,7 @@ module rh_write
   rh_joined_t [          Lanes-1:0]              jn_joined;
 
   assign jn_entry    = group_q[jn_q.group];
-  assign jn_killed   = killed[jn_q.slot];
+  assign jn_killed   = group_killed[jn_q.group];
   assign jn_final    = jn_entry.cmd.final_pass;
   assign jn_granules = granules_of(jn_entry.cmd.rec_code);
   assign jn_rec      = rec_q[jn_q.id];
@@ -444,14 +470,16 @@ module rh_write
   assign perf_records_o = first_fire && jn_final ? 8'(jn_count) : '0;
 
   // packer and bursts
-  logic               cut_valid;
-  logic [ GroupW-1:0] cut_group;
-  logic               done_valid;
-  logic [ GroupW-1:0] done_group;
-  logic [        1:0] done_resp;
-  logic               skip_valid;
-  logic [ GroupW-1:0] skip_group;
-  logic [RhSlots-1:0] pack_holds;
+  logic              cut_valid;
+  logic [GroupW-1:0] cut_group;
+  logic              done_valid;
+  logic [GroupW-1:0] done_group;
+  logic [       1:0] done_resp;
+  logic              skip_valid;
+  logic [GroupW-1:0] skip_group;
+  logic              sent_valid;
+  logic [GroupW-1:0] sent_group;
+  logic [Groups-1:0] pack_holds;
 
   rh_write_pack #(
       .Cfg   (Cfg),
@@ -468,7 +496,7 @@ module rh_write
       .step_group_i   (jn_q.group),
       .step_count_i   (step_count),
       .step_words_i   (step_words),
-      .killed_i       (killed),
+      .group_killed_i (group_killed),
       .wr_req_valid_o (wr_req_valid_o),
       .wr_req_ready_i (wr_req_ready_i),
       .wr_req_o       (wr_req_o),
@@ -486,20 +514,26 @@ module rh_write
       .done_resp_o    (done_resp),
       .skip_valid_o   (skip_valid),
       .skip_group_o   (skip_group),
-      .holds_slot_o   (pack_holds)
+      .sent_valid_o   (sent_valid),
+      .sent_group_o   (sent_group),
+      .holds_group_o  (pack_holds)
   );
 
   // group bookkeeping
   logic head_report;
   logic head_retire;
+  logic head_blocks;
   logic cur_skip;
 
   assign head_report = head_valid && head_ptr_q != cur_ptr_q && head_entry.ended
                        && head_entry.bursts == '0 && !head_entry.killed;
+  assign head_blocks = rq_q.valid && rq_q.group == head_group || d1_q.valid && d1_q.group == head_group
+                       || d2_q.valid && d2_q.group == head_group
+                       || jn_q.valid && jn_q.group == head_group;
   assign head_retire = head_report || head_valid && head_ptr_q != cur_ptr_q
-                       && head_entry.bursts == '0 && head_entry.killed && !pack_holds[head_entry.cmd.slot];
-  assign cur_skip    = cur_valid && cur_entry.killed && !rq_q.valid && !d1_q.valid && !d2_q.valid
-                       && !jn_q.valid;
+                       && head_entry.bursts == '0 && head_entry.killed && !pack_holds[head_group]
+                       && !head_blocks;
+  assign cur_skip = cur_valid && cur_entry.killed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -515,6 +549,8 @@ module rh_write
         group_q[g].bursts <= group_q[g].bursts + 5'(cut_valid && cut_group == GroupW'(g))
                              - 5'(done_valid && done_group == GroupW'(g))
                              - 5'(skip_valid && skip_group == GroupW'(g));
+        group_q[g].sent <= group_q[g].sent + 5'(sent_valid && sent_group == GroupW'(g))
+                           - 5'(done_valid && done_group == GroupW'(g));
         if (done_valid && done_group == GroupW'(g) && done_resp != AxiRespOkay && !group_q[g].error) begin
           group_q[g].error <= 1'b1;
           group_q[g].resp  <= done_resp;
@@ -538,6 +574,7 @@ module rh_write
             started: 1'b0,
             ended: 1'b0,
             bursts: '0,
+            sent: '0,
             error: 1'b0,
             resp: '0,
             cmd: cmd_i
@@ -558,21 +595,49 @@ module rh_write
     end
   end
 
-  // kill and quiet
+  // check entries per slot, since the skid's second entry is not visible
+  logic [RhSlots-1:0][1:0] chk_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_count_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < RhSlots; s++) begin
+        chk_count_q[s] <= chk_count_q[s] + 2'(chk_push && jn_q.slot == RhSlotW'(s))
+                          - 2'(chk_valid_o && chk_ready_i && chk_slot_o == RhSlotW'(s));
+      end
+    end
+  end
+
+  // kill and quiet; a killed group holds its slot only for its own bursts granted or presented
+  // and its open burst, wherever it sits in the queue
+  logic [ Groups-1:0] group_holds;
   logic [RhSlots-1:0] slot_held;
+  logic [RhSlots-1:0] slot_held_q;
 
   always_comb begin
-    slot_held = pack_holds;
+    slot_held = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      if (group_valid(GroupW'(g))) begin
+      group_holds[g] = group_valid(GroupW'(g)) &&
+          (!group_q[g].killed || group_q[g].sent != '0 || pack_holds[g]);
+      if (group_holds[g]) begin
         slot_held[group_q[g].cmd.slot] = 1'b1;
       end
     end
-    if (rq_q.valid) slot_held[rq_q.slot] = 1'b1;
-    if (d1_q.valid) slot_held[d1_q.slot] = 1'b1;
-    if (d2_q.valid) slot_held[d2_q.slot] = 1'b1;
-    if (jn_q.valid) slot_held[jn_q.slot] = 1'b1;
-    if (chk_valid_o) slot_held[chk_slot_o] = 1'b1;
+    for (int unsigned s = 0; s < RhSlots; s++) begin
+      if (chk_count_q[s] != '0) begin
+        slot_held[s] = 1'b1;
+      end
+    end
+  end
+
+  // registered for timing; a killed slot never becomes held again, so the copy is safe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_held_q <= '0;
+    end else begin
+      slot_held_q <= slot_held;
+    end
   end
 
   rh_quiet_track u_quiet (
@@ -580,8 +645,11 @@ module rh_write
       .rst_ni       (rst_ni),
       .kill_valid_i (kill_valid_i),
       .kill_slot_i  (kill_slot_i),
-      .held_i       (slot_held),
-      .killed_o     (killed),
+      .held_i       (slot_held_q),
+      // the group entries keep their own killed flags
+      // verilator lint_off PINCONNECTEMPTY
+      .killed_o     (),
+      // verilator lint_on PINCONNECTEMPTY
       .killing_o    (killing),
       .quiet_valid_o(quiet_valid_o),
       .quiet_slot_o (quiet_slot_o)
@@ -603,6 +671,46 @@ module rh_write
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) jn_q.valid |-> group_valid(jn_q.group))
   else $error("rh_write: block of a retired group");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    root_take |-> root_slot_i == cur_entry.cmd.slot)
+  else $error("rh_write: root block taken for a group of another slot");
+
+  // a slot reported quiet has no burst outstanding or presented, no live group or block and no
+  // check entry
+  logic quiet_clean;
+
+  always_comb begin
+    quiet_clean = chk_count_q[quiet_slot_o] == '0
+        && !(wr_req_valid_o && wr_req_o.slot == quiet_slot_o);
+    for (int unsigned g = 0; g < Groups; g++) begin
+      if (group_valid(
+              GroupW'(g)
+          ) && group_q[g].cmd.slot == quiet_slot_o &&
+              (!group_q[g].killed || group_q[g].sent != '0 || pack_holds[g])) begin
+        quiet_clean = 1'b0;
+      end
+    end
+    if (rq_q.valid && !rq_killed && rq_q.slot == quiet_slot_o) quiet_clean = 1'b0;
+    if (d1_q.valid && !group_killed[d1_q.group] && d1_q.slot == quiet_slot_o) quiet_clean = 1'b0;
+    if (d2_q.valid && !group_killed[d2_q.group] && d2_q.slot == quiet_slot_o) quiet_clean = 1'b0;
+    if (jn_q.valid && !jn_killed && jn_q.slot == quiet_slot_o) quiet_clean = 1'b0;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_valid_o |-> quiet_clean)
+  else $error("rh_write: quiet while the slot still holds a burst, a group or a block");
+
+  for (genvar g = 0; g < Groups; g++) begin : gen_group_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) group_q[g].sent <= group_q[g].bursts)
+    else $error("rh_write: more bursts sent than cut");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) group_q[g].killed && group_valid(
+        GroupW'(g)
+    ) |=> group_q[g].killed || !group_valid(
+        GroupW'(g)
+    ))
+    else $error("rh_write: killed group revived");
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

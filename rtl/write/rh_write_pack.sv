@@ -21,7 +21,8 @@ module rh_write_pack
     input  logic [$clog2(4*Cfg.lanes+1)-1:0]       step_count_i,
     input  logic [          4*Cfg.lanes-1:0][31:0] step_words_i,
 
-    input logic [RhSlots-1:0] killed_i,
+    // killed flags per group entry, kept until the entry retires
+    input logic [(1<<GroupW)-1:0] group_killed_i,
 
     // write client
     output logic                            wr_req_valid_o,
@@ -46,8 +47,10 @@ module rh_write_pack
     output logic [       1:0] done_resp_o,
     output logic              skip_valid_o,
     output logic [GroupW-1:0] skip_group_o,
+    output logic              sent_valid_o,
+    output logic [GroupW-1:0] sent_group_o,
 
-    output logic [RhSlots-1:0] holds_slot_o
+    output logic [(1<<GroupW)-1:0] holds_group_o
 );
 
   localparam int unsigned BeatBytes = rh_beat_bytes(Cfg);
@@ -102,7 +105,7 @@ module rh_write_pack
   logic                        kill_cut;
 
   // a new group waits for a killed group's open burst to be cut first
-  assign kill_cut = open_q && killed_i[open_slot_q];
+  assign kill_cut = open_q && group_killed_i[open_group_q];
   assign step_ready_o = beat_in_ready && aw_in_ready && !kill_cut && !(step_first_i && open_q);
   assign step_fire = step_valid_i && step_ready_o;
 
@@ -267,18 +270,30 @@ module rh_write_pack
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // address channel; a killed burst is never sent and its beats are skipped
+  // address channel; a burst of a killed group is never sent and its beats are skipped, except
+  // that a request already presented stays up until it is taken
   logic   [OutstandingW-1:0] outstanding_q;
+  logic                      aw_head_dead;
   logic                      aw_skip;
   logic                      aw_fire;
+  logic                      aw_waiting_q;
   logic                      w_in_ready;
   wdesc_t                    w_push_desc;
 
-  assign aw_skip = aw_head_valid && killed_i[aw_head.slot] && w_in_ready;
-  assign wr_req_valid_o = aw_head_valid && !killed_i[aw_head.slot] && w_in_ready
+  assign aw_head_dead = group_killed_i[aw_head.group] && !aw_waiting_q;
+  assign aw_skip = aw_head_valid && aw_head_dead && w_in_ready;
+  assign wr_req_valid_o = aw_head_valid && !aw_head_dead && w_in_ready
                           && outstanding_q != OutstandingW'(RhWrBursts);
   assign aw_fire = wr_req_valid_o && wr_req_ready_i;
   assign aw_head_pop = aw_fire || aw_skip;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_waiting_q <= 1'b0;
+    end else begin
+      aw_waiting_q <= wr_req_valid_o && !wr_req_ready_i;
+    end
+  end
 
   always_comb begin
     wr_req_o      = '0;
@@ -294,6 +309,8 @@ module rh_write_pack
   assign skip_group_o = aw_head.group;
   assign cut_valid_o  = aw_push;
   assign cut_group_o  = cut_burst.group;
+  assign sent_valid_o = aw_fire;
+  assign sent_group_o = aw_head.group;
 
   // data channel
   logic w_head_valid;
@@ -351,24 +368,15 @@ module rh_write_pack
     end
   end
 
-  // skipped beats still in the buffer
-  logic [$clog2(QueueDepth+1)-1:0] skips_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skips_q <= '0;
-    end else if (aw_skip && !(w_head_pop && w_head.skip)) begin
-      skips_q <= skips_q + 1'b1;
-    end else if (!aw_skip && w_head_pop && w_head.skip) begin
-      skips_q <= skips_q - 1'b1;
-    end
-  end
-
-  // occupancy seen by the kill logic
+  // state held per group for the kill logic; skipped beats and queued bursts of a killed group
+  // need nothing of the slot, so they do not hold it
   always_comb begin
-    holds_slot_o = skips_q != '0 || aw_head_valid ? '1 : '0;
+    holds_group_o = '0;
     if (open_q) begin
-      holds_slot_o[open_slot_q] = 1'b1;
+      holds_group_o[open_group_q] = 1'b1;
+    end
+    if (wr_req_valid_o) begin
+      holds_group_o[aw_head.group] = 1'b1;
     end
   end
 
@@ -398,6 +406,14 @@ module rh_write_pack
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_push |-> aw_in_ready)
   else $error("rh_write_pack: burst queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_o && group_killed_i[aw_head.group] |-> aw_waiting_q)
+  else $error("rh_write_pack: new request of a killed group");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid_i |-> !group_killed_i[step_group_i])
+  else $error("rh_write_pack: step of a killed group");
 
   // a burst stays within one 4 KiB page and 1 KiB
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req_valid_o |->

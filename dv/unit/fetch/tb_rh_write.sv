@@ -12,6 +12,8 @@ module tb_rh_write;
   localparam int unsigned MaxBeats = 1024 / BeatBytes;
   localparam int unsigned Groups = 10;
   localparam int unsigned KillTrials = 8;
+  localparam int unsigned BehindTrials = 9;
+  localparam int unsigned BehindQuietBound = 4;
   localparam int unsigned WatchdogCycles = 300000;
 
   logic clk_i = 1'b0;
@@ -154,20 +156,21 @@ module tb_rh_write;
     longint unsigned out_bytes;
   } group_t;
 
-  group_t          groups                  [                      $];
-  bit              group_killed            [int];
-  longint unsigned loaded_at               [logic                     [31:0]];
-  int unsigned     group_pending           [Groups + 2 * KillTrials];
-  int              b_group                 [                      $];
-  int              b_tag                   [                      $];
-  int unsigned     responses_overtaken = 0;
+  group_t groups[$];
+  bit group_killed[int];
+  longint unsigned loaded_at[logic [31:0]];
+  int unsigned group_pending[Groups + 2 * KillTrials + 2 * BehindTrials];
+  int unsigned group_requests[Groups + 2 * KillTrials + 2 * BehindTrials];
+  int b_group[$];
+  int b_tag[$];
+  int unsigned responses_overtaken = 0;
 
   // behavioral stream buffers, absolute granule positions
-  byte unsigned    buffer                  [                  Banks]          [256] [16];
-  longint unsigned bank_write              [                  Banks];
-  longint unsigned bank_free               [                  Banks];
-  rec_t            load_queue              [                  Banks]          [  $];
-  rec_t            free_expect             [                  Banks]          [  $];
+  byte unsigned buffer[Banks][256][16];
+  longint unsigned bank_write[Banks];
+  longint unsigned bank_free[Banks];
+  rec_t load_queue[Banks][$];
+  rec_t free_expect[Banks][$];
 
   function automatic bit rec_before(rec_t a, rec_t b, int unsigned key_len);
     for (int unsigned i = 0; i < key_len; i++) begin
@@ -177,7 +180,7 @@ module tb_rh_write;
   endfunction
 
   task automatic add_group(int unsigned slot, bit final_pass, int unsigned rec_bytes,
-                           longint unsigned dst);
+                           longint unsigned dst, int unsigned max_count = 60);
     group_t      g;
     rec_t        runs      [Banks][$];
     int unsigned key_len;
@@ -194,7 +197,7 @@ module tb_rh_write;
     g.rec_bytes = rec_bytes;
     for (int unsigned b = 0; b < runs_used; b++) begin
       int unsigned count;
-      count = b == 1 ? 0 : $urandom_range(1, 60);
+      count = b == 1 || max_count == 0 ? 0 : $urandom_range(1, max_count);
       for (int unsigned k = 0; k < count; k++) begin
         rec_t r;
         r.bank  = b;
@@ -266,7 +269,8 @@ module tb_rh_write;
   endtask
 
 
-  // root blocks
+  // root blocks; as at the top level, a group's blocks follow the first cycle its command is shown
+  int unsigned cmd_shown = 0;
   int unsigned root_group = 0;
   int unsigned root_pos = 0;
   int unsigned root_taken = 0;
@@ -290,7 +294,7 @@ module tb_rh_write;
           root_pos = 0;
         end
         root_valid_i <= 1'b0;
-        if (root_group < groups.size() && $urandom_range(0, 4) != 0) begin
+        if (root_group < cmd_shown && $urandom_range(0, 4) != 0) begin
           group_t g;
           bit     ready;
           g     = groups[root_group];
@@ -459,6 +463,7 @@ module tb_rh_write;
   } burst_t;
 
   byte unsigned    out_mem             [longint unsigned];
+  int              hold_group = -1;
   burst_t          aw_queue            [$];
   longint unsigned b_due               [$];
   int unsigned     outstanding = 0;
@@ -495,6 +500,7 @@ module tb_rh_write;
             owner = 0;
           end
           group_pending[owner]++;
+          group_requests[owner]++;
           b_group.push_back(owner);
           b_tag.push_back(int'(wr_req_o.tag));
         end
@@ -530,7 +536,7 @@ module tb_rh_write;
         bit older;
         older = 1'b0;
         for (int j = 0; j < k; j++) if (b_tag[j] == b_tag[k]) older = 1'b1;
-        if (!older && b_due[k] <= cycle) begin
+        if (!older && b_due[k] <= cycle && b_group[k] != hold_group) begin
           group_pending[b_group[k]]--;
           wr_rsp_valid_i <= 1'b1;
           wr_rsp_i.resp  <= AxiRespOkay;
@@ -560,6 +566,7 @@ module tb_rh_write;
       cmd_valid_i     <= 1'b0;
       check_cmd_valid <= 1'b0;
     end else begin
+      if (cmd_valid_i && !sweep_active && cmd_next >= cmd_shown) cmd_shown = cmd_next + 1;
       if (cmd_valid_i && cmd_ready_o && !sweep_active) cmd_next++;
       if (sweep_active) begin
         cmd_valid_i <= sweep_cmd_valid;
@@ -748,6 +755,143 @@ module tb_rh_write;
       fail($sformatf("group %0d after a kill of slot %0d never reported", index, slot));
   endtask
 
+  // kills behind an older group: the older group's write responses are held, so it stays at the
+  // head of the queue until the killed group's quiet has been seen
+  bit              behind_check = 1'b0;
+  bit              behind_model_killed [RhSlots];
+  longint unsigned behind_release;
+  longint unsigned behind_delay;
+  longint unsigned behind_kill_cycle;
+  int              behind_offset;
+  int unsigned     behind_second;
+  int unsigned     behind_quiets;
+  longint unsigned behind_first_quiet;
+  int              behind_head = -1;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && behind_check) begin
+      int pick;
+      pick = -1;
+      for (int s = 0; s < RhSlots; s++) begin
+        if (pick < 0 && behind_model_killed[s] && !(kill_valid && kill_slot == RhSlotW'(s))
+            && (s != SweepSlot || cycle >= behind_release)) begin
+          pick = s;
+        end
+      end
+      if (quiet_valid != (pick >= 0) || quiet_valid && quiet_slot != RhSlotW'(pick))
+        fail($sformatf(
+             "behind offset %0d slot %0d: quiet %0d slot %0d in cycle %0d, expected %0d",
+             behind_offset,
+             behind_second,
+             quiet_valid,
+             quiet_slot,
+             cycle - behind_kill_cycle,
+             pick
+             ));
+      if (quiet_valid) behind_model_killed[quiet_slot] = 1'b0;
+      if (kill_valid) behind_model_killed[kill_slot] = 1'b1;
+    end
+    if (rst_ni && quiet_valid) begin
+      if (behind_quiets == 0) behind_first_quiet = cycle;
+      behind_quiets++;
+      if (behind_head >= 0 && reports > behind_head)
+        fail($sformatf(
+             "quiet for slot %0d after the older group %0d retired", quiet_slot, behind_head));
+    end
+  end
+
+  // started: the killed group has written some bursts; otherwise it never reaches the root. A
+  // check trial puts a second kill at the reference release plus the offset.
+  task automatic behind_trial(bit started, bit check, int offset, int unsigned second,
+                              bit final_head, longint unsigned dst);
+    int unsigned     head_index;
+    int unsigned     index;
+    longint unsigned start;
+    head_index = groups.size();
+    add_group(0, final_head, 16 * $urandom_range(1, 3), dst, 20);
+    if (final_head) finals++;
+    hold_group = int'(head_index);
+    behind_head = int'(head_index);
+    index = groups.size();
+    add_group(SweepSlot, 1'b0, 16 * $urandom_range(1, 3), dst + 64'h10_0000, started ? 60 : 0);
+    if (!started) group_killed[index] = 1'b1;
+
+    // the older group ends at the root and the killed one is queued, or has written bursts
+    start = cycle;
+    while ((cmd_next <= index || root_group <= head_index || group_requests[head_index] == 0
+            || started && group_requests[index] < 2) && cycle < start + 20000)
+      @(posedge clk_i);
+    if (cycle >= start + 20000) fail("behind trial: setup timed out");
+    if (reports > head_index) fail("behind trial: the older group retired before the kill");
+
+    behind_offset = offset;
+    behind_second = second;
+    behind_quiets = 0;
+    foreach (behind_model_killed[s]) behind_model_killed[s] = 1'b0;
+    behind_check = check;
+    main_kill_valid <= 1'b1;
+    main_kill_slot  <= RhSlotW'(SweepSlot);
+    behind_kill_cycle = cycle + 1;
+    if (check) behind_release = behind_kill_cycle + behind_delay;
+    @(posedge clk_i);
+    kill_cycle = cycle;
+    killed_index = int'(index);
+    group_killed[index] = 1'b1;
+    main_kill_valid <= 1'b0;
+    if (check) begin
+      if (behind_delay < 2) fail("behind trial: the slot is released too early");
+      while (longint'(cycle) + 1 < longint'(behind_release) + offset) @(posedge clk_i);
+      main_kill_valid <= 1'b1;
+      main_kill_slot  <= RhSlotW'(second);
+      @(posedge clk_i);
+      main_kill_valid <= 1'b0;
+      repeat (40) @(posedge clk_i);
+      behind_check = 1'b0;
+      if (behind_quiets != (second == SweepSlot && offset <= 0 ? 1 : 2))
+        fail($sformatf("behind offset %0d slot %0d: %0d quiet pulses", offset, second, behind_quiets
+             ));
+      foreach (behind_model_killed[s])
+      if (behind_model_killed[s])
+        fail($sformatf("behind offset %0d: slot %0d never quiet", offset, s));
+    end else begin
+      start = cycle;
+      while (behind_quiets == 0 && cycle < start + 2000) @(posedge clk_i);
+      if (behind_quiets == 0) begin
+        fail($sformatf("behind trial: no quiet for slot %0d while the older group waits", SweepSlot
+             ));
+      end else begin
+        if (!started) begin
+          behind_delay = behind_first_quiet - behind_kill_cycle;
+          if (behind_delay > BehindQuietBound)
+            fail($sformatf("behind trial: quiet %0d cycles after the kill", behind_delay));
+        end
+        $display("kill behind an older group, %0s: quiet after %0d cycles, older group unretired",
+                 started ? "started" : "queued", behind_first_quiet - behind_kill_cycle);
+      end
+      repeat (5) @(posedge clk_i);
+    end
+    if (reports > head_index) fail("behind trial: the older group retired before the quiet");
+
+    // the older group completes exactly once its responses return
+    behind_head = -1;
+    hold_group = -1;
+    start = cycle;
+    while (reports <= head_index && cycle < start + 20000) @(posedge clk_i);
+    if (reports <= head_index) fail("behind trial: the older group never reported");
+    if (reports == index) reports++;
+    repeat (20) @(posedge clk_i);
+    killed_index = -1;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int q = 0; q < free_expect[b].size(); q++) begin
+        if (free_expect[b][q].index / 100000 == index) begin
+          free_expect[b].delete(q);
+          q--;
+        end
+      end
+      bank_free[b] = bank_write[b];
+    end
+  endtask
+
   // kill sweep
   function automatic rh_group_cmd_t sweep_command(logic [RhSlotW-1:0] slot);
     rh_group_cmd_t cmd;
@@ -834,6 +978,18 @@ module tb_rh_write;
       if (quiets != KillTrials)
         fail($sformatf("%0d quiet pulses for %0d kills", quiets, KillTrials));
     end
+    behind_trial(1'b0, 1'b0, 0, SweepSlot, 1'b0, dst);
+    dst += 64'h20_0000;
+    for (int offset = -1; offset <= 1; offset++) begin
+      behind_trial(1'b0, 1'b1, offset, SweepSlot, offset == 0, dst);
+      dst += 64'h20_0000;
+      behind_trial(1'b0, 1'b1, offset, SweepOther, offset != 0, dst);
+      dst += 64'h20_0000;
+    end
+    behind_trial(1'b1, 1'b0, 0, SweepSlot, 1'b1, dst);
+    dst += 64'h20_0000;
+    behind_trial(1'b1, 1'b0, 0, SweepSlot, 1'b0, dst);
+    dst += 64'h20_0000;
     kill_sweep();
     check_extents();
     begin
