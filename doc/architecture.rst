@@ -246,6 +246,12 @@ When the key is longer than 8 bytes and prefixes tie, the node settles its order
 
 ``rh_write`` reads the whole record of each real root record through the banked port, joins it, frees its buffer entries in run order with slot and sequence, and packs records (intermediate pass) or 4-byte indexes (final pass) into bursts. It raises AWVALID only with the whole burst buffered, keeps up to 16 bursts outstanding, and opens each group with a short burst.
 
+A root block takes one of four block entries while its rows are read. Each 16-byte granule of a record is written into the entry once, from whichever of its two rows holds it, so the entry is never cleared. The join stage reads its block's entry, and in a final pass it also drives the check port to ``rh_check`` directly. The block is offered to ``rh_check`` before or with its write step, and the step waits until the offer is taken, so the ready of the check port reaches the ready of the root port in the same cycle.
+
+``rh_write`` keeps up to four group commands in a queue in command order and retires them in that order. A kill marks every queued group of the slot, wherever it sits in the queue. From the next cycle a killed group takes no root block, reads no row, frees nothing and writes no step. Its open burst is closed, and its queued bursts are skipped when they reach the head of the address queue, with their beats discarded. A request that was already presented stays up until it is taken and its burst is completed. A killed group holds its slot only while one of its bursts is granted and not yet answered, while its request is presented or its burst is open, and while its block in the join stage has offered a check entry that ``rh_check`` has not taken. Its queue entry stays until it reaches the head, so the order of the live groups does not change, but the entry holds nothing and does not wait for the groups ahead of it. The held flags are registered, and a killed group that holds nothing is reported quiet two cycles after the kill.
+
+The tree can still deliver blocks of a killed slot after that quiet, from behind an older group, so ``rh_write`` drops the slot's root blocks until a group command of the slot is next presented. ``rh_jobseq`` presents each group command to ``rh_fetch`` and ``rh_write`` in the same cycle, and after a kill the next command of the slot comes only once the aborted job has been completed, so no block of a later group reaches the root before its command is shown.
+
 Banked row port
 ~~~~~~~~~~~~~~~
 

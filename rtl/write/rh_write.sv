@@ -54,7 +54,6 @@ module rh_write
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned Ports = 2 * Lanes;
-  localparam int unsigned BeatBits = rh_beat_bits(Cfg);
   localparam int unsigned GranuleBits = 8 * RhGranuleBytes;
   localparam int unsigned LaneLog2 = $clog2(Lanes);
   localparam int unsigned GranIdxW = RhSeqW - 1;
@@ -272,41 +271,51 @@ module rh_write
     end
   end
 
-  // record bytes from the first row shift down and from the second row shift up
-  // the shifts run on a wide vector and keep its low record bits
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [RecBits-1:0] first_part(logic [BeatBits-1:0] row,
-                                                    logic [LaneLog2-1:0] offset);
-    logic [BeatBits+RecBits-1:0] wide;
-    wide = {{RecBits{1'b0}}, row} >> (GranuleBits * 32'(offset));
-    return wide[RecBits-1:0];
-  endfunction
-
-  function automatic logic [RecBits-1:0] second_part(logic [BeatBits-1:0] row,
-                                                     logic [LaneLog2-1:0] offset);
-    logic [BeatBits+RecBits-1:0] wide;
-    wide = {{RecBits{1'b0}}, row} << (GranuleBits * (Lanes - 32'(offset)));
-    return wide[RecBits-1:0];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
+  // Record granule g of a lane sits at granule offset + g of its first row, or past the row's
+  // end in the second row. Each granule is written once from its own row, so nothing is cleared
+  // and the granules a record does not use keep stale bytes that no output reads.
+  localparam int unsigned RecGranules = RecBits / GranuleBits;
 
   logic [BlockW-1:0] arrive_id;
+  logic [ Ports-1:0] arrive_gnt;
 
-  assign arrive_id = id_pipe_q[RhRowLatency-1];
+  assign arrive_id  = id_pipe_q[RhRowLatency-1];
+  assign arrive_gnt = gnt_pipe_q[RhRowLatency-1];
+
+  logic [Lanes-1:0][RecGranules-1:0][GranuleBits-1:0] arrive_gran;
+  logic [Lanes-1:0][RecGranules-1:0]                  arrive_write;
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      for (int unsigned g = 0; g < RecGranules; g++) begin
+        arrive_gran[l][g]  = '0;
+        arrive_write[l][g] = 1'b0;
+        for (int unsigned o = 0; o < Lanes; o++) begin
+          if (32'(offset_q[arrive_id][l]) == o) begin
+            if (o + g < Lanes) begin
+              arrive_gran[l][g]  = row_data_i[2*l][GranuleBits*(o+g)+:GranuleBits];
+              arrive_write[l][g] = arrive_gnt[2*l];
+            end else begin
+              arrive_gran[l][g]  = row_data_i[2*l+1][GranuleBits*(o+g-Lanes)+:GranuleBits];
+              arrive_write[l][g] = arrive_gnt[2*l+1];
+            end
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (root_take) begin
       for (int unsigned l = 0; l < Lanes; l++) begin
         offset_q[next_id_q][l] <= root_recs_i[l].seq[LaneLog2-1:0];
-        rec_q[next_id_q][l]    <= '0;
       end
     end
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (gnt_pipe_q[RhRowLatency-1][2*l] || gnt_pipe_q[RhRowLatency-1][2*l+1]) begin
-        rec_q[arrive_id][l] <= rec_q[arrive_id][l] |
-            (gnt_pipe_q[RhRowLatency-1][2*l] ? first_part(row_data_i[2*l], offset_q[arrive_id][l]) :
-             '0) | (gnt_pipe_q[RhRowLatency-1][2*l+1] ?
-                    second_part(row_data_i[2*l+1], offset_q[arrive_id][l]) : '0);
+      for (int unsigned g = 0; g < RecGranules; g++) begin
+        if (arrive_write[l][g]) begin
+          rec_q[arrive_id][l][GranuleBits*g+:GranuleBits] <= arrive_gran[l][g];
+        end
       end
     end
   end
@@ -343,20 +352,45 @@ module rh_write
     end
   end
 
-  // key bytes below key_len, then the little-endian index after the key field
+  // key bytes below key_len, then the little-endian index after the key field; pads stay zero
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       jn_joined[l] = '0;
       for (int unsigned b = 0; b < RhKeyBytes; b++) begin
-        if (b < 32'(jn_entry.cmd.key_len)) begin
+        if (jn_real[l] && b < 32'(jn_entry.cmd.key_len)) begin
           jn_joined[l].key[RhKeyW-1-8*b-:8] = jn_rec[l][8*b+:8];
         end
       end
-      case (jn_entry.cmd.rec_code)
-        2'd1: jn_joined[l].index = jn_rec[l][8*24+:32];
-        2'd2: jn_joined[l].index = jn_rec[l][8*40+:32];
-        default: jn_joined[l].index = jn_rec[l][8*8+:32];
-      endcase
+      if (jn_real[l]) begin
+        case (jn_entry.cmd.rec_code)
+          2'd1: jn_joined[l].index = jn_rec[l][8*24+:32];
+          2'd2: jn_joined[l].index = jn_rec[l][8*40+:32];
+          default: jn_joined[l].index = jn_rec[l][8*8+:32];
+        endcase
+      end
+    end
+  end
+
+  // granule j of a step is granule step * lanes + j of the records in order; the record and its
+  // granule come from a table over the step and the record size, then one select takes the data
+  logic [Lanes-1:0]               step_used;
+  logic [Lanes-1:0][LaneLog2-1:0] step_lane;
+  logic [Lanes-1:0][         1:0] step_gran;
+
+  always_comb begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      step_used[j] = 1'b0;
+      step_lane[j] = '0;
+      step_gran[j] = '0;
+      for (int unsigned r = 1; r <= 3; r++) begin
+        for (int unsigned k = 0; k < 3; k++) begin
+          if (32'(jn_granules) == r && 32'(jn_step_q) == k && (k * Lanes + j) / r < Lanes) begin
+            step_used[j] = 1'b1;
+            step_lane[j] = jn_order[(k*Lanes+j)/r];
+            step_gran[j] = 2'((k * Lanes + j) % r);
+          end
+        end
+      end
     end
   end
 
@@ -382,14 +416,8 @@ module rh_write
       step_count = WordCountW'(jn_count);
     end else begin
       for (int unsigned j = 0; j < Lanes; j++) begin
-        for (int unsigned r = 1; r <= 3; r++) begin
-          if (32'(jn_granules) == r) begin
-            for (int unsigned k = 0; k < 3; k++) begin
-              if (32'(jn_step_q) == k && (k * Lanes + j) / r < Lanes) begin
-                step_words[4*j+:4] = jn_rec[jn_order[(k*Lanes+j)/r]][GranuleBits*((k*Lanes+j)%r)+:GranuleBits];
-              end
-            end
-          end
+        if (step_used[j]) begin
+          step_words[4*j+:4] = jn_rec[step_lane[j]][GranuleBits*32'(step_gran[j])+:GranuleBits];
         end
       end
       if (total_granules - done_granules >= (GranIdxW + 1)'(Lanes)) begin
@@ -405,26 +433,42 @@ module rh_write
   logic step_fire;
   logic jn_live;
 
-  logic chk_in_ready;
-  logic chk_push;
+  // The check port reads the join stage itself. A final-pass block is offered to rh_check before
+  // or with its step, and an offer already made stays up through a kill of its slot.
+  logic chk_fire;
+  logic chk_done_q;
+  logic chk_waiting_q;
 
-  assign jn_live    = jn_q.valid && !jn_killed;
-  assign step_valid = jn_live && (!jn_final || chk_in_ready);
-  assign chk_push   = step_fire && jn_final && jn_step_q == '0;
-  assign step_fire  = step_valid && step_ready;
-  assign jn_done    = jn_q.valid && (jn_killed || step_fire && jn_step_q == jn_last_step);
+  assign jn_live = jn_q.valid && !jn_killed;
+  assign chk_valid_o = jn_q.valid && jn_final && !chk_done_q && (!jn_killed || chk_waiting_q);
+  assign chk_fire = chk_valid_o && chk_ready_i;
+  assign step_valid = jn_live && (!jn_final || chk_done_q || chk_fire);
+  assign step_fire = step_valid && step_ready;
+  assign jn_done     = jn_q.valid && (jn_killed ? !chk_waiting_q || chk_ready_i
+                                                : step_fire && jn_step_q == jn_last_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      jn_step_q <= '0;
-    end else if (jn_done) begin
-      jn_step_q <= '0;
-    end else if (step_fire) begin
-      jn_step_q <= jn_step_q + 1'b1;
+      jn_step_q     <= '0;
+      chk_done_q    <= 1'b0;
+      chk_waiting_q <= 1'b0;
+    end else begin
+      chk_waiting_q <= chk_valid_o && !chk_ready_i;
+      if (jn_done) begin
+        jn_step_q  <= '0;
+        chk_done_q <= 1'b0;
+      end else begin
+        if (step_fire) begin
+          jn_step_q <= jn_step_q + 1'b1;
+        end
+        if (chk_fire) begin
+          chk_done_q <= 1'b1;
+        end
+      end
     end
   end
 
-  // frees and the check stream leave with the first step
+  // frees leave with the first step
   logic first_fire;
 
   assign first_fire = step_fire && jn_step_q == '0;
@@ -438,35 +482,10 @@ module rh_write
     end
   end
 
-  typedef struct packed {
-    logic [RhSlotW-1:0]     slot;
-    logic [Lanes-1:0]       mask;
-    rh_joined_t [Lanes-1:0] recs;
-    logic                   last;
-  } chk_t;
-
-  chk_t chk_in;
-  chk_t chk_out;
-
-  assign chk_in = '{slot: jn_q.slot, mask: jn_real, recs: jn_joined, last: jn_q.end_marker};
-
-  rh_skid #(
-      .T(chk_t)
-  ) u_chk (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (chk_push),
-      .in_ready_o (chk_in_ready),
-      .in_data_i  (chk_in),
-      .out_valid_o(chk_valid_o),
-      .out_ready_i(chk_ready_i),
-      .out_data_o (chk_out)
-  );
-
-  assign chk_slot_o     = chk_out.slot;
-  assign chk_mask_o     = chk_out.mask;
-  assign chk_recs_o     = chk_out.recs;
-  assign chk_last_o     = chk_out.last;
+  assign chk_slot_o     = jn_q.slot;
+  assign chk_mask_o     = jn_real;
+  assign chk_recs_o     = jn_joined;
+  assign chk_last_o     = jn_q.end_marker;
   assign perf_records_o = first_fire && jn_final ? 8'(jn_count) : '0;
 
   // packer and bursts
@@ -595,20 +614,6 @@ module rh_write
     end
   end
 
-  // check entries per slot, since the skid's second entry is not visible
-  logic [RhSlots-1:0][1:0] chk_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_count_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < RhSlots; s++) begin
-        chk_count_q[s] <= chk_count_q[s] + 2'(chk_push && jn_q.slot == RhSlotW'(s))
-                          - 2'(chk_valid_o && chk_ready_i && chk_slot_o == RhSlotW'(s));
-      end
-    end
-  end
-
   // kill and quiet; a killed group holds its slot only for its own bursts granted or presented
   // and its open burst, wherever it sits in the queue
   logic [ Groups-1:0] group_holds;
@@ -624,10 +629,8 @@ module rh_write
         slot_held[group_q[g].cmd.slot] = 1'b1;
       end
     end
-    for (int unsigned s = 0; s < RhSlots; s++) begin
-      if (chk_count_q[s] != '0) begin
-        slot_held[s] = 1'b1;
-      end
+    if (chk_valid_o) begin
+      slot_held[jn_q.slot] = 1'b1;
     end
   end
 
@@ -666,6 +669,21 @@ module rh_write
   ))
   else $error("rh_write: root block changed while stalled");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chk_valid_o && !chk_ready_i |=> chk_valid_o && $stable(
+      chk_slot_o
+  ) && $stable(
+      chk_mask_o
+  ) && $stable(
+      chk_recs_o
+  ) && $stable(
+      chk_last_o
+  ))
+  else $error("rh_write: check entry changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jn_done |-> !(chk_valid_o && !chk_ready_i))
+  else $error("rh_write: join stage left with a check entry offered");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) (row_gnt_i & ~row_req_valid_o) == '0)
   else $error("rh_write: grant without request");
 
@@ -681,7 +699,7 @@ module rh_write
   logic quiet_clean;
 
   always_comb begin
-    quiet_clean = chk_count_q[quiet_slot_o] == '0
+    quiet_clean = !(chk_valid_o && chk_slot_o == quiet_slot_o)
         && !(wr_req_valid_o && wr_req_o.slot == quiet_slot_o);
     for (int unsigned g = 0; g < Groups; g++) begin
       if (group_valid(

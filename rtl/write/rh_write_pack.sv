@@ -69,8 +69,8 @@ module rh_write_pack
   localparam int unsigned PageW = 12 - BeatLog2;
 
   typedef struct packed {
-    logic [BeatBits-1:0]  data;
-    logic [BeatBytes-1:0] strb;
+    logic [BeatBits-1:0] data;
+    logic [Words-1:0]    word_valid;
   } beat_t;
 
   typedef struct packed {
@@ -86,8 +86,8 @@ module rh_write_pack
   } wdesc_t;
 
   // packer state
-  logic [   2*Words-1:0][31:0] acc_q;
-  logic [   2*Words-1:0]       acc_valid_q;
+  logic [     Words-1:0][31:0] acc_q;
+  logic [     Words-1:0]       acc_valid_q;
   logic [  WordIdxW-1:0]       fill_q;
   logic [ BeatAddrW-1:0]       beat_addr_q;
 
@@ -109,12 +109,15 @@ module rh_write_pack
   assign step_ready_o = beat_in_ready && aw_in_ready && !kill_cut && !(step_first_i && open_q);
   assign step_fire = step_valid_i && step_ready_o;
 
-  // insert the step's words at the fill position
-  logic [  2*Words-1:0][31:0] ins_words;
-  logic [  2*Words-1:0]       ins_valid;
+  // insert the step's words at the fill position; the words rotate by the fill, and those that
+  // pass the end of the beat go to the next one
+  logic [    Words-1:0][31:0] rotated;
+  logic [    Words-1:0][31:0] rotate_prev;
+  logic [    Words-1:0][31:0] low_words;
+  logic [    Words-1:0]       low_valid;
+  logic [    Words-1:0][31:0] high_words;
+  logic [    Words-1:0]       high_valid;
   logic [ WordIdxW-1:0]       start_fill;
-  logic [  2*Words-1:0][31:0] base_words;
-  logic [  2*Words-1:0]       base_valid;
   logic [ WordCountW:0]       total;
   logic                       emit_full;
   logic                       emit_flush;
@@ -124,19 +127,36 @@ module rh_write_pack
   always_comb begin
     start_fill = step_first_i ? step_base_i[BeatLog2-1:2] : fill_q;
     start_addr = step_first_i ? step_base_i[RhAddrW-1:BeatLog2] : beat_addr_q;
-    base_words = step_first_i ? '0 : acc_q;
-    base_valid = step_first_i ? '0 : acc_valid_q;
-    ins_words  = base_words;
-    ins_valid  = base_valid;
+    rotated    = step_words_i;
+    for (int unsigned b = 0; b < WordIdxW; b++) begin
+      rotate_prev = rotated;
+      if (start_fill[b]) begin
+        for (int unsigned w = 0; w < Words; w++) begin
+          rotated[w] = rotate_prev[(w+Words-(1<<b))%Words];
+        end
+      end
+    end
     for (int unsigned w = 0; w < Words; w++) begin
-      if (w < 32'(step_count_i)) begin
-        ins_words[32'(start_fill)+w] = step_words_i[w];
-        ins_valid[32'(start_fill)+w] = 1'b1;
+      low_words[w]  = step_first_i ? 32'h0 : acc_q[w];
+      low_valid[w]  = step_first_i ? 1'b0 : acc_valid_q[w];
+      high_words[w] = '0;
+      high_valid[w] = 1'b0;
+      if (WordIdxW'(w) >= start_fill
+          && (WordCountW + 1)'(w) - (WordCountW + 1)'(start_fill)
+          < (WordCountW + 1)'(step_count_i)) begin
+        low_words[w] = rotated[w];
+        low_valid[w] = 1'b1;
+      end
+      if (WordIdxW'(w) < start_fill
+          && (WordCountW + 1)'(w + Words) - (WordCountW + 1)'(start_fill)
+          < (WordCountW + 1)'(step_count_i)) begin
+        high_words[w] = rotated[w];
+        high_valid[w] = 1'b1;
       end
     end
     total      = (WordCountW + 1)'(start_fill) + (WordCountW + 1)'(step_count_i);
     emit_full  = total >= (WordCountW + 1)'(Words);
-    emit_flush = step_flush_i && ins_valid[Words-1:0] != '0;
+    emit_flush = step_flush_i && low_valid != '0;
     emit       = step_fire && (emit_full || emit_flush);
   end
 
@@ -145,8 +165,8 @@ module rh_write_pack
 
   always_comb begin
     for (int unsigned w = 0; w < Words; w++) begin
-      beat_in.data[32*w+:32] = ins_words[w];
-      beat_in.strb[4*w+:4]   = {4{ins_valid[w]}};
+      beat_in.data[32*w+:32] = low_words[w];
+      beat_in.word_valid[w]  = low_valid[w];
     end
   end
 
@@ -196,13 +216,13 @@ module rh_write_pack
       open_beats_q <= '0;
     end else if (step_fire) begin
       if (emit) begin
-        acc_q       <= {{Words{32'h0}}, ins_words[2*Words-1:Words]};
-        acc_valid_q <= {{Words{1'b0}}, ins_valid[2*Words-1:Words]};
+        acc_q       <= high_words;
+        acc_valid_q <= high_valid;
         fill_q      <= emit_full ? WordIdxW'(total - (WordCountW + 1)'(Words)) : '0;
         beat_addr_q <= start_addr + 1'b1;
       end else begin
-        acc_q       <= ins_words;
-        acc_valid_q <= ins_valid;
+        acc_q       <= low_words;
+        acc_valid_q <= low_valid;
         fill_q      <= WordIdxW'(total);
         beat_addr_q <= start_addr;
       end
@@ -338,11 +358,16 @@ module rh_write_pack
 
   assign wr_data_valid_o = w_head_valid && !w_head.skip && beat_out_valid;
   assign wr_data_o       = beat_out.data;
-  assign wr_strb_o       = beat_out.strb;
-  assign wr_data_last_o  = w_count_q == w_head.len;
-  assign w_beat          = w_head_valid && beat_out_valid && (w_head.skip || wr_data_ready_i);
-  assign beat_out_ready  = w_beat;
-  assign w_head_pop      = w_beat && w_count_q == w_head.len;
+  always_comb begin
+    for (int unsigned w = 0; w < Words; w++) begin
+      wr_strb_o[4*w+:4] = {4{beat_out.word_valid[w]}};
+    end
+  end
+
+  assign wr_data_last_o = w_count_q == w_head.len;
+  assign w_beat         = w_head_valid && beat_out_valid && (w_head.skip || wr_data_ready_i);
+  assign beat_out_ready = w_beat;
+  assign w_head_pop     = w_beat && w_count_q == w_head.len;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,6 +425,9 @@ module rh_write_pack
       wr_data_o
   ))
   else $error("rh_write_pack: data changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_fire && !emit |-> high_valid == '0)
+  else $error("rh_write_pack: words past the beat without an emitted beat");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> beat_in_ready)
   else $error("rh_write_pack: beat buffer overflow");

@@ -13,7 +13,7 @@ module tb_rh_write;
   localparam int unsigned Groups = 10;
   localparam int unsigned KillTrials = 8;
   localparam int unsigned BehindTrials = 9;
-  localparam int unsigned BehindQuietBound = 4;
+  localparam int unsigned BehindQuietBound = 2;
   localparam int unsigned WatchdogCycles = 300000;
 
   logic clk_i = 1'b0;
