@@ -54,7 +54,6 @@ module rh_write
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned Ports = 2 * Lanes;
-  localparam int unsigned BeatBits = rh_beat_bits(Cfg);
   localparam int unsigned GranuleBits = 8 * RhGranuleBytes;
   localparam int unsigned LaneLog2 = $clog2(Lanes);
   localparam int unsigned GranIdxW = RhSeqW - 1;
@@ -82,13 +81,15 @@ module rh_write
     logic          started;
     logic          ended;
     logic [4:0]    bursts;
+    logic [4:0]    sent;
     logic          error;
     logic [1:0]    resp;
     rh_group_cmd_t cmd;
   } group_t;
 
-  logic [RhSlots-1:0] killed;
   logic [RhSlots-1:0] killing;
+  logic [RhSlots-1:0] dropping_q;
+  logic [Groups-1:0] group_killed;
 
   // group table
   group_t [Groups-1:0] group_q;
@@ -146,8 +147,32 @@ module rh_write
   logic root_take;
   logic root_drop;
 
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      group_killed[g] = group_q[g].killed;
+    end
+  end
+
+  // A killed slot can be reported quiet while the tree still holds some of its blocks behind an
+  // older group, so its blocks are dropped until the slot's next group command is presented. That
+  // command comes only after every unit has reported the slot quiet, long before its first block
+  // can reach the root.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropping_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < RhSlots; s++) begin
+        if (killing[s]) begin
+          dropping_q[s] <= 1'b1;
+        end else if (cmd_valid_i && cmd_i.slot == RhSlotW'(s)) begin
+          dropping_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // root intake
-  assign root_drop = root_valid_i && killed[root_slot_i];
+  assign root_drop = root_valid_i && dropping_q[root_slot_i];
   assign root_take    = root_valid_i && !root_drop && cur_valid && !cur_entry.killed
                         && (!rq_q.valid || rq_adv);
   assign root_ready_o = root_take || root_drop;
@@ -161,7 +186,7 @@ module rh_write
   logic                           rq_killed;
 
   assign rq_granules = granules_of(group_q[rq_q.group].cmd.rec_code);
-  assign rq_killed   = killed[rq_q.slot];
+  assign rq_killed   = group_killed[rq_q.group];
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
@@ -246,41 +271,51 @@ module rh_write
     end
   end
 
-  // record bytes from the first row shift down and from the second row shift up
-  // the shifts run on a wide vector and keep its low record bits
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [RecBits-1:0] first_part(logic [BeatBits-1:0] row,
-                                                    logic [LaneLog2-1:0] offset);
-    logic [BeatBits+RecBits-1:0] wide;
-    wide = {{RecBits{1'b0}}, row} >> (GranuleBits * 32'(offset));
-    return wide[RecBits-1:0];
-  endfunction
-
-  function automatic logic [RecBits-1:0] second_part(logic [BeatBits-1:0] row,
-                                                     logic [LaneLog2-1:0] offset);
-    logic [BeatBits+RecBits-1:0] wide;
-    wide = {{RecBits{1'b0}}, row} << (GranuleBits * (Lanes - 32'(offset)));
-    return wide[RecBits-1:0];
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
+  // Record granule g of a lane sits at granule offset + g of its first row, or past the row's
+  // end in the second row. Each granule is written once from its own row, so nothing is cleared
+  // and the granules a record does not use keep stale bytes that no output reads.
+  localparam int unsigned RecGranules = RecBits / GranuleBits;
 
   logic [BlockW-1:0] arrive_id;
+  logic [ Ports-1:0] arrive_gnt;
 
-  assign arrive_id = id_pipe_q[RhRowLatency-1];
+  assign arrive_id  = id_pipe_q[RhRowLatency-1];
+  assign arrive_gnt = gnt_pipe_q[RhRowLatency-1];
+
+  logic [Lanes-1:0][RecGranules-1:0][GranuleBits-1:0] arrive_gran;
+  logic [Lanes-1:0][RecGranules-1:0]                  arrive_write;
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      for (int unsigned g = 0; g < RecGranules; g++) begin
+        arrive_gran[l][g]  = '0;
+        arrive_write[l][g] = 1'b0;
+        for (int unsigned o = 0; o < Lanes; o++) begin
+          if (32'(offset_q[arrive_id][l]) == o) begin
+            if (o + g < Lanes) begin
+              arrive_gran[l][g]  = row_data_i[2*l][GranuleBits*(o+g)+:GranuleBits];
+              arrive_write[l][g] = arrive_gnt[2*l];
+            end else begin
+              arrive_gran[l][g]  = row_data_i[2*l+1][GranuleBits*(o+g-Lanes)+:GranuleBits];
+              arrive_write[l][g] = arrive_gnt[2*l+1];
+            end
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (root_take) begin
       for (int unsigned l = 0; l < Lanes; l++) begin
         offset_q[next_id_q][l] <= root_recs_i[l].seq[LaneLog2-1:0];
-        rec_q[next_id_q][l]    <= '0;
       end
     end
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (gnt_pipe_q[RhRowLatency-1][2*l] || gnt_pipe_q[RhRowLatency-1][2*l+1]) begin
-        rec_q[arrive_id][l] <= rec_q[arrive_id][l] |
-            (gnt_pipe_q[RhRowLatency-1][2*l] ? first_part(row_data_i[2*l], offset_q[arrive_id][l]) :
-             '0) | (gnt_pipe_q[RhRowLatency-1][2*l+1] ?
-                    second_part(row_data_i[2*l+1], offset_q[arrive_id][l]) : '0);
+      for (int unsigned g = 0; g < RecGranules; g++) begin
+        if (arrive_write[l][g]) begin
+          rec_q[arrive_id][l][GranuleBits*g+:GranuleBits] <= arrive_gran[l][g];
+        end
       end
     end
   end
@@ -297,7 +332,7 @@ module rh_write
   rh_joined_t [          Lanes-1:0]              jn_joined;
 
   assign jn_entry    = group_q[jn_q.group];
-  assign jn_killed   = killed[jn_q.slot];
+  assign jn_killed   = group_killed[jn_q.group];
   assign jn_final    = jn_entry.cmd.final_pass;
   assign jn_granules = granules_of(jn_entry.cmd.rec_code);
   assign jn_rec      = rec_q[jn_q.id];
@@ -317,20 +352,45 @@ module rh_write
     end
   end
 
-  // key bytes below key_len, then the little-endian index after the key field
+  // key bytes below key_len, then the little-endian index after the key field; pads stay zero
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       jn_joined[l] = '0;
       for (int unsigned b = 0; b < RhKeyBytes; b++) begin
-        if (b < 32'(jn_entry.cmd.key_len)) begin
+        if (jn_real[l] && b < 32'(jn_entry.cmd.key_len)) begin
           jn_joined[l].key[RhKeyW-1-8*b-:8] = jn_rec[l][8*b+:8];
         end
       end
-      case (jn_entry.cmd.rec_code)
-        2'd1: jn_joined[l].index = jn_rec[l][8*24+:32];
-        2'd2: jn_joined[l].index = jn_rec[l][8*40+:32];
-        default: jn_joined[l].index = jn_rec[l][8*8+:32];
-      endcase
+      if (jn_real[l]) begin
+        case (jn_entry.cmd.rec_code)
+          2'd1: jn_joined[l].index = jn_rec[l][8*24+:32];
+          2'd2: jn_joined[l].index = jn_rec[l][8*40+:32];
+          default: jn_joined[l].index = jn_rec[l][8*8+:32];
+        endcase
+      end
+    end
+  end
+
+  // granule j of a step is granule step * lanes + j of the records in order; the record and its
+  // granule come from a table over the step and the record size, then one select takes the data
+  logic [Lanes-1:0]               step_used;
+  logic [Lanes-1:0][LaneLog2-1:0] step_lane;
+  logic [Lanes-1:0][         1:0] step_gran;
+
+  always_comb begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      step_used[j] = 1'b0;
+      step_lane[j] = '0;
+      step_gran[j] = '0;
+      for (int unsigned r = 1; r <= 3; r++) begin
+        for (int unsigned k = 0; k < 3; k++) begin
+          if (32'(jn_granules) == r && 32'(jn_step_q) == k && (k * Lanes + j) / r < Lanes) begin
+            step_used[j] = 1'b1;
+            step_lane[j] = jn_order[(k*Lanes+j)/r];
+            step_gran[j] = 2'((k * Lanes + j) % r);
+          end
+        end
+      end
     end
   end
 
@@ -356,14 +416,8 @@ module rh_write
       step_count = WordCountW'(jn_count);
     end else begin
       for (int unsigned j = 0; j < Lanes; j++) begin
-        for (int unsigned r = 1; r <= 3; r++) begin
-          if (32'(jn_granules) == r) begin
-            for (int unsigned k = 0; k < 3; k++) begin
-              if (32'(jn_step_q) == k && (k * Lanes + j) / r < Lanes) begin
-                step_words[4*j+:4] = jn_rec[jn_order[(k*Lanes+j)/r]][GranuleBits*((k*Lanes+j)%r)+:GranuleBits];
-              end
-            end
-          end
+        if (step_used[j]) begin
+          step_words[4*j+:4] = jn_rec[step_lane[j]][GranuleBits*32'(step_gran[j])+:GranuleBits];
         end
       end
       if (total_granules - done_granules >= (GranIdxW + 1)'(Lanes)) begin
@@ -379,26 +433,42 @@ module rh_write
   logic step_fire;
   logic jn_live;
 
-  logic chk_in_ready;
-  logic chk_push;
+  // The check port reads the join stage itself. A final-pass block is offered to rh_check before
+  // or with its step, and an offer already made stays up through a kill of its slot.
+  logic chk_fire;
+  logic chk_done_q;
+  logic chk_waiting_q;
 
-  assign jn_live    = jn_q.valid && !jn_killed;
-  assign step_valid = jn_live && (!jn_final || chk_in_ready);
-  assign chk_push   = step_fire && jn_final && jn_step_q == '0;
-  assign step_fire  = step_valid && step_ready;
-  assign jn_done    = jn_q.valid && (jn_killed || step_fire && jn_step_q == jn_last_step);
+  assign jn_live = jn_q.valid && !jn_killed;
+  assign chk_valid_o = jn_q.valid && jn_final && !chk_done_q && (!jn_killed || chk_waiting_q);
+  assign chk_fire = chk_valid_o && chk_ready_i;
+  assign step_valid = jn_live && (!jn_final || chk_done_q || chk_fire);
+  assign step_fire = step_valid && step_ready;
+  assign jn_done     = jn_q.valid && (jn_killed ? !chk_waiting_q || chk_ready_i
+                                                : step_fire && jn_step_q == jn_last_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      jn_step_q <= '0;
-    end else if (jn_done) begin
-      jn_step_q <= '0;
-    end else if (step_fire) begin
-      jn_step_q <= jn_step_q + 1'b1;
+      jn_step_q     <= '0;
+      chk_done_q    <= 1'b0;
+      chk_waiting_q <= 1'b0;
+    end else begin
+      chk_waiting_q <= chk_valid_o && !chk_ready_i;
+      if (jn_done) begin
+        jn_step_q  <= '0;
+        chk_done_q <= 1'b0;
+      end else begin
+        if (step_fire) begin
+          jn_step_q <= jn_step_q + 1'b1;
+        end
+        if (chk_fire) begin
+          chk_done_q <= 1'b1;
+        end
+      end
     end
   end
 
-  // frees and the check stream leave with the first step
+  // frees leave with the first step
   logic first_fire;
 
   assign first_fire = step_fire && jn_step_q == '0;
@@ -412,46 +482,23 @@ module rh_write
     end
   end
 
-  typedef struct packed {
-    logic [RhSlotW-1:0]     slot;
-    logic [Lanes-1:0]       mask;
-    rh_joined_t [Lanes-1:0] recs;
-    logic                   last;
-  } chk_t;
-
-  chk_t chk_in;
-  chk_t chk_out;
-
-  assign chk_in = '{slot: jn_q.slot, mask: jn_real, recs: jn_joined, last: jn_q.end_marker};
-
-  rh_skid #(
-      .T(chk_t)
-  ) u_chk (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (chk_push),
-      .in_ready_o (chk_in_ready),
-      .in_data_i  (chk_in),
-      .out_valid_o(chk_valid_o),
-      .out_ready_i(chk_ready_i),
-      .out_data_o (chk_out)
-  );
-
-  assign chk_slot_o     = chk_out.slot;
-  assign chk_mask_o     = chk_out.mask;
-  assign chk_recs_o     = chk_out.recs;
-  assign chk_last_o     = chk_out.last;
+  assign chk_slot_o     = jn_q.slot;
+  assign chk_mask_o     = jn_real;
+  assign chk_recs_o     = jn_joined;
+  assign chk_last_o     = jn_q.end_marker;
   assign perf_records_o = first_fire && jn_final ? 8'(jn_count) : '0;
 
   // packer and bursts
-  logic               cut_valid;
-  logic [ GroupW-1:0] cut_group;
-  logic               done_valid;
-  logic [ GroupW-1:0] done_group;
-  logic [        1:0] done_resp;
-  logic               skip_valid;
-  logic [ GroupW-1:0] skip_group;
-  logic [RhSlots-1:0] pack_holds;
+  logic              cut_valid;
+  logic [GroupW-1:0] cut_group;
+  logic              done_valid;
+  logic [GroupW-1:0] done_group;
+  logic [       1:0] done_resp;
+  logic              skip_valid;
+  logic [GroupW-1:0] skip_group;
+  logic              sent_valid;
+  logic [GroupW-1:0] sent_group;
+  logic [Groups-1:0] pack_holds;
 
   rh_write_pack #(
       .Cfg   (Cfg),
@@ -468,7 +515,7 @@ module rh_write
       .step_group_i   (jn_q.group),
       .step_count_i   (step_count),
       .step_words_i   (step_words),
-      .killed_i       (killed),
+      .group_killed_i (group_killed),
       .wr_req_valid_o (wr_req_valid_o),
       .wr_req_ready_i (wr_req_ready_i),
       .wr_req_o       (wr_req_o),
@@ -486,20 +533,26 @@ module rh_write
       .done_resp_o    (done_resp),
       .skip_valid_o   (skip_valid),
       .skip_group_o   (skip_group),
-      .holds_slot_o   (pack_holds)
+      .sent_valid_o   (sent_valid),
+      .sent_group_o   (sent_group),
+      .holds_group_o  (pack_holds)
   );
 
   // group bookkeeping
   logic head_report;
   logic head_retire;
+  logic head_blocks;
   logic cur_skip;
 
   assign head_report = head_valid && head_ptr_q != cur_ptr_q && head_entry.ended
                        && head_entry.bursts == '0 && !head_entry.killed;
+  assign head_blocks = rq_q.valid && rq_q.group == head_group || d1_q.valid && d1_q.group == head_group
+                       || d2_q.valid && d2_q.group == head_group
+                       || jn_q.valid && jn_q.group == head_group;
   assign head_retire = head_report || head_valid && head_ptr_q != cur_ptr_q
-                       && head_entry.bursts == '0 && head_entry.killed && !pack_holds[head_entry.cmd.slot];
-  assign cur_skip    = cur_valid && cur_entry.killed && !rq_q.valid && !d1_q.valid && !d2_q.valid
-                       && !jn_q.valid;
+                       && head_entry.bursts == '0 && head_entry.killed && !pack_holds[head_group]
+                       && !head_blocks;
+  assign cur_skip = cur_valid && cur_entry.killed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -515,6 +568,8 @@ module rh_write
         group_q[g].bursts <= group_q[g].bursts + 5'(cut_valid && cut_group == GroupW'(g))
                              - 5'(done_valid && done_group == GroupW'(g))
                              - 5'(skip_valid && skip_group == GroupW'(g));
+        group_q[g].sent <= group_q[g].sent + 5'(sent_valid && sent_group == GroupW'(g))
+                           - 5'(done_valid && done_group == GroupW'(g));
         if (done_valid && done_group == GroupW'(g) && done_resp != AxiRespOkay && !group_q[g].error) begin
           group_q[g].error <= 1'b1;
           group_q[g].resp  <= done_resp;
@@ -538,6 +593,7 @@ module rh_write
             started: 1'b0,
             ended: 1'b0,
             bursts: '0,
+            sent: '0,
             error: 1'b0,
             resp: '0,
             cmd: cmd_i
@@ -558,21 +614,33 @@ module rh_write
     end
   end
 
-  // kill and quiet
+  // kill and quiet; a killed group holds its slot only for its own bursts granted or presented
+  // and its open burst, wherever it sits in the queue
+  logic [ Groups-1:0] group_holds;
   logic [RhSlots-1:0] slot_held;
+  logic [RhSlots-1:0] slot_held_q;
 
   always_comb begin
-    slot_held = pack_holds;
+    slot_held = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      if (group_valid(GroupW'(g))) begin
+      group_holds[g] = group_valid(GroupW'(g)) &&
+          (!group_q[g].killed || group_q[g].sent != '0 || pack_holds[g]);
+      if (group_holds[g]) begin
         slot_held[group_q[g].cmd.slot] = 1'b1;
       end
     end
-    if (rq_q.valid) slot_held[rq_q.slot] = 1'b1;
-    if (d1_q.valid) slot_held[d1_q.slot] = 1'b1;
-    if (d2_q.valid) slot_held[d2_q.slot] = 1'b1;
-    if (jn_q.valid) slot_held[jn_q.slot] = 1'b1;
-    if (chk_valid_o) slot_held[chk_slot_o] = 1'b1;
+    if (chk_valid_o) begin
+      slot_held[jn_q.slot] = 1'b1;
+    end
+  end
+
+  // registered for timing; a killed slot never becomes held again, so the copy is safe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_held_q <= '0;
+    end else begin
+      slot_held_q <= slot_held;
+    end
   end
 
   rh_quiet_track u_quiet (
@@ -580,8 +648,11 @@ module rh_write
       .rst_ni       (rst_ni),
       .kill_valid_i (kill_valid_i),
       .kill_slot_i  (kill_slot_i),
-      .held_i       (slot_held),
-      .killed_o     (killed),
+      .held_i       (slot_held_q),
+      // the group entries keep their own killed flags
+      // verilator lint_off PINCONNECTEMPTY
+      .killed_o     (),
+      // verilator lint_on PINCONNECTEMPTY
       .killing_o    (killing),
       .quiet_valid_o(quiet_valid_o),
       .quiet_slot_o (quiet_slot_o)
@@ -598,11 +669,66 @@ module rh_write
   ))
   else $error("rh_write: root block changed while stalled");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chk_valid_o && !chk_ready_i |=> chk_valid_o && $stable(
+      chk_slot_o
+  ) && $stable(
+      chk_mask_o
+  ) && $stable(
+      chk_recs_o
+  ) && $stable(
+      chk_last_o
+  ))
+  else $error("rh_write: check entry changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jn_done |-> !(chk_valid_o && !chk_ready_i))
+  else $error("rh_write: join stage left with a check entry offered");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) (row_gnt_i & ~row_req_valid_o) == '0)
   else $error("rh_write: grant without request");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) jn_q.valid |-> group_valid(jn_q.group))
   else $error("rh_write: block of a retired group");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    root_take |-> root_slot_i == cur_entry.cmd.slot)
+  else $error("rh_write: root block taken for a group of another slot");
+
+  // a slot reported quiet has no burst outstanding or presented, no live group or block and no
+  // check entry
+  logic quiet_clean;
+
+  always_comb begin
+    quiet_clean = !(chk_valid_o && chk_slot_o == quiet_slot_o)
+        && !(wr_req_valid_o && wr_req_o.slot == quiet_slot_o);
+    for (int unsigned g = 0; g < Groups; g++) begin
+      if (group_valid(
+              GroupW'(g)
+          ) && group_q[g].cmd.slot == quiet_slot_o &&
+              (!group_q[g].killed || group_q[g].sent != '0 || pack_holds[g])) begin
+        quiet_clean = 1'b0;
+      end
+    end
+    if (rq_q.valid && !rq_killed && rq_q.slot == quiet_slot_o) quiet_clean = 1'b0;
+    if (d1_q.valid && !group_killed[d1_q.group] && d1_q.slot == quiet_slot_o) quiet_clean = 1'b0;
+    if (d2_q.valid && !group_killed[d2_q.group] && d2_q.slot == quiet_slot_o) quiet_clean = 1'b0;
+    if (jn_q.valid && !jn_killed && jn_q.slot == quiet_slot_o) quiet_clean = 1'b0;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_valid_o |-> quiet_clean)
+  else $error("rh_write: quiet while the slot still holds a burst, a group or a block");
+
+  for (genvar g = 0; g < Groups; g++) begin : gen_group_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) group_q[g].sent <= group_q[g].bursts)
+    else $error("rh_write: more bursts sent than cut");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) group_q[g].killed && group_valid(
+        GroupW'(g)
+    ) |=> group_q[g].killed || !group_valid(
+        GroupW'(g)
+    ))
+    else $error("rh_write: killed group revived");
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 
