@@ -88,6 +88,23 @@ module rh_port_monitor
     return found;
   endfunction
 
+  // names a job that has completed and whose windows hold the range
+  function automatic string finished_owner(bit is_write, longint unsigned lo, longint unsigned hi);
+    foreach (env.jobs[j]) begin
+      if (!env.jobs[j].done) continue;
+      foreach (env.jobs[j].windows[w]) begin
+        window_t win = env.jobs[j].windows[w];
+        if ((is_write ? win.write : win.read) && lo < win.round_hi && win.round_lo < hi)
+          return $sformatf(
+              ", a request of job %0d after its completion%s",
+              env.jobs[j].uid,
+              env.jobs[j].aborted ? " as aborted" : ""
+          );
+      end
+    end
+    return "";
+  endfunction
+
   function automatic void check_request(bit is_write, logic [IdW-1:0] id, longint unsigned lo,
                                         longint unsigned hi);
     logic [1:0] client = id[7:6];
@@ -117,7 +134,14 @@ module rh_port_monitor
       bit   client_ok;
       if (!job_fits(job, is_write, client, lo, hi, client_ok, 1))
         env.violation("VIOL_SLOT_WINDOW", $sformatf(
-                      "%s outside the windows of job %0d in slot %0d", where, job.uid, slot));
+                      "%s outside the windows of job %0d in slot %0d%s",
+                      where,
+                      job.uid,
+                      slot,
+                      finished_owner(
+                          is_write, lo, hi
+                      )
+                      ));
       else if (!client_ok) env.violation("VIOL_CLIENT", where);
     end else begin
       job_t owner = null;
@@ -133,7 +157,7 @@ module rh_port_monitor
         end
       end
       if (owners == 0) begin
-        env.violation("VIOL_WINDOW", where);
+        env.violation("VIOL_WINDOW", {where, finished_owner(is_write, lo, hi)});
       end else if (!client_ok) begin
         env.violation("VIOL_CLIENT", where);
       end else if (slot >= 0) begin

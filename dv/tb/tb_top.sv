@@ -434,6 +434,25 @@ module tb_top;
         end
         tb_note($sformatf("WAITWIN %0d %s %0d", a, name, cycle));
       end
+      "EVENTS": begin
+        // accesses a job has made so far, with an optional bound that places a step in its pass
+        job_t job;
+        string access;
+        longint unsigned seen = 0;
+        code = $fscanf(case_fd, "%d %s %s %d %d", a, name, access, b, c);
+        job  = env.find_uid(int'(a));
+        foreach (job.windows[w]) begin
+          window_t win = job.windows[w];
+          if (win.kind != kind_of(name)) continue;
+          seen += access == "r" ? win.read_events : access == "w" ? win.write_events : win.events;
+        end
+        tb_note($sformatf("EVENTS %0d %s %s %0d %0d", a, name, access, seen, cycle));
+        if (c != 0 && seen > b)
+          tb_error(
+              "EVENTS", $sformatf(
+              "job %0d made %0d %s accesses to %s, at most %0d expected", a, seen, access, name, b
+              ));
+      end
       "ABORT": begin
         job_t job;
         code = $fscanf(case_fd, "%h", a);

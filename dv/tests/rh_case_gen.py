@@ -606,6 +606,9 @@ class CaseBuilder:
                 self.emit("WAITWIN", step["job"], step["window"], step.get("access", "any"),
                           int(step["events"]),
                           int(step.get("limit", 500_000)))
+            elif action == "events":
+                self.emit("EVENTS", step["job"], step["window"], step.get("access", "any"),
+                          int(step.get("at_most", 0)), int("at_most" in step))
             elif action == "abort":
                 tag = step.get("tag")
                 if tag is None:

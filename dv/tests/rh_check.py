@@ -88,7 +88,7 @@ class Results:
                     self.watchdog = raw.strip()
                 elif tag == "END":
                     self.ended = True
-                elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET", "POLL"):
+                elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET", "POLL", "EVENTS"):
                     pass
                 else:
                     self.unparsed.append(raw.strip())
