@@ -45,6 +45,9 @@ def known_failure(name, cfg, text, issues):
 
 RANGE_BUILDS = ["wide", "shortkey", "narrow"]
 
+# top runs in CI, regress holds the cases too long for the CI budget
+LISTS = ("top", "measure", "random", "range", "regress")
+
 
 def cases_for(list_name, cfg):
     """Cases of a list that run on a build. Cases of the list range also run on the range builds."""
@@ -52,6 +55,9 @@ def cases_for(list_name, cfg):
     for path in sorted((HERE / "cases").glob("*.json")):
         case = json.loads(path.read_text())
         lists = case.get("lists", [])
+        unknown = [name for name in lists if name not in LISTS]
+        if unknown:
+            raise ValueError(f"case {path.stem} names unknown lists {unknown}")
         builds = case.get("configs", ["default", "small"])
         if "range" in lists:
             builds = builds + RANGE_BUILDS
@@ -110,6 +116,9 @@ def main():
     parser.add_argument("--case", action="append")
     args = parser.parse_args()
 
+    if args.list not in LISTS:
+        print(f"FAIL unknown list {args.list}, lists are {', '.join(LISTS)}")
+        return 1
     build = pathlib.Path(args.build).resolve()
     names = args.case or cases_for(args.list, args.cfg)
     if not names:
