@@ -62,7 +62,7 @@ The testbench knows the windows of every job it submitted, computed by the refer
    * - Write strobes
      - Every strobed byte lies inside the exact extent of a write window of a job in flight, or inside the exact completion ring area for client 0.
 
-The AXI ID carries the job's slot in bits 9:8 above the client and its tag. The monitor binds a slot to the job whose windows hold the slot's first request, and from then on checks every request of that slot against that job's windows alone. The binding ends when the job's completion entry is written, so a request of an aborted or failed job after its completion entry fails the check, because it either fits no job in flight or binds the slot to a job whose windows do not hold it. A request that fits windows of two jobs, a job bound to two slots and a host request with a nonzero slot are errors too. Cases place the jobs of one case apart by at least 4 KiB, so the first request of a slot names exactly one job.
+The AXI ID carries the job's slot in bits 9:8 above the client and its tag. The monitor binds a slot to the job whose windows hold the slot's first request, and from then on checks every request of that slot against that job's windows alone. The binding ends when the job's completion entry is written, so a request of an aborted or failed job after its completion entry fails the check, because it either fits no job in flight or binds the slot to a job whose windows do not hold it. Such a request is reported with the number of the completed job whose windows hold it. A request that fits windows of two jobs, a job bound to two slots and a host request with a nonzero slot are errors too. Cases place the jobs of one case apart by at least 4 KiB, so the first request of a slot names exactly one job.
 
 A copy of the monitor that took the slot of every write as the neighbouring slot failed ``slverr_write_index`` and ``multi_pass`` at the small build with VIOL_SLOT and VIOL_SLOT_WINDOW errors, so the slot checks do fire on a request under the wrong slot.
 
@@ -150,7 +150,10 @@ Test plan
      - Two-pass jobs whose region 0 the memory alters after run generation wrote it, at the first read of the altered beat. One record of the first job gets the trace index of its neighbour, so the checksum fails (detail 0x4). The second job has its two smallest keys swapped at the head of run 0, so the key order fails (detail 0x1). Both must end with CHECK_ERROR, the detail and the index list that an order-keeping merge of the altered runs gives.
    * - ``abort_behind_end_marker``
      - A one-pass job of 4,096 records (8,192 at the default configuration) whose runs hold nearly disjoint key ranges, so that leaves finish one after another, followed by a small job. The small job is aborted at its first scratch read, which must come while the large job is still in flight. The pair is then run again and the small job is aborted after the large one has issued eight index-list bursts. Each abort must complete within 4,096 cycles and the large jobs must be exact.
-
+   * - ``abort_queued_behind_pass``
+     - Default configuration only. A one-pass job of 12,288 records in 24 runs of 512, whose runs hold nearly disjoint key ranges, and a job of 256 records in 16 runs behind it. The memory withholds read data in 65 % of the cycles, so the first job's pass runs on for several thousand cycles after the abort. The second job's runs are written early in the first job's pass, so its group is queued in ``rh_fetch`` and ``rh_write`` behind the first job's group, and its runs enter the leaves that the first job has left, behind that job's end markers. The second job is aborted at its fourth scratch read, when the first job must still be in flight and must have written at most a quarter of its index list. The abort must complete within 4,096 cycles, the first job must be exact, and the port monitor fails any request of the aborted job after its completion entry while the first job runs on. ``abort_queued_behind_long_pass`` is the full-size case.
+   * - ``abort_gather_queued_behind_gather``
+     - Default configuration only. A gather of 1,024 traces of 1,021 bytes and a gather job of 256 traces of 700 bytes behind it. When PERF_RECORDS shows both index lists written, and 256 cycles later, the second job is aborted. The first job must then be in flight and must have written at most a quarter of its trace output. The abort must complete within 4,096 cycles, the first job must be exact with its trace output, and no request of the aborted job may follow its completion entry. The trace reads that the second job had made at the abort are printed as an ``EVENTS`` line of the results.
    * - ``reset_procedure_idle``
      - The reset procedure with the memory still running. After a job has completed, two jobs run and both descriptor rings are disabled, both jobs are aborted, their completions are awaited and STATUS is polled until the idle bit is set. The block is then reset alone. The memory must hold no transaction at that point. The registers must read their reset values, and a new job with gather must be exact.
    * - ``reset_procedure_failing_completion``
@@ -161,6 +164,85 @@ Test plan
      - Random multi-job cases at the small configuration, described below.
    * - ``fetch_error_beside_three_pass``
      - A batch drawn by an earlier version of the random case generator, kept at the small configuration with its memory settings: GLOBAL 0x400 (run cap 16, output check off), a DECERR on a run generation write, an SLVERR on a region 0 read by fetch, and two exact jobs, one of them in three passes.
+
+Long cases
+~~~~~~~~~~
+
+The list ``regress`` holds cases that take more than about three minutes of one core at the default build, which the CI budget cannot take. It runs outside CI on the build of ``make tb-build-default``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - ``abort_queued_behind_long_pass``
+     - As ``abort_queued_behind_pass``, with the memory settings of the test list, a first job of 65,536 records in 32 runs of 2,048 and a second job of 1,024 records in 32 runs of 32. The abort must come before the first job has written 64 of its 256 index-list bursts.
+   * - ``three_pass_short_runs``
+     - One job of 16,385 records in runs of 16 (run_log2 = 4), so that its 1,025 runs take three merge passes at FAN_IN 32. The completion, the index list and both scratch regions must match the model, and the model's order must match lexsort.
+
+The new abort cases, the three-pass case and the earlier abort cases were run at the default build on the RTL of commit e972247, each through ``rh_run.py --cfg default --build build/tb-default --case NAME`` on the build of ``make tb-build-default``, with the simulator seed 7 and two cases at a time. The shared machine ran at a load of about 25 to 33 on 8 cores, so the CPU times are well above those of an idle machine. Wall and CPU times include case generation and the check. A known issue is listed in ``dv/tests/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - List
+     - Cycles
+     - ABORT to completion (cycles)
+     - CPU time
+     - Wall time
+     - Result
+   * - ``abort_queued_behind_pass``
+     - ``top``
+     - 24,613
+     - 5,335
+     - 173 s
+     - 187 s
+     - failed, known issue
+   * - ``abort_gather_queued_behind_gather``
+     - ``top``
+     - 13,066
+     - 30
+     - 95 s
+     - 190 s
+     - passed
+   * - ``abort_queued_behind_long_pass``
+     - ``regress``
+     - 94,980
+     - 20,771
+     - 612 s
+     - 1,153 s
+     - failed, known issue
+   * - ``three_pass_short_runs``
+     - ``regress``
+     - 39,832
+     - none
+     - 240 s
+     - 477 s
+     - passed
+   * - ``abort_behind_end_marker``
+     - ``top``
+     - 27,406
+     - 2,820 and 1,667
+     - 151 s
+     - 286 s
+     - passed
+   * - ``abort_mid_pass``
+     - ``top``, ``measure``
+     - 11,773
+     - 177 and 59
+     - 80 s
+     - 176 s
+     - passed
+   * - ``uc4_abort_gather_busy``
+     - ``measure``
+     - 23,867
+     - 210
+     - 166 s
+     - 294 s
+     - passed
+
+In both failing cases the aborted job's completion was written 17 and 28 cycles after that of the older job, and the older job was exact. When the abort was written the older job had issued 8 of its 48 and 32 of its 256 index-list bursts. In ``abort_gather_queued_behind_gather`` the aborted job had not read a trace, and the older job had issued 10 trace-output bursts and completed about 10,300 cycles after the abort.
 
 Random cases
 ~~~~~~~~~~~~
