@@ -64,7 +64,7 @@ The testbench knows the windows of every job it submitted, computed by the refer
 
 The AXI ID carries the job's slot in bits 9:8 above the client and its tag. The monitor binds a slot to the job whose windows hold the slot's first request, and from then on checks every request of that slot against that job's windows alone. The binding ends when the job's completion entry is written, so a request of an aborted or failed job after its completion entry fails the check, because it either fits no job in flight or binds the slot to a job whose windows do not hold it. Such a request is reported with the number of the completed job whose windows hold it. A request that fits windows of two jobs, a job bound to two slots and a host request with a nonzero slot are errors too. Cases place the jobs of one case apart by at least 4 KiB, so the first request of a slot names exactly one job.
 
-A copy of the monitor that took the slot of every write as the neighbouring slot failed ``slverr_write_index`` and ``multi_pass`` at the small build with VIOL_SLOT and VIOL_SLOT_WINDOW errors, so the slot checks do fire on a request under the wrong slot.
+A copy of the monitor that took the slot of every write as the neighbouring slot failed ``slverr_write_index`` and ``multi_pass`` at the small build with VIOL_SLOT and VIOL_SLOT_WINDOW errors, so the slot checks do fire on a request under the wrong slot. A copy of the testbench that took the older job of ``abort_queued_behind_pass`` and ``abort_gather_queued_behind_gather`` as completed at the ABORT write failed both cases at the small build, with 314 and 1,498 of that job's later requests reported as requests after its completion, so a request of a job after its completion entry does fail these cases.
 
 Reference model and independent check
 -------------------------------------
