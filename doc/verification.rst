@@ -481,7 +481,7 @@ Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtr
 Merge node
 ~~~~~~~~~~
 
-The harness ``formal/node/rh_mtree_node_harness.sv`` instantiates the node at FAN_IN 8, LANES 2 and MAX_KEY 16, with the queue depth (5) and reserve (4) that ``rh_mtree`` uses at two lanes. Its inputs are free except for the following rules:
+The harness ``formal/node/rh_mtree_node_harness.sv`` instantiates the node at FAN_IN 8, LANES 2 and MAX_KEY 16, with the queue depth (5) and reserve (4) that ``rh_mtree`` uses at two lanes. The node instance and the input rules are kept in ``formal/node/rh_mtree_node_stimulus.svh``, which the harness without tie replies includes as well. The inputs are free except for the following rules:
 
 - Reset is asserted in the first cycle only, and ``dead_i`` is tied low.
 - Both inputs carry one slot, chosen freely. The key lengths of all slots are free constants, and that of the slot in use is 1 to 16 bytes. A length above 8 bytes lets prefixes tie and brings in the tie path.
@@ -532,7 +532,7 @@ The node is checked where records leave its windows, that is at each step of the
 Merge node without tie replies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An earlier harness, ``formal/untied/rh_mtree_node_untied_harness.sv``, is kept beside the one above because it reaches further in time. Its tie replies are tied off and the key lengths are at most 8 bytes, so no prefix tie needs a reply. The queue depth is 7. It checks at the node output that records leave in order (``untied order``), that a watched record leaves exactly once in its own group and the records of a watched group leave in full (``untied count``), and it covers a second group's end marker (``untied cover``).
+A second harness, ``formal/untied/rh_mtree_node_untied_harness.sv``, includes the same node instance and input rules at MAX_KEY 8 with a queue depth of 7, and reaches further in time. Its tie replies are tied off, and with keys of at most 8 bytes no prefix tie needs a reply. It checks at the node output that records leave in order (``untied order``), that a watched record leaves exactly once in its own group and the records of a watched group leave in full (``untied count``), and it covers a second group's end marker (``untied cover``).
 
 Refill scheduler
 ~~~~~~~~~~~~~~~~

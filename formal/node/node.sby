@@ -42,5 +42,6 @@ opt -fast
 ../../rtl/mtree/rh_mtree_window.sv
 ../../rtl/mtree/rh_mtree_node.sv
 rh_mtree_tie_model.sv
+rh_mtree_node_stimulus.svh
 rh_mtree_node_harness.sv
 rh_mtree_network_harness.sv

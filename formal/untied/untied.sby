@@ -29,4 +29,5 @@ opt -fast
 ../../rtl/mtree/rh_mtree_network.sv
 ../../rtl/mtree/rh_mtree_window.sv
 ../../rtl/mtree/rh_mtree_node.sv
+../node/rh_mtree_node_stimulus.svh
 rh_mtree_node_untied_harness.sv
