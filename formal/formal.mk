@@ -29,6 +29,7 @@ FORMAL_SVA_SRC := \
   rtl/mtree/rh_mtree_node.sv \
   rtl/fetch/rh_fetch_sched.sv \
   formal/node/rh_mtree_node_props.sv \
+  formal/refill/rh_fetch_issue_model.sv \
   formal/refill/rh_fetch_sched_props.sv \
   formal/sva/tb_rh_formal_props.sv
 

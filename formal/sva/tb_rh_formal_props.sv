@@ -12,7 +12,6 @@ module tb_rh_formal_props
   localparam int unsigned Stages = $clog2(2 * Lanes);
   localparam int unsigned Reserve = Stages + 2;
   localparam int unsigned Depth = Reserve + 1;
-  localparam int unsigned Latency = 1 + (IdxW + 1) / 2;
   localparam int unsigned Window = rh_tie_window(Cfg);
   localparam int unsigned Items = rh_tie_items(Cfg);
   localparam int unsigned SuffixW = 2;
@@ -214,15 +213,21 @@ module tb_rh_formal_props
     end
   end
 
-  // refill scheduler
-  logic        [Leaves-1:0]                elig;
-  logic        [Leaves-1:0]                urgent;
-  logic        [Leaves-1:0][RhPrefixW-1:0] key;
-  logic                                    pick_valid;
-  logic        [  IdxW-1:0]                pick_idx;
-  logic                                    take;
-  logic                                    bus_ready;
-  int unsigned                             cool;
+  // refill schedulers, one with random leaves and bus, and one steady: the bus takes every burst
+  // and a leaf drops its eligibility only in the cycle after its issue
+  logic [Leaves-1:0]                elig;
+  logic [Leaves-1:0]                urgent;
+  logic [Leaves-1:0][RhPrefixW-1:0] key;
+  logic                             pick_valid;
+  logic [  IdxW-1:0]                pick_idx;
+  logic                             take;
+  logic                             bus_ready;
+  logic [Leaves-1:0]                steady_elig;
+  logic [Leaves-1:0]                steady_urgent;
+  logic [Leaves-1:0][RhPrefixW-1:0] steady_key;
+  logic                             steady_pick_valid;
+  logic [  IdxW-1:0]                steady_pick_idx;
+  logic                             steady_take;
 
   rh_fetch_sched #(
       .Leaves(Leaves),
@@ -239,7 +244,70 @@ module tb_rh_formal_props
       .pick_idx_o  (pick_idx)
   );
 
-  assign take = bus_ready && pick_valid && cool == 0 && elig[pick_idx];
+  rh_fetch_issue_model #(
+      .Leaves(Leaves)
+  ) u_issue (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .elig_i      (elig),
+      .pick_valid_i(pick_valid),
+      .pick_idx_i  (pick_idx),
+      .bus_ready_i (bus_ready),
+      .take_o      (take)
+  );
+
+  rh_fetch_sched_props #(
+      .Leaves(Leaves)
+  ) u_sched_props (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .elig_i      (elig),
+      .urgent_i    (urgent),
+      .take_i      (take),
+      .take_idx_i  (pick_idx),
+      .pick_valid_i(pick_valid),
+      .bus_ready_i (bus_ready)
+  );
+
+  rh_fetch_sched #(
+      .Leaves(Leaves),
+      .KeyW  (RhPrefixW)
+  ) u_steady_sched (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .elig_i      (steady_elig),
+      .urgent_i    (steady_urgent),
+      .key_i       (steady_key),
+      .take_i      (steady_take),
+      .take_idx_i  (steady_pick_idx),
+      .pick_valid_o(steady_pick_valid),
+      .pick_idx_o  (steady_pick_idx)
+  );
+
+  rh_fetch_issue_model #(
+      .Leaves(Leaves)
+  ) u_steady_issue (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .elig_i      (steady_elig),
+      .pick_valid_i(steady_pick_valid),
+      .pick_idx_i  (steady_pick_idx),
+      .bus_ready_i (1'b1),
+      .take_o      (steady_take)
+  );
+
+  rh_fetch_sched_props #(
+      .Leaves(Leaves)
+  ) u_steady_props (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .elig_i      (steady_elig),
+      .urgent_i    (steady_urgent),
+      .take_i      (steady_take),
+      .take_idx_i  (steady_pick_idx),
+      .pick_valid_i(steady_pick_valid),
+      .bus_ready_i (1'b1)
+  );
 
   // node stimulus, one sorted run per input; groups alternate between slot 1 with 8-byte keys
   // and slot 2 with 16-byte keys, whose 4-bit prefixes tie often and carry a 2-bit suffix
@@ -247,13 +315,16 @@ module tb_rh_formal_props
   logic        [       1:0][RhSeqW-1:0] seq_next;
   logic        [       1:0]             padded;
   logic        [       1:0]             long_group;
-  int unsigned                          group_left      [2];
-  int unsigned                          groups_in       [2];
+  int unsigned                          group_left           [2];
+  int unsigned                          groups_in            [2];
   int unsigned                          groups_out = 0;
   int unsigned                          records_out = 0;
   int unsigned                          decisions = 0;
+  int unsigned                          steady_decisions = 0;
+  int unsigned                          steady_longest = 0;
   logic        [       1:0]             fired;
   logic        [Leaves-1:0]             taken;
+  logic        [Leaves-1:0]             steady_taken;
 
   function automatic rh_tree_rec_t next_record(int x);
     rh_tree_rec_t rec;
@@ -304,6 +375,9 @@ module tb_rh_formal_props
     urgent = '0;
     key = '0;
     bus_ready = 1'b0;
+    steady_elig = '0;
+    steady_urgent = '0;
+    steady_key = '0;
     new_group(0);
     new_group(1);
     repeat (4) @(posedge clk);
@@ -347,34 +421,47 @@ module tb_rh_formal_props
       end
       for (int l = 0; l < Leaves; l++) key[l] = RhPrefixW'($urandom_range(7));
       bus_ready = $urandom_range(3) != 0;
+      for (int l = 0; l < Leaves; l++) begin
+        if (steady_taken[l] && $urandom_range(1) == 0) steady_elig[l] = 1'b0;
+        else if (!steady_elig[l] && $urandom_range(7) == 0) steady_elig[l] = 1'b1;
+        if (steady_taken[l] && $urandom_range(3) != 0) steady_urgent[l] = 1'b0;
+        if ($urandom_range(7) == 0) steady_urgent[l] = !steady_urgent[l];
+        steady_key[l] = RhPrefixW'($urandom_range(7));
+      end
     end
 
-    if (groups_out < 100 || records_out < 1000 || decisions < 1000 || tie_replies < 1000) begin
+    if (groups_out < 100 || records_out < 1000 || decisions < 1000 || tie_replies < 1000
+        || steady_decisions < 1000) begin
       $fatal(
           1,
-          "tb_rh_formal_props: too little traffic (%0d groups, %0d records, %0d tie replies, %0d decisions)",
-          groups_out, records_out, tie_replies, decisions);
+          "tb_rh_formal_props: too little traffic (%0d groups, %0d records, %0d tie replies, %0d and %0d decisions)",
+          groups_out, records_out, tie_replies, decisions, steady_decisions);
+    end
+    if (!u_steady_props.steady_q) begin
+      $fatal(1, "tb_rh_formal_props: the steady scheduler's leaves or bus were not steady");
     end
     $display(
-        "tb_rh_formal_props: PASS, %0d groups, %0d records, %0d tie replies settling %0d records, %0d scheduler decisions",
-        groups_out, records_out, tie_replies, tie_settled, decisions);
+        "tb_rh_formal_props: PASS, %0d groups, %0d records, %0d tie replies settling %0d records, %0d scheduler decisions, %0d steady decisions with waits up to %0d cycles",
+        groups_out, records_out, tie_replies, tie_settled, decisions, steady_decisions,
+        steady_longest);
     $finish;
   end
 
   always @(posedge clk) begin
     fired <= in_valid & in_ready;
     taken <= take ? Leaves'(1) << pick_idx : '0;
+    steady_taken <= steady_take ? Leaves'(1) << steady_pick_idx : '0;
     if (rst_n) begin
       if (out_valid && out_end) groups_out <= groups_out + 1;
       if (out_valid && !out_end) records_out <= records_out + Lanes;
       if (take) decisions <= decisions + 1;
-      if (take) cool <= Latency;
-      else if (cool != 0) cool <= cool - 1;
-    end else begin
-      cool <= 0;
+      if (steady_take) steady_decisions <= steady_decisions + 1;
+      for (int l = 0; l < Leaves; l++) begin
+        if (32'(u_steady_props.cycles_q[l]) > steady_longest) begin
+          steady_longest <= 32'(u_steady_props.cycles_q[l]);
+        end
+      end
     end
   end
 
 endmodule
-
-bind rh_fetch_sched rh_fetch_sched_props #(.Leaves(Leaves)) u_props (.*);
