@@ -20,6 +20,7 @@ rtl/jobseq/rh_jobseq_mul.sv
 rtl/jobseq/rh_jobseq_check.sv
 rtl/jobseq/rh_jobseq_plan.sv
 rtl/jobseq/rh_jobseq_dispatch.sv
+rtl/jobseq/rh_jobseq_report.sv
 rtl/jobseq/rh_jobseq.sv
 rtl/extract/rh_extract_pkg.sv
 rtl/extract/rh_extract_req.sv

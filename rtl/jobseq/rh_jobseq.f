@@ -4,4 +4,5 @@ rtl/jobseq/rh_jobseq_mul.sv
 rtl/jobseq/rh_jobseq_check.sv
 rtl/jobseq/rh_jobseq_plan.sv
 rtl/jobseq/rh_jobseq_dispatch.sv
+rtl/jobseq/rh_jobseq_report.sv
 rtl/jobseq/rh_jobseq.sv

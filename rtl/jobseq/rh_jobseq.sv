@@ -116,7 +116,8 @@ module rh_jobseq
   logic [RhSlots-1:0] kill_pending_q;
   logic [RhSlots-1:0][Units-1:0] quiet_q;
 
-  // report stage
+  // report stage, whose error details are read in rh_jobseq_report
+  // verilator lint_off UNUSEDSIGNAL
   logic extract_valid_q;
   rh_extract_report_t extract_q;
   logic rungen_valid_q;
@@ -129,9 +130,7 @@ module rh_jobseq
   rh_report_t gather_q;
   logic check_valid_q;
   rh_extract_report_t check_q;
-  logic [Faults-1:0] fault_valid_q;
-  logic [Faults-1:0][RhSlotW-1:0] fault_slot_q;
-  logic [Faults-1:0][3:0] fault_unit_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic kill_valid_q;
   logic [RhSlotW-1:0] kill_slot_q;
@@ -348,60 +347,45 @@ module rh_jobseq
     end
   end
 
-  // errors from reports and window faults
-  always_comb begin
-    for (int unsigned s = 0; s < RhSlots; s++) begin
-      logic [RhSlotW-1:0] slot;
-      slot = RhSlotW'(s);
-      error_hit[s] = 1'b0;
-      error_status[s] = StatusBusError;
-      error_detail[s] = '0;
-      fault_hit[s] = 1'b0;
-      fault_detail[s] = '0;
-      if (check_valid_q && check_q.slot == slot && check_q.status != StatusOk
-          && check_q.status != StatusCheckError) begin
-        error_hit[s] = 1'b1;
-        error_status[s] = check_q.status;
-        error_detail[s] = check_q.detail;
-      end
-      if (gather_valid_q && gather_q.slot == slot && gather_q.status != StatusOk) begin
-        error_hit[s] = 1'b1;
-        error_status[s] = gather_q.status;
-        error_detail[s] = gather_q.detail;
-      end
-      if (write_valid_q && write_q.slot == slot && write_q.status != StatusOk) begin
-        error_hit[s] = 1'b1;
-        error_status[s] = write_q.status;
-        error_detail[s] = write_q.detail;
-      end
-      if (fetch_valid_q && fetch_q.slot == slot && fetch_q.status != StatusOk) begin
-        error_hit[s] = 1'b1;
-        error_status[s] = fetch_q.status;
-        error_detail[s] = fetch_q.detail;
-      end
-      if (rungen_valid_q && rungen_q.slot == slot && rungen_q.status != StatusOk) begin
-        error_hit[s] = 1'b1;
-        error_status[s] = rungen_q.status;
-        error_detail[s] = rungen_q.detail;
-      end
-      if (extract_valid_q && extract_q.slot == slot && extract_q.status != StatusOk) begin
-        error_hit[s] = 1'b1;
-        error_status[s] = extract_q.status;
-        error_detail[s] = extract_q.detail;
-      end
-      for (int f = Faults - 1; f >= 0; f--) begin
-        if (fault_valid_q[f] && fault_slot_q[f] == slot) begin
-          fault_hit[s] = 1'b1;
-          fault_detail[s] = {18'd0, fault_unit_q[f], 2'd0};
-        end
-      end
-      if (fault_hit[s]) begin
-        error_hit[s] = 1'b1;
-        error_status[s] = StatusWindowFault;
-        error_detail[s] = fault_detail[s];
-      end
-    end
-  end
+  // registered reports, and the errors they raise
+  rh_jobseq_report #(
+      .Faults(Faults)
+  ) u_report (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .extract_rpt_valid_i(extract_rpt_valid_i),
+      .extract_rpt_i      (extract_rpt_i),
+      .rungen_rpt_valid_i (rungen_rpt_valid_i),
+      .rungen_rpt_i       (rungen_rpt_i),
+      .fetch_rpt_valid_i  (fetch_rpt_valid_i),
+      .fetch_rpt_i        (fetch_rpt_i),
+      .write_rpt_valid_i  (write_rpt_valid_i),
+      .write_rpt_i        (write_rpt_i),
+      .gather_rpt_valid_i (gather_rpt_valid_i),
+      .gather_rpt_i       (gather_rpt_i),
+      .check_rpt_valid_i  (check_rpt_valid_i),
+      .check_rpt_i        (check_rpt_i),
+      .fault_valid_i      (fault_valid_i),
+      .fault_slot_i       (fault_slot_i),
+      .fault_unit_i       (fault_unit_i),
+      .extract_valid_o    (extract_valid_q),
+      .extract_o          (extract_q),
+      .rungen_valid_o     (rungen_valid_q),
+      .rungen_o           (rungen_q),
+      .fetch_valid_o      (fetch_valid_q),
+      .fetch_o            (fetch_q),
+      .write_valid_o      (write_valid_q),
+      .write_o            (write_q),
+      .gather_valid_o     (gather_valid_q),
+      .gather_o           (gather_q),
+      .check_valid_o      (check_valid_q),
+      .check_o            (check_q),
+      .error_hit_o        (error_hit),
+      .error_status_o     (error_status),
+      .error_detail_o     (error_detail),
+      .fault_hit_o        (fault_hit),
+      .fault_detail_o     (fault_detail)
+  );
 
   // kill decisions
   always_comb begin
@@ -482,43 +466,6 @@ module rh_jobseq
       if (kill_now[s]) begin
         state_d[s] = SlotKill;
       end
-    end
-  end
-
-  // report stage
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      extract_valid_q <= 1'b0;
-      extract_q       <= '0;
-      rungen_valid_q  <= 1'b0;
-      rungen_q        <= '0;
-      fetch_valid_q   <= 1'b0;
-      fetch_q         <= '0;
-      write_valid_q   <= 1'b0;
-      write_q         <= '0;
-      gather_valid_q  <= 1'b0;
-      gather_q        <= '0;
-      check_valid_q   <= 1'b0;
-      check_q         <= '0;
-      fault_valid_q   <= '0;
-      fault_slot_q    <= '0;
-      fault_unit_q    <= '0;
-    end else begin
-      extract_valid_q <= extract_rpt_valid_i;
-      extract_q       <= extract_rpt_i;
-      rungen_valid_q  <= rungen_rpt_valid_i;
-      rungen_q        <= rungen_rpt_i;
-      fetch_valid_q   <= fetch_rpt_valid_i;
-      fetch_q         <= fetch_rpt_i;
-      write_valid_q   <= write_rpt_valid_i;
-      write_q         <= write_rpt_i;
-      gather_valid_q  <= gather_rpt_valid_i;
-      gather_q        <= gather_rpt_i;
-      check_valid_q   <= check_rpt_valid_i;
-      check_q         <= check_rpt_i;
-      fault_valid_q   <= fault_valid_i;
-      fault_slot_q    <= fault_slot_i;
-      fault_unit_q    <= fault_unit_i;
     end
   end
 
