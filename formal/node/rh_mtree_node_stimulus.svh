@@ -1,6 +1,5 @@
-// shared by the harnesses with and without tie replies; the including module declares the
-// stimulus ports, Cfg, SuffixW, QueueSpare, GroupW and RecCountW, and drives the tie port
-// signals declared here
+// the including harness declares the stimulus ports, Cfg, SuffixW, QueueSpare, GroupW and
+// RecCountW, and it drives the tie port signals declared here.
 localparam int unsigned Lanes = Cfg.lanes;
 localparam int unsigned KeyBits = 4;
 localparam int unsigned FullW = KeyBits + SuffixW;

@@ -19,8 +19,8 @@ module rh_fetch_sched_props #(
   localparam int unsigned WaitW = $clog2(Bound + 2);
   localparam int unsigned CycleW = $clog2(CycleBound + 2);
 
-  // eligibility samples as the pick sees them, Latency cycles late; a sample taken in the cycle of
-  // an issue or the next one predates the leaf's update
+  // eligibility as the pick sees it, Latency cycles late. A sample taken in the cycle of an issue
+  // or in the next one predates the leaf's update.
   logic               take_q;
   logic [Latency-1:0] any_elig_q;
   logic [Latency-1:0] stale_q;
@@ -37,8 +37,8 @@ module rh_fetch_sched_props #(
     end
   end
 
-  // steady so far: the bus took every burst offered, and no leaf lost its eligibility except in
-  // the two cycles after its own issue, when the leaf applies it
+  // steady while the bus has taken every issue and no leaf has lost its eligibility outside the two
+  // cycles after its own issue, in which the leaf applies it
   logic [Leaves-1:0] elig_q;
   logic [Leaves-1:0] taken_q;
   logic [Leaves-1:0] taken_before_q;
