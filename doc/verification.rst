@@ -417,6 +417,167 @@ In ``uc3_changeover_idle`` and ``uc3_changeover_generating`` the second job's gr
 Results
 ~~~~~~~
 
+The figures below were measured by ``make measure``. The data of a case are generated from its name, and the simulator ran with ``+verilator+seed+7``. A figure that misses its target is listed in ``dv/tests/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+     - Outcome
+   * - ``uc1_root_records_per_cycle``
+     - at least 3.6
+     - 3.8947 (65,536 indexes in 16,827 cycles)
+     - met
+   * - ``uc2_root_records_per_cycle``
+     - at least 1.0
+     - 0.1967 (32,768 indexes in 166,566 cycles)
+     - missed
+   * - ``uc3_ready_idle_cycles``
+     - at most 256
+     - 28 (gap 28, lead 9,693)
+     - met
+   * - ``uc3_changeover_idle_cycles``
+     - at most 256
+     - 3,359 (gap 5,888, lead -5,096)
+     - missed
+   * - ``uc3_generating_idle_cycles``
+     - at most 256
+     - 8,651 (gap 16,332, lead -15,537)
+     - missed
+   * - ``abort_mid_pass_cycles``
+     - at most 4,096
+     - 189
+     - met
+   * - ``abort_mid_gather_cycles``
+     - at most 4,096
+     - 79
+     - met
+   * - ``uc4_abort_gather_busy_cycles``
+     - at most 4,096
+     - 158
+     - met
+
+Every index list, completion and scratch region of these cases matched the model, and no design assertion fired. Both other jobs of ``uc4_abort_gather_busy`` completed after the aborted one and were exact. In ``abort_mid_pass`` the gather abort is taken with no other job in flight, so the mid-gather part of use case 4 rests on ``uc4_abort_gather_busy``.
+
+Known issues
+------------
+
+``dv/tests/known_issues.txt`` lists failures that stay in the suite. Each line gives a case (or ``*``), a configuration (or ``*``), a pattern and the reason. A failing case is reported as KNOWN-FAIL, and does not fail the target, only when every one of its failure lines matches a pattern listed for it, so a new failure in the same case still fails.
+
+Build and run time
+------------------
+
+The test builds are compiled with ``-O0`` (``TB_OPT``), because the generated model of the default configuration is about 80 MB of C++. ``TOP_JOBS`` (cases run at once) and ``TB_BUILD_JOBS`` (compile jobs per build) default to a quarter of the cores reported by ``nproc``, and at least one, because CI runs several targets at once. ``.ci/run`` runs make with three quarters of the cores. On a shared machine with a load of about 18, the default build took 11.5 minutes and the small build 4 minutes, and ``survey_shot_order`` ran for about 250 seconds at the default configuration. The ``test-top`` list therefore runs well past five minutes at the default configuration.
+
+The measurement build splits the C++ into up to 24 groups and compiles them with 6 jobs. At ``-O1`` it took about three minutes. At ``-O2``, gcc ran for more than 25 minutes on one generated file without finishing, which is why ``-O1`` is the default. ``make measure`` then ran its seven cases in 81 seconds, two at a time. The longest, ``uc2_long_keys_rate`` (204,924 cycles), took 64 seconds with its generation and check, and ``uc1_survey_resort_rate`` (89,384 cycles) took 34 seconds.
+
+Formal verification
+-------------------
+
+Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtree_node`` with its select, window and network) and the refill scheduler (``rh_fetch_sched``). Each harness is plain SystemVerilog read by Yosys through ``read_slang``. Helper state is kept in ordinary registers and every property is an immediate assertion. The same properties are also written as concurrent SVA in checker modules for the two RTL modules, and a Verilator testbench runs them with random stimulus. ``make formal`` runs the proofs and the Verilator run, and it fails unless every run reports PASS. A missing ``sby`` or ``verilator``, an error, a time-out (2,400 s per run) or an undecided proof fails the target.
+
+Merge node
+~~~~~~~~~~
+
+The harness ``formal/node/rh_mtree_node_harness.sv`` instantiates the node at FAN_IN 8, LANES 2 and MAX_KEY 16, with the queue depth (5) and reserve (4) that ``rh_mtree`` uses at two lanes. The node instance and the input rules are kept in ``formal/node/rh_mtree_node_stimulus.svh``, which the harness without tie replies includes as well. The inputs are free except for the following rules:
+
+- Reset is asserted in the first cycle only, and ``dead_i`` is tied low.
+- Both inputs carry one slot, chosen freely. The key lengths of all slots are free constants, and that of the slot in use is 1 to 16 bytes. A length above 8 bytes lets prefixes tie and brings in the tie path.
+- Each input carries one run id, chosen freely, and the two ids differ.
+- A block holds two records. Bits 63 to 4 of every prefix are tied to zero, which gives 4-bit prefixes. Every real record also has a 2-bit suffix, free when the record enters and zero for keys of at most 8 bytes. The full key is the prefix followed by the suffix.
+- Within a group, the real records of an input have non-decreasing full keys. The sequence steps by one from each real record of an input to the next, across groups as well, as for 16-byte records in one stream buffer. Pads close the group, and after the first pad every record of the group is a pad. Pad fields are free apart from the prefix width.
+- End markers and ``out_room_i`` are free.
+
+The harness keeps a model of the stream buffers: the full key of each real record, by input and by the low 5 bits of its sequence. An assertion in the ``count`` run shows that no entry is overwritten while the node still holds its record.
+
+The tie model ``formal/node/rh_mtree_tie_model.sv`` stands for ``rh_tiebreak`` as the tie path in the architecture manual specifies it. It accepts a request when a free choice allows and no request of the node is in flight. At acceptance it reads the full key of every valid item from the buffer model and computes the reply: the rank of each valid item is its position in the merged order of the request by full key and then run id, ``settled_a`` and ``settled_b`` count the items up to the earlier of the two last items (an input whose ``a_ended`` or ``b_ended`` flag is set has no last item), ``tied`` is set when some cross pair has equal prefixes, and node, slot and tag are copied. Ranks of invalid items are free. The reply is given after a free delay of at least one cycle, on a freely chosen engine, and every other engine may carry a free reply addressed to another node.
+
+One record is watched. Its input and sequence are free constants, and the harness records its prefix and its group when it enters. One group is watched for the record totals.
+
+The node is checked where records leave its windows, that is at each step of the select. A step passes the two windows to the merge network, which returns the two records with the lowest compare keys, in key order. The ``network`` run proves this of ``rh_mtree_network`` alone, for any two windows that are each sorted by compare key with distinct keys, together with the valid and side data three cycles later. The ``select`` run proves that every step meets that condition and that the records the step takes have lower compare keys than those it leaves. The block that leaves the node is therefore the taken records in compare-key order, and the end marker and slot are those of the close, so the assertions below, made on the taken records, hold at the node output three cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Property
+     - Assertion
+   * - ``count``
+     - Nothing lost, duplicated or changed
+     - The watched record is taken at most once, in its own group and with its own prefix. When its group closes, it has been taken exactly once. When the watched group closes, the records taken equal the records of both inputs up to that group.
+   * - ``count``
+     - End markers
+     - Closes never outnumber the end markers of either input, and the watched group closes only after both inputs ended it.
+   * - ``count``
+     - Buffer model
+     - No block enters while more than 30 records of its input are held.
+   * - ``order``
+     - Order
+     - The taken records, in compare-key order and following the last record taken in the group, are in the order pad flag, full key, run id, sequence (modulo), so ties go to the suffix, then the run id, then the sequence.
+   * - ``order``
+     - Slot
+     - Every step and close carries the input slot.
+   * - ``order``
+     - Tie requests
+     - No request while one is in flight, only for keys longer than 8 bytes, and the valid items are a prefix of each half, starting with a valid item, from the input's own run with consecutive sequences.
+   * - ``select``
+     - Network input
+     - At every step each window is sorted by compare key, the keys of the two windows differ, and the taken records sort below the rest.
+   * - ``network``
+     - Merge network
+     - Three cycles after an input, the output is valid with the input's side data and holds the two records of the lowest keys in key order.
+
+Merge node without tie replies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A second harness, ``formal/untied/rh_mtree_node_untied_harness.sv``, includes the same node instance and input rules at MAX_KEY 8 with a queue depth of 7, and reaches further in time. Its tie replies are tied off, and with keys of at most 8 bytes no prefix tie needs a reply. It checks at the node output that records leave in order (``untied order``), that a watched record leaves exactly once in its own group and the records of a watched group leave in full (``untied count``), and it covers a second group's end marker (``untied cover``).
+
+Refill scheduler
+~~~~~~~~~~~~~~~~
+
+The harness ``formal/refill/rh_fetch_sched_harness.sv`` instantiates the scheduler with four leaves and 64-bit keys, and beside it ``formal/refill/rh_fetch_issue_model.sv``, a model of the parts of ``rh_fetch`` and ``rh_fetch_leaf`` that issue a burst. Eligibility, urgency and keys of every leaf are free in every cycle. The model registers each leaf's eligibility as its offer and issues the current pick only when the picked leaf offers. After an issue it waits out a cool-down of ``SchedLatency`` cycles (3 at four leaves, 4 at FAN_IN 8 and 5 at FAN_IN 32), which covers the scheduler pipeline and the cycle in which the leaf applies the issue, as in ``rh_fetch``. Whether the bus takes a ready issue is free. Because eligibility is free, the leaf's late update needs no model of its own. The offer and cool-down registers sit inside the state updates of the two RTL modules, so the model restates them rather than instantiating them.
+
+A leaf waits while it is eligible and urgent (its buffer holds no unconsumed record, or its run has received nothing yet). For each leaf one counter counts the issues to other leaves while it waits and another counts the cycles, and both clear when the leaf is issued or stops waiting. The cycle bound holds only while the environment is steady, that is, from reset on the bus has taken every issue and no leaf has lost its eligibility except in the two cycles after its own issue. A leaf whose slot is killed, for example, loses its eligibility without an issue. The harness therefore keeps a flag that clears for good at the first cycle that breaks the rule, and the cycle assertion is checked only while the flag is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - Pipeline latency
+     - The pick is valid exactly when some leaf was eligible two cycles earlier (the scheduler latency at four leaves).
+   * - Exact picks
+     - No issue uses a pick made from eligibility sampled in the cycle of the previous issue or the next cycle, before the leaf applied that issue.
+   * - Bound in decisions
+     - A waiting leaf sees fewer than 4 issues to other leaves, so it is issued within four decisions.
+   * - Bound in cycles
+     - While steady, a waiting leaf waits fewer than 16 cycles, so it is issued no later than the 16th cycle of its wait.
+
+The cover run reaches 3 issues to other leaves at step 12 and, while steady, 15 cycles of waiting at step 19, so both bounds are exact. The bound of four decisions is the one proven for the caller before the fetch timing rework. Decisions are now at least ``SchedLatency`` + 1 cycles apart, one cycle more than before: 4 cycles at four leaves, 5 at FAN_IN 8 and 6 at FAN_IN 32. The cycle bound at four leaves is the four decisions at that spacing. The same count gives 192 cycles at FAN_IN 32, which was not proven.
+
+Each kind of fault was planted in a copy of the files and the ``prove`` run repeated on the copy, with the following results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failed assertion
+   * - Cool-down one cycle longer
+     - Bound in cycles, at step 24
+   * - Cool-down one cycle shorter, as before the rework
+     - Exact picks, at step 6
+   * - Rank without the round-robin offset, so the leaf issued last wins ties
+     - Bounds in decisions and in cycles, at step 18
+
+``make formal-sva`` also failed on each of the three copies, on the cycle bound, on exact picks and on the decision bound in that order. A cool-down one cycle shorter keeps both bounds. The extra cycle only makes the picks exact, as the leaf needs that cycle to apply its issue.
+
+The bounds apply to waiting leaves only. An eligible leaf that still holds records can be passed over for as long as other leaves report smaller keys, since the rule serves the earliest deadline first.
+
+Results
+~~~~~~~
+
 The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 20 on 8 cores, the two ``refill`` runs by the same target with one job. CPU time is the process time that ``sby`` reports for the run and its solvers, and the wall time is given beside it because the load stretched it two to three times. The node and untied runs used the shared input rules. Depths count the reset cycle as step 0.
 
 .. list-table::
