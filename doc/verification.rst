@@ -555,7 +555,7 @@ A leaf waits while it is eligible and urgent (its buffer holds no unconsumed rec
    * - Bound in cycles
      - While steady, a waiting leaf waits fewer than 16 cycles, so it is issued no later than the 16th cycle of its wait.
 
-The cover run reaches 3 issues to other leaves at step 12 and, while steady, 15 cycles of waiting at step 19, so both bounds are exact. The bound of four decisions is the one proven for the caller before the fetch timing rework. Decisions are now at least ``SchedLatency`` + 1 cycles apart, one cycle more than before: 4 cycles at four leaves, 5 at FAN_IN 8 and 6 at FAN_IN 32. The cycle bound at four leaves is the four decisions at that spacing. The same count gives 192 cycles at FAN_IN 32, which was not proven.
+The cover run reaches 3 issues to other leaves at step 12 and, while steady, 15 cycles of waiting at step 19, so both bounds are exact. The bound of four decisions is the one proven for the caller before the fetch timing rework. Decisions are now at least ``SchedLatency`` + 1 cycles apart, one cycle more than before: 4 cycles at four leaves, 5 at FAN_IN 8 and 6 at FAN_IN 32. The cycle bound at four leaves is the four decisions at that spacing. The same count gives 40 cycles at FAN_IN 8 and 192 at FAN_IN 32, which were not proven. A ``prove`` run of the harness at eight leaves, started by hand with ``sby``, was stopped undecided after 30 minutes of wall time, with abc pdr at frame 33, so ``make formal`` proves the four-leaf harness only.
 
 Each kind of fault was planted in a copy of the files and the ``prove`` run repeated on the copy, with the following results:
 
@@ -578,7 +578,7 @@ The bounds apply to waiting leaves only. An eligible leaf that still holds recor
 Results
 ~~~~~~~
 
-The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 20 on 8 cores, the two ``refill`` runs by the same target with one job. CPU time is the process time that ``sby`` reports for the run and its solvers, and the wall time is given beside it because the load stretched it two to three times. The node and untied runs used the shared input rules. Depths count the reset cycle as step 0.
+The figures below were measured by ``make formal FORMAL_JOBS=2`` on a shared machine with a load average of 13 to 17 on 8 cores. CPU time is the process time that ``sby`` reports for the run and its solvers. The ten runs took 189 s of wall time and 299 s of CPU time, the Verilator run included. Depths count the reset cycle as step 0.
 
 .. list-table::
    :header-rows: 1
@@ -593,64 +593,94 @@ The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a sha
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 100 s
-     - 247 s
+     - 93 s
+     - 109 s
    * - ``node select``
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 14 s
-     - 27 s
+     - 15 s
+     - 20 s
    * - ``node count``
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 28 s
-     - 52 s
+     - 26 s
+     - 29 s
    * - ``node network``
      - smtbmc yices
      - PASS, unbounded (induction)
      - 5 cycles
-     - 6 s
-     - 8 s
+     - 5 s
+     - 4 s
    * - ``node cover``
      - smtbmc yices
      - PASS
      - 20 cycles
-     - 42 s
-     - 81 s
+     - 43 s
+     - 47 s
    * - ``untied order``
      - smtbmc yices
      - PASS, bounded
      - 10 cycles
-     - 16 s
-     - 45 s
+     - 18 s
+     - 19 s
    * - ``untied count``
      - smtbmc yices
      - PASS, bounded
      - 9 cycles
-     - 14 s
-     - 57 s
+     - 16 s
+     - 17 s
    * - ``untied cover``
      - smtbmc yices
      - PASS
      - 12 cycles
-     - 10 s
-     - 34 s
+     - 13 s
+     - 15 s
    * - ``refill prove``
      - abc pdr
      - PASS, unbounded
      - none
-     - 28 s
-     - 82 s
+     - 29 s
+     - 31 s
    * - ``refill cover``
      - smtbmc yices
      - PASS
      - 30 cycles
      - 2 s
-     - 6 s
+     - 3 s
 
-The first step of the select can come in step 4, and a group can close in step 5. The node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply: a reply can be applied in step 6 at the earliest and its records taken in step 7. On this design the solvers slow down sharply with depth. With yices, step 6 of ``order`` took 6 to 11 minutes, step 7 of ``order`` had not finished after 17 minutes, and step 7 of ``count`` had not finished after 21 minutes. abc bmc3 reached step 8 of an earlier version of ``order``, checked at the node output, after 240 s for that step alone. Two complete groups with a tie reply need 16 cycles, as the cover run shows, so they are left to the Verilator run of the same properties.
+The first step of the select can come in step 4, and a group can close in step 5. The node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply: a reply can be applied in step 6 at the earliest and its records taken in step 7. On this design the solvers slow down sharply with depth. abc bmc3 reached step 8 of an earlier version of ``order``, checked at the node output, after 240 s for that step alone. Two complete groups with a tie reply need 16 cycles, as the cover run shows, so they are left to the Verilator run of the same properties.
+
+Each bounded task was also run once with ``sby`` on a copy of its ``.sby`` file with a larger depth, at a load average of about 20, and stopped by a wall-clock limit. This was not done by a make target. The table gives the deepest depth reached within about ten minutes of CPU time and the CPU time of ``sby`` and its solver when it was reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Depth reached
+     - CPU time
+     - Next depth
+   * - ``node order``
+     - 7 cycles
+     - 116 s
+     - not reached after 611 s
+   * - ``node select``
+     - 8 cycles
+     - 171 s
+     - not reached after 522 s, when the run was stopped
+   * - ``node count``
+     - 8 cycles
+     - 221 s
+     - not reached after 981 s
+   * - ``untied order``
+     - 11 cycles
+     - 72 s
+     - not reached after 767 s
+   * - ``untied count``
+     - 10 cycles
+     - 86 s
+     - not reached after 748 s
 
 The cover run reaches the following points:
 
