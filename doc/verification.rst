@@ -563,7 +563,7 @@ Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtr
 Merge node
 ~~~~~~~~~~
 
-The harness ``formal/node/rh_mtree_node_harness.sv`` instantiates the node at FAN_IN 8, LANES 2 and MAX_KEY 16, with the queue depth (5) and reserve (4) that ``rh_mtree`` uses at two lanes. Its inputs are free except for the following rules:
+The harness ``formal/node/rh_mtree_node_harness.sv`` instantiates the node at FAN_IN 8, LANES 2 and MAX_KEY 16, with the queue depth (5) and reserve (4) that ``rh_mtree`` uses at two lanes. The node instance and the input rules are kept in ``formal/node/rh_mtree_node_stimulus.svh``, which the harness without tie replies includes as well. The inputs are free except for the following rules:
 
 - Reset is asserted in the first cycle only, and ``dead_i`` is tied low.
 - Both inputs carry one slot, chosen freely. The key lengths of all slots are free constants, and that of the slot in use is 1 to 16 bytes. A length above 8 bytes lets prefixes tie and brings in the tie path.
@@ -614,21 +614,53 @@ The node is checked where records leave its windows, that is at each step of the
 Merge node without tie replies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An earlier harness, ``formal/untied/rh_mtree_node_untied_harness.sv``, is kept beside the one above because it reaches further in time. Its tie replies are tied off and the key lengths are at most 8 bytes, so no prefix tie needs a reply. The queue depth is 7. It checks at the node output that records leave in order (``untied order``), that a watched record leaves exactly once in its own group and the records of a watched group leave in full (``untied count``), and it covers a second group's end marker (``untied cover``).
+A second harness, ``formal/untied/rh_mtree_node_untied_harness.sv``, includes the same node instance and input rules at MAX_KEY 8 with a queue depth of 7, and reaches further in time. Its tie replies are tied off, and with keys of at most 8 bytes no prefix tie needs a reply. It checks at the node output that records leave in order (``untied order``), that a watched record leaves exactly once in its own group and the records of a watched group leave in full (``untied count``), and it covers a second group's end marker (``untied cover``).
 
 Refill scheduler
 ~~~~~~~~~~~~~~~~
 
-The harness ``formal/refill/rh_fetch_sched_harness.sv`` instantiates the scheduler with four leaves and 64-bit keys. Eligibility, urgency and keys of every leaf are free in every cycle. The harness takes a pick the way ``rh_fetch`` issues a burst: only the current pick, only while that leaf is still eligible, and not before the pipeline latency has passed since the previous take. Whether a ready pick is taken is free.
+The harness ``formal/refill/rh_fetch_sched_harness.sv`` instantiates the scheduler with four leaves and 64-bit keys, and beside it ``formal/refill/rh_fetch_issue_model.sv``, a model of the parts of ``rh_fetch`` and ``rh_fetch_leaf`` that issue a burst. Eligibility, urgency and keys of every leaf are free in every cycle. The model registers each leaf's eligibility as its offer and issues the current pick only when the picked leaf offers. After an issue it waits out a cool-down of ``SchedLatency`` cycles (3 at four leaves, 4 at FAN_IN 8 and 5 at FAN_IN 32), which covers the scheduler pipeline and the cycle in which the leaf applies the issue, as in ``rh_fetch``. Whether the bus takes a ready issue is free. Because eligibility is free, the leaf's late update needs no model of its own. The offer and cool-down registers sit inside the state updates of the two RTL modules, so the model restates them rather than instantiating them.
 
-A leaf waits while it is eligible and urgent (its buffer holds no unconsumed record, or its run has received nothing yet). For each leaf a counter counts the takes of other leaves while it waits, and clears when the leaf is taken or stops waiting. The assertion is that the counter stays below 4, so a waiting leaf is taken within four decisions. The cover run reaches a count of 3, so the bound is exact.
+A leaf waits while it is eligible and urgent (its buffer holds no unconsumed record, or its run has received nothing yet). For each leaf one counter counts the issues to other leaves while it waits and another counts the cycles, and both clear when the leaf is issued or stops waiting. The cycle bound holds only while the environment is steady, that is, from reset on the bus has taken every issue and no leaf has lost its eligibility except in the two cycles after its own issue. A leaf whose slot is killed, for example, loses its eligibility without an issue. The harness therefore keeps a flag that clears for good at the first cycle that breaks the rule, and the cycle assertion is checked only while the flag is set.
 
-The bound applies to waiting leaves only. An eligible leaf that still holds records can be passed over for as long as other leaves report smaller keys, since the rule serves the earliest deadline first.
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - Pipeline latency
+     - The pick is valid exactly when some leaf was eligible two cycles earlier (the scheduler latency at four leaves).
+   * - Exact picks
+     - No issue uses a pick made from eligibility sampled in the cycle of the previous issue or the next cycle, before the leaf applied that issue.
+   * - Bound in decisions
+     - A waiting leaf sees fewer than 4 issues to other leaves, so it is issued within four decisions.
+   * - Bound in cycles
+     - While steady, a waiting leaf waits fewer than 16 cycles, so it is issued no later than the 16th cycle of its wait.
+
+The cover run reaches 3 issues to other leaves at step 12 and, while steady, 15 cycles of waiting at step 19, so both bounds are exact. The bound of four decisions is the one proven for the caller before the fetch timing rework. Decisions are now at least ``SchedLatency`` + 1 cycles apart, one cycle more than before: 4 cycles at four leaves, 5 at FAN_IN 8 and 6 at FAN_IN 32. The cycle bound at four leaves is the four decisions at that spacing. The same count gives 40 cycles at FAN_IN 8 and 192 at FAN_IN 32, which were not proven. A ``prove`` run of the harness at eight leaves, started by hand with ``sby``, was stopped undecided after 30 minutes of wall time, with abc pdr at frame 33, so ``make formal`` proves the four-leaf harness only.
+
+Each kind of fault was planted in a copy of the files and the ``prove`` run repeated on the copy, with the following results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failed assertion
+   * - Cool-down one cycle longer
+     - Bound in cycles, at step 24
+   * - Cool-down one cycle shorter, as before the rework
+     - Exact picks, at step 6
+   * - Rank without the round-robin offset, so the leaf issued last wins ties
+     - Bounds in decisions and in cycles, at step 18
+
+``make formal-sva`` also failed on each of the three copies, on the cycle bound, on exact picks and on the decision bound in that order. A cool-down one cycle shorter keeps both bounds. The extra cycle only makes the picks exact, as the leaf needs that cycle to apply its issue.
+
+The bounds apply to waiting leaves only. An eligible leaf that still holds records can be passed over for as long as other leaves report smaller keys, since the rule serves the earliest deadline first.
 
 Results
 ~~~~~~~
 
-The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a shared machine with a load average of about 22 on 8 cores, so they are several times the time on an idle core. The seven runs took 13 minutes of wall time. The three ``untied`` runs were measured one after the other with ``sby`` at a load of about 30. The ``select`` run was repeated alone with ``sby`` after its assertion that the keys of the two windows differ was added. Depths count the reset cycle as step 0.
+The figures below were measured by ``make formal FORMAL_JOBS=2`` on a shared machine with a load average of 13 to 17 on 8 cores. CPU time is the process time that ``sby`` reports for the run and its solvers. The ten runs took 189 s of wall time and 299 s of CPU time, the Verilator run included. Depths count the reset cycle as step 0.
 
 .. list-table::
    :header-rows: 1
@@ -637,59 +669,100 @@ The figures below were measured by ``make formal-proofs FORMAL_JOBS=2`` on a sha
      - Engine
      - Result
      - Depth
-     - Time
+     - CPU time
+     - Wall time
    * - ``node order``
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 780 s
+     - 93 s
+     - 109 s
    * - ``node select``
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 45 s
+     - 15 s
+     - 20 s
    * - ``node count``
      - smtbmc yices
      - PASS, bounded
      - 7 cycles
-     - 262 s
+     - 26 s
+     - 29 s
    * - ``node network``
      - smtbmc yices
      - PASS, unbounded (induction)
      - 5 cycles
-     - 18 s
+     - 5 s
+     - 4 s
    * - ``node cover``
      - smtbmc yices
      - PASS
      - 20 cycles
-     - 139 s
+     - 43 s
+     - 47 s
    * - ``untied order``
      - smtbmc yices
      - PASS, bounded
      - 10 cycles
-     - 96 s
+     - 18 s
+     - 19 s
    * - ``untied count``
      - smtbmc yices
      - PASS, bounded
      - 9 cycles
-     - 30 s
+     - 16 s
+     - 17 s
    * - ``untied cover``
      - smtbmc yices
      - PASS
      - 12 cycles
-     - 19 s
+     - 13 s
+     - 15 s
    * - ``refill prove``
      - abc pdr
      - PASS, unbounded
      - none
-     - 26 s
+     - 29 s
+     - 31 s
    * - ``refill cover``
      - smtbmc yices
      - PASS
      - 30 cycles
-     - 3 s, from a later run of the same harness
+     - 2 s
+     - 3 s
 
-The first step of the select can come in step 4, and a group can close in step 5. The node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply: a reply can be applied in step 6 at the earliest and its records taken in step 7. On this design the solvers slow down sharply with depth. With yices, step 6 of ``order`` took 6 to 11 minutes, step 7 of ``order`` had not finished after 17 minutes, and step 7 of ``count`` had not finished after 21 minutes. abc bmc3 reached step 8 of an earlier version of ``order``, checked at the node output, after 240 s for that step alone. Two complete groups with a tie reply need 16 cycles, as the cover run shows, so they are left to the Verilator run of the same properties.
+The first step of the select can come in step 4, and a group can close in step 5. The node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply: a reply can be applied in step 6 at the earliest and its records taken in step 7. On this design the solvers slow down sharply with depth. abc bmc3 reached step 8 of an earlier version of ``order``, checked at the node output, after 240 s for that step alone. Two complete groups with a tie reply need 16 cycles, as the cover run shows, so they are left to the Verilator run of the same properties.
+
+Each bounded task was also run once with ``sby`` on a copy of its ``.sby`` file with a larger depth, at a load average of about 20, and stopped by a wall-clock limit. This was not done by a make target. The table gives the deepest depth reached within about ten minutes of CPU time and the CPU time of ``sby`` and its solver when it was reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Depth reached
+     - CPU time
+     - Next depth
+   * - ``node order``
+     - 7 cycles
+     - 116 s
+     - not reached after 611 s
+   * - ``node select``
+     - 8 cycles
+     - 171 s
+     - not reached after 522 s, when the run was stopped
+   * - ``node count``
+     - 8 cycles
+     - 221 s
+     - not reached after 981 s
+   * - ``untied order``
+     - 11 cycles
+     - 72 s
+     - not reached after 767 s
+   * - ``untied count``
+     - 10 cycles
+     - 86 s
+     - not reached after 748 s
 
 The cover run reaches the following points:
 
@@ -720,10 +793,10 @@ Concurrent SVA
      - ``rh_mtree_node``
      - Per group, the count and an order-independent sum of the records out equal those of the two inputs at the end marker, the count out never exceeds the count in, both inputs have ended the group, and records leave in the order pad flag, full key, run id, sequence. Bookkeeping stops at a kill and restarts when the node holds nothing. A tie request is checked against the key length of its slot, is never raised while one of the node is in flight, and carries valid items that form a prefix of each half, start with a valid item and are consecutive records of one run.
    * - ``rh_fetch_sched_props``
-     - ``rh_fetch_sched``
-     - A leaf that has waited through ``Leaves`` - 1 decisions of other leaves is the next one taken.
+     - ``rh_fetch_sched`` with ``rh_fetch_issue_model``
+     - The four assertions of the refill harness: pipeline latency, exact picks, the bound in decisions, and the bound in cycles while steady.
 
-The scheduler checker binds with ``bind rh_fetch_sched rh_fetch_sched_props #(.Leaves(Leaves)) u_props (.*);``. The node checker is instantiated beside the node in the testbench, because the order of tied keys needs the suffix of each output record, which only the testbench knows. The testbench ``formal/sva/tb_rh_formal_props.sv`` drives one node at the harness configuration (queue depth 5) and one four-leaf scheduler for 100,000 cycles. Groups alternate between a slot with 8-byte keys and a slot with 16-byte keys, whose 4-bit prefixes tie often and carry a 2-bit suffix, and sequences run on across groups. A behavioral tiebreak engine answers each request from the testbench's key table after 1 to 8 cycles on a random engine, and the other engines carry random replies to other nodes. Output room and leaf states are random, and leaf states change slowly, so that waiting leaves often see several decisions. The run fails unless at least 100 groups, 1,000 records, 1,000 tie replies and 1,000 decisions pass. The last run gave 4,899 groups, 91,096 records, 5,731 tie replies settling 37,206 records and 26,437 decisions.
+Both checkers are instantiated in the testbench. The node checker needs the suffix of each output record for the order of tied keys, which only the testbench knows, and the scheduler checker needs the bus readiness of the issue model. The testbench ``formal/sva/tb_rh_formal_props.sv`` drives one node at the harness configuration (queue depth 5) and two four-leaf schedulers, each with its own issue model, for 100,000 cycles. Groups alternate between a slot with 8-byte keys and a slot with 16-byte keys, whose 4-bit prefixes tie often and carry a 2-bit suffix, and sequences run on across groups. A behavioral tiebreak engine answers each request from the testbench's key table after 1 to 8 cycles on a random engine, and the other engines carry random replies to other nodes. Output room is random. The leaf states and the bus of the first scheduler are random, and leaf states change slowly, so that waiting leaves often see several decisions. The second scheduler is steady: its bus takes every issue, and a leaf drops its eligibility only in the cycle after its issue, so its cycle bound is checked for the whole run. The run fails unless at least 100 groups, 1,000 records, 1,000 tie replies and 1,000 decisions of each scheduler pass, and unless the steady scheduler stayed steady. The last run gave 4,927 groups, 91,296 records, 5,636 tie replies settling 36,413 records, 21,366 decisions of the random scheduler, and 24,941 decisions of the steady one, with waits of up to 15 cycles.
 
 Coverage
 --------
