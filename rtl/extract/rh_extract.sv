@@ -39,7 +39,7 @@ module rh_extract
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned MaxKey = Cfg.max_key;
   localparam int unsigned BeatBits = rh_beat_bits(Cfg);
-  localparam int unsigned OutDepth = 6;
+  localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned Levels = $clog2(Lanes);
   localparam int unsigned LaneCountW = $clog2(Lanes + 1);
@@ -105,22 +105,7 @@ module rh_extract
   logic              [      Lanes-1:0][           31:0]            s1_index;
   logic              [      Lanes-1:0][RhMaxFields-1:0][ 7:0][7:0] s1_bytes;
   rh_extract_field_t [RhMaxFields-1:0]                             s1_fields;
-  logic                                                            s2_valid_q;
-  logic              [    RhSlotW-1:0]                             s2_slot_q;
-  logic              [      Lanes-1:0]                             s2_mask_q;
-  logic                                                            s2_last_q;
-  logic                                                            s2_error_q;
-  logic              [            1:0]                             s2_resp_q;
-  logic              [      Lanes-1:0][           31:0]            s2_index_q;
-  rh_extract_field_t [RhMaxFields-1:0]                             s2_fields_q;
-  logic                                                            s3_valid_q;
-  logic              [    RhSlotW-1:0]                             s3_slot_q;
-  logic              [      Lanes-1:0]                             s3_mask_q;
-  logic                                                            s3_last_q;
-  logic                                                            s3_error_q;
-  logic              [            1:0]                             s3_resp_q;
-  logic              [      Lanes-1:0][           31:0]            s3_index_q;
-  logic              [      Lanes-1:0][     MaxKey-1:0][ 7:0]      s3_key;
+  logic              [      Lanes-1:0][     MaxKey-1:0][ 7:0]      s1_key;
 
   // output
   out_t                                                            push_entry;
@@ -215,7 +200,7 @@ module rh_extract
   );
 
   // the pipeline runs without stalls, so a group starts only with room for everything in flight
-  assign space = 32'(out_count) + 32'(s1_valid) + 32'(s2_valid_q) + 32'(s3_valid_q) < OutDepth;
+  assign space = 32'(out_count) + 32'(s1_valid) < OutDepth;
 
   rh_extract_span #(
       .Cfg(Cfg)
@@ -242,49 +227,15 @@ module rh_extract
       .group_fields_o(s1_fields)
   );
 
-  // key map and placement per lane
+  // key map and placement per lane, straight into the output buffer
   for (genvar j = 0; j < Lanes; j++) begin : gen_key
     rh_extract_key #(
         .Cfg(Cfg)
     ) u_key (
-        .clk_i         (clk_i),
-        .map_i         (s1_valid),
-        .bytes_i       (s1_bytes[j]),
-        .map_fields_i  (s1_fields),
-        .place_i       (s2_valid_q),
-        .place_fields_i(s2_fields_q),
-        .key_o         (s3_key[j])
+        .bytes_i (s1_bytes[j]),
+        .fields_i(s1_fields),
+        .key_o   (s1_key[j])
     );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid;
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_valid) begin
-      s2_slot_q   <= s1_slot;
-      s2_mask_q   <= s1_mask;
-      s2_last_q   <= s1_last;
-      s2_error_q  <= s1_error;
-      s2_resp_q   <= s1_resp;
-      s2_index_q  <= s1_index;
-      s2_fields_q <= s1_fields;
-    end
-    if (s2_valid_q) begin
-      s3_slot_q  <= s2_slot_q;
-      s3_mask_q  <= s2_mask_q;
-      s3_last_q  <= s2_last_q;
-      s3_error_q <= s2_error_q;
-      s3_resp_q  <= s2_resp_q;
-      s3_index_q <= s2_index_q;
-    end
   end
 
   // output buffer
@@ -292,13 +243,13 @@ module rh_extract
   // whole groups would be inferred as a flop memory above the synthesis limit.
   always_comb begin
     push_entry       = '0;
-    push_entry.slot  = s3_slot_q;
-    push_entry.mask  = s3_mask_q;
-    push_entry.last  = s3_last_q;
-    push_entry.error = s3_error_q;
-    push_entry.resp  = s3_resp_q;
-    push_entry.index = s3_index_q;
-    push_entry.key   = s3_key;
+    push_entry.slot  = s1_slot;
+    push_entry.mask  = s1_mask;
+    push_entry.last  = s1_last;
+    push_entry.error = s1_error;
+    push_entry.resp  = s1_resp;
+    push_entry.index = s1_index;
+    push_entry.key   = s1_key;
   end
 
   rh_fifo #(
@@ -307,7 +258,7 @@ module rh_extract
   ) u_out (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(s3_valid_q),
+      .in_valid_i(s1_valid),
       .in_ready_o(out_in_ready),
       .in_data_i(
       '{
@@ -333,7 +284,7 @@ module rh_extract
     ) u_out_lane (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (s3_valid_q),
+        .in_valid_i (s1_valid),
         .in_ready_o (),
         .in_data_i  ('{index: push_entry.index[j], key: push_entry.key[j]}),
         .out_valid_o(),
@@ -494,7 +445,7 @@ module rh_extract
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> out_in_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid |-> out_in_ready)
   else $error("rh_extract: output buffer overflow");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,14 +4,8 @@ module rh_extract_key
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault
 ) (
-    input logic clk_i,
-
-    input logic                                          map_i,
     input logic              [RhMaxFields-1:0][7:0][7:0] bytes_i,
-    input rh_extract_field_t [RhMaxFields-1:0]           map_fields_i,
-
-    input logic                                place_i,
-    input rh_extract_field_t [RhMaxFields-1:0] place_fields_i,
+    input rh_extract_field_t [RhMaxFields-1:0]           fields_i,
 
     output logic [Cfg.max_key-1:0][7:0] key_o
 );
@@ -19,9 +13,7 @@ module rh_extract_key
   localparam int unsigned MaxKey = Cfg.max_key;
 
   logic [RhMaxFields-1:0][       7:0][7:0] mapped;
-  logic [RhMaxFields-1:0][       7:0][7:0] mapped_q;
   logic [RhMaxFields-1:0][MaxKey-1:0][7:0] field_keys;
-  logic [     MaxKey-1:0][       7:0]      placed;
 
   // byte order, order-preserving map and size mask per field
   always_comb begin
@@ -30,30 +22,24 @@ module rh_extract_key
       logic [3:0] size;
       logic negative;
       logic [7:0] flip;
-      size = 4'(1) << map_fields_i[f].size_log2;
+      size = 4'(1) << fields_i[f].size_log2;
       for (int unsigned i = 0; i < 8; i++) begin
         ordered[i] = bytes_i[f][i];
-        if (!map_fields_i[f].big_endian) begin
+        if (!fields_i[f].big_endian) begin
           ordered[i] = bytes_i[f][3'(size-4'd1-4'(i))];
         end
       end
-      negative = map_fields_i[f].float_num && ordered[0][7];
-      flip = {8{negative ^ map_fields_i[f].descending}};
+      negative = fields_i[f].float_num && ordered[0][7];
+      flip = {8{negative ^ fields_i[f].descending}};
       for (int unsigned i = 0; i < 8; i++) begin
         mapped[f][i] = ordered[i] ^ flip;
-        if (i == 0 && (map_fields_i[f].signed_int || map_fields_i[f].float_num && !negative)) begin
+        if (i == 0 && (fields_i[f].signed_int || fields_i[f].float_num && !negative)) begin
           mapped[f][i][7] = !mapped[f][i][7];
         end
-        if (!map_fields_i[f].used || 4'(i) >= size) begin
+        if (!fields_i[f].used || 4'(i) >= size) begin
           mapped[f][i] = '0;
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (map_i) begin
-      mapped_q <= mapped;
     end
   end
 
@@ -67,10 +53,10 @@ module rh_extract_key
     logic [MaxKey+7:0][7:0] field_bytes;
     logic [       5:0]      shift;
 
-    assign shift = place_fields_i[f].start - 6'(f);
+    assign shift = fields_i[f].start - 6'(f);
 
     always_comb begin
-      field_bytes = (8 * (MaxKey + 8))'(mapped_q[f]) << (8 * f);
+      field_bytes = (8 * (MaxKey + 8))'(mapped[f]) << (8 * f);
       for (int b = 0; b < 6; b++) begin
         if (b < ShiftW && shift[b]) begin
           field_bytes = field_bytes << (8 << b);
@@ -82,15 +68,9 @@ module rh_extract_key
   end
 
   always_comb begin
-    placed = '0;
+    key_o = '0;
     for (int unsigned f = 0; f < RhMaxFields; f++) begin
-      placed = placed | field_keys[f];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (place_i) begin
-      key_o <= placed;
+      key_o = key_o | field_keys[f];
     end
   end
 

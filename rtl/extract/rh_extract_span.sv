@@ -36,44 +36,51 @@ module rh_extract_span
   localparam int unsigned BeatLog = rh_beat_log2(Cfg);
   localparam int unsigned WindowBeats = (RhHeaderSpan - 1 + BeatBytes - 1) / BeatBytes + 1;
   localparam int unsigned Bias = (WindowBeats - 1) * BeatBytes;
-  localparam int unsigned WideShiftW = $clog2(WindowBeats * BeatBytes);
   localparam int unsigned PairShiftW = BeatLog + 1;
   localparam int unsigned PairBase = (WindowBeats - 2) * BeatBytes;
   localparam int unsigned LaneCountW = $clog2(Lanes + 1);
+  localparam int unsigned PairBytes = 2 * BeatBytes;
 
-  logic                                              active_q;
-  logic              [    RhSlotW-1:0]               slot_q;
-  logic              [    RhxPosW-1:0]               limit_q;
-  logic              [        Lanes:0][ RhxPosW-1:0] step_q;
-  rh_extract_field_t [RhMaxFields-1:0]               fields_q;
-  logic              [   RhCountW-1:0]               remaining_q;
-  logic              [           31:0]               index_q;
-  logic              [        Lanes:0][ RhxPosW-1:0] pos_q;
-  logic              [        Lanes:0][ RhxPosW-1:0] pos_d;
-  logic                                              failed_q;
-  logic              [            1:0]               fail_resp_q;
-  logic              [WindowBeats-1:0][BeatBits-1:0] buffer_q;
-  logic                                              cur_valid_q;
-  logic                                              cur_end_q;
+  logic                                                   active_q;
+  logic              [    RhSlotW-1:0]                    slot_q;
+  logic              [    RhxPosW-1:0]                    limit_q;
+  logic              [        Lanes:0][ RhxPosW-1:0]      step_q;
+  rh_extract_field_t [RhMaxFields-1:0]                    fields_q;
+  logic              [   RhCountW-1:0]                    remaining_q;
+  logic              [           31:0]                    index_q;
+  logic              [        Lanes:0][ RhxPosW-1:0]      pos_q;
+  logic              [        Lanes:0][ RhxPosW-1:0]      pos_d;
+  logic                                                   failed_q;
+  logic              [            1:0]                    fail_resp_q;
+  logic              [            1:0][BeatBits-1:0]      buffer_q;
+  logic                                                   wide_q;
+  logic              [RhMaxFields-1:0]                    held_q;
+  logic              [RhMaxFields-1:0]                    held_d;
+  logic              [RhMaxFields-1:0][ RhxPosW-1:0]      field_limit_q;
+  logic              [RhMaxFields-1:0][         7:0][7:0] held_bytes_q;
+  logic              [RhMaxFields-1:0]                    field_hit;
+  logic              [RhMaxFields-1:0][         7:0][7:0] field_bytes;
+  logic                                                   cur_valid_q;
+  logic                                                   cur_end_q;
 
-  logic                                              discard;
-  logic              [        Lanes:0]               ends_here;
-  logic              [      Lanes-1:0]               lane_mask;
-  logic              [ LaneCountW-1:0]               taken;
-  logic                                              finishes;
-  logic                                              go;
-  logic                                              emit;
-  logic                                              consume;
-  logic                                              normal_end;
-  logic                                              discard_end;
-  logic                                              marker_pop;
-  logic                                              beat_load;
-  logic                                              job_end;
-  logic                                              activate;
-  logic                                              token;
-  logic              [    RhxPosW-1:0]               advance;
-  logic              [    RhxPosW-1:0]               delta_bytes;
-  logic              [2*BeatBytes-1:0][         7:0] pair;
+  logic                                                   discard;
+  logic              [        Lanes:0]                    ends_here;
+  logic              [      Lanes-1:0]                    lane_mask;
+  logic              [ LaneCountW-1:0]                    taken;
+  logic                                                   finishes;
+  logic                                                   go;
+  logic                                                   emit;
+  logic                                                   consume;
+  logic                                                   normal_end;
+  logic                                                   discard_end;
+  logic                                                   marker_pop;
+  logic                                                   beat_load;
+  logic                                                   job_end;
+  logic                                                   activate;
+  logic                                                   token;
+  logic              [    RhxPosW-1:0]                    advance;
+  logic              [    RhxPosW-1:0]                    delta_bytes;
+  logic              [  PairBytes-1:0][         7:0]      pair;
 
   // after a bus error or a kill the job sends no more keys and only drains its read data
   assign discard = failed_q || killed_i[slot_q];
@@ -171,23 +178,29 @@ module rh_extract_span
   end
 
   // schema of the active job
+  // A field ends in the newest beat or before once its header's position is below its limit.
+  // A header wider than a beat can start before the two newest beats, so its fields are taken
+  // one by one as their last bytes arrive.
   always_ff @(posedge clk_i) begin
     if (activate) begin
       fields_q <= job_i.fields;
+      wide_q   <= job_i.limit <= RhxPosW'(Bias);
+      for (int unsigned f = 0; f < RhMaxFields; f++) begin
+        field_limit_q[f] <= RhxPosW'(Bias + BeatBytes + 1) - RhxPosW'(job_i.fields[f].offset) -
+            (RhxPosW'(1) << job_i.fields[f].size_log2);
+      end
     end
   end
 
-  // beat buffer, newest beat on top
+  // the two newest beats
   always_ff @(posedge clk_i) begin
     if (beat_load) begin
-      for (int unsigned b = 0; b + 1 < WindowBeats; b++) begin
-        buffer_q[b] <= buffer_q[b+1];
-      end
-      buffer_q[WindowBeats-1] <= beat_data_i;
+      buffer_q[0] <= buffer_q[1];
+      buffer_q[1] <= beat_data_i;
     end
   end
 
-  assign pair = {buffer_q[WindowBeats-1], buffer_q[WindowBeats-2]};
+  assign pair = buffer_q;
 
   // group register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,61 +219,99 @@ module rh_extract_span
       group_error_o <= failed_q;
       group_resp_o  <= fail_resp_q;
     end
-    if (emit) begin
-      for (int unsigned j = 0; j < Lanes; j++) begin
-        group_index_o[j] <= index_q + 32'(j);
+  end
+
+  // read only in the cycle after an emit, so they load without an enable
+  always_ff @(posedge clk_i) begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      group_index_o[j] <= index_q + 32'(j);
+    end
+    group_fields_o <= fields_q;
+  end
+
+  // lane 0 fields
+  // Every field of lane 0 is cut from the two newest beats at its own position. A narrow header
+  // lies whole in those beats when it ends, so its fields are cut then. A wide one is alone in
+  // its beat, and each field is cut in the beat that brings its last byte and held until the
+  // header ends. A field of the next header can arrive in the beat that ends the current one,
+  // so once a field is held the next header's position is watched instead.
+  for (genvar f = 0; f < RhMaxFields; f++) begin : gen_lane0_field
+    logic [RhxPosW-1:0] watched;
+    logic [PairShiftW-1:0] addr;
+
+    assign watched = held_q[f] ? pos_q[1] : pos_q[0];
+    assign field_hit[f] = go && wide_q && watched < field_limit_q[f];
+    assign addr = PairShiftW'(watched + RhxPosW'(fields_q[f].offset) - RhxPosW'(PairBase));
+
+    // The top address bit goes first, so every stage keeps only the bytes still in reach. The top
+    // bytes of a stage keep their value instead of taking zeros, because no used byte comes from
+    // past the source, and that saves their select.
+    always_comb begin
+      logic [PairBytes-1:0][7:0] shifted;
+      shifted = pair;
+      for (int b = PairShiftW - 1; b >= 0; b--) begin
+        if (addr[b]) begin
+          shifted = shifted >> (8 << b) | shifted & ~({(8 * PairBytes) {1'b1}} >> (8 << b));
+        end
       end
-      group_fields_o <= fields_q;
+      field_bytes[f] = shifted[7:0];
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (field_hit[f]) begin
+        held_bytes_q[f] <= field_bytes[f];
+      end
+      group_bytes_o[0][f] <= held_q[f] ? held_bytes_q[f] : field_bytes[f];
     end
   end
 
-  // field windows
-  // Lane 0 takes every field straight from the whole beat buffer. A lane above 0 only holds
-  // headers with a stride below beat / lane, which start in the older of the two newest beats,
-  // so it cuts its narrow window from those beats first and its fields from that window.
-  for (genvar j = 0; j < Lanes; j++) begin : gen_lane
-    localparam int unsigned SourceBytes =
-        j == 0 ? WindowBeats * BeatBytes : rh_extract_narrow_bytes(
-        BeatBytes, j
-    );
-    localparam int unsigned AddrW = j == 0 ? WideShiftW : $clog2(SourceBytes);
+  // a wide job ends at most one header per beat
+  always_comb begin
+    for (int unsigned f = 0; f < RhMaxFields; f++) begin
+      held_d[f] = emit ? held_q[f] && field_hit[f] : held_q[f] || field_hit[f];
+    end
+  end
 
-    logic [SourceBytes-1:0][7:0] source;
-    logic [      AddrW-1:0]      base;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (activate) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
 
-    if (j == 0) begin : gen_wide
-      assign source = buffer_q;
-      assign base   = pos_q[0][WideShiftW-1:0];
-    end else begin : gen_narrow
-      logic [PairShiftW-1:0] pair_start;
-      logic [2*BeatBytes-1:0][7:0] window;
+  // lanes above 0
+  // Such a lane only holds headers with a stride below beat / lane, which start in the older of
+  // the two newest beats, so it cuts its narrow window from those beats first and its fields
+  // from that window.
+  for (genvar j = 1; j < Lanes; j++) begin : gen_lane
+    localparam int unsigned SourceBytes = rh_extract_narrow_bytes(BeatBytes, j);
+    localparam int unsigned AddrW = $clog2(SourceBytes);
 
-      assign pair_start = PairShiftW'(pos_q[j] - RhxPosW'(PairBase));
+    logic [PairShiftW-1:0] pair_start;
+    logic [PairBytes-1:0][7:0] window;
 
-      always_comb begin
-        window = pair;
-        for (int b = PairShiftW - 1; b >= 0; b--) begin
-          if (pair_start[b]) begin
-            window = window >> (8 << b) | window & ~({(16 * BeatBytes) {1'b1}} >> (8 << b));
-          end
+    assign pair_start = PairShiftW'(pos_q[j] - RhxPosW'(PairBase));
+
+    always_comb begin
+      window = pair;
+      for (int b = PairShiftW - 1; b >= 0; b--) begin
+        if (pair_start[b]) begin
+          window = window >> (8 << b) | window & ~({(8 * PairBytes) {1'b1}} >> (8 << b));
         end
       end
-
-      assign source = window[SourceBytes-1:0];
-      assign base   = '0;
     end
 
     for (genvar f = 0; f < RhMaxFields; f++) begin : gen_field
-      logic [      AddrW-1:0]      addr;
+      logic [AddrW-1:0] addr;
       logic [SourceBytes-1:0][7:0] shifted;
 
-      assign addr = base + AddrW'(fields_q[f].offset);
+      assign addr = AddrW'(fields_q[f].offset);
 
-      // The top address bit goes first, so every stage keeps only the bytes still in reach. The
-      // top bytes of a stage keep their value instead of taking zeros, because no used byte comes
-      // from past the source, and that saves their select.
       always_comb begin
-        shifted = source;
+        shifted = window[SourceBytes-1:0];
         for (int b = AddrW - 1; b >= 0; b--) begin
           if (addr[b]) begin
             shifted = shifted >> (8 << b) | shifted & ~({(8 * SourceBytes) {1'b1}} >> (8 << b));
@@ -268,10 +319,9 @@ module rh_extract_span
         end
       end
 
+      // read only in the cycle after an emit, so it loads without an enable
       always_ff @(posedge clk_i) begin
-        if (emit) begin
-          group_bytes_o[j][f] <= shifted[7:0];
-        end
+        group_bytes_o[j][f] <= shifted[7:0];
       end
     end
   end
@@ -294,6 +344,15 @@ module rh_extract_span
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> lane_mask[0])
   else $error("rh_extract_span: group without lane 0");
+
+  for (genvar f = 0; f < RhMaxFields; f++) begin : gen_field_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit && wide_q && fields_q[f].used |-> held_q[f] || field_hit[f])
+    else $error("rh_extract_span: wide field missed before its header ends");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit && wide_q |-> lane_mask == Lanes'(1))
+  else $error("rh_extract_span: wide job ends two headers in one beat");
 
   for (genvar j = 1; j < Lanes; j++) begin : gen_lane_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) emit && lane_mask[j] |-> lane_mask[j-1])
