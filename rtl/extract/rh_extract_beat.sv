@@ -38,7 +38,7 @@ module rh_extract_beat
   logic                                          rsp_valid_q;
   rh_rd_rsp_t                                    rsp_q;
   logic              [             BeatBits-1:0] data_q;
-  logic              [                      7:0] count_q;
+  logic                                          inside_q;
   logic                                          head_valid;
   rh_extract_burst_t                             head;
   logic                                          head_pop;
@@ -73,24 +73,23 @@ module rh_extract_beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
-      count_q     <= '0;
+      inside_q    <= 1'b0;
     end else begin
       rsp_valid_q <= rd_rsp_valid_i;
       if (rsp_valid_q) begin
-        count_q <= last_beat ? '0 : count_q + 1'b1;
+        inside_q <= !last_beat;
       end
     end
   end
 
+  // read only behind rsp_valid_q, so they load without an enable
   always_ff @(posedge clk_i) begin
-    if (rd_rsp_valid_i) begin
-      rsp_q  <= rd_rsp_i;
-      data_q <= rd_data_i;
-    end
+    rsp_q  <= rd_rsp_i;
+    data_q <= rd_data_i;
   end
 
   // tag each beat with its burst
-  assign last_beat = count_q == head.len;
+  assign last_beat = rsp_q.last;
   assign marker = !rsp_valid_q && head_valid && head.marker;
   assign push = rsp_valid_q || marker;
   assign head_pop = (rsp_valid_q && last_beat) || marker;
@@ -102,7 +101,7 @@ module rh_extract_beat
     push_entry.flags.job_end  = head.job_end && (marker || last_beat);
     push_entry.flags.error    = rsp_valid_q && rsp_q.resp != AxiRespOkay;
     push_entry.flags.resp     = rsp_valid_q ? rsp_q.resp : AxiRespOkay;
-    push_entry.flags.delta    = count_q == '0 ? head.delta : RhxDeltaW'(1);
+    push_entry.flags.step     = inside_q ? RhxStepNext : head.step;
   end
 
   assign fail_valid_o = rsp_valid_q && rsp_q.resp != AxiRespOkay;
@@ -135,9 +134,6 @@ module rh_extract_beat
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_q |-> head_valid && !head.marker)
   else $error("rh_extract_beat: read data without a burst");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_q |-> rsp_q.last == last_beat)
-  else $error("rh_extract_beat: burst length disagrees with RLAST");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_q |-> rsp_q.tag == '0)
   else $error("rh_extract_beat: unknown read tag");

@@ -5,8 +5,12 @@ package rh_extract_pkg;
   // byte positions in the beat buffer, biased so that they never go negative
   localparam int unsigned RhxPosW = 21;
 
-  // distance in beats from one read beat to the next of the same job
-  localparam int unsigned RhxDeltaW = 13;
+  // how a read beat stands to the one before it in the same job
+  typedef enum logic [1:0] {
+    RhxStepFirst,
+    RhxStepNext,
+    RhxStepJump
+  } rh_extract_step_e;
 
   // bytes of the header array kept in the read data buffer
   localparam int unsigned RhxBufferBytes = 8192;
@@ -44,22 +48,21 @@ package rh_extract_pkg;
     rh_extract_field_t [RhMaxFields-1:0] fields;
   } rh_extract_job_t;
 
-  // issued burst, in request order
+  // issued burst, in request order; a jump lands on the first beat of the next header
   typedef struct packed {
-    logic [RhSlotW-1:0]   slot;
-    logic [7:0]           len;
-    logic [RhxDeltaW-1:0] delta;
-    logic                 job_end;
-    logic                 marker;
+    logic [RhSlotW-1:0] slot;
+    rh_extract_step_e   step;
+    logic               job_end;
+    logic               marker;
   } rh_extract_burst_t;
 
   // read data entry, without its data
   typedef struct packed {
-    logic                 has_beat;
-    logic                 job_end;
-    logic                 error;
-    logic [1:0]           resp;
-    logic [RhxDeltaW-1:0] delta;
+    logic             has_beat;
+    logic             job_end;
+    logic             error;
+    logic [1:0]       resp;
+    rh_extract_step_e step;
   } rh_extract_beat_t;
 
 endpackage

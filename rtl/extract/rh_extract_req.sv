@@ -79,7 +79,6 @@ module rh_extract_req
   logic              [  BeatAddrW-1:0]              beat_q;
   logic              [    BeatAddrW:0]              remaining_q;
   logic              [   RhCountW-1:0]              headers_q;
-  logic              [  RhxDeltaW-1:0]              prev_q;
   logic                                             first_q;
   logic                                             split_q;
   logic              [   ReserveW-1:0]              reserved_q;
@@ -102,7 +101,7 @@ module rh_extract_req
   logic              [  BeatAddrW-1:0]              end_beat;
   logic                                             crosses;
   logic              [    BeatAddrW:0]              dense_len;
-  logic              [  RhxDeltaW-1:0]              burst_delta;
+  rh_extract_step_e                                 burst_step;
 
   assign stopped = stop_i[cmd_q.slot];
   assign accept = cmd_valid_i && cmd_ready_o;
@@ -153,13 +152,14 @@ module rh_extract_req
 
   always_comb begin
     if (first_q) begin
-      burst_delta = '0;
+      burst_step = RhxStepFirst;
     end else if (!sparse_q || split_q) begin
-      burst_delta = RhxDeltaW'(1);
+      burst_step = RhxStepNext;
     end else begin
-      burst_delta = burst_first[RhxDeltaW-1:0] - prev_q;
+      burst_step = RhxStepJump;
     end
   end
+
 
   // issue and marker
   assign issue_ok = out_free && burst_ready_i && !marker_wait_q &&
@@ -176,8 +176,7 @@ module rh_extract_req
       burst_o.marker  = 1'b1;
       burst_o.job_end = 1'b1;
     end else begin
-      burst_o.len     = 8'(burst_len - 1'b1);
-      burst_o.delta   = burst_delta;
+      burst_o.step    = burst_step;
       burst_o.job_end = burst_end;
     end
   end
@@ -377,7 +376,6 @@ module rh_extract_req
 
     // walk the headers or the beats
     if (issue) begin
-      prev_q <= burst_last[RhxDeltaW-1:0];
       if (!sparse_q) begin
         beat_q      <= beat_q + BeatAddrW'(burst_len);
         remaining_q <= remaining_q - (BeatAddrW + 1)'(burst_len);

@@ -80,6 +80,8 @@ module rh_extract_span
   logic                                                   token;
   logic              [    RhxPosW-1:0]                    advance;
   logic              [    RhxPosW-1:0]                    delta_bytes;
+  logic              [    RhxPosW-1:0]                    jump_stay;
+  logic              [    RhxPosW-1:0]                    jump_next;
   logic              [  PairBytes-1:0][         7:0]      pair;
 
   // after a bus error or a kill the job sends no more keys and only drains its read data
@@ -120,7 +122,21 @@ module rh_extract_span
 
   // positions
   assign advance = emit ? step_q[taken] : '0;
-  assign delta_bytes = beat_load ? RhxPosW'(beat_i.delta) << BeatLog : '0;
+  // A jump skips to the beat that holds the next header's start. A job that jumps ends at most
+  // one header per beat, so after an emit that header is the one in lane 1.
+  assign jump_stay = (pos_q[0] & ~RhxPosW'(BeatBytes - 1)) - RhxPosW'(Bias);
+  assign jump_next = (pos_q[1] & ~RhxPosW'(BeatBytes - 1)) - RhxPosW'(Bias);
+
+  always_comb begin
+    delta_bytes = '0;
+    if (beat_load) begin
+      unique case (beat_i.step)
+        RhxStepNext: delta_bytes = RhxPosW'(BeatBytes);
+        RhxStepJump: delta_bytes = emit ? jump_next : jump_stay;
+        default:     delta_bytes = '0;
+      endcase
+    end
+  end
 
   always_comb begin
     for (int unsigned j = 0; j <= Lanes; j++) begin
@@ -350,6 +366,15 @@ module rh_extract_span
       emit && wide_q && fields_q[f].used |-> held_q[f] || field_hit[f])
     else $error("rh_extract_span: wide field missed before its header ends");
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_load && beat_i.step == RhxStepJump && !discard |-> !emit || lane_mask == Lanes'(1))
+  else $error("rh_extract_span: jump after more than one header in a beat");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_load && beat_i.step == RhxStepJump && !discard && remaining_q > RhCountW'(taken) |->
+      pos_d[0] >= RhxPosW'(Bias) && pos_d[0] < RhxPosW'(Bias + BeatBytes))
+  else $error("rh_extract_span: jump misses the next header");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit && wide_q |-> lane_mask == Lanes'(1))
   else $error("rh_extract_span: wide job ends two headers in one beat");
