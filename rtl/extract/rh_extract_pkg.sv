@@ -15,15 +15,10 @@ package rh_extract_pkg;
   // bytes of the header array kept in the read data buffer
   localparam int unsigned RhxBufferBytes = 8192;
 
-  // window of a lane above 0, which only holds headers with a stride below beat / lane
+  // window of a lane above 0, which only holds headers of at most (beat - 1) / lane bytes
   function automatic int unsigned rh_extract_narrow_bytes(int unsigned beat_bytes,
                                                           int unsigned lane);
-    int unsigned need;
-    int unsigned bytes;
-    need  = (beat_bytes - 1 + lane - 1) / lane;
-    bytes = 1;
-    while (bytes < need) bytes = bytes * 2;
-    return bytes;
+    return (beat_bytes - 1 + lane - 1) / lane;
   endfunction
 
   // one field of the schema, offset relative to the lowest field offset

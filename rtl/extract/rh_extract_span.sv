@@ -299,24 +299,50 @@ module rh_extract_span
   end
 
   // lanes above 0
-  // Such a lane only holds headers with a stride below beat / lane, which start in the older of
-  // the two newest beats, so it cuts its narrow window from those beats first and its fields
-  // from that window.
+  // Lane j only holds headers with a stride of at most (beat - 1) / j, which start in the older
+  // of the two newest beats. Lane 1 cuts its window from those beats, and every lane above it
+  // finds its header (j - 1) strides into that window, so it cuts its own window from there.
+  localparam int unsigned FirstBytes = rh_extract_narrow_bytes(BeatBytes, 1);
+  localparam int unsigned FirstShiftW = $clog2(FirstBytes);
+
+  logic [PairShiftW-1:0] pair_start;
+  logic [FirstBytes-1:0][7:0] first_window;
+
+  assign pair_start = PairShiftW'(pos_q[1] - RhxPosW'(PairBase));
+
+  always_comb begin
+    logic [PairBytes-1:0][7:0] shifted;
+    shifted = pair;
+    for (int b = PairShiftW - 1; b >= 0; b--) begin
+      if (pair_start[b]) begin
+        shifted = shifted >> (8 << b) | shifted & ~({(8 * PairBytes) {1'b1}} >> (8 << b));
+      end
+    end
+    first_window = shifted[FirstBytes-1:0];
+  end
+
   for (genvar j = 1; j < Lanes; j++) begin : gen_lane
     localparam int unsigned SourceBytes = rh_extract_narrow_bytes(BeatBytes, j);
     localparam int unsigned AddrW = $clog2(SourceBytes);
 
-    logic [PairShiftW-1:0] pair_start;
-    logic [PairBytes-1:0][7:0] window;
+    logic [SourceBytes-1:0][7:0] window;
 
-    assign pair_start = PairShiftW'(pos_q[j] - RhxPosW'(PairBase));
+    if (j == 1) begin : gen_first
+      assign window = first_window;
+    end else begin : gen_later
+      logic [FirstShiftW-1:0] lane_start;
 
-    always_comb begin
-      window = pair;
-      for (int b = PairShiftW - 1; b >= 0; b--) begin
-        if (pair_start[b]) begin
-          window = window >> (8 << b) | window & ~({(8 * PairBytes) {1'b1}} >> (8 << b));
+      assign lane_start = FirstShiftW'(step_q[j-1]);
+
+      always_comb begin
+        logic [FirstBytes-1:0][7:0] shifted;
+        shifted = first_window;
+        for (int b = FirstShiftW - 1; b >= 0; b--) begin
+          if (lane_start[b]) begin
+            shifted = shifted >> (8 << b) | shifted & ~({(8 * FirstBytes) {1'b1}} >> (8 << b));
+          end
         end
+        window = shifted[SourceBytes-1:0];
       end
     end
 
@@ -327,7 +353,7 @@ module rh_extract_span
       assign addr = AddrW'(fields_q[f].offset);
 
       always_comb begin
-        shifted = window[SourceBytes-1:0];
+        shifted = window;
         for (int b = AddrW - 1; b >= 0; b--) begin
           if (addr[b]) begin
             shifted = shifted >> (8 << b) | shifted & ~({(8 * SourceBytes) {1'b1}} >> (8 << b));
