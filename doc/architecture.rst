@@ -97,6 +97,59 @@ The slot is part of the AXI ID, so bursts of two jobs may be answered in any ord
 
 The check command register holds one command. A third final pass therefore waits until ``rh_check`` has taken the second job's check command, that is until the first job's output has been checked.
 
+Extraction
+----------
+
+``rh_extract`` reads the key span of every header, which runs from the lowest field offset to the end of the highest field and is at most 256 bytes, and sends up to ``lanes`` key records per cycle to ``rh_rungen``. It has four parts: the request generator (``rh_extract_req``), the read data tagger (``rh_extract_beat``), the span assembler (``rh_extract_span``) and one key select per lane (``rh_extract_key``).
+
+Reads
+~~~~~
+
+On a command the request generator takes one field per cycle to find the span and each field's offset inside it and its position in the key. A shift-add multiplier forms (count - 1) x stride in the same 17 cycles. A job is dense when the gap between two spans is shorter than a beat, and its whole range is then read in bursts that stop at 1 KiB boundaries. Any other job reads each span on its own, in two bursts if the span crosses a 1 KiB boundary. A burst is issued only when the 8 KiB read data buffer has room for all its beats.
+
+The tagger keeps one 6-bit entry per burst in flight (slot, step, job end, marker) and takes the end of a burst from RLAST. Each beat enters the read data buffer with its step: the first beat of the job, the next beat in memory, or a jump to the beat that holds the next header's span. A killed or failed job leaves a marker instead of its remaining bursts, so the span assembler can close the job.
+
+Span assembly
+~~~~~~~~~~~~~
+
+The span assembler holds the two newest beats and the positions of the next ``lanes`` + 1 headers relative to them. Every cycle it sends, as one group, the headers whose spans end in the newest beat, up to ``lanes`` of them, and it moves to the next beat once no further header ends in the current one. A jump places the newest beat at the start of the next header's span, which in a job that jumps is the next header after any emit, because such a job ends at most one header per beat.
+
+Lane 0 cuts every field at its own position from the two newest beats, an 8-byte window at a byte address of log2(beat) + 1 bits. A span of at most one beat lies whole in the two beats when it ends, so its fields are cut then. A wider span is alone in its beats, and each of its fields is cut in the beat that brings the field's last byte and held until the span ends. A field of the next header can arrive in the beat that ends the current one, so once a field is held, lane 0 watches the next header's position for that field.
+
+Lane ``j`` above 0 only holds headers with a stride of at most (beat - 1) / ``j`` bytes, which start in the older of the two beats. Lane 1 cuts a window of beat - 1 bytes at its header from the two beats. Lane ``j`` finds its header (``j`` - 1) strides into that window and cuts its own window of (beat - 1) / ``j`` bytes, rounded up, from there. Each field is then cut from the lane's window at the field's offset. Every byte shifter takes its top address bit first and keeps the top bytes of each stage, because a byte beyond the source is never used.
+
+Keys and output
+~~~~~~~~~~~~~~~
+
+The group register holds each lane's eight field windows and trace indexes. In the next cycle the key select of each lane puts every field in key byte order, applies the order-preserving map and masks the bytes past the field size. It then joins the fields in pairs, the pairs in fours and the fours into the key, each join shifting its right part by the left part's length (one field size, at most 16 bytes, at most 32 bytes). The key goes straight into the output queue of three groups, which has one queue per lane beside the control queue. The span assembler starts a group only when the queue and the group register hold fewer than three groups between them, so nothing stalls inside the unit, and a sink that is always ready takes ``lanes`` records per cycle.
+
+Groups of a killed slot and end tokens leave the queue head without a handshake. The record count and the index checksum are accumulated at the queue head. At a job's last group the lane sums are added in log2(``lanes``) register stages and the report is sent, unless the slot is being killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Bits at the default
+     - Held in
+   * - read data buffer, 128 beats with their tags
+     - 66,432
+     - register-file macros (nine 128 x 64)
+   * - burst queue, 128 entries
+     - 768
+     - flops
+   * - two newest beats
+     - 1,024
+     - flops
+   * - held fields of lane 0
+     - 512
+     - flops
+   * - group register, four lanes of eight 8-byte windows and an index
+     - 2,176
+     - flops
+   * - output queue, three groups of four 40-byte keys and indexes
+     - 4,224
+     - flops
+
 Run generation
 --------------
 
