@@ -112,11 +112,11 @@ The tagger keeps one 6-bit entry per burst in flight (slot, step, job end, marke
 Span assembly
 ~~~~~~~~~~~~~
 
-The span assembler holds the two newest beats and the positions of the next ``lanes`` + 1 headers relative to them. Every cycle it sends, as one group, the headers whose spans end in the newest beat, up to ``lanes`` of them, and it moves to the next beat once no further header ends in the current one. A jump places the newest beat at the start of the next header's span, which in a job that jumps is the next header after any emit, because such a job ends at most one header per beat.
+The span assembler holds the two newest beats and the positions of the next ``lanes`` + 1 headers relative to them. Every cycle it sends, as one group, the headers whose spans end in the newest beat, up to ``lanes`` of them, and it moves to the next beat once no further header ends in the current one. On a jump the positions move so that the next header's span starts in the newest beat. Only a job that reads each span on its own jumps, and such a job ends at most one header per beat, so after an emit the next header is the one in lane 1.
 
-Lane 0 cuts every field at its own position from the two newest beats, an 8-byte window at a byte address of log2(beat) + 1 bits. A span of at most one beat lies whole in the two beats when it ends, so its fields are cut then. A wider span is alone in its beats, and each of its fields is cut in the beat that brings the field's last byte and held until the span ends. A field of the next header can arrive in the beat that ends the current one, so once a field is held, lane 0 watches the next header's position for that field.
+Lane 0 cuts every field at its own position from the two newest beats, an 8-byte window at a byte address of log2(beat) + 1 bits. A span of at most one beat lies whole in the two beats when it ends, so its fields are cut then. A wider span ends in a beat of its own, and each of its fields is cut in the beat that brings the field's last byte and held until the span ends. A field of the next header can arrive in the beat that ends the current one, so once a field is held, lane 0 watches the next header's position for that field.
 
-Lane ``j`` above 0 only holds headers with a stride of at most (beat - 1) / ``j`` bytes, which start in the older of the two beats. Lane 1 cuts a window of beat - 1 bytes at its header from the two beats. Lane ``j`` finds its header (``j`` - 1) strides into that window and cuts its own window of (beat - 1) / ``j`` bytes, rounded up, from there. Each field is then cut from the lane's window at the field's offset. Every byte shifter takes its top address bit first and keeps the top bytes of each stage, because a byte beyond the source is never used.
+Lane ``j`` above 0 only holds headers with a stride of at most (beat - 1) / ``j`` bytes, which lie within the two beats. Lane 1 cuts a window of beat - 1 bytes at its header from the two beats. Lane ``j`` finds its header (``j`` - 1) strides into that window and cuts its own window of (beat - 1) / ``j`` bytes, rounded up, from there. Each field is then cut from the lane's window at the field's offset. Every byte shifter takes its top address bit first and keeps the top bytes of each stage, because a byte beyond the source is never used.
 
 Keys and output
 ~~~~~~~~~~~~~~~

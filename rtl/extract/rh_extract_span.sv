@@ -299,8 +299,8 @@ module rh_extract_span
   end
 
   // lanes above 0
-  // Lane j only holds headers with a stride of at most (beat - 1) / j, which start in the older
-  // of the two newest beats. Lane 1 cuts its window from those beats, and every lane above it
+  // Lane j only holds headers with a stride of at most (beat - 1) / j, which lie within the two
+  // newest beats. Lane 1 cuts its window from those beats, and every lane above it
   // finds its header (j - 1) strides into that window, so it cuts its own window from there.
   localparam int unsigned FirstBytes = rh_extract_narrow_bytes(BeatBytes, 1);
   localparam int unsigned FirstShiftW = $clog2(FirstBytes);
