@@ -12,7 +12,8 @@ module rh_extract_key
 
   localparam int unsigned MaxKey = Cfg.max_key;
 
-  logic [RhMaxFields-1:0][7:0][7:0] mapped;
+  logic [RhMaxFields-1:0][       7:0][7:0] mapped;
+  logic [RhMaxFields-1:0][MaxKey-1:0][7:0] field_keys;
 
   // byte order, order-preserving map and size mask per field
   always_comb begin
@@ -43,51 +44,34 @@ module rh_extract_key
   end
 
   // field placement
-  // Neighbouring fields are joined in pairs, pairs in fours and the fours into the key. The
-  // right part of a join goes to the left part's length, which is one field size in a pair and
-  // at most 16 and 32 bytes above, so each join shifts only by those few bits.
-  logic [3:0][15:0][7:0] pairs;
-  logic [1:0][31:0][7:0] fours;
+  // Field f starts at key byte f or later, and at most 7 bytes later per field before it, so
+  // only that range of start positions gets a shifter stage.
+  for (genvar f = 0; f < RhMaxFields; f++) begin : gen_place
+    localparam int unsigned Reach = 7 * f < MaxKey - 1 - f ? 7 * f : MaxKey - 1 - f;
+    localparam int ShiftW = $clog2(Reach + 1);
 
-  for (genvar i = 0; i < 4; i++) begin : gen_pair
-    always_comb begin
-      logic [15:0][7:0] right;
-      right = 128'(mapped[2*i+1]);
-      for (int b = 0; b < 4; b++) begin
-        if (fields_i[2*i].size_log2 == 2'(b)) begin
-          right = right << (8 << b);
-        end
-      end
-      pairs[i] = 128'(mapped[2*i]) | right;
-    end
-  end
+    logic [MaxKey+7:0][7:0] field_bytes;
+    logic [       5:0]      shift;
 
-  for (genvar i = 0; i < 2; i++) begin : gen_four
-    logic [4:0] offset;
-
-    assign offset = 5'(fields_i[4*i+2].start - fields_i[4*i].start);
+    assign shift = fields_i[f].start - 6'(f);
 
     always_comb begin
-      logic [31:0][7:0] right;
-      right = 256'(pairs[2*i+1]);
-      for (int b = 0; b < 5; b++) begin
-        if (offset[b]) begin
-          right = right << (8 << b);
+      field_bytes = (8 * (MaxKey + 8))'(mapped[f]) << (8 * f);
+      for (int b = 0; b < 6; b++) begin
+        if (b < ShiftW && shift[b]) begin
+          field_bytes = field_bytes << (8 << b);
         end
       end
-      fours[i] = 256'(pairs[2*i]) | right;
     end
+
+    assign field_keys[f] = field_bytes[MaxKey-1:0];
   end
 
   always_comb begin
-    logic [MaxKey+31:0][7:0] right;
-    right = (8 * (MaxKey + 32))'(fours[1]);
-    for (int b = 0; b < 6; b++) begin
-      if (fields_i[4].start[b]) begin
-        right = right << (8 << b);
-      end
+    key_o = '0;
+    for (int unsigned f = 0; f < RhMaxFields; f++) begin
+      key_o = key_o | field_keys[f];
     end
-    key_o = (8 * MaxKey)'(fours[0]) | right[MaxKey-1:0];
   end
 
 endmodule
