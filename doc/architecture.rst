@@ -121,7 +121,7 @@ Lane ``j`` above 0 only holds headers with a stride of at most (beat - 1) / ``j`
 Keys and output
 ~~~~~~~~~~~~~~~
 
-The group register holds each lane's eight field windows and trace indexes. In the next cycle the key select of each lane puts every field in key byte order, applies the order-preserving map and masks the bytes past the field size. It then joins the fields in pairs, the pairs in fours and the fours into the key, each join shifting its right part by the left part's length (one field size, at most 16 bytes, at most 32 bytes). The key goes straight into the output queue of three groups, which has one queue per lane beside the control queue. The span assembler starts a group only when the queue and the group register hold fewer than three groups between them, so nothing stalls inside the unit, and a sink that is always ready takes ``lanes`` records per cycle.
+The group register holds each lane's eight field windows and trace indexes. In the next cycle the key select of each lane puts every field in key byte order, applies the order-preserving map and masks the bytes past the field size. It then shifts each field to its key position and ORs the fields together. Field ``f`` starts at key byte ``f`` or later and at most 7 bytes later per field before it, so its shifter only covers that range. The key goes straight into the output queue of three groups, which has one queue per lane beside the control queue. The span assembler starts a group only when the queue and the group register hold fewer than three groups between them, so nothing stalls inside the unit, and a sink that is always ready takes ``lanes`` records per cycle.
 
 Groups of a killed slot and end tokens leave the queue head without a handshake. The record count and the index checksum are accumulated at the queue head. At a job's last group the lane sums are added in log2(``lanes``) register stages and the report is sent, unless the slot is being killed.
 
