@@ -150,6 +150,8 @@ Groups of a killed slot and end tokens leave the queue head without a handshake.
      - 4,224
      - flops
 
+At the default, ``make syn-unit-synth-rh_extract`` gives 178,536 cells, 13,973 flops and the nine macros, with +609.9 ps of setup slack at 400 MHz at the slow corner before placement. The span assembler takes 78,711 cells, the four key selects about 12,000 each, the output queue 21,432 and the read data buffer's output stage 7,883. The unit's target is 150,000 cells.
+
 Run generation
 --------------
 
