@@ -106,19 +106,26 @@ module rh_rungen_merge
   logic        [  Ways-1:0][       PosW-1:0]         read_granule_q;
   logic        [  Ways-1:0][         PosW:0]         read_end_q;
   logic        [  Ways-1:0]                          marker_sent_q;
+  logic                                              grant_valid_q;
+  logic        [  WayW-1:0]                          grant_way_q;
+  logic                                              grant_half_q;
+  logic        [Halves-1:0][       PosW-1:0]         grant_granule_q;
+  logic        [  Ways-1:0]                          leaf_killed_q;
   logic                                              read_valid_q;
   logic        [  WayW-1:0]                          read_way_q;
 
-  logic        [  Ways-1:0]                          leaf_killed;
   logic        [  Ways-1:0]                          leaf_load;
   logic                                              older_done;
   logic                                              target_done;
   logic        [  Ways-1:0]                          read_real;
   logic        [  Ways-1:0]                          read_arrive;
+  logic        [  Ways-1:0]                          read_pending;
   logic        [  Ways-1:0]                          marker_push;
   logic        [  Ways-1:0]                          read_request;
   logic        [  Ways-1:0]                          read_grant;
   logic        [  WayW-1:0]                          read_grant_way;
+  logic                                              read_grant_half;
+  logic        [  PosW-1:0]                          read_grant_granule;
   logic                                              read_issue;
   logic        [  Ways-1:0]                          seq_in_valid;
   logic        [  Ways-1:0]                          seq_in_ready;
@@ -161,7 +168,7 @@ module rh_rungen_merge
   for (genvar half = 0; half < Halves; half++) begin : gen_half
     assign half_killed[half] = killed_i[half_run_q[half].slot];
     assign half_write[half]  = fill_go && fill_half == half[0];
-    assign half_read[half]   = read_issue && leaf_half_q[read_grant_way] == half[0];
+    assign half_read[half]   = grant_valid_q && grant_half_q == half[0];
 
     rh_rungen_store #(
         .rec_t   (rec_t),
@@ -174,7 +181,7 @@ module rh_rungen_merge
         .write_code_i(in_info.rec_code),
         .write_rec_i(in_item_i.rec),
         .read_i(half_read[half]),
-        .read_granule_i(read_granule_q[read_grant_way]),
+        .read_granule_i(grant_granule_q[half]),
         .read_code_i(half_run_q[half].rec_code),
         .read_rec_o(half_read_rec[half])
     );
@@ -252,11 +259,13 @@ module rh_rungen_merge
 
   for (genvar way = 0; way < Ways; way++) begin : gen_way
     assign read_arrive[way] = read_valid_q && read_way_q == way[WayW-1:0];
-    assign leaf_killed[way] = half_killed[leaf_half_q[way]];
-    assign leaf_load[way] = marker_sent_q[way] && target_valid_q && leaf_gen_q[way] != target_gen_q;
+    assign read_pending[way] = grant_valid_q && grant_way_q == way[WayW-1:0];
+    // a leaf moves on in the cycle that it queues its end marker, which hides the read register
+    assign leaf_load[way] = (marker_sent_q[way] || marker_push[way]) && target_valid_q &&
+        leaf_gen_q[way] != target_gen_q;
     assign read_real[way] = !marker_sent_q[way] && read_pos_q[way] != read_end_q[way] &&
-        !leaf_killed[way];
-    assign marker_push[way] = !marker_sent_q[way] && !read_real[way] &&
+        !leaf_killed_q[way];
+    assign marker_push[way] = !marker_sent_q[way] && !read_real[way] && !read_pending[way] &&
         !read_arrive[way] && 32'(seq_count[way]) < SeqDepth;
     assign seq_in_valid[way] = read_arrive[way] || marker_push[way];
     assign seq_in_item[way].marker = marker_push[way];
@@ -280,7 +289,7 @@ module rh_rungen_merge
     assign seq_out_marker[way] = seq_out_item[way].marker;
     assign seq_out_rec[way] = seq_out_item[way].rec;
     assign read_request[way] = read_real[way] &&
-        32'(seq_count[way]) + 32'(read_arrive[way]) < SeqDepth;
+        32'(seq_count[way]) + 32'(read_arrive[way]) + 32'(read_pending[way]) < SeqDepth;
   end
 
   rh_rr_arb #(
@@ -294,6 +303,19 @@ module rh_rungen_merge
       .idx_o  (read_grant_way),
       .valid_o(read_issue)
   );
+
+  // a granted read is registered and reaches its half a cycle later, from a granule copy per
+  // half. The one-hot grant selects the granule so that no encoded index fans out to the halves.
+  always_comb begin
+    read_grant_half    = 1'b0;
+    read_grant_granule = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (read_grant[way]) begin
+        read_grant_half    = read_grant_half | leaf_half_q[way];
+        read_grant_granule = read_grant_granule | read_granule_q[way];
+      end
+    end
+  end
 
   // eight-way select, ways in block order
   logic [1:0] quad_valid;
@@ -364,6 +386,11 @@ module rh_rungen_merge
       read_granule_q     <= '0;
       read_end_q         <= '0;
       marker_sent_q      <= '1;
+      grant_valid_q      <= 1'b0;
+      grant_way_q        <= '0;
+      grant_half_q       <= 1'b0;
+      grant_granule_q    <= '0;
+      leaf_killed_q      <= '0;
       read_valid_q       <= 1'b0;
       read_way_q         <= '0;
       root_active_q      <= 1'b0;
@@ -410,14 +437,19 @@ module rh_rungen_merge
       end
 
       // leaves, freeing their half once every end marker is queued
-      read_valid_q <= read_issue;
-      read_way_q   <= read_grant_way;
-      read_from_q  <= leaf_half_q[read_grant_way];
-      if (read_issue) begin
-        read_pos_q[read_grant_way] <= read_pos_q[read_grant_way] + 1'b1;
-        read_granule_q[read_grant_way] <= read_granule_q[read_grant_way] + size_of(
-            half_run_q[leaf_half_q[read_grant_way]].rec_code
-        );
+      grant_valid_q   <= read_issue;
+      grant_way_q     <= read_grant_way;
+      grant_half_q    <= read_grant_half;
+      grant_granule_q <= {Halves{read_grant_granule}};
+      read_valid_q    <= grant_valid_q;
+      read_way_q      <= grant_way_q;
+      read_from_q     <= grant_half_q;
+      for (int unsigned way = 0; way < Ways; way++) begin
+        leaf_killed_q[way] <= half_killed[leaf_half_q[way]];
+        read_pos_q[way] <= read_pos_q[way] + (PosW + 1)'(read_grant[way]);
+        read_granule_q[way] <= read_granule_q[way] + (read_grant[way] ? size_of(
+            half_run_q[leaf_half_q[way]].rec_code
+        ) : '0);
       end
       for (int unsigned way = 0; way < Ways; way++) begin
         if (marker_push[way]) begin
