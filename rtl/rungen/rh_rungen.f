@@ -2,6 +2,7 @@ rtl/common/rh_pkg.sv
 rtl/common/rh_fifo.sv
 rtl/common/rh_fifo_ram.sv
 rtl/common/rh_ram_1r1w.sv
+rtl/common/rh_ram_1p.sv
 rtl/common/rh_rr_arb.sv
 rtl/common/rh_quiet_track.sv
 rtl/rungen/rh_rungen_cmp_exch.sv

@@ -172,7 +172,8 @@ module rh_rungen_merge
 
     rh_rungen_store #(
         .rec_t   (rec_t),
-        .KeyBytes(KeyBytes)
+        .KeyBytes(KeyBytes),
+        .OnePort (1'b1)
     ) u_half (
         .clk_i(clk_i),
         .rst_ni(rst_ni),

@@ -4,6 +4,7 @@ module rh_rungen_store
     parameter type         rec_t        = logic,
     parameter int unsigned KeyBytes     = 40,
     parameter int unsigned Bytes        = RhHalfBytes,
+    parameter bit          OnePort      = 1'b0,
     parameter int unsigned GranuleAddrW = $clog2(Bytes / RhGranuleBytes)
 ) (
     input logic clk_i,
@@ -72,18 +73,33 @@ module rh_rungen_store
       end
     end
 
-    rh_ram_1r1w #(
-        .Width(GranuleW),
-        .Depth(Rows)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .we_i   (bank_write),
-        .waddr_i(write_row),
-        .wdata_i(bank_wdata),
-        .re_i   (read_i),
-        .raddr_i(read_row),
-        .rdata_o(bank_rdata[bank])
-    );
+    // a store that is only filled or only drained at a time uses one port
+    if (OnePort) begin : gen_one_port
+      rh_ram_1p #(
+          .Width(GranuleW),
+          .Depth(Rows)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .en_i   (bank_write || read_i),
+          .we_i   (bank_write),
+          .addr_i (bank_write ? write_row : read_row),
+          .wdata_i(bank_wdata),
+          .rdata_o(bank_rdata[bank])
+      );
+    end else begin : gen_two_port
+      rh_ram_1r1w #(
+          .Width(GranuleW),
+          .Depth(Rows)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .we_i   (bank_write),
+          .waddr_i(write_row),
+          .wdata_i(bank_wdata),
+          .re_i   (read_i),
+          .raddr_i(read_row),
+          .rdata_o(bank_rdata[bank])
+      );
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,5 +126,14 @@ module rh_rungen_store
       .rec_code_i(read_code_q),
       .rec_o     (read_rec_o)
   );
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  if (OnePort) begin : gen_port_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_i && read_i))
+    else $error("rh_rungen_store: write and read in one cycle on a one-port store");
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule
