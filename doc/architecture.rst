@@ -100,11 +100,13 @@ The check command register holds one command. A third final pass therefore waits
 Run generation
 --------------
 
-``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). Key beats enter through two input registers. A 16-record odd-even merge sort network takes a group every second cycle at most and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
+``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). Key beats enter through a two-entry queue. A 16-record odd-even merge sort network takes a group every ``words`` cycles at most, where ``words`` is the record width in 64-bit words (6 at ``max_key`` 40), and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
 
-Each group from the sort network is one 16-record block. Three group registers take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 21 cycles in the network and only 16 in the cut. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
+Each group from the sort network is one 16-record block. Three group registers take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 16 cycles in the network at ``max_key`` 40 and its register is busy for 16 more while it is cut. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
 
-The network holds one register per level and one at its input. A level compares the two 177-bit halves of each pair in the first cycle and swaps in the second, and the group stays in the level's register for both. A group therefore leaves the network 21 cycles after it enters. In the cycle after the front sends a group or a closing group it sends none, and a key beat that would close a group waits for that cycle. A group every second cycle is more than the cut takes, which is one every 16 cycles.
+The network is word-serial. A serializer takes the group in one cycle and then feeds the first level one 64-bit word of every record per cycle, most significant word first, with the record zero-extended at the top. Each of the 63 compare-exchange cells keeps two flags for the group that passes through it (decided and swapped). While every earlier word of its pair was equal, a cell passes the smaller word down and the larger up, which is the right order for those words whatever follows. From the first word that differs it routes every later word of the pair the same way. A register follows every level, so a path holds one 64-bit compare and a word select. The last word of a group leaves ``words`` + 10 cycles after the group enters, and each group register shifts in the words of all 16 records as they arrive. The front sends a group only while the serializer is free or shifting out its last word, so a key beat that would close a group waits until then. A group every 6 cycles is well above the cut's one every 16 cycles.
+
+The word-serial form was chosen for its size. It holds 16,642 flops at ``max_key`` 40: the serializer (16 records of 384 bits, 6,144), ten level registers of 16 words (10,240), two flags per cell and the control bits that travel with each word. The full-width network it replaced held the group at every level for a compare split over two cycles, 62,128 bits in eleven registers, with 63 comparators of 353 bits. A full-width network registered only every second level would still hold six group registers (33,888 bits) and the same comparators.
 
 Runs in flight carry a 3-bit tag into a table of eight entries, which holds the slot, the record size, the run address and the job-last flag. The front takes an entry with the first group of a run and stalls while none is free. The entry is released when the run's last record reaches the half fill, which latches the slot, size, address and job-last flag into the half when it claims it. The drain and the run writer use that copy, so a released tag can be reused at once.
 
@@ -146,11 +148,11 @@ The pair merger keeps a window of four records per side and, like the merge node
 Halves and the drain
 ~~~~~~~~~~~~~~~~~~~~
 
-A half is claimed by the first record of a run that leaves the cascade, provided it is free, and that record is written in the same cycle. The fill writes the run's records in order and notes where each of its blocks starts. When the run's last record is written the half is full. Eight leaves read their blocks through the half's read port, one record per cycle in round robin among leaves with room in their four-entry queues. A leaf whose block is exhausted queues its end marker without a read, so an empty leaf costs no read cycle. A tree of seven merge nodes (two four-way trees and a root) delivers the run to the run writer.
+A half is claimed by the first record of a run that leaves the cascade, provided it is free, and that record is written in the same cycle. The fill writes the run's records in order and notes where each of its blocks starts. When the run's last record is written the half is full. A half is only filled or only drained at a time, so each half is a one-port RAM behind ``rh_ram_1p``. Eight leaves read their blocks through the half's port, one record per cycle in round robin among leaves with room in their four-entry queues. The grant is registered, and the read reaches the half one cycle later from a copy of the granule address kept per half, so the arbiter drives no macro address. A leaf counts its reads in flight against the room in its queue. A leaf whose block is exhausted queues its end marker without a read once its reads in flight have arrived, so an empty leaf costs no read cycle. A tree of seven merge nodes (two four-way trees and a root) delivers the run to the run writer.
 
-Once the next run's half is full it becomes the leaves' target, and each leaf moves to its block there as soon as it has queued the end marker of its previous run. The next run's first records thus enter the tree while the last leaves still finish the previous run. A half is free again once every leaf has queued its end marker for it. The root keeps its own copy of the run's settings and is at most one run behind the newest target, so a new target is taken only after every leaf has moved to the current one and the root has started on the run before it.
+Once the next run's half is full it becomes the leaves' target, and each leaf moves to its block there in the cycle in which it queues the end marker of its previous run. The next run's first records thus enter the tree while the last leaves still finish the previous run. A half is free again once every leaf has queued its end marker for it. The root keeps its own copy of the run's settings and is at most one run behind the newest target, so a new target is taken only after every leaf has moved to the current one and the root has started on the run before it.
 
-Records of a killed job are dropped where they stand: at the half fill, in the drain, whose leaves queue their end markers at once and whose root discards the run, and in the run writer. The half fill frees a half that the run was filling or that holds it full and waiting. A half that the leaves are reading is freed only by the leaves, and the leaves never start on a half whose slot is being killed in that cycle. Inside the cascade the records flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. A group still being assembled is dropped. If the front has already sent a group of the run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held once its table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
+Records of a killed job are dropped where they stand: at the half fill, in the drain, whose leaves stop reading one cycle later through a kill register per leaf and then queue their end markers and whose root discards the run, and in the run writer. The half fill frees a half that the run was filling or that holds it full and waiting. A half that the leaves are reading is freed only by the leaves, and the leaves never start on a half whose slot is being killed in that cycle. Inside the cascade the records flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. A group still being assembled is dropped. If the front has already sent a group of the run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held once its table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
 
 The kill port is registered, and the unit acts on a kill one cycle after it arrives, so no input port reaches the halves or the sort network through logic. From that cycle the key beats of the slot that wait in the input registers are dropped, and beats and commands of the slot still queued hold its quiet. Three outputs look at the port itself to keep the kill's own cycle clean: the run writer presents no new write request and no report for the slot, the quiet of the slot is held back, and a key beat of the slot is taken and dropped. A write request that was already presented stays up until it is taken, and its burst is written and answered before the quiet. Only bursts not yet presented are dropped. A beat of a killed slot is always taken at once, so the key stream can stop.
 
@@ -167,9 +169,9 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
      - Latency before its first record
      - Comparators (353-bit at ``max_key`` 40)
    * - sort network
-     - 1,024 at four records per cycle
-     - 21 cycles, after one cycle in the input registers
-     - 63, each split into two 177-bit halves over two cycles
+     - 1,536 at a group every 6 cycles
+     - 16 cycles to the last word, after one cycle in the input queue
+     - 63 of 64 bits, one word per cycle each
    * - group cut
      - 4,096
      - 1 cycle
@@ -201,15 +203,15 @@ The halves and the stores of stage 4 are register-file macros. The stores of sta
    * - Registers
      - Records
      - Bits at the default
-   * - key input registers
+   * - key input queue
      - two beats of four keys
      - 2,830
    * - group assembly
      - 16
      - 5,648
-   * - sort network, input and ten levels
-     - 176
-     - 62,128
+   * - sort network, serializer, ten word levels and cell flags
+     - 16 records and 160 words
+     - 16,642
    * - group registers
      - 48
      - 16,944
@@ -229,7 +231,7 @@ The halves and the stores of stage 4 are register-file macros. The stores of sta
      - 7.5 KiB
      - 61,440
 
-The sort network takes the largest share. Its size follows from splitting every compare over two cycles, which needs each level's group held for both. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 5,120 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
+The cascade stores and the drain take the largest shares. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 5,120 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
 
 Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 
@@ -486,7 +488,7 @@ Storage
      - Ports
    * - run generation halves
      - 2 x 64 KiB
-     - one write, one read
+     - one port each
    * - run generation cascade stores
      - 2 x (256 + 512 + 1,024 + 2,048 + 4,096) bytes, 15.5 KiB, of which the 7.5 KiB of stages 0 to 3 are flops
      - one write, one read

@@ -211,7 +211,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - ``lanes`` 8, a job of 24 records with beats in consecutive cycles. A full group is sent at cycle c and the partial last group at c + 1. The same happens at any ``lanes`` when a job of at most ``lanes`` records follows another job's last group, and when a kill's closing group follows a group sent in the kill's own cycle. The text derives the spacing from the rate, and the second group would reach level 0 in the swap cycle of the first.
      - medium
      - The text must state that in the cycle after the front sends a group or a closing group it sends none and takes no key beat. A full group then takes three cycles at ``lanes`` 8 and five at ``lanes`` 4, still above the one record per cycle of the cut.
-     - short runs and odd counts at ``lanes`` 4 and 8, where the spacing cycle holds back a group, with the sort network's assertion against groups in consecutive cycles (``make test-rungen``)
+     - short runs and odd counts at ``lanes`` 4 and 8, where the spacing cycle holds back a group, with the sort network's assertion against a group sent while its serializer is busy (``make test-rungen``)
    * - J3
      - The run writer presents a request for a slot at cycle t - 1, the write multiplexer does not take it, and the slot is killed at t. The text says that the writer starts no write burst of the slot at t, which withdraws a presented request before it is taken and breaks the handshake rule.
      - low

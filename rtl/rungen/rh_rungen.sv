@@ -264,7 +264,7 @@ module rh_rungen
   logic                close_pending_q;
   logic  [   TagW-1:0] close_tag_q;
   logic  [CreditW-1:0] credits_used_q;
-  logic                sort_busy_q;
+  logic                sort_ready;
 
   rec_t  [  Lanes-1:0] lane_recs;
   logic  [  LaneW-1:0] lane_count;
@@ -327,7 +327,7 @@ module rh_rungen
 
   // a group that opens a run needs a free tag
   assign job_killed = job_valid && killed[job.slot];
-  assign credit_ok = 32'(credits_used_q) < GroupSlots && !sort_busy_q;
+  assign credit_ok = 32'(credits_used_q) < GroupSlots && sort_ready;
   assign emit_ok = credit_ok && !close_pending_q && (!run_first || tag_any_free);
   assign beat_drop = killed[beat.slot];
   assign total = fill_count_q + FillW'(lane_count);
@@ -386,9 +386,7 @@ module rh_rungen
       run_tag_q       <= '0;
       close_pending_q <= 1'b0;
       close_tag_q     <= '0;
-      sort_busy_q     <= 1'b0;
     end else begin
-      sort_busy_q <= emit || emit_close;
       if (emit_close) begin
         close_pending_q <= 1'b0;
       end
@@ -473,10 +471,14 @@ module rh_rungen
   end
 
   // sort network
-  logic                sorted_valid;
-  rec_t  [Records-1:0] sorted_recs;
-  info_t               sorted_info;
-  rec_t  [Records-1:0] sort_recs;
+  localparam int unsigned WordW = 64;
+
+  logic                           sorted_valid;
+  logic                           word_valid;
+  logic                           word_last;
+  logic  [Records-1:0][WordW-1:0] sorted_words;
+  info_t                          sorted_info;
+  rec_t  [Records-1:0]            sort_recs;
 
   always_comb begin
     sort_recs = emit_recs;
@@ -490,19 +492,25 @@ module rh_rungen
 
   rh_rungen_sort16 #(
       .rec_t (rec_t),
-      .info_t(info_t)
+      .info_t(info_t),
+      .WordW (WordW)
   ) u_sort (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (emit || emit_close),
+      .in_ready_o (sort_ready),
       .in_recs_i  (sort_recs),
       .in_info_i  (emit_info),
-      .out_valid_o(sorted_valid),
-      .out_recs_o (sorted_recs),
+      .out_valid_o(word_valid),
+      .out_last_o (word_last),
+      .out_words_o(sorted_words),
       .out_info_o (sorted_info)
   );
 
-  // sorted groups wait in named registers and are cut into records one per cycle
+  assign sorted_valid = word_valid && word_last;
+
+  // sorted groups wait in named registers and are cut into records one per cycle. The network
+  // sends each group word by word, most significant first, so every record shifts in its words.
   group_t [GroupSlots-1:0] group_q;
   logic   [GroupSlotW-1:0] group_write_q;
   logic   [GroupSlotW-1:0] group_read_q;
@@ -520,9 +528,15 @@ module rh_rungen
 
   for (genvar slot = 0; slot < GroupSlots; slot++) begin : gen_group
     always_ff @(posedge clk_i) begin
-      if (sorted_valid && group_write_q == GroupSlotW'(slot)) begin
-        group_q[slot].info <= sorted_info;
-        group_q[slot].recs <= sorted_recs;
+      if (word_valid && group_write_q == GroupSlotW'(slot)) begin
+        for (int unsigned position = 0; position < Records; position++) begin
+          group_q[slot].recs[position] <= rec_t'({
+            group_q[slot].recs[position][$bits(rec_t)-WordW-1:0], sorted_words[position]
+          });
+        end
+        if (word_last) begin
+          group_q[slot].info <= sorted_info;
+        end
       end
     end
   end

@@ -1,32 +1,37 @@
 module rh_rungen_cmp_exch #(
-    parameter type rec_t = logic
+    parameter int unsigned WordW = 64
 ) (
     input logic clk_i,
+    input logic rst_ni,
 
-    input  rec_t a_i,
-    input  rec_t b_i,
-    output rec_t low_o,
-    output rec_t high_o
+    input  logic             valid_i,
+    input  logic             first_i,
+    input  logic [WordW-1:0] a_i,
+    input  logic [WordW-1:0] b_i,
+    output logic [WordW-1:0] low_o,
+    output logic [WordW-1:0] high_o
 );
 
-  localparam int unsigned RecW = $bits(rec_t);
-  localparam int unsigned LowW = RecW / 2;
-  localparam int unsigned HighW = RecW - LowW;
-
-  logic upper_greater_q;
-  logic upper_equal_q;
-  logic lower_greater_q;
+  logic decided_q;
+  logic swap_q;
+  logic open;
   logic swap;
 
-  // the inputs hold for two cycles, so the halves are compared first and swapped next
-  always_ff @(posedge clk_i) begin
-    upper_greater_q <= a_i[RecW-1-:HighW] > b_i[RecW-1-:HighW];
-    upper_equal_q   <= a_i[RecW-1-:HighW] == b_i[RecW-1-:HighW];
-    lower_greater_q <= a_i[LowW-1:0] > b_i[LowW-1:0];
-  end
-
-  assign swap   = upper_greater_q || (upper_equal_q && lower_greater_q);
+  // words arrive most significant first, so the pair is ordered by the first word that differs
+  // and every word before it is equal on both sides
+  assign open   = first_i || !decided_q;
+  assign swap   = open ? a_i > b_i : swap_q;
   assign low_o  = swap ? b_i : a_i;
   assign high_o = swap ? a_i : b_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q <= 1'b0;
+      swap_q    <= 1'b0;
+    end else if (valid_i && open) begin
+      decided_q <= a_i != b_i;
+      swap_q    <= a_i > b_i;
+    end
+  end
 
 endmodule

@@ -1,23 +1,27 @@
 module rh_rungen_sort16 #(
-    parameter type rec_t  = logic,
-    parameter type info_t = logic
+    parameter type         rec_t  = logic,
+    parameter type         info_t = logic,
+    parameter int unsigned WordW  = 64
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic         in_valid_i,
-    input rec_t  [15:0] in_recs_i,
-    input info_t        in_info_i,
+    input  logic         in_valid_i,
+    output logic         in_ready_o,
+    input  rec_t  [15:0] in_recs_i,
+    input  info_t        in_info_i,
 
-    output logic         out_valid_o,
-    output rec_t  [15:0] out_recs_o,
-    output info_t        out_info_o
+    output logic                    out_valid_o,
+    output logic                    out_last_o,
+    output logic  [15:0][WordW-1:0] out_words_o,
+    output info_t                   out_info_o
 );
 
   localparam int unsigned Records = 16;
+  localparam int unsigned Words = ($bits(rec_t) + WordW - 1) / WordW;
   localparam int unsigned Levels = 10;
-  localparam int unsigned StepsPerLevel = 2;
-  localparam int unsigned Latency = Levels * StepsPerLevel + 1;
+  localparam int unsigned WideW = Words * WordW;
+  localparam int unsigned LeftW = $clog2(Words + 1);
 
   // batcher merge size and distance of each level
   function automatic int level_merge(int level);
@@ -62,12 +66,62 @@ module rh_rungen_sort16 #(
     return -1;
   endfunction
 
-  // one register per level, loaded every second cycle at most, so each level compares and swaps
-  // the group it holds over two cycles
-  rec_t  [   Levels:0][Records-1:0] level_q;
-  rec_t  [ Levels-1:0][Records-1:0] level_next;
-  info_t [   Levels:0]              info_q;
-  logic  [Latency-1:0]              step_q;
+  // serializer, most significant word first; the record is zero-extended at the top
+  logic  [Records-1:0][WideW-1:0] serial_q;
+  logic  [  LeftW-1:0]            left_q;
+  logic  [  LeftW-1:0]            left;
+  logic                           ready_q;
+  info_t                          serial_info_q;
+
+  always_comb begin
+    left = left_q == '0 ? '0 : left_q - 1'b1;
+    if (in_valid_i) begin
+      left = LeftW'(Words);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q  <= '0;
+      ready_q <= 1'b0;
+    end else begin
+      left_q  <= left;
+      ready_q <= 32'(left) <= 1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < Records; lane++) begin
+      if (in_valid_i) begin
+        serial_q[lane] <= WideW'(in_recs_i[lane]);
+      end else begin
+        serial_q[lane] <= serial_q[lane] << WordW;
+      end
+    end
+    if (in_valid_i) begin
+      serial_info_q <= in_info_i;
+    end
+  end
+
+  assign in_ready_o = ready_q;
+
+  // one register after every level
+  logic  [  Levels:0][Records-1:0][WordW-1:0] level_q;
+  logic  [Levels-1:0][Records-1:0][WordW-1:0] level_next;
+  logic  [  Levels:0]                         valid_q;
+  logic  [Levels-1:0]                         first_q;
+  logic  [  Levels:0]                         last_q;
+  info_t [  Levels:0]                         info_q;
+
+  always_comb begin
+    valid_q[0] = left_q != '0;
+    first_q[0] = 32'(left_q) == Words;
+    last_q[0]  = left_q == LeftW'(1);
+    info_q[0]  = serial_info_q;
+    for (int unsigned lane = 0; lane < Records; lane++) begin
+      level_q[0][lane] = serial_q[lane][WideW-1-:WordW];
+    end
+  end
 
   for (genvar level = 0; level < Levels; level++) begin : gen_level
     for (genvar lane = 0; lane < Records; lane++) begin : gen_lane
@@ -75,53 +129,82 @@ module rh_rungen_sort16 #(
 
       if (Partner > lane) begin : gen_cell
         rh_rungen_cmp_exch #(
-            .rec_t(rec_t)
+            .WordW(WordW)
         ) u_cell (
-            .clk_i (clk_i),
-            .a_i   (level_q[level][lane]),
-            .b_i   (level_q[level][Partner]),
-            .low_o (level_next[level][lane]),
-            .high_o(level_next[level][Partner])
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .valid_i(valid_q[level]),
+            .first_i(first_q[level]),
+            .a_i    (level_q[level][lane]),
+            .b_i    (level_q[level][Partner]),
+            .low_o  (level_next[level][lane]),
+            .high_o (level_next[level][Partner])
         );
       end else if (Partner < 0) begin : gen_pass
         assign level_next[level][lane] = level_q[level][lane];
       end
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q <= '0;
-    end else begin
-      step_q <= {step_q[Latency-2:0], in_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      level_q[0] <= in_recs_i;
-      info_q[0]  <= in_info_i;
-    end
-    for (int unsigned level = 0; level < Levels; level++) begin
-      if (step_q[StepsPerLevel*level+1]) begin
-        level_q[level+1] <= level_next[level];
-        info_q[level+1]  <= info_q[level];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[level+1] <= 1'b0;
+        last_q[level+1]  <= 1'b0;
+      end else begin
+        valid_q[level+1] <= valid_q[level];
+        last_q[level+1]  <= last_q[level];
       end
     end
+
+    if (level + 1 < Levels) begin : gen_first
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          first_q[level+1] <= 1'b0;
+        end else begin
+          first_q[level+1] <= first_q[level];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      level_q[level+1] <= level_next[level];
+      info_q[level+1]  <= info_q[level];
+    end
   end
 
-  assign out_valid_o = step_q[Latency-1];
-  assign out_recs_o  = level_q[Levels];
+  assign out_valid_o = valid_q[Levels];
+  assign out_last_o  = last_q[Levels];
+  assign out_words_o = level_q[Levels];
   assign out_info_o  = info_q[Levels];
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !step_q[0])
-  else $error("rh_rungen_sort16: groups in consecutive cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_ready_o)
+  else $error("rh_rungen_sort16: group while the serializer is busy");
+
+  // whole records rebuilt from the output words must leave in order
+  logic [Records-1:0][WideW-1:0] check_q;
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid_o) begin
+      for (int unsigned lane = 0; lane < Records; lane++) begin
+        check_q[lane] <= {check_q[lane][WideW-WordW-1:0], out_words_o[lane]};
+      end
+    end
+  end
+
+  logic check_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_ready_q <= 1'b0;
+    end else begin
+      check_ready_q <= out_valid_o && out_last_o;
+    end
+  end
 
   for (genvar lane = 0; lane < Records - 1; lane++) begin : gen_order_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o |-> out_recs_o[lane] <= out_recs_o[lane+1])
+      check_ready_q |-> check_q[lane] <= check_q[lane+1])
     else $error("rh_rungen_sort16: output lane %0d out of order", lane);
   end
   // verilator lint_on SYNCASYNCNET
