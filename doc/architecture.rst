@@ -102,7 +102,7 @@ Run generation
 
 ``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). Key beats enter through a two-entry queue. A 16-record odd-even merge sort network takes a group every ``words`` cycles at most, where ``words`` is the record width in 64-bit words (6 at ``max_key`` 40), and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
 
-Each group from the sort network is one 16-record block. Three group registers take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 16 cycles in the network at ``max_key`` 40 and its register is busy for 16 more while it is cut. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
+Each group from the sort network is one 16-record block. Three group registers in ``rh_rungen_cut`` take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 16 cycles in the network at ``max_key`` 40 and its register is busy for 16 more while it is cut. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
 
 The network is word-serial. A serializer takes the group in one cycle and then feeds the first level one 64-bit word of every record per cycle, most significant word first, with the record zero-extended at the top. Each of the 63 compare-exchange cells keeps two flags for the group that passes through it (decided and swapped). While every earlier word of its pair was equal, a cell passes the smaller word down and the larger up, which is the right order for those words whatever follows. From the first word that differs it routes every later word of the pair the same way. A register follows every level, so a path holds one 64-bit compare and a word select. The last word of a group leaves ``words`` + 10 cycles after the group enters, and each group register shifts in the words of all 16 records as they arrive. The front sends a group only while the serializer is free or shifting out its last word, so a key beat that would close a group waits until then. A group every 6 cycles is well above the cut's one every 16 cycles.
 
@@ -143,7 +143,7 @@ A stage merges only when its blocks fit its stores. Stage ``k`` merges records o
 
 A store holds at most four blocks. Each block has a queue entry with its tag and, once its last record is written, its end pointer, so the reader marks the record that ends the block. A pair queue of four entries holds each pair's tag, whether it is lone and whether it ends the run. The writer adds a pair when the first block starts. A pair becomes lone when its first block ends its run, or at once in a stage that does not merge that size. The merger waits with a record of A until B has a head or the pair is known to be lone, so a lone block never meets a block of the next run.
 
-The pair merger keeps a window of four records per side and, like the merge nodes of the tree, compares 64-bit slices one cycle ahead for the pairs of heads that can be current in the next cycle (both heads, A's second against B's head, A's head against B's second). A record that arrives at a side left empty is compared with the other head as it arrives, straight from the store's read data, so a side that holds a single record still pops every cycle. The drain's merge nodes do the same. The loop holds only the combine of those flags, the pop and the window shift. Once one side has given its last record of the pair, the other side pops without a compare. The flags for the next pair are the ones already computed, because the side that finished first already shows the next pair's head. No cycle is spent between pairs or between runs.
+The pair merger keeps a window of four records per side and, like the merge nodes of the tree, compares 64-bit slices one cycle ahead for the pairs of heads that can be current in the next cycle (both heads, A's second against B's head, A's head against B's second). A record that arrives at a side left empty is compared with the other head as it arrives, straight from the store's read data, so a side that holds a single record still pops every cycle. The drain's merge nodes do the same, and both use one window module (``rh_rungen_window``) that holds the two windows and their flags. The loop holds only the combine of those flags, the pop and the window shift. Once one side has given its last record of the pair, the other side pops without a compare. The flags for the next pair are the ones already computed, because the side that finished first already shows the next pair's head. No cycle is spent between pairs or between runs.
 
 Halves and the drain
 ~~~~~~~~~~~~~~~~~~~~

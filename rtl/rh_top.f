@@ -28,9 +28,11 @@ rtl/extract/rh_extract_span.sv
 rtl/extract/rh_extract_key.sv
 rtl/extract/rh_extract.sv
 rtl/rungen/rh_rungen_cmp_exch.sv
+rtl/rungen/rh_rungen_window.sv
 rtl/rungen/rh_rungen_node.sv
 rtl/rungen/rh_rungen_tree4.sv
 rtl/rungen/rh_rungen_sort16.sv
+rtl/rungen/rh_rungen_cut.sv
 rtl/rungen/rh_rungen_pack.sv
 rtl/rungen/rh_rungen_unpack.sv
 rtl/rungen/rh_rungen_store.sv

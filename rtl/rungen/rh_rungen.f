@@ -6,9 +6,11 @@ rtl/common/rh_ram_1p.sv
 rtl/common/rh_rr_arb.sv
 rtl/common/rh_quiet_track.sv
 rtl/rungen/rh_rungen_cmp_exch.sv
+rtl/rungen/rh_rungen_window.sv
 rtl/rungen/rh_rungen_node.sv
 rtl/rungen/rh_rungen_tree4.sv
 rtl/rungen/rh_rungen_sort16.sv
+rtl/rungen/rh_rungen_cut.sv
 rtl/rungen/rh_rungen_pack.sv
 rtl/rungen/rh_rungen_unpack.sv
 rtl/rungen/rh_rungen_store.sv

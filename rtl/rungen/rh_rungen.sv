@@ -42,11 +42,9 @@ module rh_rungen
   localparam int unsigned KeyBytes = Cfg.max_key <= 8 ? 8 : (Cfg.max_key <= 24 ? 24 : 40);
   localparam int unsigned KeyBits = 8 * KeyBytes;
   localparam int unsigned Records = 16;
-  localparam int unsigned RecordW = $clog2(Records);
   localparam int unsigned FillW = $clog2(Records + Lanes);
   localparam int unsigned PosW = $clog2(RhHalfBytes / RhGranuleBytes);
   localparam int unsigned GroupSlots = 3;
-  localparam int unsigned GroupSlotW = $clog2(GroupSlots);
   localparam int unsigned CreditW = $clog2(GroupSlots + 1);
   localparam int unsigned CmdDepth = 2;
   localparam int unsigned Tags = 8;
@@ -64,11 +62,6 @@ module rh_rungen
     logic [4:0]      count;
     logic            run_last;
   } info_t;
-
-  typedef struct packed {
-    info_t              info;
-    rec_t [Records-1:0] recs;
-  } group_t;
 
   typedef struct packed {
     logic [TagW-1:0] tag;
@@ -147,54 +140,56 @@ module rh_rungen
       .quiet_slot_o (quiet_slot_o)
   );
 
-  // key beats enter through two registers, so the key port reaches no deep logic
-  beat_t [1:0] beat_q;
-  logic        beat_write_q;
-  logic        beat_read_q;
-  logic  [1:0] beat_count_q;
-  logic  [1:0] beat_count;
-  logic        beat_ready_q;
-  logic        key_drop;
-  logic        beat_push;
-  logic        beat_pop;
-  logic        beat_valid;
-  logic        beat_ready;
-  beat_t       beat;
+  // key beats enter through a two-entry queue, so the key port reaches no deep logic
+  logic                     key_drop;
+  logic                     beat_in_valid;
+  logic                     beat_in_ready;
+  beat_t                    beat_in;
+  logic                     beat_valid;
+  logic                     beat_ready;
+  logic                     beat_push;
+  logic                     beat_pop;
+  beat_t                    beat;
+  logic  [RhSlots-1:0][1:0] beat_count_q;
 
   // a beat of a killed slot is taken at once and dropped, so the key stream can stop
-  assign key_drop    = killed[key_slot_i] || kill_now[key_slot_i];
-  assign key_ready_o = beat_ready_q || key_drop;
-  assign beat_push   = key_valid_i && beat_ready_q && !key_drop;
-  assign beat_valid  = beat_count_q != '0;
-  assign beat_pop    = beat_valid && beat_ready;
-  assign beat        = beat_q[beat_read_q];
-  assign beat_count  = beat_count_q + 2'(beat_push) - 2'(beat_pop);
+  assign key_drop      = killed[key_slot_i] || kill_now[key_slot_i];
+  assign key_ready_o   = beat_in_ready || key_drop;
+  assign beat_in_valid = key_valid_i && !key_drop;
+  assign beat_push     = beat_in_valid && beat_in_ready;
+  assign beat_pop      = beat_valid && beat_ready;
+  assign beat_in.recs  = key_recs_i;
+  assign beat_in.mask  = key_mask_i;
+  assign beat_in.slot  = key_slot_i;
+  assign beat_in.last  = key_last_i;
 
+  rh_fifo #(
+      .T    (beat_t),
+      .Depth(2)
+  ) u_beat (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (beat_in_valid),
+      .in_ready_o (beat_in_ready),
+      .in_data_i  (beat_in),
+      .out_valid_o(beat_valid),
+      .out_ready_i(beat_ready),
+      .out_data_o (beat),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // queued beats per slot, which hold the slot's quiet
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_write_q <= 1'b0;
-      beat_read_q  <= 1'b0;
       beat_count_q <= '0;
-      beat_ready_q <= 1'b0;
     end else begin
-      beat_count_q <= beat_count;
-      beat_ready_q <= beat_count != 2'd2;
-      if (beat_push) begin
-        beat_write_q <= !beat_write_q;
+      for (int unsigned slot = 0; slot < RhSlots; slot++) begin
+        beat_count_q[slot] <= beat_count_q[slot] +
+            2'(beat_push && key_slot_i == slot[RhSlotW-1:0]) -
+            2'(beat_pop && beat.slot == slot[RhSlotW-1:0]);
       end
-      if (beat_pop) begin
-        beat_read_q <= !beat_read_q;
-      end
-    end
-  end
-
-  // the free entry is loaded whether or not a beat arrives, so key_valid_i drives no enable
-  always_ff @(posedge clk_i) begin
-    if (beat_ready_q) begin
-      beat_q[beat_write_q].recs <= key_recs_i;
-      beat_q[beat_write_q].mask <= key_mask_i;
-      beat_q[beat_write_q].slot <= key_slot_i;
-      beat_q[beat_write_q].last <= key_last_i;
     end
   end
 
@@ -473,7 +468,6 @@ module rh_rungen
   // sort network
   localparam int unsigned WordW = 64;
 
-  logic                           sorted_valid;
   logic                           word_valid;
   logic                           word_last;
   logic  [Records-1:0][WordW-1:0] sorted_words;
@@ -507,73 +501,35 @@ module rh_rungen
       .out_info_o (sorted_info)
   );
 
-  assign sorted_valid = word_valid && word_last;
+  // sorted groups wait in named registers and are cut into records one per cycle
+  logic  cut_valid;
+  logic  cut_ready;
+  item_t cut_item;
 
-  // sorted groups wait in named registers and are cut into records one per cycle. The network
-  // sends each group word by word, most significant first, so every record shifts in its words.
-  group_t [GroupSlots-1:0] group_q;
-  logic   [GroupSlotW-1:0] group_write_q;
-  logic   [GroupSlotW-1:0] group_read_q;
-  logic   [   CreditW-1:0] group_count_q;
-  logic   [   RecordW-1:0] cut_index_q;
-  logic                    cut_valid_q;
-  item_t                   cut_item_q;
-  logic                    cut_ready;
-  logic                    cut_take;
-  group_t                  cut_group;
-
-  function automatic logic [GroupSlotW-1:0] next_slot(logic [GroupSlotW-1:0] slot);
-    return slot == GroupSlotW'(GroupSlots - 1) ? '0 : slot + 1'b1;
-  endfunction
-
-  for (genvar slot = 0; slot < GroupSlots; slot++) begin : gen_group
-    always_ff @(posedge clk_i) begin
-      if (word_valid && group_write_q == GroupSlotW'(slot)) begin
-        for (int unsigned position = 0; position < Records; position++) begin
-          group_q[slot].recs[position] <= rec_t'({
-            group_q[slot].recs[position][$bits(rec_t)-WordW-1:0], sorted_words[position]
-          });
-        end
-        if (word_last) begin
-          group_q[slot].info <= sorted_info;
-        end
-      end
-    end
-  end
-
-  assign cut_group     = group_q[group_read_q];
-  assign cut_take      = group_count_q != '0 && (!cut_valid_q || cut_ready);
-  assign group_release = cut_take && 32'(cut_index_q) + 1 == 32'(cut_group.info.count);
+  rh_rungen_cut #(
+      .rec_t (rec_t),
+      .info_t(info_t),
+      .item_t(item_t),
+      .WordW (WordW),
+      .Slots (GroupSlots)
+  ) u_cut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .word_valid_i(word_valid),
+      .word_last_i (word_last),
+      .words_i     (sorted_words),
+      .info_i      (sorted_info),
+      .out_valid_o (cut_valid),
+      .out_ready_i (cut_ready),
+      .out_item_o  (cut_item),
+      .release_o   (group_release)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_write_q  <= '0;
-      group_read_q   <= '0;
-      group_count_q  <= '0;
       credits_used_q <= '0;
-      cut_index_q    <= '0;
-      cut_valid_q    <= 1'b0;
-      cut_item_q     <= '0;
     end else begin
       credits_used_q <= credits_used_q + CreditW'(emit || emit_close) - CreditW'(group_release);
-      group_count_q  <= group_count_q + CreditW'(sorted_valid) - CreditW'(group_release);
-      if (sorted_valid) begin
-        group_write_q <= next_slot(group_write_q);
-      end
-      if (cut_ready) begin
-        cut_valid_q <= 1'b0;
-      end
-      if (cut_take) begin
-        cut_valid_q         <= 1'b1;
-        cut_item_q.tag      <= cut_group.info.tag;
-        cut_item_q.rec      <= cut_group.recs[cut_index_q];
-        cut_item_q.last     <= group_release;
-        cut_item_q.run_last <= group_release && cut_group.info.run_last;
-        cut_index_q         <= group_release ? '0 : cut_index_q + 1'b1;
-        if (group_release) begin
-          group_read_q <= next_slot(group_read_q);
-        end
-      end
     end
   end
 
@@ -582,9 +538,9 @@ module rh_rungen
   logic  [Stages:0] stage_ready;
   item_t [Stages:0] stage_item;
 
-  assign stage_valid[0] = cut_valid_q;
+  assign stage_valid[0] = cut_valid;
   assign cut_ready      = stage_ready[0];
-  assign stage_item[0]  = cut_item_q;
+  assign stage_item[0]  = cut_item;
 
   for (genvar stage = 0; stage < Stages; stage++) begin : gen_stage
     rh_rungen_stage #(
@@ -687,12 +643,8 @@ module rh_rungen
 
   always_comb begin
     for (int unsigned slot = 0; slot < RhSlots; slot++) begin
-      holds[slot] = cmd_count_q[slot] != '0 || merge_holds[slot] || writer_holds[slot];
-    end
-    for (int unsigned entry = 0; entry < 2; entry++) begin
-      if (32'(beat_count_q) > entry) begin
-        holds[beat_q[beat_read_q^entry[0]].slot] = 1'b1;
-      end
+      holds[slot] = cmd_count_q[slot] != '0 || beat_count_q[slot] != '0 || merge_holds[slot] ||
+          writer_holds[slot];
     end
   end
 
@@ -710,10 +662,6 @@ module rh_rungen
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     key_valid_i && !key_ready_o |=> key_valid_i)
   else $error("rh_rungen: key beat withdrawn");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sorted_valid |-> 32'(group_count_q) < GroupSlots)
-  else $error("rh_rungen: sorted group without a register");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (emit || emit_close) |-> 32'(credits_used_q) < GroupSlots)

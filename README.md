@@ -108,7 +108,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `abort_behind_end_marker` at the default build takes 2,820 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. A probe of each unit's quiet pulse showed the tree reporting the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` 2,451 and 2,483 cycles after, when the older job ahead of it finishes. By reading the RTL (not probed term by term), `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,667 cycles. Those two figures come from the clean run of this landing, and the probe of the quiet pulses was made on the RTL before it. With the earlier, slower run generation the aborted job's merge probably began only after the older job had drained, which would explain the 70 cycles; that was not traced.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
-- Repeated code: `rh_mtree_window` writes its log2 record shift four times, `formal/untied` repeats the stimulus and node instance of the node harness, `rh_rungen_pair` repeats part of `rh_rungen_node`, and the two-entry key input queue of `rh_rungen` is written out beside `rh_fifo`. One shared shift module for the window, with the two harnesses sharing one stimulus file, passed a 3,000,000-cycle differential simulation against the window and every proof, but grew the node from 95,488 to 134,996 cells (`make syn-unit-synth-rh_mtree_node`), because the hierarchy kept the zero records above LANES from folding away. A version that takes the live input count gave 104,826 cells and was not finished, so neither is in the tree.
+- Repeated code: `rh_mtree_window` writes its log2 record shift four times, and `formal/untied` repeats the stimulus and node instance of the node harness. One shared shift module for the window, with the two harnesses sharing one stimulus file, passed a 3,000,000-cycle differential simulation against the window and every proof, but grew the node from 95,488 to 134,996 cells (`make syn-unit-synth-rh_mtree_node`), because the hierarchy kept the zero records above LANES from folding away. A version that takes the live input count gave 104,826 cells and was not finished, so neither is in the tree.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - The merge node meets 400 MHz before placement (+419.4 ps, `make syn-unit-synth-rh_mtree_node`) but is 95,488 cells with 12,162 flops at the default (183,401 before its staging shifts moved whole records), so the 31 nodes of the tree come to about 3.0 million cells. The two input windows hold about 63 % of a node's cells by a generic Yosys count.
 - `rh_tiebreak` meets 400 MHz before placement (+105.7 ps, `make syn-unit-synth-rh_tiebreak`) but is 638,414 cells with 67,827 flops at the default, far past the 40,000 cells that a unit layout can take here. Its eight contexts, which keep the key store of 24 items of 40 bytes each in flops, hold 371,613 of the cells and the cross compare arrays 131,280.
