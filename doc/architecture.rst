@@ -195,7 +195,7 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
 
 The fill of run ``r`` + 1 overlaps the drain of run ``r``. A half changes hands twice per run (drain to fill and fill to drain), and each handover costs a cycle or two, so a run completes every 4,096 cycles plus those handovers and any bubble of the cascade or the drain, just under one record per cycle. Reaching one record per cycle or more would need stages that retire two records per cycle in the cascade, the half ports and the drain. The cascade holds about 500 records before the first reaches a half, and the first fill is not overlapped, so from the first key to the last write of ``N`` runs the rate is at most ``N`` / (``N`` + 1), 0.87 for eight runs of 16-byte records. At 32 and 48 bytes a run has 2,048 and 1,024 records and the same bounds hold, above the 0.80 records per cycle that extraction delivers at a 240-byte header stride. ``make test-rungen`` prints, for each record size, the rate over eight runs from the first key and the steady-state rate between the first and the last run completion, and checks the steady-state rate. It also measures runs of 16 and 32 records of 32 and 48 bytes, where the handovers recur every few dozen cycles.
 
-The halves and the stores of stage 4 are register-file macros. The stores of stages 0 to 3 (7.5 KiB) are flops, because ``rh_ram_1r1w`` keeps an array of at most 4,096 bits in flops and each of their banks holds 512 to 4,096 bits. Records are also held in registers, which are loaded whole or shifted and never read by a stored address. At ``max_key`` 40 a record is 353 bits, and 354 bits in the cascade and the drain, which carry a block end or an end marker beside it.
+The halves are one-port RAM macros, and the stores of stages 3 and 4 are register-file macros (a 32 x 128-bit bank of stage 3 takes three ``fakeregfile_32x46``). The stores of stages 0 to 2 (3.5 KiB) are flops, because their banks of 512 to 2,048 bits fit no macro within 1.25 times their bits. Records are also held in registers, which are loaded whole or shifted and never read by a stored address. At ``max_key`` 40 a record is 353 bits, and 354 bits in the cascade and the drain, which carry a block end or an end marker beside it.
 
 .. list-table::
    :header-rows: 1
@@ -227,11 +227,11 @@ The halves and the stores of stage 4 are register-file macros. The stores of sta
    * - run writer accumulator
      - ten 16-byte granules
      - 1,280
-   * - cascade stores of stages 0 to 3
-     - 7.5 KiB
-     - 61,440
+   * - cascade stores of stages 0 to 2
+     - 3.5 KiB
+     - 28,672
 
-The cascade stores and the drain take the largest shares. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 5,120 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
+The cascade stores and the drain take the largest shares. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 3,072 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
 
 Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 
@@ -496,7 +496,7 @@ Storage
      - two 1 KiB bursts and their strobes, 2.25 KiB
      - one write, one read
    * - run generation registers (input, group assembly, sort network, groups, windows, leaf queues)
-     - 390 records, about 17 KiB at ``max_key`` 40
+     - 230 records and 160 words, about 11 KiB at ``max_key`` 40
      - registers
    * - stream buffers
      - ``fan_in`` x 4 KiB in two sub-banks each
@@ -565,8 +565,8 @@ The arrays at the default build, and the choice of each, are listed below. Ratio
      - halves, per bank
      - 8
      - 128 x 1,024
-     - ``fakeregfile_128x64``
-     - 8 x 2
+     - ``fakeram_256x128``
+     - 4 x 1
      - 1.000
    * - ``rh_rungen``
      - run writer burst buffer
@@ -636,7 +636,7 @@ Per unit at the default build:
      - 1.042
      - 3,200
    * - ``rh_rungen``
-     - 181
+     - 85
      - 1,168,576
      - 1,165,312
      - 1.003

@@ -65,8 +65,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
-| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.995, 0.993 and 0.992; from the first key 0.870, 0.866 and 0.860 | `test-rungen` |
-| Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.92 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
+| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.995, 0.990 and 0.993; from the first key 0.870, 0.864 and 0.861 | `test-rungen` |
+| Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 before HEAD moved to acceptance; `random_lagoon`, which failed there, passes on the current tree (the other 12 not run again) | `test-random` |
@@ -93,7 +93,7 @@ Both builds pass `make lint` and `make elab`. Every top-level case of `make test
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,591 and 3,442 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
-- Run generation reaches 0.995 records per cycle (0.9946) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
+- Run generation reaches 0.995 records per cycle (0.9949) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` meets 400 MHz before placement since each leaf registers its kill flags, read beats and record queue writes (`make syn-unit-synth-rh_fetch`, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop); the earlier RTL missed by 1,989.3 ps. `rh_rungen` misses by 315.8 ps (`make syn-unit-synth-rh_rungen`, 1,381,568 cells, 212,114 flops, 153 register-file macros), flop to flop: its worst path runs from the kill register through the drain's read requests and round-robin grant to a half's read address, and 1,093 ps of it is one inverter that drives 45 loads of the grant index unbuffered. Every path from an input port has at least +644.2 ps, and the flops are accounted for in the architecture manual. The flop stores of cascade stages 1 to 3, each bank below the RAM wrapper's 4,096-bit threshold, take 308,928 cells, and the sort network 391,932. The run was taken on the RTL before the change that lets the run generation front take key beats without a credit, which touches only the front's ready. `synth-default` has not been run.
 - `make synth-small` misses 400 MHz before placement by 51.3 ps (1,807,910 cells, 311,453 flops, 335 register-file macros), on the RTL of commit 7b34c37, before this landing's rework of `rh_fetch`, `rh_rungen` and `rh_tiebreak`. Its worst path runs from the kill slot register of `rh_jobseq` through the then unregistered kill input of `rh_rungen` to a half's read address, which the registered kill input now removes. The small build has not been synthesized again, and `synth-default` has not been run.
 - `rh_extract` is 254,704 cells at the default (`make syn-unit-synth-rh_extract`, 438,587 before each lane cut one 8-byte window per field), 115,793 of them in `rh_extract_span` and about 12,600 in each lane's key select, still far past the 40,000 cells that a unit layout can take here.
