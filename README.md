@@ -79,7 +79,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr), with the caller of the scheduler modelled as before the fetch timing rework (see known issues) | `formal` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +610, +184, +549, +326 and +596 ps (cells in `syn/README.rst`) | `syn-unit-synth-<unit>` |
 | Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +419.4 ps setup, 95,488 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
-| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +219.0 ps (1,107,467 cells, +821.3 ps flop to flop), met, and -315.8 ps flop to flop (1,381,568 cells, 212,114 flops), missed (see known issues) | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
+| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +219.0 ps (1,107,467 cells, +821.3 ps flop to flop), met, and +277.5 ps flop to flop (1,382,407 cells, 212,134 flops, on an earlier run generation RTL), met (see known issues) | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
 | `rh_tiebreak` at the default, 400 MHz, slow corner, before placement | no negative slack | +105.7 ps setup (+613.2 ps flop to flop), 638,414 cells, 67,827 flops | `syn-unit-synth-rh_tiebreak` |
 | Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | -51.3 ps (1,807,910 cells) on the RTL of commit 7b34c37, missed (see known issues); the default build not run | `synth-small`, `sta-small` |
 | Synthesized small build (1,807,910 cells) leaving reset from X in Icarus | every control output known | known from the second clock edge, 5.6 GB peak | `gate-reset` |
@@ -94,7 +94,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,591 and 3,442 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.995 records per cycle (0.9949) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
-- `rh_fetch` meets 400 MHz before placement since each leaf registers its kill flags, read beats and record queue writes (`make syn-unit-synth-rh_fetch`, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop); the earlier RTL missed by 1,989.3 ps. `rh_rungen` misses by 315.8 ps (`make syn-unit-synth-rh_rungen`, 1,381,568 cells, 212,114 flops, 153 register-file macros), flop to flop: its worst path runs from the kill register through the drain's read requests and round-robin grant to a half's read address, and 1,093 ps of it is one inverter that drives 45 loads of the grant index unbuffered. Every path from an input port has at least +644.2 ps, and the flops are accounted for in the architecture manual. The flop stores of cascade stages 1 to 3, each bank below the RAM wrapper's 4,096-bit threshold, take 308,928 cells, and the sort network 391,932. The run was taken on the RTL before the change that lets the run generation front take key beats without a credit, which touches only the front's ready. `synth-default` has not been run.
+- `rh_fetch` meets 400 MHz before placement since each leaf registers its kill flags, read beats and record queue writes (`make syn-unit-synth-rh_fetch`, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop); the earlier RTL missed by 1,989.3 ps. `rh_rungen` meets 400 MHz before placement once the drain registers its read grant (`make syn-unit-synth-rh_rungen` on commit e973441, worst setup slack +277.5 ps, flop to flop, 1,382,407 cells, 212,134 flops, 153 register-file macros); the RTL before missed by 315.8 ps. Its worst path now runs from the half fill's state register to a half's write address, 1,044 ps of it in one gate that drives 34 loads. That run still had the full-width sort network (391,932 cells), the halves on register files and the stores of cascade stage 3 in flops (174,560 cells), so it misses the area targets of 500,000 cells and 115,000 flops. The current RTL, with the word-serial sort network, the halves on one-port RAMs and stage 3 on register files, has not been synthesized to completion, and its register account in the architecture manual comes to about 128,000 bits. In that run the unit's top level (group assembly, group registers and cut) held 218,211 cells, the seven drain nodes 153,769 and the five pair mergers 109,775. `synth-default` has not been run.
 - `make synth-small` misses 400 MHz before placement by 51.3 ps (1,807,910 cells, 311,453 flops, 335 register-file macros), on the RTL of commit 7b34c37, before this landing's rework of `rh_fetch`, `rh_rungen` and `rh_tiebreak`. Its worst path runs from the kill slot register of `rh_jobseq` through the then unregistered kill input of `rh_rungen` to a half's read address, which the registered kill input now removes. The small build has not been synthesized again, and `synth-default` has not been run.
 - `rh_extract` is 254,704 cells at the default (`make syn-unit-synth-rh_extract`, 438,587 before each lane cut one 8-byte window per field), 115,793 of them in `rh_extract_span` and about 12,600 in each lane's key select, still far past the 40,000 cells that a unit layout can take here.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
