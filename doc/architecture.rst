@@ -106,7 +106,7 @@ Each group from the sort network is one 16-record block. Three group registers i
 
 The network is word-serial. A serializer takes the group in one cycle and then feeds the first level one 64-bit word of every record per cycle, most significant word first, with the record zero-extended at the top. Each of the 63 compare-exchange cells keeps two flags for the group that passes through it (decided and swapped). While every earlier word of its pair was equal, a cell passes the smaller word down and the larger up, which is the right order for those words whatever follows. From the first word that differs it routes every later word of the pair the same way. A register follows every level, so a path holds one 64-bit compare and a word select. The last word of a group leaves ``words`` + 10 cycles after the group enters, and each group register shifts in the words of all 16 records as they arrive. The front sends a group only while the serializer is free or shifting out its last word, so a key beat that would close a group waits until then. A group every 6 cycles is well above the cut's one every 16 cycles.
 
-The word-serial form was chosen for its size. It holds 16,642 flops at ``max_key`` 40: the serializer (16 records of 384 bits, 6,144), ten level registers of 16 words (10,240), two flags per cell and the control bits that travel with each word. The full-width network it replaced held the group at every level for a compare split over two cycles, 62,128 bits in eleven registers, with 63 comparators of 353 bits. A full-width network registered only every second level would still hold six group registers (33,888 bits) and the same comparators.
+The word-serial form was chosen for its size. It holds 16,642 flops at ``max_key`` 40: the serializer (16 records of 384 bits, 6,144), ten level registers of 16 words (10,240), two flags per cell and the control bits that travel with each word. A full-width network that splits each 353-bit compare over two cycles holds the group at every level, 62,128 bits in eleven registers, with 63 comparators of 353 bits. Registered only every second level, it would still hold six group registers (33,888 bits) and the same comparators.
 
 Runs in flight carry a 3-bit tag into a table of eight entries, which holds the slot, the record size, the run address and the job-last flag. The front takes an entry with the first group of a run and stalls while none is free. The entry is released when the run's last record reaches the half fill, which latches the slot, size, address and job-last flag into the half when it claims it. The drain and the run writer use that copy, so a released tag can be reused at once.
 
