@@ -21,6 +21,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(RH_REPO)/syn/cts_repair.tcl
+export HOLD_SLACK_MARGIN = 20
+
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 export NUM_CORES ?= 2

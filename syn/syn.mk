@@ -45,6 +45,7 @@ sta-default:
 
 pnr-top:
 	$(call syn_run,top_small,rh_top_flat,FanIn 8 Lanes 2 MaxKey 24,finish)
+	$(call pnr_report,top_small,rh_top_flat,FanIn 8 Lanes 2 MaxKey 24)
 
 synth-units:
 	@for u in $(PNR_UNITS); do \
@@ -58,6 +59,17 @@ pnr-units:
 
 syn-unit-%:
 	$(call syn_run,$*,$*,,finish)
+	$(call pnr_report,$*,$*,)
+
+# figures of a finished layout: slack at every corner with the routed parasitics, then the summary
+define pnr_report
+	$(call syn_run,$(1),$(2),$(3),run RUN_SCRIPT=$(REPO)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=rh_corners)
+	$(PYTHON) $(REPO)/syn/pnr_report.py $(SYN_BUILD)/$(1) $(1) | tee $(SYN_BUILD)/$(1)/pnr_report.txt
+	@grep -q "^PASS" $(SYN_BUILD)/$(1)/pnr_report.txt
+endef
+
+pnr-report-%:
+	$(call pnr_report,$*,$*,)
 
 # one unit through synthesis only, then slow-corner timing of its netlist
 syn-unit-synth-%:

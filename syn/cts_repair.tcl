@@ -1,0 +1,10 @@
+# Setup and hold repair after the clock tree, in place of the flow's own call. A unit's port
+# paths see the whole clock insertion delay as hold, so hold repair needs delay cells: the
+# platform's hold buffers (HB*xp67) are on its dont-use list with every other xp cell, and are
+# allowed here for hold repair alone, with a larger share of buffers than the default 20 percent.
+# The 20 ps hold margin covers what routing adds after this repair.
+repair_timing -setup -setup_margin 0 -verbose
+unset_dont_use [get_lib_cells {HB1xp67_ASAP7_75t_R HB2xp67_ASAP7_75t_R HB3xp67_ASAP7_75t_R HB4xp67_ASAP7_75t_R}]
+repair_timing -hold -hold_margin 20 -max_buffer_percent 60 -verbose
+detailed_placement
+check_placement -verbose

@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+"""Prints the figures of one finished layout run: cells, macros, area, routing and slack per corner."""
+import json
+import pathlib
+import re
+import sys
+
+# metric of the finish and route steps for each printed figure
+FIGURES = [
+    ("cells", "6_report.json", "finish__design__instance__count__stdcell"),
+    ("macros", "6_report.json", "finish__design__instance__count__macros"),
+    ("core_area_um2", "6_report.json", "finish__design__core__area"),
+    ("utilization", "6_report.json", "finish__design__instance__utilization"),
+    ("routed_nets", "5_2_route.json", "detailedroute__route__net"),
+    ("drc_errors", "5_2_route.json", "detailedroute__route__drc_errors"),
+]
+
+# rh_corners.txt holds, per corner and check, a heading and the slack of every path group
+HEADING = re.compile(r"^corner (\S+) (max|min) Group\s+Slack$")
+RULE = re.compile(r"^-+$")
+GROUP = re.compile(r"^(\S+)\s+(-?[0-9]+\.[0-9]+)$")
+
+
+def fail(text):
+    print(f"FAIL pnr_report: {text}")
+    sys.exit(1)
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: pnr_report.py RUN_FOLDER NAME")
+    run, name = pathlib.Path(sys.argv[1]), sys.argv[2]
+    logs = run / "logs" / "asap7" / name / "base"
+    reports = run / "reports" / "asap7" / name / "base"
+
+    values = {}
+    loaded = {}
+    for label, file_name, key in FIGURES:
+        if file_name not in loaded:
+            path = logs / file_name
+            if not path.exists():
+                fail(f"no {path}")
+            loaded[file_name] = json.loads(path.read_text())
+        if key not in loaded[file_name]:
+            fail(f"no {key} in {file_name}")
+        values[label] = loaded[file_name][key]
+
+    corners_path = reports / "rh_corners.txt"
+    if not corners_path.exists():
+        fail(f"no {corners_path}")
+    slack = {}
+    current = None
+    for line in corners_path.read_text().splitlines():
+        line = line.strip()
+        if not line or RULE.match(line):
+            continue
+        heading, group = HEADING.match(line), GROUP.match(line)
+        if heading:
+            current = (heading.group(1), heading.group(2))
+        elif group and current:
+            value = float(group.group(2))
+            slack[current] = min(value, slack.get(current, value))
+        else:
+            fail(f"unparsed line in {corners_path.name}: {line!r}")
+    for corner in ("WC", "BC"):
+        for check in ("max", "min"):
+            if (corner, check) not in slack:
+                fail(f"no {check} slack at {corner}")
+
+    print(f"run {name}")
+    for label, _, _ in FIGURES:
+        print(f"{label} {values[label]}")
+    for corner in ("WC", "BC"):
+        print(f"{corner} setup_ps {slack[(corner, 'max')]:.1f} hold_ps {slack[(corner, 'min')]:.1f}")
+    met = (values["drc_errors"] == 0
+           and all(value >= 0 for value in slack.values()))
+    print("PASS" if met else "MISS", name)
+
+
+if __name__ == "__main__":
+    main()
