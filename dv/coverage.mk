@@ -5,41 +5,8 @@ VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
 
-COV_CFG ?= small
-COV_DIR ?= $(BUILD)/cov-$(COV_CFG)
 COV_CONFIGS := small default
-# both builds run side by side under make -j, so each takes half of the machine
-COV_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
-COV_OPT ?= -O0
 override COV_TARGET := 90
-
-COV_SHAPE_default := 32 4 40
-COV_SHAPE_small := 8 2 24
-
-# package and interface first, the top last, cover points and new models in between
-COV_TB_MIDDLE := $(filter-out dv/tb/rh_tb_pkg.sv dv/tb/rh_tb_if.sv dv/tb/tb_top.sv, \
-  $(patsubst $(REPO)/%,%,$(sort $(wildcard $(REPO)/dv/tb/*.sv))))
-COV_TB_SRC := dv/tb/rh_tb_pkg.sv dv/tb/rh_tb_if.sv $(COV_TB_MIDDLE) dv/tb/tb_top.sv
-
-COV_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
-  --x-assign unique --x-initial unique -j $(COV_JOBS) --build-jobs $(COV_JOBS) -CFLAGS $(COV_OPT) \
-  --coverage-line --coverage-user +incdir+rtl/common --top-module tb_top \
-  +define+RH_FAN_IN=$(word 1,$(COV_SHAPE_$(COV_CFG))) \
-  +define+RH_LANES=$(word 2,$(COV_SHAPE_$(COV_CFG))) \
-  +define+RH_MAX_KEY=$(word 3,$(COV_SHAPE_$(COV_CFG)))
-
-# The case runner only passes its own plusargs, so every case calls this wrapper, which
-# points the coverage file into the case folder. Cases run in parallel would otherwise
-# overwrite one coverage.dat in the working folder.
-define COV_WRAPPER
-#!/bin/sh
-out=./results.txt
-for arg in "$$@"; do
-  case $$arg in +results=*) out=$${arg#+results=} ;; esac
-done
-exec "$${0%/*}/obj/Vtb_top" "$$@" "+verilator+coverage+file+$${out%/*}/coverage.dat"
-endef
-export COV_WRAPPER
 
 define COV_SUMMARY
 import collections, pathlib, re, sys
@@ -245,42 +212,23 @@ sys.exit(code)
 endef
 export COV_SUMMARY
 
-.PHONY: coverage coverage-build coverage-run coverage-report $(addprefix coverage-,$(COV_CONFIGS))
+.PHONY: coverage $(addprefix coverage-,$(COV_CONFIGS))
 
-# every shipped build is measured on its own
+# every shipped build is measured on its own, from the coverage data of its test-top cases
 coverage: $(addprefix coverage-,$(COV_CONFIGS))
 
-$(addprefix coverage-,$(COV_CONFIGS)): coverage-%:
-	@$(MAKE) --no-print-directory coverage-report COV_CFG=$*
-
-coverage-build:
-	@mkdir -p $(COV_DIR)
-	@date +%s > $(COV_DIR)/start
-	@echo "coverage build: $(COV_CFG)"
-	@cd $(REPO) && $(VERILATOR) $(COV_FLAGS) -f $(RTL_F) $(COV_TB_SRC) -Mdir $(COV_DIR)/obj -o Vtb_top \
-	  > $(COV_DIR)/build.log 2>&1 || { tail -40 $(COV_DIR)/build.log; echo "FAIL coverage build"; exit 1; }
-	@printf '%s\n' "$$COV_WRAPPER" > $(COV_DIR)/Vtb_top
-	@chmod +x $(COV_DIR)/Vtb_top
-	@echo "coverage build [$(COV_CFG)] $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) )) s"
-
-# stale coverage files of earlier runs must not enter the merge
-coverage-run: coverage-build
-	@rm -rf $(COV_DIR)/cases $(COV_DIR)/run.status $(COV_DIR)/merged.dat
-	@cd $(REPO) && $(PYTHON) dv/tests/rh_run.py --list top --cfg $(COV_CFG) --build $(COV_DIR) \
-	  --jobs $(COV_JOBS) > $(COV_DIR)/run.log 2>&1; echo $$? > $(COV_DIR)/run.status; \
-	  cat $(COV_DIR)/run.log
-
-coverage-report: coverage-run
-	@test -f $(COV_DIR)/run.status || { echo "FAIL coverage: the case list did not run"; exit 1; }
-	@cases=$$(ls -d $(COV_DIR)/cases/*/ 2>/dev/null); \
-	[ -n "$$cases" ] || { echo "FAIL coverage: no case folders in $(COV_DIR)/cases"; exit 1; }; \
-	files=""; : > $(COV_DIR)/missing.txt; for dir in $$cases; do \
-	  if [ -s $$dir/coverage.dat ]; then files="$$files $$dir/coverage.dat"; \
-	  else basename $$dir >> $(COV_DIR)/missing.txt; fi; \
+$(addprefix coverage-,$(COV_CONFIGS)): coverage-%: top-run-%
+	@dir=$(BUILD)/tb-$*; \
+	test -f $$dir/run.status || { echo "FAIL coverage: the case list did not run"; exit 1; }; \
+	rm -f $$dir/merged.dat; \
+	cases=$$(ls -d $$dir/cases/*/ 2>/dev/null); \
+	[ -n "$$cases" ] || { echo "FAIL coverage: no case folders in $$dir/cases"; exit 1; }; \
+	files=""; : > $$dir/missing.txt; for case in $$cases; do \
+	  if [ -s $$case/coverage.dat ]; then files="$$files $$case/coverage.dat"; \
+	  else basename $$case >> $$dir/missing.txt; fi; \
 	done; [ -n "$$files" ] || { echo "FAIL coverage: no case wrote coverage data"; exit 1; }; \
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$files > $(COV_DIR)/merge.log 2>&1 \
-	  || { cat $(COV_DIR)/merge.log; echo "FAIL coverage: merge failed"; exit 1; }; \
-	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1 \
-	  || { cat $(COV_DIR)/annotate.log; echo "FAIL coverage: annotation failed"; exit 1; }; \
-	cd $(REPO) && $(PYTHON) -c "$$COV_SUMMARY" $(COV_DIR) $(COV_CFG) $(COV_TARGET) $(REPO) $$(cat $(COV_DIR)/run.status); \
-	status=$$?; echo "coverage build and run [$(COV_CFG)] $$(( $$(date +%s) - $$(cat $(COV_DIR)/start) )) s"; exit $$status
+	$(VERILATOR_COVERAGE) --write $$dir/merged.dat $$files > $$dir/merge.log 2>&1 \
+	  || { cat $$dir/merge.log; echo "FAIL coverage: merge failed"; exit 1; }; \
+	$(VERILATOR_COVERAGE) --annotate $$dir/annotated $$dir/merged.dat > $$dir/annotate.log 2>&1 \
+	  || { cat $$dir/annotate.log; echo "FAIL coverage: annotation failed"; exit 1; }; \
+	cd $(REPO) && $(PYTHON) -c "$$COV_SUMMARY" $$dir $* $(COV_TARGET) $(REPO) $$(cat $$dir/run.status)

@@ -42,6 +42,60 @@ tb_defines = +define+RH_FAN_IN=$(word 1,$(TB_CFG_$(1))) +define+RH_LANES=$(word 
 
 tb-build: $(addprefix tb-build-,$(TOP_CFGS))
 
+# The shipped builds are compiled once, with coverage, and serve test-top, coverage and measure.
+# The per-cycle code is compiled at -O1, because the cases then run several times faster than at
+# -O0 for about the same compile time, and gcc -O2 ran for more than 25 minutes on one generated
+# file. The level goes through OPT_FAST and OPT_GLOBAL, so -g0 stands in for the -O0 of TB_OPT,
+# which would otherwise win.
+TOP_OPT ?= -O1
+TOP_GROUPS ?= 24
+TOP_COV_SRC := dv/tb/rh_tb_cover.sv
+TOP_FLAGS = $(subst -CFLAGS $(TB_OPT),-CFLAGS -g0,$(TB_FLAGS)) --output-groups $(TOP_GROUPS) \
+  -MAKEFLAGS OPT_FAST=$(TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(TOP_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
+  --coverage-line --coverage-user
+
+# The case runner only passes its own plusargs, so every case calls this wrapper, which points
+# the coverage file into the case folder. Cases run in parallel would otherwise overwrite one
+# coverage.dat in the working folder.
+define TOP_WRAPPER
+#!/bin/sh
+out=./results.txt
+for arg in "$$@"; do
+  case $$arg in +results=*) out=$${arg#+results=} ;; esac
+done
+exec "@BINARY@" "$$@" "+verilator+coverage+file+$${out%/*}/coverage.dat"
+endef
+export TOP_WRAPPER
+
+define tb_top_rule
+.PHONY: tb-build-$(1)
+tb-build-$(1):
+	@mkdir -p $(BUILD)/tb-$(1)
+	cd $(REPO) && $(VERILATOR) $(TOP_FLAGS) $(call tb_defines,$(1)) -f $(RTL_F) \
+	  $(filter-out dv/tb/tb_top.sv,$(TB_SRC)) $(TOP_COV_SRC) dv/tb/tb_top.sv \
+	  -Mdir $(BUILD)/tb-$(1)/obj -o Vtb_top > $(BUILD)/tb-$(1).build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb-$(1).build.log; exit 1)
+	@printf '%s\n' "$$$$TOP_WRAPPER" | sed 's|@BINARY@|$(BUILD)/tb-$(1)/obj/Vtb_top|' \
+	  > $(BUILD)/tb-$(1)/Vtb_top
+	@chmod +x $(BUILD)/tb-$(1)/Vtb_top
+
+# the list top at one build, whose status test-top and coverage both read
+.PHONY: top-run-$(1) test-top-$(1)
+top-run-$(1): tb-build-$(1)
+	@rm -rf $(BUILD)/tb-$(1)/cases $(BUILD)/tb-$(1)/run.status
+	@$(PYTHON) $(REPO)/dv/tests/rh_run.py --list top --cfg $(1) --build $(BUILD)/tb-$(1) \
+	  --jobs $(TOP_JOBS) > $(BUILD)/tb-$(1)/run.log 2>&1; echo $$$$? > $(BUILD)/tb-$(1)/run.status
+	@cat $(BUILD)/tb-$(1)/run.log
+
+test-top-$(1): top-run-$(1)
+	@test "$$$$(cat $(BUILD)/tb-$(1)/run.status)" = 0
+endef
+
+$(foreach cfg,$(TOP_CFGS),$(eval $(call tb_top_rule,$(cfg))))
+
+test-top: $(addprefix test-top-,$(TOP_CFGS))
+
+# builds that only run outside CI, without coverage
 define tb_build_rule
 .PHONY: tb-build-$(1)
 tb-build-$(1):
@@ -51,13 +105,7 @@ tb-build-$(1):
 	  || (tail -40 $(BUILD)/tb-$(1).build.log; exit 1)
 endef
 
-$(foreach cfg,default small $(RANGE_CFGS),$(eval $(call tb_build_rule,$(cfg))))
-
-test-top: tb-build
-	@status=0; for cfg in $(TOP_CFGS); do \
-	  $(PYTHON) $(REPO)/dv/tests/rh_run.py --list top --cfg $$cfg --build $(BUILD)/tb-$$cfg \
-	    --jobs $(TOP_JOBS) || status=1; \
-	done; exit $$status
+$(foreach cfg,$(RANGE_CFGS),$(eval $(call tb_build_rule,$(cfg))))
 
 # short case list at the range builds, outside CI because of their build time
 test-range: $(addprefix tb-build-,$(RANGE_CFGS))
@@ -66,32 +114,26 @@ test-range: $(addprefix tb-build-,$(RANGE_CFGS))
 	    --jobs $(TOP_JOBS) --timeout 2400 || status=1; \
 	done; exit $$status
 
-# every named random seed, of which test-top runs a few
+# every named random seed, of which test-top runs a few; the cases go to a folder of their own,
+# so they never meet the same case of test-top
 test-random: $(addprefix tb-build-,$(RANDOM_CFGS))
 	@status=0; for cfg in $(RANDOM_CFGS); do \
-	  $(PYTHON) $(REPO)/dv/tests/rh_run.py --list random --cfg $$cfg --build $(BUILD)/tb-$$cfg \
+	  mkdir -p $(BUILD)/random-$$cfg; \
+	  printf '%s\n' "$$TOP_WRAPPER" | sed "s|@BINARY@|$(BUILD)/tb-$$cfg/obj/Vtb_top|" \
+	    > $(BUILD)/random-$$cfg/Vtb_top; chmod +x $(BUILD)/random-$$cfg/Vtb_top; \
+	  $(PYTHON) $(REPO)/dv/tests/rh_run.py --list random --cfg $$cfg --build $(BUILD)/random-$$cfg \
 	    --jobs $(TOP_JOBS) --timeout 2400 || status=1; \
 	done; exit $$status
 
-# The measurement build compiles the per-cycle code at -O1, because gcc -O2 ran for more than
-# 25 minutes on one generated file. The level goes through OPT_FAST and OPT_GLOBAL, so -g0
-# stands in for the -O0 of TB_OPT, which would otherwise win.
-MEASURE_OPT ?= -O1
-MEASURE_BUILD_JOBS ?= $(shell n=$(NPROC); echo $$(( n > 2 ? n * 3 / 4 : n )))
-MEASURE_GROUPS ?= 24
-MEASURE_JOBS ?= 2
+# the use-case rates on the default build of test-top; a case folder of its own, because
+# abort_mid_pass is in both lists and the two lists may run at once
+MEASURE_JOBS ?= $(TOP_JOBS)
 MEASURE_TIMEOUT ?= 1800
 
-.PHONY: tb-build-measure
-tb-build-measure:
-	mkdir -p $(BUILD)/tb-measure
-	cd $(REPO) && $(VERILATOR) $(subst -CFLAGS $(TB_OPT),-CFLAGS -g0,$(TB_FLAGS)) \
-	  --build-jobs $(MEASURE_BUILD_JOBS) --output-groups $(MEASURE_GROUPS) \
-	  -MAKEFLAGS OPT_FAST=$(MEASURE_OPT) -MAKEFLAGS OPT_GLOBAL=$(MEASURE_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
-	  $(call tb_defines,default) -f $(RTL_F) $(TB_SRC) \
-	  -Mdir $(BUILD)/tb-measure/obj -o ../Vtb_top > $(BUILD)/tb-measure.build.log 2>&1 \
-	  || (tail -40 $(BUILD)/tb-measure.build.log; exit 1)
-
-measure: tb-build-measure
-	$(PYTHON) $(REPO)/dv/tests/rh_run.py --list measure --cfg default --build $(BUILD)/tb-measure \
+measure: tb-build-default
+	@mkdir -p $(BUILD)/measure
+	@printf '%s\n' "$$TOP_WRAPPER" | sed 's|@BINARY@|$(BUILD)/tb-default/obj/Vtb_top|' \
+	  > $(BUILD)/measure/Vtb_top
+	@chmod +x $(BUILD)/measure/Vtb_top
+	$(PYTHON) $(REPO)/dv/tests/rh_run.py --list measure --cfg default --build $(BUILD)/measure \
 	  --jobs $(MEASURE_JOBS) --timeout $(MEASURE_TIMEOUT)

@@ -4,7 +4,8 @@ FORMAL_BUILD := $(REPO)/build/formal
 FORMAL_DIR := $(REPO)/formal
 FORMAL_SBY ?= sby
 FORMAL_VERILATOR ?= verilator
-FORMAL_TIMEOUT ?= 2400
+# per run, on a two-core machine that runs other targets beside it; a run cut by the limit fails
+FORMAL_TIMEOUT ?= 1200
 FORMAL_JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$(( n > 1 ? n / 2 : 1 )))
 
 # proof runs as directory:file:task

@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Checks the mutant run against the table: every row must have a result, and a survivor fails
-unless it is waived (at most two) or listed as a known issue."""
+"""Checks the mutant run against the table: every row must have a result, a survivor fails unless
+it is waived (at most two) or listed as a known issue, and a row cut by the time limit fails."""
 import sys
 
 table, results, waivers, known = sys.argv[1:5]
 rows = [line.rstrip("\n").split("\t") for line in open(table)][1:]
-outcome = dict(line.split()[:2] for line in open(results) if line.strip())
+fields = {line.split("\t")[0]: line.rstrip("\n").split("\t")[1:] for line in open(results) if line.strip()}
+outcome = {ident: values[0] for ident, values in fields.items()}
 waived = {}
 for line in open(waivers):
     if line.strip() and not line.startswith("#"):
@@ -24,11 +25,11 @@ for row in rows:
     result = outcome.get(ident)
     if result == "killed":
         killed += 1
-        print(f"KILLED   {ident} {unit} by {target}")
-    elif result in ("survived", "timeout") and ident in waived:
-        print(f"WAIVED   {ident} {unit} ({result}): {waived[ident]}")
-    elif result in ("survived", "timeout") and ident in listed:
-        print(f"KNOWN    {ident} {unit} {result} against {target}")
+        print(f"KILLED   {ident} {unit} by {target} ({', '.join(fields[ident][1:])})")
+    elif result == "survived" and ident in waived:
+        print(f"WAIVED   {ident} {unit}: {waived[ident]}")
+    elif result == "survived" and ident in listed:
+        print(f"KNOWN    {ident} {unit} survived against {target}")
     else:
         print(f"FAIL     {ident} {unit}: {result or 'no result'}")
         status = 1

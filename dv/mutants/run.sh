@@ -1,9 +1,12 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to its own copy of the repository and runs the mutant's test there.
 # Usage: run.sh RESULT_FILE [UNIT...]
+# MUTANT_TABLE names another table of the same columns, MUTANT_TIMEOUT the wall-clock limit of one
+# row in seconds (a row cut by it is no kill).
 set -uo pipefail
 repo=$(cd "$(dirname "$0")/../.." && pwd)
-table="$repo/dv/mutants/mutants.tsv"
+table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
+limit=${MUTANT_TIMEOUT:-2700}
 result=$1
 shift
 units=" $* "
@@ -37,14 +40,24 @@ PY
     echo -e "$id\tbuild-error" >>"$result"
     return
   fi
-  if (cd "$copy" && timeout 2700 make -s "$target" >"$copy/test.log" 2>&1); then
-    echo -e "$id\tsurvived" >>"$result"
+
+  # The copy's C++ is compiled at -O0 wherever its test leaves the level to Verilator, because a
+  # unit build at -Os costs more CPU time than the run that kills the mutant. Wall and CPU seconds
+  # of the test are kept, children included.
+  local status start=$SECONDS
+  local TIMEFORMAT='%U %S'
+  { time (cd "$copy" && timeout "$limit" make -s "$target" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+    >"$copy/test.log" 2>&1); } 2>"$copy/time.txt"
+  status=$?
+  local seconds=$((SECONDS - start))
+  local cpu
+  cpu=$(awk '{printf "%.0f", $1 + $2}' "$copy/time.txt")
+  if [[ $status -eq 0 ]]; then
+    echo -e "$id\tsurvived\t${seconds} s\t${cpu} cpu-s" >>"$result"
+  elif [[ $status -eq 124 ]]; then
+    echo -e "$id\ttimeout\t${seconds} s\t${cpu} cpu-s" >>"$result"
   else
-    if [[ $? -eq 124 ]]; then
-      echo -e "$id\ttimeout" >>"$result"
-    else
-      echo -e "$id\tkilled" >>"$result"
-    fi
+    echo -e "$id\tkilled\t${seconds} s\t${cpu} cpu-s" >>"$result"
   fi
   rm -rf "$copy/build"
 }
