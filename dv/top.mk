@@ -50,8 +50,8 @@ tb-build: $(addprefix tb-build-,$(TOP_CFGS))
 TOP_OPT ?= -O1
 TOP_GROUPS ?= 24
 TOP_COV_SRC := dv/tb/rh_tb_cover.sv
-# command put in front of each of these builds, for example one that waits for free memory
-TOP_BUILD_PREFIX ?=
+# command put in front of the build of one configuration (TOP_BUILD_PREFIX_default), for example
+# one that waits for free memory
 TOP_FLAGS = $(subst -CFLAGS $(TB_OPT),-CFLAGS -g0,$(TB_FLAGS)) --output-groups $(TOP_GROUPS) \
   -MAKEFLAGS OPT_FAST=$(TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(TOP_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
   --coverage-line --coverage-user
@@ -73,7 +73,7 @@ define tb_top_rule
 .PHONY: tb-build-$(1)
 tb-build-$(1):
 	@mkdir -p $(BUILD)/tb-$(1)
-	cd $(REPO) && $(TOP_BUILD_PREFIX) $(VERILATOR) $(TOP_FLAGS) $(call tb_defines,$(1)) -f $(RTL_F) \
+	cd $(REPO) && $(TOP_BUILD_PREFIX_$(1)) $(VERILATOR) $(TOP_FLAGS) $(call tb_defines,$(1)) -f $(RTL_F) \
 	  $(filter-out dv/tb/tb_top.sv,$(TB_SRC)) $(TOP_COV_SRC) dv/tb/tb_top.sv \
 	  -Mdir $(BUILD)/tb-$(1)/obj -o Vtb_top > $(BUILD)/tb-$(1).build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb-$(1).build.log; exit 1)

@@ -30,25 +30,32 @@ Configuration is one struct, `rh_pkg::rh_cfg_t` (`fan_in` 8 to 64, `lanes` 2 to 
 
 ## Build and test
 
-The test command is `make ci`, which `.ci/run` calls after installing the Python packages in `dv/requirements.txt`. Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible and Python 3 with NumPy.
+The test command is `make ci`, which `.ci/run` calls after it has installed `make` and `ccache` where they are missing, checked the other tools and installed the Python packages in `dv/requirements.txt`. Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices, Verible, ccache and Python 3 with NumPy.
 
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the default and the small build, Verible format check, register header check |
-| `make elab` | Yosys elaboration of both builds: no latch, no combinational loop, no undriven or multiply driven net |
-| `make test` | unit testbenches and the top-level tests at both builds, with three random multi-job cases |
-| `make test-random` | every named random multi-job case at the small and default builds, outside CI |
-| `make test-range` | a short case list at three more builds (64/8/40, 16/8/8, 64/2/16), outside CI |
-| `make formal` | SymbiYosys proofs of the merge node and the refill bound, and the same properties as SVA in Verilator |
-| `make mutants` | the mutant table of deliberate test bugs, each applied to a copy and run against its test |
-| `make coverage` | line, branch and cover-point coverage of the RTL from the top-level tests, at both shipped builds |
-| `make measure` | the use-case rates at the default build |
-| `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7, outside CI (see `syn/README.rst`) |
-| `make gate` | gate-level checks of the synthesized small build in Icarus Verilog 13 and Verilator, outside CI (see `syn/README.rst`) |
+| Target | In CI | What it does |
+|---|---|---|
+| `make lint` | yes | Verilator `-Wall` and slang on the default and the small build, Verible format check, register header check |
+| `make elab` | yes | Yosys elaboration of both builds: no latch, no combinational loop, no undriven or multiply driven net |
+| `make test` | yes | `test-top`, `measure` and `test-units` |
+| `make test-top` | yes | the case list `top` at both builds, with three random multi-job cases on fixed seeds at the small build |
+| `make measure` | yes | the use-case rates at the default build |
+| `make test-units` | yes | the unit testbenches at the shipped lane counts and at one end of each unit's range (`UNIT_TESTS_CI` in the `Makefile`) |
+| `make coverage` | yes | line, branch and cover-point coverage of the RTL from the `test-top` cases, at both builds |
+| `make formal` | yes | SymbiYosys proofs of the merge node and the refill bound, and the same properties as SVA in Verilator |
+| `make mutants` | yes | the mutant table of deliberate test bugs, each applied to a copy and run against the cheapest test that kills it |
+| `make regress` | no | `test-units-all`, `test-random`, `test-range`, `test-mtree-wide` and `test-mtree-bound` |
+| `make test-units-all` | no | every configuration of every unit testbench |
+| `make test-random` | no | every named random multi-job case at the small and default builds |
+| `make test-range` | no | a short case list at three more builds (64/8/40, 16/8/8, 64/2/16) |
+| `make test-mtree-wide`, `make test-mtree-bound` | no | the tree testbench at 32/4, and the stream-buffer bound at 64/8 |
+| `make synth`, `make pnr` | no | OpenROAD-flow-scripts on ASAP7 (see `syn/README.rst`) |
+| `make gate` | no | gate-level checks of the synthesized small build in Icarus Verilog 13 and Verilator (see `syn/README.rst`) |
 
-The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (FAN_IN 8, LANES 2, MAX_KEY 24).
+The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (FAN_IN 8, LANES 2, MAX_KEY 24). The top-level testbench is compiled once per shipped build, with coverage counters and the per-cycle code at `-O1`, and `test-top`, `coverage` and `measure` all run on that build.
 
-`.ci/run` runs `make ci` with three quarters of the cores, and every target sizes its own jobs from `nproc`. The last clean run took 4,698 s on an 8-core machine shared with synthesis runs. It failed only because mutant row M40 still named the line its code had left, and the row was corrected after that run.
+A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails. @CIRUN@
+
+`make regress` has not been run on this tree. The figures of its parts in the results below name the commit they were taken on.
 
 ## Results
 
