@@ -11,8 +11,18 @@ result=$1
 shift
 units=" $* "
 work="$repo/build/mutants"
-mkdir -p "$work"
+mkdir -p "$work/bin"
 : >"$result"
+
+# The tests of the copies build through this wrapper, which compiles the C++ at -O0 whatever
+# level a unit's makefile asks for. A unit build at -O1 or -Os costs more CPU time than the run
+# that kills the mutant, and the level never changes what the test checks.
+verilator_path=$(command -v verilator)
+cat >"$work/bin/verilator" <<WRAPPER
+#!/bin/sh
+exec "$verilator_path" "\$@" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+WRAPPER
+chmod +x "$work/bin/verilator"
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6
@@ -41,12 +51,10 @@ PY
     return
   fi
 
-  # The copy's C++ is compiled at -O0 wherever its test leaves the level to Verilator, because a
-  # unit build at -Os costs more CPU time than the run that kills the mutant. Wall and CPU seconds
-  # of the test are kept, children included.
+  # wall and CPU seconds of the test, children included
   local status start=$SECONDS
   local TIMEFORMAT='%U %S'
-  { time (cd "$copy" && timeout "$limit" make -s "$target" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+  { time (cd "$copy" && PATH="$work/bin:$PATH" timeout "$limit" make -s "$target" \
     >"$copy/test.log" 2>&1); } 2>"$copy/time.txt"
   status=$?
   local seconds=$((SECONDS - start))

@@ -39,12 +39,12 @@ The test command is `make ci`, which `.ci/run` calls after it has installed `mak
 | `make test` | yes | `test-top`, `measure` and `test-units` |
 | `make test-top` | yes | the case list `top` at both builds, with three random multi-job cases on fixed seeds at the small build |
 | `make measure` | yes | the use-case rates at the default build |
-| `make test-units` | yes | the unit testbenches at the shipped lane counts and at one end of each unit's range (`UNIT_TESTS_CI` in the `Makefile`) |
+| `make test-units` | yes | the unit test targets named in `UNIT_TESTS_CI` of the `Makefile`, mostly at the shipped lane counts |
 | `make coverage` | yes | line, branch and cover-point coverage of the RTL from the `test-top` cases, at both builds |
 | `make formal` | yes | SymbiYosys proofs of the merge node and the refill bound, and the same properties as SVA in Verilator |
 | `make mutants` | yes | the mutant table of deliberate test bugs, each applied to a copy and run against the cheapest test that kills it |
 | `make regress` | no | `test-units-all`, `test-random`, `test-range`, `test-mtree-wide` and `test-mtree-bound` |
-| `make test-units-all` | no | every configuration of every unit testbench |
+| `make test-units-all` | no | every unit test target, among them those at 8 lanes, the 16/2/40 and 32/4/40 sequencer builds and the other extraction, fetch and tree builds |
 | `make test-random` | no | every named random multi-job case at the small and default builds |
 | `make test-range` | no | a short case list at three more builds (64/8/40, 16/8/8, 64/2/16) |
 | `make test-mtree-wide`, `make test-mtree-bound` | no | the tree testbench at 32/4, and the stream-buffer bound at 64/8 |
