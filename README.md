@@ -55,7 +55,7 @@ The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (F
 
 A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails. @CIRUN@
 
-`make regress` has not been run on this tree. The figures of its parts in the results below name the commit they were taken on.
+`make regress` has not been run as a whole. The figures of `test-random` and `test-range` in the results below are from earlier runs, as each row states, and the unit test targets that left CI passed on their own (`make test-units-all` was not run as one target).
 
 ## Results
 
