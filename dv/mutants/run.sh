@@ -14,13 +14,17 @@ work="$repo/build/mutants"
 mkdir -p "$work/bin"
 : >"$result"
 
-# The tests of the copies build through this wrapper, which compiles the C++ at -O0 whatever
-# level a unit's makefile asks for. A unit build at -O1 or -Os costs more CPU time than the run
-# that kills the mutant, and the level never changes what the test checks.
+# The tests of the copies build through this wrapper. It compiles the C++ at -O0 whatever level
+# a unit's makefile asks for, because a unit build at -O1 or -Os costs more CPU time than the run
+# that kills the mutant, and the level never changes what the test checks. It also marks the copy
+# when a build fails, because a mutant that does not build is no kill.
 verilator_path=$(command -v verilator)
 cat >"$work/bin/verilator" <<WRAPPER
 #!/bin/sh
-exec "$verilator_path" "\$@" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+"$verilator_path" "\$@" -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 && exit 0
+status=\$?
+echo "verilator exit \$status" >>"\$MUTANT_COPY/build-failed"
+exit \$status
 WRAPPER
 chmod +x "$work/bin/verilator"
 
@@ -44,26 +48,21 @@ number = int(os.environ["LINE"]) - 1
 lines[number] = lines[number].replace(os.environ["OLD"], os.environ["NEW"], 1)
 open(path, "w").write("\n".join(lines))
 PY
-  # a mutant that does not build is no kill
-  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/rh_top.f \
-      --top-module rh_top_flat -GFanIn=8 -GLanes=2 -GMaxKey=24 >"$copy/lint.log" 2>&1); then
-    echo -e "$id\tbuild-error" >>"$result"
-    return
-  fi
-
   # wall and CPU seconds of the test, children included
   local status start=$SECONDS
   local TIMEFORMAT='%U %S'
-  { time (cd "$copy" && PATH="$work/bin:$PATH" timeout "$limit" make -s "$target" \
+  { time (cd "$copy" && MUTANT_COPY="$copy" PATH="$work/bin:$PATH" timeout "$limit" make -s "$target" \
     >"$copy/test.log" 2>&1); } 2>"$copy/time.txt"
   status=$?
   local seconds=$((SECONDS - start))
   local cpu
   cpu=$(awk '{printf "%.0f", $1 + $2}' "$copy/time.txt")
-  if [[ $status -eq 0 ]]; then
-    echo -e "$id\tsurvived\t${seconds} s\t${cpu} cpu-s" >>"$result"
-  elif [[ $status -eq 124 ]]; then
+  if [[ $status -eq 124 ]]; then
     echo -e "$id\ttimeout\t${seconds} s\t${cpu} cpu-s" >>"$result"
+  elif [[ -e "$copy/build-failed" ]]; then
+    echo -e "$id\tbuild-error\t${seconds} s\t${cpu} cpu-s" >>"$result"
+  elif [[ $status -eq 0 ]]; then
+    echo -e "$id\tsurvived\t${seconds} s\t${cpu} cpu-s" >>"$result"
   else
     echo -e "$id\tkilled\t${seconds} s\t${cpu} cpu-s" >>"$result"
   fi
