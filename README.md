@@ -53,9 +53,21 @@ The test command is `make ci`, which `.ci/run` calls after it has installed `mak
 
 The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (FAN_IN 8, LANES 2, MAX_KEY 24). The top-level testbench is compiled once per shipped build, with coverage counters and the per-cycle code at `-O1`, and `test-top`, `coverage` and `measure` all run on that build.
 
-A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails. @CIRUN@
+A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails.
 
-`make regress` has not been run as a whole. The figures of `test-random` and `test-range` in the results below are from earlier runs, as each row states, and the unit test targets that left CI passed on their own (`make test-units-all` was not run as one target).
+The parts of `make ci` below were timed alone with GNU `time` (user and system time of every child) on the shared 8-core machine, on the current RTL. A whole clean `.ci/run` on two cores has not yet completed, and the default build with its cases, nine unit targets with the rate checks, and eight mutant rows have not been timed.
+
+| Part of `make ci` | Core-minutes |
+|---|---|
+| `lint` | 2.1 |
+| `elab` | 8.6 |
+| `formal` (ten proofs and the SVA run) | 4.4 |
+| `tb-build-small`, the 30 cases of `test-top-small` and `coverage-small` | 10.6 |
+| `mutants`, 26 of the 34 rows (each row's time is in `build/mutants/results.tsv`) | 22.4 |
+| `test-units`, 17 of its targets | 22.8 |
+| `tb-build-default`, `test-top-default`, `coverage-default` and `measure` | not timed |
+
+`make regress` has not been run as a whole. The figures of `test-random` and `test-range` in the results below are from earlier runs, as each row states. Of the unit test targets that left CI, those at 8 lanes of `rh_host` and `rh_gather`, the 16/2/40 and 32/4/40 builds of `rh_jobseq` and the other five `rh_extract` builds passed on their own, and the others were not run.
 
 ## Results
 
@@ -80,7 +92,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) on the RTL of commit 7b34c37 | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and at 64/2/16 on the RTL of commit 7b34c37; 6 of 6 at 64/8/40 before the new tie path and run generation, and its rebuild was stopped for lack of memory | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 96.8 % and 96.7 %, small 96.1 % and 97.2 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build) | `coverage-default`, `coverage-small` |
-| Mutants killed | 30 rows, at most two waived | 33 of 34 rows killed, M32 waived as equivalent by argument. In the clean run of this landing M40 was reported as a moved line, so it ran again alone once its row followed the line, and `test-rungen-lanes2` killed it. M18 left the table with its line in the fetch timing rework | `mutants` |
+| Mutants killed | 30 rows, at most two waived | In a run of this tree, 24 of the 26 rows that had finished were killed, and M01 and M32 survived, both waived as equivalent by argument. M26, M27 and M39 to M44 had not finished. M01 was counted as killed in earlier runs only because `test-common` refuses to build it (its width warnings are fatal there), and a failed build is now reported as such. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr), with the caller of the scheduler modelled as before the fetch timing rework (see known issues) | `formal` |
