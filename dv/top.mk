@@ -43,17 +43,19 @@ tb_defines = +define+RH_FAN_IN=$(word 1,$(TB_CFG_$(1))) +define+RH_LANES=$(word 
 tb-build: $(addprefix tb-build-,$(TOP_CFGS))
 
 # The shipped builds are compiled once, with coverage, and serve test-top, coverage and measure.
-# The per-cycle code is compiled at -O1, because the cases then run several times faster than at
-# -O0 for about the same compile time, and gcc -O2 ran for more than 25 minutes on one generated
-# file. The level goes through OPT_FAST and OPT_GLOBAL, so -g0 stands in for the -O0 of TB_OPT,
-# which would otherwise win.
+# The per-cycle code is compiled at -O1, because at the small build the cases then ran about four
+# times faster than at -O0, although the build cost about three times as much, and gcc -O2 ran for
+# more than 25 minutes on one generated file. The level goes through OPT_FAST and OPT_GLOBAL, so
+# -g0 stands in for the -O0 of TB_OPT, which would otherwise win.
 TOP_OPT ?= -O1
+TOP_OPT_default ?= $(TOP_OPT)
+TOP_OPT_small ?= $(TOP_OPT)
 TOP_GROUPS ?= 24
 TOP_COV_SRC := dv/tb/rh_tb_cover.sv
 # command put in front of the build of one configuration (TOP_BUILD_PREFIX_default), for example
 # one that waits for free memory
-TOP_FLAGS = $(subst -CFLAGS $(TB_OPT),-CFLAGS -g0,$(TB_FLAGS)) --output-groups $(TOP_GROUPS) \
-  -MAKEFLAGS OPT_FAST=$(TOP_OPT) -MAKEFLAGS OPT_GLOBAL=$(TOP_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
+top_flags = $(subst -CFLAGS $(TB_OPT),-CFLAGS -g0,$(TB_FLAGS)) --output-groups $(TOP_GROUPS) \
+  -MAKEFLAGS OPT_FAST=$(TOP_OPT_$(1)) -MAKEFLAGS OPT_GLOBAL=$(TOP_OPT_$(1)) -MAKEFLAGS OPT_SLOW=-O0 \
   --coverage-line --coverage-user
 
 # The case runner only passes its own plusargs, so every case calls this wrapper, which points
@@ -73,7 +75,7 @@ define tb_top_rule
 .PHONY: tb-build-$(1)
 tb-build-$(1):
 	@mkdir -p $(BUILD)/tb-$(1)
-	cd $(REPO) && $(TOP_BUILD_PREFIX_$(1)) $(VERILATOR) $(TOP_FLAGS) $(call tb_defines,$(1)) -f $(RTL_F) \
+	cd $(REPO) && $(TOP_BUILD_PREFIX_$(1)) $(VERILATOR) $(call top_flags,$(1)) $(call tb_defines,$(1)) -f $(RTL_F) \
 	  $(filter-out dv/tb/tb_top.sv,$(TB_SRC)) $(TOP_COV_SRC) dv/tb/tb_top.sv \
 	  -Mdir $(BUILD)/tb-$(1)/obj -o Vtb_top > $(BUILD)/tb-$(1).build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb-$(1).build.log; exit 1)
