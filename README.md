@@ -95,8 +95,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Mutants killed | 30 rows, at most two waived | In a run of this tree, 24 of the 26 rows that had finished were killed, and M01 and M32 survived, both waived as equivalent by argument. M26, M27 and M39 to M44 had not finished. M01 was counted as killed in earlier runs only because `test-common` refuses to build it (its width warnings are fatal there), and a failed build is now reported as such. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
-| Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr), with the caller of the scheduler modelled as before the fetch timing rework (see known issues) | `formal` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +610, +184, +606, +326 and +596 ps (cells in `syn/README.rst`) | `syn-unit-synth-<unit>` |
+| Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +610, +184, +606, +326 and +596 ps (cells in `syn/README.rst`; `rh_write` 78,409 cells against its target of 80,000) | `syn-unit-synth-<unit>` |
 | Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +419.4 ps setup, 95,488 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
 | Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +219.0 ps (1,107,467 cells, +821.3 ps flop to flop), met, and +277.5 ps flop to flop (1,382,407 cells, 212,134 flops, on an earlier run generation RTL), met (see known issues) | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
 | `rh_tiebreak` at the default, 400 MHz, slow corner, before placement | no negative slack | +105.7 ps setup (+613.2 ps flop to flop), 638,414 cells, 67,827 flops | `syn-unit-synth-rh_tiebreak` |
@@ -115,11 +115,12 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Run generation reaches 0.995 records per cycle (0.9949) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` meets 400 MHz before placement since each leaf registers its kill flags, read beats and record queue writes (`make syn-unit-synth-rh_fetch`, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop); the earlier RTL missed by 1,989.3 ps. `rh_rungen` meets 400 MHz before placement once the drain registers its read grant (`make syn-unit-synth-rh_rungen` on commit e973441, worst setup slack +277.5 ps, flop to flop, 1,382,407 cells, 212,134 flops, 153 register-file macros); the RTL before missed by 315.8 ps. Its worst path now runs from the half fill's state register to a half's write address, 1,044 ps of it in one gate that drives 34 loads. That run still had the full-width sort network (391,932 cells), the halves on register files and the stores of cascade stage 3 in flops (174,560 cells), so it misses the area targets of 500,000 cells and 115,000 flops. The current RTL, with the word-serial sort network, the halves on one-port RAMs and stage 3 on register files, has not been synthesized to completion, and its register account in the architecture manual comes to about 128,000 bits. In that run the unit's top level (group assembly, group registers and cut) held 218,211 cells, the seven drain nodes 153,769 and the five pair mergers 109,775. `synth-default` has not been run.
 - `make synth-small` misses 400 MHz before placement by 51.3 ps (1,807,910 cells, 311,453 flops, 335 register-file macros), on the RTL of commit 7b34c37, before this landing's rework of `rh_fetch`, `rh_rungen` and `rh_tiebreak`. Its worst path runs from the kill slot register of `rh_jobseq` through the then unregistered kill input of `rh_rungen` to a half's read address, which the registered kill input now removes. The small build has not been synthesized again, and `synth-default` has not been run.
-- `rh_extract` is 254,704 cells at the default (`make syn-unit-synth-rh_extract`, 438,587 before each lane cut one 8-byte window per field), 115,793 of them in `rh_extract_span` and about 12,600 in each lane's key select, still far past the 40,000 cells that a unit layout can take here.
+- `rh_extract` is 178,536 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract`, 13,973 flops, nine macros, +609.9 ps at 400 MHz before placement), after three attempts that took it from 254,704. The span assembler holds 78,711 cells, the four key selects about 12,000 each and the output queue 21,432. It is still far past the 40,000 cells that a unit layout can take here.
+- `rh_fetch`'s leaf record queues (73 x 68 bits per lane at the default) fit no register file within 1.25 times their bits and are past the 4,096 bits that the flow keeps in flops, so each takes six `fakeregfile_32x46` at 1.78 times its bits. The unit then holds 2,260,992 macro bits for 1,683,968 stored bits, 1.34 times, over the rule of 1.25, until the queues take another shape (all lanes in one word of 64 rows would be 1.10 times). The figure comes from the RAM wrapper's choice per array, as `doc/architecture.rst` works it, not from a synthesis run of the current `rh_fetch`.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
 - `make gate-top` has not run on the synthesized small build: the Verilator front end takes about 7.5 KB per cell (`make gate-unit` on the `rh_check` and `rh_gather` netlists), about 13 GB for the 1,807,910 cells of the current `make synth-small` netlist, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (every control output known from the second clock edge, 5.6 GB peak in Icarus, 6 minutes), with cell models generated from the Liberty views and checked against the vendor models by `make gate-cells` and `make gate-unit`.
-- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,899 groups and 5,731 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
-- The refill bound proof (`make formal`, `formal/refill`) and the same properties in Verilator (`formal/sva`) model the caller of `rh_fetch_sched` as it was before the fetch timing rework. `rh_fetch` now registers each leaf's burst offer and applies an issue a cycle later, with a cool-down one cycle longer, so the proven bound of 4 decisions is not yet shown for the current caller.
+- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
+- The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
@@ -127,7 +128,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `abort_behind_end_marker` at the default build takes 2,820 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. A probe of each unit's quiet pulse showed the tree reporting the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` 2,451 and 2,483 cycles after, when the older job ahead of it finishes. By reading the RTL (not probed term by term), `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,667 cycles. Those two figures come from the clean run of this landing, and the probe of the quiet pulses was made on the RTL before it. With the earlier, slower run generation the aborted job's merge probably began only after the older job had drained, which would explain the 70 cycles; that was not traced.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
-- Repeated code: `rh_mtree_window` writes its log2 record shift four times, and `formal/untied` repeats the stimulus and node instance of the node harness. One shared shift module for the window, with the two harnesses sharing one stimulus file, passed a 3,000,000-cycle differential simulation against the window and every proof, but grew the node from 95,488 to 134,996 cells (`make syn-unit-synth-rh_mtree_node`), because the hierarchy kept the zero records above LANES from folding away. A version that takes the live input count gave 104,826 cells and was not finished, so neither is in the tree.
+- Repeated code: `rh_mtree_window` writes its log2 record shift four times. One shared shift module for the window passed a 3,000,000-cycle differential simulation against the window and every proof, but grew the node from 95,488 to 134,996 cells (`make syn-unit-synth-rh_mtree_node`), because the hierarchy kept the zero records above LANES from folding away, so it is not in the tree. The input store planned for the node removes the shifts. `rh_ram_1p` and `rh_ram_1r1w` each carry their own copy of the macro choice (tile counts, macro bits and the pick within 1.25 times the array), about 75 lines, over their two macro tables.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - The merge node meets 400 MHz before placement (+419.4 ps, `make syn-unit-synth-rh_mtree_node`) but is 95,488 cells with 12,162 flops at the default (183,401 before its staging shifts moved whole records), so the 31 nodes of the tree come to about 3.0 million cells. The two input windows hold about 63 % of a node's cells by a generic Yosys count.
 - `rh_tiebreak` meets 400 MHz before placement (+105.7 ps, `make syn-unit-synth-rh_tiebreak`) but is 638,414 cells with 67,827 flops at the default, far past the 40,000 cells that a unit layout can take here. Its eight contexts, which keep the key store of 24 items of 40 bytes each in flops, hold 371,613 of the cells and the cross compare arrays 131,280.
