@@ -496,179 +496,7 @@ The key store of the contexts is kept in flops rather than behind ``rh_ram_1r1w`
 
 The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The staging of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
 
-The staging moves whole records. The appended block is placed at the held count, a step shifts the staging down by the records taken, and a request reads only the handles and pad flags from the settled count onwards. Each of these is built in log2 steps of one, two, four and more records, because a shift by a record count times the 80-bit record width becomes a bit-level barrel shifter over the whole 2,160-bit staging. Those bit-level shifters were most of the node's logic. The store under Node input store replaces them.
-
-Node input store
-~~~~~~~~~~~~~~~~
-
-Each input of a merge node keeps its input queue and, behind it, a staging store that replaces the shifted staging. The store holds ``s`` = 2 x ``w`` + ``lanes`` - 1 records (27 at the default) in 7 rows of ``lanes`` banks, and the record with index r sits in bank r mod ``lanes``. A block taken from the queue is written in place into one row, lane i into bank i, and no record moves after that. The window, the request handles and the ranks are read and written through pointers. The queue keeps its depth of ``Reserve`` + 1 blocks, because it still covers the round trip to the child, and ``count``, ``settled``, ``ended``, the ranks, the request rules and the replies keep the meaning that they have under Node side. The order of the records at the node's output is therefore the same, although a record may leave in another cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Register
-     - Width at the default
-     - Meaning
-   * - head row, head lane
-     - 7 and 4, one-hot
-     - Place of the first staged record.
-   * - head row selects
-     - 4 x 7, one-hot
-     - For each bank, the row that holds its window record: the head row for banks at or above the head lane, the next row for the others.
-   * - settle row, settle lane, settle row selects
-     - 7, 4 and 4 x 7, one-hot
-     - The same for the first unsettled record, which is always head + ``settled``.
-   * - tail row
-     - 7, one-hot
-     - Row of the next block.
-
-The tail is always at the start of a row, because every block is ``lanes`` records and a group closes only with ``count`` = 0. Pointers are one-hot, so a wrap from row 6 to row 0 is a rotate and needs no compare. Every decision uses ``count`` and ``settled`` as today and never a difference of pointers.
-
-Operations
-^^^^^^^^^^
-
-All four can happen in the same cycle, and none of them moves stored data.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Operation
-     - Condition
-     - Action
-   * - append
-     - The queue head is a live block, not an end marker, ``ended`` is clear and ``count`` <= ``s`` - ``lanes``.
-     - The block is written into the tail row, which then advances by one. ``count`` grows by ``lanes``.
-   * - step
-     - As under Node side.
-     - The head lane advances by k, with the carry into the head row, and the head row selects are set for the new head. ``count`` and ``settled`` change as today. The settle pointer moves with the head only when k exceeds ``settled``, which needs no request outstanding.
-   * - reply
-     - As under Node side (apply).
-     - Item j < ``settled_a`` (or ``settled_b``) writes ``next`` + its rank into the rank store at bank (settle lane + j) mod ``lanes``, in the row j div ``lanes`` after that bank's settle row select. The settle pointer then advances by the settled count.
-   * - request
-     - As under Node side.
-     - Item j of the input is read from the same place as a rank write of item j, so each bank serves three handle reads (pad, run, sequence) at its settle row select and the two rows after it. Items at or past ``count`` - ``settled`` are invalid, as today.
-
-The window read is the only wide read. Each bank reads one record and its rank, 86 bits, from its head row select through a 7:1 mux, and window lane i takes bank (head lane + i) mod ``lanes``. A window lane past ``count`` shows a stale entry, which the compare key already marks as beyond the held records.
-
-Select loop
-^^^^^^^^^^^
-
-The loop runs from the head registers through the window read, the compare keys, one rank of ``lanes`` compares of the 76-bit keys and the priority encode of k, to the pointer add that sets the next head lane, head row and head row selects. The pointer add replaces the window shift. ``count`` and ``consumed`` are in the loop as today.
-
-The current node has +469 ps flop to flop at the slow corner (``make syn-unit-synth-rh_mtree_node``). Its loop ends with the shift of 27 records by k, three mux levels whose k select drives 27 x 86 pins per level and window through a buffer tree about six levels deep. The new loop ends with a rotate of the one-hot head lane by k, the carry into the one-hot head row and the per-bank row select, about five levels that drive 40 flops. It begins with the window read: a buffer tree of about three levels from each row select to its 86 gate inputs, a 7:1 AND-OR of three levels and a 4:1 rotate of two levels. Counting a 32-bit add (1.1 ns) as about 32 levels, or 35 ps a level, the loop grows by about six levels or 0.2 ns and keeps about +0.25 ns. This is an estimate. If synthesis shows the read at the start of the loop too slow, the window becomes a register of ``lanes`` records loaded by k from the 2 x ``lanes`` records at the head, which the same banked read gives one row further on. The loop then ends in a (``lanes`` + 1):1 select over 2 x ``lanes`` records instead of a shift over 27, at about 2,600 more cells per input.
-
-Hazards
-^^^^^^^
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Rule
-   * - Append and step in one cycle
-     - The append needs ``count`` <= ``s`` - ``lanes``, so at most six rows hold staged records and the tail row is free. The window reads the old contents, ``count`` becomes ``count`` + ``lanes`` - k, and the new records are read from the next cycle, as the shifted staging gives them. With ``count`` = 0 the head is the tail row, and no step is taken in that cycle, because the window is not full.
-   * - Rank write for records being taken
-     - With a request outstanding a step takes only settled records, which lie below the settle pointer, and a reply writes from the settle pointer onwards, so the two never meet. A step in the cycle of a reply uses the old ranks and ``settled``. A step that takes past ``settled`` has no request outstanding, so no reply is applied in that cycle.
-   * - Pointer wrap
-     - The rows form a ring of 7. An append needs ``count`` <= ``s`` - ``lanes``, so the tail never lands on a row that holds staged records. Ranks wrap modulo 2^``RankW``, and the compare uses the rank minus ``consumed`` as today.
-   * - Kill during a tie request
-     - A dead group clears ``count``, ``settled`` and ``ended`` as today and sets the head and the settle pointer to the tail, without clearing the store. Rank writes are enabled only by an applied reply, which needs a live group and a matching slot and tag, so a late reply writes nothing. The queue drops the slot's blocks at its head as today.
-   * - End marker among the staged records
-     - This cannot happen. An end marker is taken from the queue head into ``ended`` and is never written into the store, and no block behind it is appended until the group closes. The store therefore holds one group, and a request never reaches past the marker. An assertion checks that no append happens while ``ended`` is set.
-
-Sizes
-^^^^^
-
-The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each (``rh_clock_gate``), so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the flow's dont-use list for ASAP7, so the wrapper instantiates the cell and the unit's flow configuration must allow it. The queue gets a node-local module with gated entries, since ``rh_fifo`` serves other units.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Store, per input
-     - ``lanes`` 2
-     - ``lanes`` 4 (default)
-     - ``lanes`` 8
-     - Kind
-   * - input queue
-     - 5 x 163
-     - 6 x 323
-     - 7 x 643
-     - flops, one clock gate per entry
-   * - staging records
-     - 14 x 80 (7 rows of 2)
-     - 28 x 80 (7 rows of 4)
-     - 56 x 80 (7 rows of 8)
-     - flops, one clock gate per row
-   * - staging ranks
-     - 14 x 5
-     - 28 x 6
-     - 56 x 7
-     - flops
-   * - pointers
-     - 53
-     - 85
-     - 149
-     - flops
-   * - request register (per node)
-     - 12 x 16 + 20
-     - 24 x 16 + 20
-     - 48 x 16 + 20
-     - flops, unchanged
-
-At the default an input stores 4,346 bits against 4,260 in the current node (6 x 323 + 27 x 86), because the store has one record more than ``s``.
-
-Cell estimate
-^^^^^^^^^^^^^
-
-The current figures are those of ``make syn-unit-synth-rh_mtree_node`` at the default, per module of the kept hierarchy: 95,488 cells, of which each input window has 28,615 and 28,845, each queue 9,590 and 9,588, the network 12,598, the select 1,109 and the node's own logic 5,143. A queue holds 1,938 bits in 1,938 flops, 3,884 hold gates, 2,268 read-mux cells and 1,454 buffers and inverters. That gives the scale used below: 3.78 cells per stored bit with a hold path, 1.75 without one, and 1.17 cells per mux input. The new figures are estimates from these rates, not synthesis results.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Component (both inputs)
-     - Arithmetic
-     - Plain flops
-     - Gated rows
-   * - input queues
-     - 2 x (1,938 x 1.75 + 2,268) when gated
-     - 19,178
-     - 11,319
-   * - staging records
-     - 2 x 2,240 bits x 3.78, or x 1.75
-     - 16,934
-     - 7,840
-   * - staging ranks
-     - 2 x 168 bits x 3.78
-     - 1,270
-     - 1,270
-   * - window reads
-     - 2 x (4 banks x 7 x 86 + 4 lanes x 4 x 86) inputs x 1.17
-     - 8,855
-     - 8,855
-   * - request handle reads
-     - 2 x (4 x 3 x 7 x 16 + 12 x 4 x 16) x 1.17
-     - 4,942
-     - 4,942
-   * - rank writes
-     - 2 x (12 x 4 x 6 + 28 x 3 x 6) x 1.17
-     - 1,853
-     - 1,853
-   * - pointers and staging control
-     - about 1,000 per input
-     - 2,000
-     - 2,000
-   * - select, network, node logic
-     - measured
-     - 18,850
-     - 18,850
-   * - total
-     -
-     - 73,882
-     - 56,929
-
-Removing the shifts alone leaves the node near 74,000 cells, because the stored bits of the two inputs (8,692) cost 3.78 cells each with a hold path, about 32,900 cells before any read, select or network. Gated rows bring it to about 57,000. The network then carries the 76-bit key and the 80-bit record of every lane, 156 bits. If the key always contains the prefix, with the relative rank in its own 6-bit field above it and the prefix forced to zero for pads and records beyond the window, the record can be rebuilt from the key, its run id and its sequence, 97 bits a lane, and a pad then leaves with a zero prefix. The network would then take about 8,980 cells instead of 12,598 (flops, swap logic and buffers scaled by 97 / 156, its nine comparators by 82 / 76), and the node about 53,300. That is still about 7 % above the 50,000-cell target. The remaining step would be to let the queue and the staging share one store of 8 rows of ``lanes`` records, with room while at most 3 blocks are held, which gives about 44,700 cells. It keeps ``Reserve`` blocks of space for the round trip but no longer keeps a full queue behind a full staging, so it needs the tied rates of ``make test-mtree`` and ``make measure`` before it can be adopted.
-
-The RTL still uses the shifted staging described under Node side, and none of the new figures has been measured.
+The staging moves whole records. The appended block is placed at the held count, a step shifts the staging down by the records taken, and a request reads only the handles and pad flags from the settled count onwards. Each of these is built in log2 steps of one, two, four and more records, because a shift by a record count times the 80-bit record width becomes a bit-level barrel shifter over the whole 2,160-bit staging. Those bit-level shifters were most of the node's logic. The rework of the tie path and the merge node in ``doc/area_rework.rst`` replaces them with a store written in place.
 
 Stream-buffer bound
 ~~~~~~~~~~~~~~~~~~~

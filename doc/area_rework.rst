@@ -1,0 +1,679 @@
+Tie path, stream-buffer ports and merge node rework
+===================================================
+
+This is the design that the RTL of ``rh_tiebreak``, the stream-buffer read ports of ``rh_fetch``, the reads of ``rh_write`` and ``rh_mtree_node`` is being changed to. ``doc/architecture.rst`` describes the RTL as built. Where the two differ for these units, this document gives the design to build, and everything else in the architecture manual stays as it is.
+
+The engines read 8-byte key words through 32 word ports, and the stream buffers are split into eight word banks per leaf, so that many word reads proceed per cycle in every leaf. An engine context keeps one word per item, the word of the compare in progress, and compares word-serially, most significant word first, only while ties remain. ``rh_write`` reads one 16-byte granule per lane and cycle. The request protocol of the nodes stays. A merge node keeps its staging in a store written in place and read through pointers.
+
+Stream-buffer banks
+-------------------
+
+Each leaf keeps its 4 KiB stream buffer in eight word banks. Word w of the buffer (w = 2 x granule + half, 512 words) lies in entry e = w div 8 of bank (w + 2 x e) mod 8. The skew of two words per entry keeps each 16-byte granule inside one bank pair (banks 2q and 2q + 1, q = (granule + e) mod 4), and it spreads the same key word of consecutive records over different banks. Every bank has one write port and one read port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lanes``
+     - Bank width x depth
+     - Banks written by one beat
+     - Macro per bank
+     - Ratio
+   * - 2
+     - 64 x 64
+     - 4
+     - ``fakeregfile_64x64``
+     - 1.000
+   * - 4 (default)
+     - 64 x 64
+     - 8
+     - ``fakeregfile_64x64``
+     - 1.000
+   * - 8
+     - 128 x 32, entries e and e + 1 in one row
+     - 8
+     - ``fakeregfile_32x46``, 1 x 3
+     - 1.078
+
+A beat from the read master is written into one leaf per cycle. It is registered once for all leaves, together with the leaf that owns its AXI ID and the buffer position it fills, and each word w of the beat is written into its bank of that leaf as above. The per-leaf copy of every beat, which the timing rework of ``rh_fetch`` added, is replaced by this one register, because only one leaf takes a beat in any cycle. Each leaf still decodes the beat for its record queue and registers the queue writes, as today.
+
+Word and granule ports
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Number at the default
+     - Carries
+     - Reaches
+   * - Engine word port
+     - 32 (``RhEngineWordPorts``)
+     - one 8-byte word
+     - the leaf word output of its class (port mod 4) in any of the ``fan_in`` leaves
+   * - Leaf word output
+     - 4 per leaf (``RhLeafWordOutputs``), 128 in all
+     - one 8-byte word
+     - any of the eight banks of its leaf
+   * - Write granule port
+     - ``lanes`` (4)
+     - one 16-byte granule
+     - any bank pair of any leaf
+
+A word request carries the leaf, the word address and a root flag. A granule request carries the leaf and the granule. A request is granted in the cycle in which it is presented, and the data appear on the port two cycles after the grant, as on the row ports today. The column and leaf picks are registered in the grant cycle, so the read cycle holds only the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port.
+
+Each leaf grants its banks in this order every cycle:
+
+#. Write granule reads. The lowest write port wins a bank pair, and every write port that asks for the same pair and entry shares the read.
+#. Engine word reads. Each of the four leaf word outputs picks, among the ports of its class that ask this leaf for a bank not held by a write read of another entry, the root's read first and then the lowest port number. An output whose pick needs a bank that a lower output has taken at another entry is refused in that cycle. Reads of the same bank entry share.
+
+A refused read is presented again in the next cycle. Each of the eight banks serves one read per cycle, so a leaf gives up to four engine words and the write granules of its free bank pairs in one cycle.
+
+Engines
+-------
+
+``rh_tiebreak`` keeps four engines. Each engine has one compare array and two contexts, so eight contexts in all. Context 0 of engine 0 takes only requests of the root, and every root request goes to it. The root never has two requests outstanding, so one context is enough for it. The other seven take the requests of the other nodes, the highest level first and round robin within a level, as today.
+
+A context has 28 slots: one for each of the 2 x ``w`` = 24 items and four end slots that read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0], in this order, so that in a full request an end slot and its item use different leaf word outputs. Slot i of context c uses engine port (i + 28 x c) mod 32, so the 28 slots of a context lie on 28 different ports and no port data need a crossbar on the engine side. Each port serves 7 slots. Every cycle it presents one pending read, the root's first, then that of the slot whose node is at the highest level, then the lowest context. The returned word is loaded into the slot's 64-bit register, which holds only the word of the step in progress.
+
+Compare order
+~~~~~~~~~~~~~
+
+A context compares in word steps, most significant word first. In each step every valid item is read that is still in a cross pair whose order is open.
+
+#. Step 1 reads word 1 of every item and word 0 through the four end slots. A and B are each sorted, so when the four end prefixes are equal every item has the same prefix, every pair ties in word 0, and word 0 of the other items is never read. Otherwise the context reads word 0 of every item next, compares it, and reads word 1 again only for the items still tied.
+#. Step k + 1 reads word k + 1 of the items that are in a pair still tied after the high half of word k. The last word masks the bytes past ``key_len``.
+#. Pairs tied through the last word are ordered by run id.
+
+The array compares 32 bits a cycle, the high half of the word and then the low half. It holds ``w`` x ``w`` = 144 pair compares, each with a decided and a less flag kept per context. The next step's reads are issued after the high half, so a word step takes four cycles without conflicts: grant, bank read, port data into the slot registers, and the compare. When the other context of the engine holds the array, the compare waits at most one cycle, and the context with the node at the higher level goes first.
+
+The co-ranks, positions and settled counts are then formed from the less flags as today, and the reply register is loaded. ``tied`` is set when the end prefixes are equal or some cross pair is equal in word 0.
+
+Root round trip
+~~~~~~~~~~~~~~~
+
+The root round trip with 24-byte keys whose first suffix word ties, without conflicts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - Request valid at the root, accepted into the root context.
+   * - 1
+     - 28 reads granted: word 1 of every item, word 0 of the end items.
+   * - 2
+     - Bank reads.
+   * - 3
+     - Words on the ports, loaded into the slot registers.
+   * - 4
+     - High half of word 1 compared, end prefixes compared.
+   * - 5
+     - Low half of word 1 compared. Reads of word 2 granted for the items still tied.
+   * - 6, 7
+     - Bank reads, words into the slot registers.
+   * - 8, 9
+     - High and low half of word 2 compared.
+   * - 10
+     - Co-ranks, positions and settled counts into the reply register.
+   * - 11
+     - Reply at the root, ranks applied.
+   * - 12
+     - Next request valid.
+
+When word 1 decides every pair, the reply is loaded in cycle 6 and the round trip takes 8 cycles.
+
+Requests and replies
+--------------------
+
+The request protocol of the architecture manual (Tie path, Node side and Requests and replies) stays as it is: ``w`` = 3 x ``lanes`` items per input, ranks only for settled records, the settled counts, the ended flags, the request tag, and the rule that a request never crosses an end marker. The engines read words where they read rows before, and nothing in the request or the reply depends on that. The only change is the reserved root context. Kills act on contexts as today: granted reads of a killed context still arrive and are dropped, it sends no reply, and it is freed once no read is in flight.
+
+``rh_write`` and ``rh_check``
+-----------------------------
+
+``rh_write`` reads the granules of a root block in record order, granule n of the block on write port n mod ``lanes``, so a block takes one cycle per ``lanes`` granules. The reads of a block start once every read of the block before it is granted, and the four block entries let them start while that block is still being joined. A final pass reads every granule that holds key or index bytes, because ``rh_check`` compares full keys. That is every granule of the record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Granules read
+     - Read rate at ``lanes`` 4, records per cycle
+     - Write bus, intermediate pass
+     - Final pass with full keys to ``rh_check``
+   * - 16 bytes
+     - 1
+     - 4.00
+     - 4.00
+     - 4.00
+   * - 32 bytes
+     - 2
+     - 2.00
+     - 2.00
+     - 2.00
+   * - 48 bytes
+     - 3
+     - 1.33
+     - 1.33
+     - 1.33
+
+Use case 1 needs 3.6 records per cycle of 16-byte records. Two reads of one cycle conflict only when they come from one leaf and need the same bank pair at different entries. With the skew, granules g and g + 3 do so when they lie in different entries, and granules one or two apart never do. A block of 16-byte records therefore loses a cycle only when all four records come from one run and do not start an entry. Random keys from 32 runs give that in fewer than one block in 30,000, so the reads give 4.0 records per cycle. The final pass of 32-byte records reads at 2.0 records per cycle and that of 48-byte records at 1.33, against the 1.25 of the use case 2 budget.
+
+Read budget at use case 2
+-------------------------
+
+The budget is worked at the default (``lanes`` 4, ``w`` 12) with 24-byte keys in 32-byte records, every prefix tied, five levels, and a root rate of 1.25 records per cycle. Each level then moves 1.25 records per cycle. A full request settles 20.13 records on average (the sum under Budget at use case 2 in the architecture manual), so each level sends 1.25 / 20.13 = 0.0621 requests per cycle.
+
+A request reads 24 + 4 + 24 = 52 words when the first suffix word ties and the second differs, as the use case states, and 24 + 4 = 28 words when the first suffix word already differs, as the ``make measure`` case draws it. The table uses 52.
+
+The issue cycles and port cycles come from a bank model of one request: the runs of each item drawn among the node's runs, consecutive records of one run at consecutive positions, the bank and output rules above, and 2.5 granule reads per cycle of ``rh_write`` at random places, over 20,000 requests per level. A port cycle is a cycle in which a port presents a read, granted or refused. This model was run outside the project, and ``make measure`` replaces its figures once the RTL exists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Runs per input
+     - Words per cycle needed
+     - Issue cycles, step 1 and step 2
+     - Port cycles per word
+     - Port cycles per cycle needed
+     - Port cycles per cycle supplied
+   * - 0 (root)
+     - 16
+     - 3.23
+     - 2.03, 1.89
+     - 1.08
+     - 3.50
+     - 32.00
+   * - 1
+     - 8
+     - 3.23
+     - 2.30, 2.13
+     - 1.16
+     - 3.75
+     - 28.50
+   * - 2
+     - 4
+     - 3.23
+     - 2.81, 2.49
+     - 1.33
+     - 4.30
+     - 24.75
+   * - 3
+     - 2
+     - 3.23
+     - 3.49, 3.04
+     - 1.66
+     - 5.38
+     - 20.45
+   * - 4
+     - 1
+     - 3.23
+     - 4.54, 3.84
+     - 2.21
+     - 7.14
+     - 15.07
+   * - total
+     -
+     - 16.15
+     -
+     -
+     - 24.07
+     - 32.00
+
+Words per cycle needed are 0.0621 x 52 = 3.23 per level. The supply of a level is what the 32 ports leave after the levels above it, since every port and every leaf output serves the higher level first. The deep levels need more port cycles per word, because their items crowd few leaves: at level 4 the 12 items of an input come from one run, so four leaf word outputs take at least three cycles. The 128 leaf word outputs carry the 16.15 words at 13 % each, and the 256 banks, with the 5 bank reads per cycle of ``rh_write``, are 8 % busy. The ports are 75 % busy. With the first suffix word drawn at random, the need is 13.34 port cycles per cycle, 42 %.
+
+The root bounds the rate. Its round trip is the 12 cycles above plus the conflict cycles of its two steps, 12 + 1.03 + 0.89 = 13.92 cycles, and about 0.4 cycles more on average for the array, which the other context of engine 0 holds in about 18 % of the cycles (one seventh of the 0.25 requests per cycle below the root, 5 array cycles each) and which can delay each of the two steps by one cycle. The root therefore settles 20.13 / 14.3 = 1.41 records per cycle against the 1.25 needed. With the first suffix word at random the round trip is 8 + 1.03 = 9.0 cycles, 2.2 records per cycle. A context is busy for about 9 cycles plus its two steps' issue cycles, 13 to 17 cycles from the root to level 4, so 0.0621 x 73.5 = 4.6 of the 8 contexts are busy on average, the root's included.
+
+Two cases are reported and not required. With 40-byte keys whose suffix words all tie but the last, a request needs four word steps, and the root round trip grows to about 24 cycles, about 0.84 records per cycle. With random suffix words the 40-byte case runs as the 24-byte one. With prefixes tied in groups of four the end prefixes mostly differ, so a request reads word 0 of every item and then word 1 of the tied items, about 16 cycles at the root.
+
+Write progress
+--------------
+
+Write progress never depends on the engines. At every bank a write granule read is granted before any engine read, and an engine read is granted on a bank only when no write read holds that bank at another entry. Write reads therefore lose only to lower write ports on the same bank pair at another entry, and in every cycle the lowest pending write port is granted. A block holds at most 3 x ``lanes`` granules, so its reads end within 3 x ``lanes`` cycles of its first read, and ``rh_write`` waits only for the root, its four block entries and the write channel.
+
+The engines make progress too. A refused engine read is presented again, and a leaf word output grants a read in every cycle in which one of its class is presented and its bank is free. A bank is held against the engines only by write reads, which stop once the root FIFO is empty. A read can be passed over by reads of the root and of lower-numbered ports. Each of those belongs to a request in flight, and new requests come only from nodes that receive records. While a node waits on the refused read, its parent and every node above it run out of records from that side and stop, the other subtrees stop once the FIFOs above them are full, and the requests in flight end, so every engine read is granted. No cycle of waits can form, because write reads wait for nothing that engines hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+     - Property
+   * - ``write_first``
+     - ``rh_fetch_bank``, concurrent assertion
+     - No engine word read is granted on a bank in a cycle in which a write granule read holds that bank at another entry.
+   * - ``write_bound``
+     - ``rh_fetch_bank``, concurrent assertion
+     - A write granule read presented in cycle t is granted by cycle t + 3 x ``lanes`` - 1.
+   * - ``suffix_port_progress``
+     - ``make test-top``, default build, directed
+     - 32 runs of 48-byte records whose 40-byte keys tie through word 3, laid out so that the engines' word reads and ``rh_write``'s granule reads fall on the same bank pairs, with AWREADY and WREADY low 70 % of the time and then released. The output must be exact, both assertions must hold, and the case must end within its cycle watchdog.
+   * - ``port_priority``
+     - ``make test-fetch``, directed
+     - All 32 engine ports present reads on the banks that the write ports read, every cycle. Every write read must be granted in its first cycle unless a lower write port holds its pair, and every engine read must be granted once the write reads stop.
+
+Node input store
+----------------
+
+Each input of a merge node keeps its input queue and, behind it, a staging store that replaces the shifted staging. The store holds ``s`` = 2 x ``w`` + ``lanes`` - 1 records (27 at the default) in 7 rows of ``lanes`` banks, and the record with index r sits in bank r mod ``lanes``. A block taken from the queue is written in place into one row, lane i into bank i, and no record moves after that. The window, the request handles and the ranks are read and written through pointers. The queue keeps its depth of ``Reserve`` + 1 blocks, because it still covers the round trip to the child, and ``count``, ``settled``, ``ended``, the ranks, the request rules and the replies keep the meaning that they have under Node side in the architecture manual. The order of the records at the node's output is therefore the same, although a record may leave in another cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width at the default
+     - Meaning
+   * - head row, head lane
+     - 7 and 4, one-hot
+     - Place of the first staged record.
+   * - head row selects
+     - 4 x 7, one-hot
+     - For each bank, the row that holds its window record: the head row for banks at or above the head lane, the next row for the others.
+   * - settle row, settle lane, settle row selects
+     - 7, 4 and 4 x 7, one-hot
+     - The same for the first unsettled record, which is always head + ``settled``.
+   * - tail row
+     - 7, one-hot
+     - Row of the next block.
+
+The tail is always at the start of a row, because every block is ``lanes`` records and a group closes only with ``count`` = 0. Pointers are one-hot, so a wrap from row 6 to row 0 is a rotate and needs no compare. Every decision uses ``count`` and ``settled`` as today and never a difference of pointers.
+
+Operations
+~~~~~~~~~~
+
+All four can happen in the same cycle, and none of them moves stored data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Condition
+     - Action
+   * - append
+     - The queue head is a live block, not an end marker, ``ended`` is clear and ``count`` <= ``s`` - ``lanes``.
+     - The block is written into the tail row, which then advances by one. ``count`` grows by ``lanes``.
+   * - step
+     - As under Node side.
+     - The head lane advances by k, with the carry into the head row, and the head row selects are set for the new head. ``count`` and ``settled`` change as today. The settle pointer moves with the head only when k exceeds ``settled``, which needs no request outstanding.
+   * - reply
+     - As under Node side (apply).
+     - Item j < ``settled_a`` (or ``settled_b``) writes ``next`` + its rank into the rank store at bank (settle lane + j) mod ``lanes``, in the row j div ``lanes`` after that bank's settle row select. The settle pointer then advances by the settled count.
+   * - request
+     - As under Node side.
+     - Item j of the input is read from the same place as a rank write of item j, so each bank serves three handle reads (pad, run, sequence) at its settle row select and the two rows after it. Items at or past ``count`` - ``settled`` are invalid, as today.
+
+The window read is the only wide read. Each bank reads one record and its rank, 86 bits, from its head row select through a 7:1 AND-OR, and window lane i takes bank (head lane + i) mod ``lanes``. A window lane past ``count`` shows a stale entry, which the compare key already marks as beyond the held records.
+
+Select loop
+~~~~~~~~~~~
+
+The loop runs from the head registers through the window read, the compare keys, one rank of ``lanes`` compares of the 76-bit keys and the priority encode of k, to the pointer add that sets the next head lane, head row and head row selects. The pointer add replaces the window shift. ``count`` and ``consumed`` are in the loop as today.
+
+The current node has +469 ps flop to flop at the slow corner (``make syn-unit-synth-rh_mtree_node``). Its loop ends with the shift of 27 records by k, three mux levels whose k select drives 27 x 86 pins per level and window through a buffer tree about six levels deep. The new loop ends with a rotate of the one-hot head lane by k, the carry into the one-hot head row and the per-bank row select, about five levels that drive 40 flops. It begins with the window read: a buffer tree of about three levels from each row select to its 86 gate inputs, a 7:1 AND-OR of three levels and a 4:1 rotate of two levels. Counting a 32-bit add (1.1 ns) as about 32 levels, or 35 ps a level, the loop grows by about six levels or 0.2 ns and keeps about +0.25 ns. This is an estimate. If synthesis shows the read at the start of the loop too slow, the window becomes a register of ``lanes`` records loaded by k from the 2 x ``lanes`` records at the head, which the same banked read gives one row further on. The loop then ends in a (``lanes`` + 1):1 select over 2 x ``lanes`` records instead of a shift over 27, at about 2,600 more cells per input.
+
+Hazards
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rule
+   * - Append and step in one cycle
+     - The append needs ``count`` <= ``s`` - ``lanes``, so at most six rows hold staged records and the tail row is free. The window reads the old contents, ``count`` becomes ``count`` + ``lanes`` - k, and the new records are read from the next cycle, as the shifted staging gives them. With ``count`` = 0 the head is the tail row, and no step is taken in that cycle, because the window is not full.
+   * - Rank write for records being taken
+     - With a request outstanding a step takes only settled records, which lie below the settle pointer, and a reply writes from the settle pointer onwards, so the two never meet. A step in the cycle of a reply uses the old ranks and ``settled``. A step that takes past ``settled`` has no request outstanding, so no reply is applied in that cycle.
+   * - Pointer wrap
+     - The rows form a ring of 7. An append needs ``count`` <= ``s`` - ``lanes``, so the tail never lands on a row that holds staged records. Ranks wrap modulo 2^``RankW``, and the compare uses the rank minus ``consumed`` as today.
+   * - Kill during a tie request
+     - A dead group clears ``count``, ``settled`` and ``ended`` as today and sets the head and the settle pointer to the tail, without clearing the store. Rank writes are enabled only by an applied reply, which needs a live group and a matching slot and tag, so a late reply writes nothing. The queue drops the slot's blocks at its head as today.
+   * - End marker among the staged records
+     - This cannot happen. An end marker is taken from the queue head into ``ended`` and is never written into the store, and no block behind it is appended until the group closes. The store therefore holds one group, and a request never reaches past the marker. An assertion checks that no append happens while ``ended`` is set.
+
+Sizes
+~~~~~
+
+The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each (``rh_clock_gate``), so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the flow's dont-use list for ASAP7 (``ICG*``), so the wrapper instantiates the cell and the unit's flow configuration must allow it. The queue gets a node-local module with gated entries, since ``rh_fifo`` serves other units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store, per input
+     - ``lanes`` 2
+     - ``lanes`` 4 (default)
+     - ``lanes`` 8
+     - Kind
+   * - input queue
+     - 5 x 163
+     - 6 x 323
+     - 7 x 643
+     - flops, one clock gate per entry
+   * - staging records
+     - 14 x 80 (7 rows of 2)
+     - 28 x 80 (7 rows of 4)
+     - 56 x 80 (7 rows of 8)
+     - flops, one clock gate per row
+   * - staging ranks
+     - 14 x 5
+     - 28 x 6
+     - 56 x 7
+     - flops
+   * - pointers
+     - 53
+     - 85
+     - 149
+     - flops
+   * - request register (per node)
+     - 12 x 16 + 20
+     - 24 x 16 + 20
+     - 48 x 16 + 20
+     - flops, one clock gate
+
+At the default an input stores 4,346 bits against 4,260 in the current node (6 x 323 + 27 x 86), because the store has one record more than ``s``.
+
+Cell estimates
+--------------
+
+The estimates count flops, comparators and multiplexer inputs and price them at rates taken from earlier synthesis of this design at the default:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - Value
+     - Source
+   * - stored bit with a hold path
+     - 3.78 cells
+     - a node input queue, 1,938 flops in 9,590 cells less its 2,268 read-mux cells (``make syn-unit-synth-rh_mtree_node``)
+   * - stored bit in a gated row
+     - 1.75 cells
+     - the same queue without its 3,884 hold gates
+   * - input of a binary-addressed mux
+     - 1.17 cells
+     - the same queue's read mux, 2,268 cells for 1,938 bits of 6:1
+   * - input of a one-hot AND-OR select
+     - 0.755 cells
+     - one row-port select of ``rh_fetch`` (64 sources of 512 bits, registered), 24,739 cells, mapped by hand with Yosys and ABC and not by a make target
+   * - 64-bit pair compare with its flags and run id compare
+     - 228 cells
+     - the cross compare arrays of ``rh_tiebreak``, 131,280 cells for 576 pairs (``make syn-unit-synth-rh_tiebreak``)
+   * - 32-bit pair compare with its flags and run id compare
+     - 128 cells
+     - the above with the 200 cells of the 64-bit compare halved and the 28 cells of flags and run id kept
+
+None of the new figures is a synthesis result.
+
+``rh_tiebreak``
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Count
+     - Cells
+   * - compare arrays
+     - 4 x 144 pairs x 128
+     - 73,728
+   * - array operand selects
+     - 4 x 24 operands x 32 bits x 4 inputs (two contexts, two halves) x 1.17
+     - 14,377
+   * - end prefix compares
+     - 4 x 3 equality compares of 64 bits x 90
+     - 1,080
+   * - co-ranks, positions, settled counts
+     - 4 x (24 popcounts of 12 bits, 24 position adds, settled logic)
+     - 6,000
+   * - reply registers
+     - 4 x 167 bits x 3.78
+     - 2,525
+   * - request intake
+     - 31 requests x 404 bits x 0.755, and the level arbiter
+     - 10,956
+   * - slot word registers
+     - 8 x 28 x 64 bits x 1.75
+     - 25,088
+   * - request registers
+     - 8 x 404 bits x 1.75
+     - 5,656
+   * - pair flags
+     - 8 x 144 x 2 bits x 3.78
+     - 8,709
+   * - slot pending flags
+     - 224 bits x 3.78
+     - 847
+   * - end item handle selects
+     - 8 x 2 x 12:1 x 15 bits x 1.17
+     - 3,370
+   * - port picks, addresses and return tags
+     - 32 x 300
+     - 9,600
+   * - context control, kill and quiet
+     - 8 x 300 + 1,000
+     - 3,400
+   * - total
+     - about 21,300 flops
+     - 165,336
+
+The estimate is 165,000 cells against the target of 200,000, 17 % under it. The 638,414 cells of today came mostly from keeping 40 key bytes per item in flops (371,613) and from 64-bit arrays (131,280). If the clock-gate cell cannot be used, the slot and request registers take 3.78 cells a bit, and the unit grows to about 201,000 cells, at the target.
+
+``rh_fetch``
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Count
+     - Cells
+   * - leaf word outputs
+     - 32 leaves x 4 outputs x 8 banks x 64 bits x 0.755
+     - 49,480
+   * - engine port selects
+     - 32 ports x 32 leaves x 64 bits x 0.755
+     - 49,480
+   * - write granule selects
+     - 4 ports x 128 bank pairs x 128 bits x 0.755
+     - 49,480
+   * - bank grants
+     - 32 leaves x 850 (four class picks of 8 ports, 8 bank address selects of 8 requesters, conflict checks), port leaf decode 1,500
+     - 28,700
+   * - beat rotate
+     - 512 bits x 4 inputs x 1.17
+     - 2,396
+   * - ports in all
+     -
+     - 179,536
+   * - rest of the unit as built
+     - 1,107,467 less about 495,000 of row selects (20 x 24,739)
+     - about 612,000
+   * - per-leaf beat registers removed
+     - 32 x 512 bits x 3.78, less the shared register
+     - about -60,000
+   * - total
+     -
+     - about 732,000
+
+The ports come to about 180,000 cells, 30,000 over the 150,000 that the plan sets aside for them, and they replace about 495,000 cells of row selects. The unit as a whole stays about 732,000 cells against 350,000, and it misses by about 380,000. The rest of the unit as built (leaves, run entries, record queue logic, output stages, scheduler) is about 612,000 cells with about 96,000 flops (109,204 less 20 x 640 in the row selects), 16,384 of them in the per-leaf beat registers. This rework removes only the beat registers from it. The target needs a rework of the leaves, which this document does not design.
+
+Macro bits of ``rh_fetch`` at the default:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Instances
+     - Width x depth
+     - Macro
+     - Macro bits
+     - Bits kept
+   * - stream buffer word banks
+     - 256
+     - 64 x 64
+     - ``fakeregfile_64x64``, 1 x 1
+     - 1,048,576
+     - 1,048,576
+   * - leaf record queues as built
+     - 128
+     - 73 x 68
+     - ``fakeregfile_32x46``, 3 x 2
+     - 1,130,496
+     - 635,392
+   * - leaf record queues of 64 rows
+     - 128
+     - 73 x 64
+     - ``fakeregfile_32x46``, 2 x 2
+     - 753,664
+     - 598,016
+
+With the record queues as built, ``rh_fetch`` holds 2,179,072 macro bits for 1,683,968 bits, 1.29 times, over the 1.25 of the target. Queues of 64 rows bring it to 1,802,240 for 1,646,592, 1.09 times. The four extra rows hold the partial last row of each of the four run entries. Whether the queue can do without them is a question for the leaf rework.
+
+``rh_mtree_node``
+~~~~~~~~~~~~~~~~~
+
+The current figures are those of ``make syn-unit-synth-rh_mtree_node`` at the default, per module of the kept hierarchy: 95,488 cells, of which each input window has 28,615 and 28,845, each queue 9,590 and 9,588, the network 12,598, the select 1,109 and the node's own logic 5,143.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component (both inputs)
+     - Arithmetic
+     - Cells
+   * - input queues, gated entries
+     - 2 x (1,938 x 1.75 + 2,268)
+     - 11,319
+   * - staging records, gated rows
+     - 2 x 2,240 bits x 1.75
+     - 7,840
+   * - staging ranks
+     - 2 x 168 bits x 3.78
+     - 1,270
+   * - window reads
+     - 2 x (4 banks x 7 x 86 + 4 lanes x 4 x 86) inputs x 0.755
+     - 5,714
+   * - request handle reads
+     - 2 x (4 x 3 x 7 x 16 + 12 x 4 x 16) inputs x 0.755
+     - 3,189
+   * - rank writes
+     - 2 x (12 x 4 x 6 + 28 x 3 x 6) inputs x 0.755
+     - 1,196
+   * - pointers and staging control
+     - about 1,000 per input
+     - 2,000
+   * - network with 97-bit lanes
+     - 12,598 scaled, see below
+     - 8,980
+   * - select
+     - measured
+     - 1,109
+   * - node logic, request register gated
+     - 5,143 measured, less 404 x (3.78 - 1.75) for the request register
+     - 4,323
+   * - total
+     -
+     - 46,940
+
+The estimate is about 47,000 cells against the target of 50,000, 6 % under it. Removing the shifts alone would leave the node near 74,000 cells, because the 8,692 stored bits of the two inputs cost 3.78 cells each with a hold path. Three further steps bring it under the target:
+
+- Gated rows and queue entries take the stored bits to 1.75 cells each.
+- The network carries the 76-bit key and the 80-bit record of every lane, 156 bits. If the key always contains the prefix, with the relative rank in its own 6-bit field above it and the prefix forced to zero for pads and records beyond the window, the record can be rebuilt from the key, its run id and its sequence, 97 bits a lane, and a pad then leaves with a zero prefix. The network then takes about 8,980 cells instead of 12,598 (flops, swap logic and buffers scaled by 97 / 156, its nine comparators by 82 / 76).
+- The window, handle and rank selects are one-hot AND-OR selects driven by the one-hot pointers, so they are priced at 0.755 cells an input rather than the 1.17 of the queue's binary-addressed mux.
+
+Without the clock gate the node comes to about 65,000 cells and misses by 30 %. The remaining step would then be to let the queue and the staging share one store of 8 rows of ``lanes`` records, with room while at most 3 blocks are held, which stores 2,560 bits per input instead of 4,178 and saved about 8,600 cells in the estimate with gated rows. It keeps ``Reserve`` blocks of space for the round trip but no longer keeps a full queue behind a full staging, so it needs the tied rates of ``make test-mtree`` and ``make measure`` before it can be adopted.
+
+Storage at the default
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Unit
+     - Bits
+     - Where
+   * - stream buffer word banks
+     - ``rh_fetch``
+     - 32 x 8 x 4,096 = 1,048,576
+     - 256 ``fakeregfile_64x64``
+   * - leaf record queues
+     - ``rh_fetch``
+     - 128 x 73 x 68 = 635,392
+     - 768 ``fakeregfile_32x46`` as built
+   * - shared beat register
+     - ``rh_fetch``
+     - 512 and its leaf select
+     - flops
+   * - engine port picks
+     - ``rh_fetch``
+     - 32 x 32 leaf picks, 128 x 8 column picks, 32 x 64 data
+     - flops
+   * - slot word registers
+     - ``rh_tiebreak``
+     - 8 x 28 x 64 = 14,336
+     - flops, one clock gate per slot
+   * - request registers
+     - ``rh_tiebreak``
+     - 8 x 404 = 3,232
+     - flops, one clock gate per context
+   * - pair flags
+     - ``rh_tiebreak``
+     - 8 x 144 x 2 = 2,304
+     - flops
+   * - reply registers
+     - ``rh_tiebreak``
+     - 4 x 167 = 668
+     - flops
+   * - node input queues
+     - ``rh_mtree_node``
+     - 2 x 1,938 = 3,876
+     - flops, one clock gate per entry
+   * - node staging and ranks
+     - ``rh_mtree_node``
+     - 2 x (2,240 + 168) = 4,816
+     - flops, one clock gate per row for the records
+   * - node request register
+     - ``rh_mtree_node``
+     - 404
+     - flops, one clock gate
+   * - ``rh_write`` beat buffer
+     - ``rh_write``
+     - 576 x 32 = 18,432
+     - 13 ``fakeregfile_32x46``, as built
+
+Every macro array sits behind ``rh_ram_1r1w``. The word banks fit ``fakeregfile_64x64`` exactly, so the 768 register files of the stream buffers today, used at a quarter of their depth in synthesis, become 256 at full depth.
+
+What the change costs
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Change
+   * - ``rh_tiebreak``
+     - New engines, contexts and port picks. The arbiter of requests and the reply path stay.
+   * - ``rh_fetch``
+     - ``rh_fetch_bank`` rewritten with the word banks and grants, new leaf word outputs and port selects in place of ``rh_fetch_row_select``, the shared beat register in place of the per-leaf copies. Leaves, scheduler, record queues and group queue stay.
+   * - ``rh_write``
+     - Granule requests in place of row requests. Join, frees, packing, bursts and the check port stay.
+   * - ``rh_mtree_node``
+     - The node input store in place of ``rh_mtree_window`` and the narrow network record. Select, request rules, replies and kills stay.
+   * - ``rtl/common``
+     - ``rh_clock_gate``, the wrapper of the clock-gate cell that the node rows and the engine slots use, and the flow setting that allows the cell.
+   * - ``rh_pkg``
+     - ``rh_word_req_t`` and ``rh_granule_req_t`` in place of ``rh_row_req_t``, ``RhEngineWordPorts`` = 32 and ``RhLeafWordOutputs`` = 4 in place of ``RhEnginePorts``.
+   * - ``make test-fetch``
+     - ``tb_rh_fetch`` drives word and granule ports and checks them against its buffer model with the new bank map. ``tb_rh_write`` answers granule requests. The new directed case ``port_priority``.
+   * - ``make test-mtree``
+     - The 8-way trees with ``rh_tiebreak`` get the buffer model behind the word ports. Every node case, the review cases S1, T2 and T3 and the tied rate tests run again unchanged.
+   * - ``make formal``, ``make formal-sva``
+     - The node harness and the node checker run again on the new node. The tie model stays, since the protocol stays.
+   * - ``make test-top``, ``make measure``
+     - No case changes. The new directed case ``suffix_port_progress``. Use case 1, use case 2 at 24 and 40 bytes and in groups of four are measured again.
+   * - ``make syn-unit-synth-*``
+     - ``rh_tiebreak``, ``rh_fetch``, ``rh_write`` and ``rh_mtree_node`` are synthesized again and the synthesis table is updated.
+   * - mutant table
+     - Rows whose lines go leave the table by its rule: M32 (``rh_tiebreak_engine.sv``), M37 (``rh_tiebreak_context.sv``), M41 (``rh_tiebreak_port.sv``), M42 (``rh_fetch_row_select.sv``) and M19 (``rh_mtree_window.sv``). M21, M33 and M34 (``rh_mtree_node.sv``), M16 and M17 (``rh_fetch``), M24 (``rh_write``) and M25 (``rh_check``) stay while their lines stay. A new draw adds rows for the new RTL.
+
+The request and reply formats, the node rules of the architecture manual, the tie model of the formal harness, the refill scheduler and its proof, ``rh_check``, the kill and quiet rules and the stream-buffer bound stay as built.

@@ -26,7 +26,7 @@ Rhine-MSE is a memory-to-memory merge-sort engine for the storage-side card of a
 - Output check per job (key order, count and index checksum), optional gather of whole traces with byte-lane realignment.
 - Abort by descriptor tag and bus-error handling that drain only the affected job.
 
-Configuration is one struct, `rh_pkg::rh_cfg_t` (`fan_in` 8 to 64, `lanes` 2 to 8, `max_key` 8 to 40; default 32, 4, 40). `rtl/top/rh_top_flat.sv` wraps `rh_top` with plain AXI port names and integer parameters. Software sees the registers through `sw/rh_regs.h`. The interface is specified in `doc/interface.rst`, the design in `doc/architecture.rst`, the review of the plan in `doc/design_review.rst` and the tests in `doc/verification.rst`.
+Configuration is one struct, `rh_pkg::rh_cfg_t` (`fan_in` 8 to 64, `lanes` 2 to 8, `max_key` 8 to 40; default 32, 4, 40). `rtl/top/rh_top_flat.sv` wraps `rh_top` with plain AXI port names and integer parameters. Software sees the registers through `sw/rh_regs.h`. The interface is specified in `doc/interface.rst`, the design as built in `doc/architecture.rst`, the rework of the tie path, the stream-buffer ports and the merge node that the RTL is being changed to in `doc/area_rework.rst`, the review of the plan in `doc/design_review.rst` and the tests in `doc/verification.rst`.
 
 ## Build and test
 
