@@ -221,9 +221,41 @@ The issue cycles and port cycles come from a bank model of one request: the runs
      - 24.07
      - 32.00
 
-Words per cycle needed are 0.0621 x 52 = 3.23 per level. The supply of a level is what the 32 ports leave after the levels above it, since every port and every leaf output serves the higher level first. The deep levels need more port cycles per word, because their items crowd few leaves: at level 4 the 12 items of an input come from one run, so four leaf word outputs take at least three cycles. The 128 leaf word outputs carry the 16.15 words at 13 % each, and the 256 banks, with the 5 bank reads per cycle of ``rh_write``, are 8 % busy. The ports are 75 % busy. With the first suffix word drawn at random, the need is 13.34 port cycles per cycle, 42 %.
+Words per cycle needed are 0.0621 x 52 = 3.23 per level. The supply of a level is what the 32 ports leave after the levels above it, since every port and every leaf output serves the higher level first. The deep levels need more port cycles per word, because their items crowd few leaves: at level 4 the 12 items of an input come from one run, so four leaf word outputs take at least three cycles. The 128 leaf word outputs carry the 16.15 words at 13 % each, and the 256 banks, with the 5 bank reads per cycle of ``rh_write``, are 8 % busy. By this table the ports are 75 % busy. With the first suffix word drawn at random, the need is 13.34 port cycles per cycle, 42 %.
 
-The root bounds the rate. Its round trip is the 12 cycles above plus the conflict cycles of its two steps, 12 + 1.03 + 0.89 = 13.92 cycles, and about 0.4 cycles more on average for the array, which the other context of engine 0 holds in about 18 % of the cycles (one seventh of the 0.25 requests per cycle below the root, 5 array cycles each) and which can delay each of the two steps by one cycle. The root therefore settles 20.13 / 14.3 = 1.41 records per cycle against the 1.25 needed. With the first suffix word at random the round trip is 8 + 1.03 = 9.0 cycles, 2.2 records per cycle. A context is busy for about 9 cycles plus its two steps' issue cycles, 13 to 17 cycles from the root to level 4, so 0.0621 x 73.5 = 4.6 of the 8 contexts are busy on average, the root's included.
+The root bounds the rate. Its round trip is the 12 cycles above plus the conflict cycles of its two steps, 12 + 1.03 + 0.89 = 13.92 cycles, and about 0.4 cycles more on average for the array, which the other context of engine 0 holds in about 18 % of the cycles (one seventh of the 0.25 requests per cycle below the root, 5 array cycles each) and which can delay each of the two steps by one cycle. The root therefore settles 20.13 / 14.3 = 1.41 records per cycle against the 1.25 needed. With the first suffix word at random the round trip is 8 + 1.03 = 9.0 cycles, 2.2 records per cycle.
+
+The levels share ports, leaf outputs, banks, arrays and contexts, so a cycle model of all five levels at once was run as well, outside the project, with the rules above: the root in its own context with the 12-cycle round trip of the table above when nothing conflicts, the other levels sending 0.0621 requests per cycle each at random, and ``rh_write``'s 2.5 granule reads per cycle. Over five seeds of 40,000 cycles it gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Mean cycles from request to reply
+     - 99th percentile
+     - Cycles a request may take at 1.25 records per cycle
+   * - 0 (root)
+     - 14.1
+     - 16
+     - 16.1
+   * - 1
+     - 18.9
+     - 31
+     - 32.2
+   * - 2
+     - 23.4
+     - 46
+     - 64.4
+   * - 3
+     - 32.2
+     - 76
+     - 128.8
+   * - 4
+     - 66
+     - 211 to 273
+     - 257.7
+
+A node at level l moves 1.25 / 2^l records per cycle and settles 20.13 per request, so it may take 20.13 x 2^l / 1.25 cycles per request. The root gives 1.43 records per cycle. The ports are 71 % busy (22.7 port cycles per cycle). The contexts are the tightest resource: 6.6 of the 8 are busy on average, so a request below the root waits about 10 cycles for one. With the first suffix word at random, the ports are 47 % busy and 3.1 contexts are busy.
 
 Two cases are reported and not required. With 40-byte keys whose suffix words all tie but the last, a request needs four word steps, and the root round trip grows to about 24 cycles, about 0.84 records per cycle. With random suffix words the 40-byte case runs as the 24-byte one. With prefixes tied in groups of four the end prefixes mostly differ, so a request reads word 0 of every item and then word 1 of the tied items, about 16 cycles at the root.
 
@@ -456,7 +488,7 @@ None of the new figures is a synthesis result.
      - about 21,300 flops
      - 165,336
 
-The estimate is 165,000 cells against the target of 200,000, 17 % under it. The 638,414 cells of today came mostly from keeping 40 key bytes per item in flops (371,613) and from 64-bit arrays (131,280). If the clock-gate cell cannot be used, the slot and request registers take 3.78 cells a bit, and the unit grows to about 201,000 cells, at the target.
+The estimate is 165,000 cells against the target of 200,000, 17 % under it. The split of the 228 cells of a pair between the compare and its flags is not measured. A generic count of a 64-bit less-than and equality (337 cells) scaled by 0.376 gives only 127 cells for the compare, and then a 32-bit pair takes 63 + 101 = 164 cells, the arrays 94,464, and the unit about 186,000 cells, still under the target. The 638,414 cells of today came mostly from keeping 40 key bytes per item in flops (371,613) and from 64-bit arrays (131,280). If the clock-gate cell cannot be used, the slot and request registers take 3.78 cells a bit, and the unit grows by about 35,700 cells, to about 201,000 or, with the larger pair, about 222,000, at or over the target.
 
 ``rh_fetch``
 ~~~~~~~~~~~~
@@ -488,14 +520,53 @@ The estimate is 165,000 cells against the target of 200,000, 17 % under it. The 
    * - rest of the unit as built
      - 1,107,467 less about 495,000 of row selects (20 x 24,739)
      - about 612,000
-   * - per-leaf beat registers removed
+   * - bank grants as built, replaced by the new grants
+     - 32 x 4,681 generic cells x 0.376
+     - about -56,000
+   * - per-leaf beat registers, replaced by the shared one
      - 32 x 512 bits x 3.78, less the shared register
      - about -60,000
    * - total
      -
-     - about 732,000
+     - about 676,000
 
-The ports come to about 180,000 cells, 30,000 over the 150,000 that the plan sets aside for them, and they replace about 495,000 cells of row selects. The unit as a whole stays about 732,000 cells against 350,000, and it misses by about 380,000. The rest of the unit as built (leaves, run entries, record queue logic, output stages, scheduler) is about 612,000 cells with about 96,000 flops (109,204 less 20 x 640 in the row selects), 16,384 of them in the per-leaf beat registers. This rework removes only the beat registers from it. The target needs a rework of the leaves, which this document does not design.
+The ports come to about 180,000 cells, 30,000 over the 150,000 that the plan sets aside for them, and they replace about 495,000 cells of row selects and about 56,000 of bank grants. The unit as a whole comes to about 676,000 cells against 350,000, and it misses by about 326,000, because the rest of the leaves is not reworked here.
+
+The split of that rest comes from a generic count (Yosys ``synth`` run by hand, not by a make target) of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the arrays left out, with the per-leaf parts scaled to 32 leaves. Flops are priced at 3.78 cells a bit and the other generic cells at 0.376, the ratio of the hand-mapped to the generic count of one row select (24,739 to 65,720). It accounts for about 508,000 of the 612,000 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part, per leaf
+     - Generic cells
+     - Flops
+     - Cells at the default, 32 leaves
+   * - output stage (``rh_fifo`` of 4 blocks of 321 bits)
+     - 2,286
+     - 1,292
+     - about 168,000
+   * - run, issue and receive state (``rh_fetch_leaf``), beat register included
+     - 4,390
+     - 1,291
+     - about 193,000
+   * - leaf output (``rh_fetch_leaf_output``)
+     - 952
+     - 364
+     - about 51,000
+   * - bank grants (``rh_fetch_bank``)
+     - 4,681
+     - 0
+     - about 56,000
+   * - decode (``rh_fetch_decode``)
+     - 2,713
+     - 0
+     - about 33,000
+   * - scheduler and top, whole unit, counted at ``fan_in`` 8
+     - 7,222
+     - 1,077
+     - about 6,000
+
+The output stages are the largest part left. Written through a clock gate per block, as the node rows are, they would take 1.75 cells a bit and save about 84,000 cells, which brings the unit to about 592,000. The target needs a rework of the leaf state and output stages, which this document does not design.
 
 Macro bits of ``rh_fetch`` at the default:
 
