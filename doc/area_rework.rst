@@ -80,11 +80,11 @@ Compare order
 
 A context compares in word steps, most significant word first. In each step every valid item is read that is still in a cross pair whose order is open.
 
-#. Step 1 reads word 1 of every item and word 0 through the four end slots. A and B are each sorted, so when the four end prefixes are equal every item has the same prefix, every pair ties in word 0, and word 0 of the other items is never read. Otherwise the context reads word 0 of every item next, compares it, and reads word 1 again only for the items still tied.
+#. Step 1 reads word 1 of every item and word 0 through the four end slots. A and B are each sorted, so when the four end prefixes are equal every item has the same prefix, every pair ties in word 0, and word 0 of the other items is never read. Otherwise the context clears the pair flags that word 1 set, reads word 0 of every item, compares it, and reads word 1 again only for the items still tied.
 #. Step k + 1 reads word k + 1 of the items that are in a pair still tied after the high half of word k. The last word masks the bytes past ``key_len``.
 #. Pairs tied through the last word are ordered by run id.
 
-The array compares 32 bits a cycle, the high half of the word and then the low half. It holds ``w`` x ``w`` = 144 pair compares, each with a decided and a less flag kept per context. The next step's reads are issued after the high half, so a word step takes four cycles without conflicts: grant, bank read, port data into the slot registers, and the compare. When the other context of the engine holds the array, the compare waits at most one cycle, and the context with the node at the higher level goes first.
+The array compares 32 bits a cycle, the high half of the word and then the low half. It holds ``w`` x ``w`` = 144 pair compares, each with a decided and a less flag kept per context. The next step's reads are issued after the high half, so a word step takes four cycles without conflicts: grant, bank read, port data into the slot registers, and the compare. The two halves of a word are compared in consecutive cycles, and the array passes to the other context only between words. When both contexts are ready, the one whose node is at the higher level goes first, so its compare waits at most the one cycle in which the other finishes a word. The words of the next step reach the slot registers three cycles after the high half, so they never overwrite a word whose low half is still to be compared.
 
 The co-ranks, positions and settled counts are then formed from the less flags as today, and the reply register is loaded. ``tied`` is set when the end prefixes are equal or some cross pair is equal in word 0.
 
