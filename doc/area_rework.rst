@@ -8,7 +8,7 @@ The engines read 8-byte key words through 32 word ports, and the stream buffers 
 Stream-buffer banks
 -------------------
 
-Each leaf keeps its 4 KiB stream buffer in eight word banks. Word w of the buffer (w = 2 x granule + half, 512 words) lies in entry e = w div 8 of bank (w + 2 x e) mod 8. The skew of two words per entry keeps each 16-byte granule inside one bank pair (banks 2q and 2q + 1, q = (granule + e) mod 4), and it spreads the same key word of consecutive records over different banks. Every bank has one write port and one read port.
+Each leaf keeps its 4 KiB stream buffer in eight word banks. Word w of the buffer (w = 2 x g + h for granule g and half h, 512 words) lies in entry e = w div 8 of bank 2 x (g mod 4) + (h xor (e mod 2)). Each 16-byte granule stays inside one bank pair (banks 2q and 2q + 1, q = g mod 4), and any four consecutive granules lie in four different pairs, so at ``lanes`` 2 and 4 the granule reads of one cycle never collide with each other. The two halves of a granule swap banks in odd entries, which spreads the same key word of consecutive records over at least four banks. Every bank has one write port and one read port.
 
 .. list-table::
    :header-rows: 1
@@ -59,21 +59,23 @@ Word and granule ports
      - one 16-byte granule
      - any bank pair of any leaf
 
-A word request carries the leaf, the word address and a root flag. A granule request carries the leaf and the granule. A request is granted in the cycle in which it is presented, and the data appear on the port two cycles after the grant, as on the row ports today. The column and leaf picks are registered in the grant cycle, so the read cycle holds only the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port.
+A word request carries the leaf, the word address, a root flag and the tag of its slot and register. A granule request carries the leaf and the granule. Each engine port writes its word requests into a request buffer in ``rh_fetch`` with one entry for the root's reads and two entries, kept in order, for the reads of other nodes, and it writes no read for which the buffer has no free entry. The banks are granted from the buffer entries, so the loop from a request to its grant and back stays inside ``rh_fetch`` and never runs through ``rh_tiebreak``. A request is granted at the earliest in the cycle after it is written, and its word appears on the port two cycles after the grant, together with its tag. The column and leaf picks are registered in the grant cycle, so the read cycle holds only the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port.
+
+A write granule request is presented from a register of ``rh_write``. At ``lanes`` 2 and 4 the bank map lets every write read be granted in the cycle in which it is presented, so ``rh_write`` needs no grant. At ``lanes`` 8 a write read can be refused, and ``rh_fetch`` then holds it in a request buffer like those of the engine ports, with ``rh_write`` waiting while the buffer is full.
 
 Each leaf grants its banks in this order every cycle:
 
-#. Write granule reads. The lowest write port wins a bank pair, and every write port that asks for the same pair and entry shares the read.
-#. Engine word reads. Each of the four leaf word outputs picks, among the ports of its class that ask this leaf for a bank not held by a write read of another entry, the root's read first and then the lowest port number. An output whose pick needs a bank that a lower output has taken at another entry is refused in that cycle. Reads of the same bank entry share.
+#. Write granule reads. The lowest write port wins a bank pair, and every write port that asks for the same pair and entry shares the read. At ``lanes`` 2 and 4 no two write reads of one cycle ask for one pair at two entries.
+#. Engine word reads. Each of the four leaf word outputs picks, among the root entry and the oldest other entry of each port of its class that ask this leaf for a bank not held by a write read of another entry, the root's read first and then the lowest port number. A root read therefore never waits behind refused reads of other nodes. An output whose pick needs a bank that a lower output has taken at another entry is refused in that cycle. Reads of the same bank entry share.
 
-A refused read is presented again in the next cycle. Each of the eight banks serves one read per cycle, so a leaf gives up to four engine words and the write granules of its free bank pairs in one cycle.
+A refused read stays in its buffer and is presented again in the next cycle. Each of the eight banks serves one read per cycle, so a leaf gives up to four engine words and the write granules of its free bank pairs in one cycle.
 
 Engines
 -------
 
 ``rh_tiebreak`` keeps four engines. Each engine has one compare array and two contexts, so eight contexts in all. Context 0 of engine 0 takes only requests of the root, and every root request goes to it. The root never has two requests outstanding, so one context is enough for it. The other seven take the requests of the other nodes, the highest level first and round robin within a level, as today.
 
-A context has 28 slots: one for each of the 2 x ``w`` = 24 items and four end slots that read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0], in this order, so that in a full request an end slot and its item use different leaf word outputs. Slot i of context c uses engine port (i + 28 x c) mod 32, so the 28 slots of a context lie on 28 different ports and no port data need a crossbar on the engine side. Each port serves 7 slots. Every cycle it presents one pending read, the root's first, then that of the slot whose node is at the highest level, then the lowest context. The returned word is loaded into the slot's 64-bit register, which holds only the word of the step in progress.
+A context has S = 2 x ``w`` + 4 slots (28 at the default): one for each of the 2 x ``w`` items and four end slots that read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0], in this order, so that in a full request an end slot and its item use different leaf word outputs. Slot i of context c uses engine port (i + S x c) mod 32. At the default the 28 slots of a context therefore lie on 28 different ports, and no port data need a crossbar on the engine side. A port serves up to ceil(8 x S / 32) slots, 4 at ``lanes`` 2, 7 at the default and 13 at ``lanes`` 8, where two slots of one context can share a port and are read in turn. Every cycle a port writes one pending read for which its buffer has a free entry, the root's first, then that of the slot whose node is at the highest level, then the lowest context. A freed entry is seen by the port in the second cycle after its grant. The returned word is loaded into the slot's 64-bit register, which holds only the word of the step in progress. The root context keeps two such registers per slot (see Root round trip).
 
 Compare order
 ~~~~~~~~~~~~~
@@ -84,7 +86,9 @@ A context compares in word steps, most significant word first. In each step ever
 #. Step k + 1 reads word k + 1 of the items that are in a pair still tied after the high half of word k. The last word masks the bytes past ``key_len``.
 #. Pairs tied through the last word are ordered by run id.
 
-The array compares 32 bits a cycle, the high half of the word and then the low half. It holds ``w`` x ``w`` = 144 pair compares, each with a decided and a less flag kept per context. The next step's reads are issued after the high half, so a word step takes four cycles without conflicts: grant, bank read, port data into the slot registers, and the compare. The two halves of a word are compared in consecutive cycles, and the array passes to the other context only between words. When both contexts are ready, the one whose node is at the higher level goes first, so its compare waits at most the one cycle in which the other finishes a word. The words of the next step reach the slot registers three cycles after the high half, so they never overwrite a word whose low half is still to be compared.
+The array compares 32 bits a cycle, the high half of the word and then the low half. It holds ``w`` x ``w`` pair compares (144 at the default, 36 at ``lanes`` 2 and 576 at ``lanes`` 8), each with a decided and a less flag kept per context. The next step's reads are written into the request buffers after the high half, so a word step takes five cycles without conflicts: request, grant, bank read, port data into the slot registers, and the compare. The two halves of a word are compared in consecutive cycles, and the array passes to the other context only between words. When both contexts are ready, the one whose node is at the higher level goes first, so its compare waits at most the one cycle in which the other finishes a word. The words of the next step reach the slot registers four cycles after the high half, so they never overwrite a word whose low half is still to be compared.
+
+The root context does not wait for the compare. It writes the read of the next word of an item as soon as one of the slot's two registers is free, that is once the low half of the word it held has been compared, and the port's root entry is free, and each word goes into the register that it was read for. When the end prefixes differ, it drops the words read ahead and starts again from word 0 in the same way.
 
 The co-ranks, positions and settled counts are then formed from the less flags as today, and the reply register is loaded. ``tied`` is set when the end prefixes are equal or some cross pair is equal in word 0.
 
@@ -101,32 +105,32 @@ The root round trip with 24-byte keys whose first suffix word ties, without conf
    * - 0
      - Request valid at the root, accepted into the root context.
    * - 1
-     - 28 reads granted: word 1 of every item, word 0 of the end items.
+     - 28 reads into the root entries of the request buffers: word 1 of every item, word 0 of the end items.
    * - 2
-     - Bank reads.
+     - Those reads granted.
    * - 3
-     - Words on the ports, loaded into the slot registers.
+     - Bank reads of word 1. The 24 reads of word 2 into the root entries.
    * - 4
-     - High half of word 1 compared, end prefixes compared.
+     - Words 1 on the ports, loaded into the first slot registers. Reads of word 2 granted.
    * - 5
-     - Low half of word 1 compared. Reads of word 2 granted for the items still tied.
-   * - 6, 7
-     - Bank reads, words into the slot registers.
-   * - 8, 9
+     - High half of word 1 compared, end prefixes compared. Bank reads of word 2.
+   * - 6
+     - Low half of word 1 compared. Words 2 loaded into the second slot registers.
+   * - 7, 8
      - High and low half of word 2 compared.
-   * - 10
+   * - 9
      - Co-ranks, positions and settled counts into the reply register.
-   * - 11
+   * - 10
      - Reply at the root, ranks applied.
-   * - 12
+   * - 11
      - Next request valid.
 
-When word 1 decides every pair, the reply is loaded in cycle 6 and the round trip takes 8 cycles.
+When word 1 decides every pair, the reply is loaded in cycle 7 and the round trip takes 9 cycles.
 
 Requests and replies
 --------------------
 
-The request protocol of the architecture manual (Tie path, Node side and Requests and replies) stays as it is: ``w`` = 3 x ``lanes`` items per input, ranks only for settled records, the settled counts, the ended flags, the request tag, and the rule that a request never crosses an end marker. The engines read words where they read rows before, and nothing in the request or the reply depends on that. The only change is the reserved root context. Kills act on contexts as today: granted reads of a killed context still arrive and are dropped, it sends no reply, and it is freed once no read is in flight.
+The request protocol of the architecture manual (Tie path, Node side and Requests and replies) stays as it is: ``w`` = 3 x ``lanes`` items per input, ranks only for settled records, the settled counts, the ended flags, the request tag, and the rule that a request never crosses an end marker. The engines read words where they read rows before, and nothing in the request or the reply depends on that. The only change is the reserved root context. Kills act on contexts as today: granted reads of a killed context still arrive and are dropped, it sends no reply, and it is freed once no read is in flight. Its reads that wait in a request buffer are granted and dropped in the same way, so the context is freed once none of its reads is buffered or in flight.
 
 ``rh_write`` and ``rh_check``
 -----------------------------
@@ -157,7 +161,7 @@ The request protocol of the architecture manual (Tie path, Node side and Request
      - 1.33
      - 1.33
 
-Use case 1 needs 3.6 records per cycle of 16-byte records. Two reads of one cycle conflict only when they come from one leaf and need the same bank pair at different entries. With the skew, granules g and g + 3 do so when they lie in different entries, and granules one or two apart never do. A block of 16-byte records therefore loses a cycle only when all four records come from one run and do not start an entry. Random keys from 32 runs give that in fewer than one block in 30,000, so the reads give 4.0 records per cycle. The final pass of 32-byte records reads at 2.0 records per cycle and that of 48-byte records at 1.33, against the 1.25 of the use case 2 budget.
+The write reads of one leaf in one cycle belong to one run, and because a block is in record order they are at most ``lanes`` consecutive granules, which the bank map places in different pairs. At ``lanes`` 2 and 4 no write read is therefore refused, whatever the mix of runs, and the rates of the table hold exactly. At ``lanes`` 8 the eight granules of one cycle can span two rows of a bank and lose a cycle. Use case 1 needs 3.6 records per cycle of 16-byte records and gets 4.0. The final pass of 32-byte records reads at 2.0 records per cycle and that of 48-byte records at 1.33, against the 1.25 of the use case 2 budget.
 
 Read budget at use case 2
 -------------------------
@@ -166,7 +170,7 @@ The budget is worked at the default (``lanes`` 4, ``w`` 12) with 24-byte keys in
 
 A request reads 24 + 4 + 24 = 52 words when the first suffix word ties and the second differs, as the use case states, and 24 + 4 = 28 words when the first suffix word already differs, as the ``make measure`` case draws it. The table uses 52.
 
-The issue cycles and port cycles come from a bank model of one request: the runs of each item drawn among the node's runs, consecutive records of one run at consecutive positions, the bank and output rules above, and 2.5 granule reads per cycle of ``rh_write`` at random places, over 20,000 requests per level. A port cycle is a cycle in which a port presents a read, granted or refused. This model was run outside the project, and ``make measure`` replaces its figures once the RTL exists.
+The issue cycles and port cycles come from a bank model of one request: the runs of each item drawn among the node's runs, consecutive records of one run at consecutive positions, the bank and output rules above, and 2.5 granule reads per cycle of ``rh_write`` at random places, over 20,000 requests per level. A port cycle is a cycle in which a port presents a read, granted or refused. This model was run outside the project, and ``make measure`` replaces its figures once the RTL exists. It used an earlier bank map that placed granule g in pair (g + e) mod 4. A second bank model of the map above gives the root 2.15 and 1.95 issue cycles against 2.08 and 1.95 for the earlier map, so the table stands.
 
 .. list-table::
    :header-rows: 1
@@ -221,11 +225,11 @@ The issue cycles and port cycles come from a bank model of one request: the runs
      - 24.07
      - 32.00
 
-Words per cycle needed are 0.0621 x 52 = 3.23 per level. The supply of a level is what the 32 ports leave after the levels above it, since every port and every leaf output serves the higher level first. The deep levels need more port cycles per word, because their items crowd few leaves: at level 4 the 12 items of an input come from one run, so four leaf word outputs take at least three cycles. The 128 leaf word outputs carry the 16.15 words at 13 % each, and the 256 banks, with the 5 bank reads per cycle of ``rh_write``, are 8 % busy. By this table the ports are 75 % busy. With the first suffix word drawn at random, the need is 13.34 port cycles per cycle, 42 %.
+Words per cycle needed are 0.0621 x 52 = 3.23 per level. The supply of a level is what the 32 ports leave after the levels above it. Every port serves the higher level first, but a leaf output ranks only the root first and then the port number, so below the root the column is an upper bound. The deep levels need more port cycles per word, because their items crowd few leaves: at level 4 the 12 items of an input come from one run, so four leaf word outputs take at least three cycles. The 128 leaf word outputs carry the 16.15 words at 13 % each, and the 256 banks, with the 5 bank reads per cycle of ``rh_write``, are 8 % busy. By this table the ports are 75 % busy. With the first suffix word drawn at random, the need is 13.34 port cycles per cycle, 42 %, and about 15 with the 24 reads of word 2 that the root then makes ahead in vain.
 
-The root bounds the rate. Its round trip is the 12 cycles above plus the conflict cycles of its two steps, 12 + 1.03 + 0.89 = 13.92 cycles, and about 0.4 cycles more on average for the array, which the other context of engine 0 holds in about 18 % of the cycles (one seventh of the 0.25 requests per cycle below the root, 5 array cycles each) and which can delay each of the two steps by one cycle. The root therefore settles 20.13 / 14.3 = 1.41 records per cycle against the 1.25 needed. With the first suffix word at random the round trip is 8 + 1.03 = 9.0 cycles, 2.2 records per cycle.
+The root bounds the rate. Its round trip is the 11 cycles above without conflicts, 12.4 cycles with the conflicts of its reads by the second bank model, and about 0.4 cycles more on average for the array. The other context of engine 0 holds the array in about 18 % of the cycles (one seventh of the 0.25 requests per cycle below the root, 5 array cycles each) and can delay each of the two words by one cycle. The root therefore settles 20.13 / 12.8 = 1.58 records per cycle against the 1.25 needed. Without the reads ahead, each word step of the root would take the five cycles of the other contexts, the round trip would be 14 cycles without conflicts and 16.4 with them, and the root would settle only 1.23 records per cycle. With the first suffix word at random the round trip is 9 cycles plus about 1.5 for conflicts and the array, 1.9 records per cycle.
 
-The levels share ports, leaf outputs, banks, arrays and contexts, so a cycle model of all five levels at once was run as well, outside the project, with the rules above: the root in its own context with the 12-cycle round trip of the table above when nothing conflicts, the other levels sending 0.0621 requests per cycle each at random, and ``rh_write``'s 2.5 granule reads per cycle. Over five seeds of 40,000 cycles it gives:
+The levels share ports, leaf outputs, banks, arrays and contexts, so a cycle model of all five levels at once was run as well, outside the project, with the port rules of an earlier version of this design, in which a request was granted in the cycle in which it was presented: the root in its own context with a 12-cycle round trip when nothing conflicts, the other levels sending 0.0621 requests per cycle each at random, and ``rh_write``'s 2.5 granule reads per cycle. Over five seeds of 40,000 cycles it gives:
 
 .. list-table::
    :header-rows: 1
@@ -255,16 +259,16 @@ The levels share ports, leaf outputs, banks, arrays and contexts, so a cycle mod
      - 211 to 273
      - 257.7
 
-A node at level l moves 1.25 / 2^l records per cycle and settles 20.13 per request, so it may take 20.13 x 2^l / 1.25 cycles per request. The root gives 1.43 records per cycle. The ports are 71 % busy (22.7 port cycles per cycle). The contexts are the tightest resource: 6.6 of the 8 are busy on average, so a request below the root waits about 10 cycles for one. With the first suffix word at random, the ports are 47 % busy and 3.1 contexts are busy.
+A node at level l moves 1.25 / 2^l records per cycle and settles 20.13 per request, so it may take 20.13 x 2^l / 1.25 cycles per request. In that model the root gives 1.43 records per cycle. The ports are 71 % busy (22.7 port cycles per cycle). The contexts are the tightest resource: 6.6 of the 8 are busy on average, so a request below the root waits about 10 cycles for one. With the first suffix word at random, the ports are 47 % busy and 3.1 contexts are busy. The model must be run again with the request buffers. Below the root every word step now takes one cycle more, and by an Erlang estimate the seven other contexts go from about 80 % to about 87 % busy and the mean wait for one from about 8 to about 18 cycles. Level 1, which is served first, sees little of that wait, and the deeper levels stay well inside the cycles they may take.
 
-Two cases are reported and not required. With 40-byte keys whose suffix words all tie but the last, a request needs four word steps, and the root round trip grows to about 24 cycles, about 0.84 records per cycle. With random suffix words the 40-byte case runs as the 24-byte one. With prefixes tied in groups of four the end prefixes mostly differ, so a request reads word 0 of every item and then word 1 of the tied items, about 16 cycles at the root.
+Two cases are reported and not required. With 40-byte keys whose suffix words all tie but the last, a request needs four word steps. The root reads words 3 and 4 as its registers free up, and its round trip grows to about 17 cycles without conflicts and about 21 with them, about 0.95 records per cycle. With random suffix words the 40-byte case runs as the 24-byte one. With prefixes tied in groups of four the end prefixes mostly differ, so a request reads word 0 of every item and then word 1 of the tied items. The root round trip is then about 16 cycles without conflicts and about 19 with them, about 1.05 records per cycle at 20 settled records a request, where the RTL as built gives 1.66.
 
 Write progress
 --------------
 
-Write progress never depends on the engines. At every bank a write granule read is granted before any engine read, and an engine read is granted on a bank only when no write read holds that bank at another entry. Write reads therefore lose only to lower write ports on the same bank pair at another entry, and in every cycle the lowest pending write port is granted. A block holds at most 3 x ``lanes`` granules, so its reads end within 3 x ``lanes`` cycles of its first read, and ``rh_write`` waits only for the root, its four block entries and the write channel.
+Write progress never depends on the engines. At every bank a write granule read is granted before any engine read, and an engine read is granted on a bank only when no write read holds that bank at another entry. Write reads therefore lose only to lower write ports on the same bank pair at another entry, which the bank map rules out at ``lanes`` 2 and 4, so there every write read is granted in the cycle in which it is presented. At ``lanes`` 8 the lowest pending write port is granted in every cycle. A block holds at most 3 x ``lanes`` granules, so its reads end within 3 x ``lanes`` cycles of its first read, and ``rh_write`` waits only for the root, its four block entries and the write channel.
 
-The engines make progress too. A refused engine read is presented again, and a leaf word output grants a read in every cycle in which one of its class is presented and its bank is free. A bank is held against the engines only by write reads, which stop once the root FIFO is empty. A read can be passed over by reads of the root and of lower-numbered ports. Each of those belongs to a request in flight, and new requests come only from nodes that receive records. While a node waits on the refused read, its parent and every node above it run out of records from that side and stop, the other subtrees stop once the FIFOs above them are full, and the requests in flight end, so every engine read is granted. No cycle of waits can form, because write reads wait for nothing that engines hold.
+The engines make progress too. A refused engine read stays in its request buffer and is presented again, and a leaf word output grants a read in every cycle in which one of its class is presented and its bank is free. A bank is held against the engines only by write reads, which stop once the root FIFO is empty. A read can be passed over by reads of the root and of lower-numbered ports. Each of those belongs to a request in flight, and new requests come only from nodes that receive records. While a node waits on the refused read, its parent and every node above it run out of records from that side and stop, the other subtrees stop once the FIFOs above them are full, and the requests in flight end, so every engine read is granted. No cycle of waits can form, because write reads wait for nothing that engines hold.
 
 .. list-table::
    :header-rows: 1
@@ -277,13 +281,16 @@ The engines make progress too. A refused engine read is presented again, and a l
      - No engine word read is granted on a bank in a cycle in which a write granule read holds that bank at another entry.
    * - ``write_bound``
      - ``rh_fetch_bank``, concurrent assertion
-     - A write granule read presented in cycle t is granted by cycle t + 3 x ``lanes`` - 1.
+     - A write granule read presented in cycle t is granted in cycle t at ``lanes`` 2 and 4, and by cycle t + 3 x ``lanes`` - 1 at ``lanes`` 8.
    * - ``suffix_port_progress``
      - ``make test-top``, default build, directed
      - 32 runs of 48-byte records whose 40-byte keys tie through word 3, laid out so that the engines' word reads and ``rh_write``'s granule reads fall on the same bank pairs, with AWREADY and WREADY low 70 % of the time and then released. The output must be exact, both assertions must hold, and the case must end within its cycle watchdog.
+   * - ``granule_map``
+     - ``make test-fetch``, directed
+     - Blocks of 16-, 32- and 48-byte records from one run at every start granule and from two alternating runs, read at full rate. Every write read must be granted in its first cycle at ``lanes`` 2 and 4.
    * - ``port_priority``
      - ``make test-fetch``, directed
-     - All 32 engine ports present reads on the banks that the write ports read, every cycle. Every write read must be granted in its first cycle unless a lower write port holds its pair, and every engine read must be granted once the write reads stop.
+     - All 32 engine ports present reads on the banks that the write ports read, every cycle. Every write read must be granted in its first cycle, and every engine read must be granted once the write reads stop.
 
 Node input store
 ----------------
@@ -366,7 +373,7 @@ Hazards
 Sizes
 ~~~~~
 
-The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each (``rh_clock_gate``), so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the flow's dont-use list for ASAP7 (``ICG*``), so the wrapper instantiates the cell and the unit's flow configuration must allow it. The queue gets a node-local module with gated entries, since ``rh_fifo`` serves other units.
+The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each (``rh_clock_gate``), so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the platform's dont-use list (``ICG*``), which keeps synthesis and the resizer from choosing them but keeps an instance, so ``rh_clock_gate`` instantiates ``ICGx1_ASAP7_75t_R`` in the macro build and a latch with an AND in simulation, and the flow configuration stays as it is. The cell models of the gate-level checks leave out cells described by a state table, as the clock gates are, so they must model this cell before a netlist with clock gates is simulated. The queue gets a node-local module with gated entries, since ``rh_fifo`` serves other units.
 
 .. list-table::
    :header-rows: 1
@@ -484,11 +491,26 @@ None of the new figures is a synthesis result.
    * - context control, kill and quiet
      - 8 x 300 + 1,000
      - 3,400
+   * - end word selects into the end compares
+     - 4 x 4 words x 64 bits x 2 contexts x 1.17
+     - 2,396
+   * - byte masks of the last word
+     - 4 x 24 operands x 32 bits
+     - 3,072
+   * - read-needed terms of the pair flags
+     - 8 x 24 items, a 12-input OR each
+     - 768
+   * - slot clock gates and their enables
+     - 224 x 5
+     - 1,120
+   * - second word registers of the root context and their array inputs
+     - 28 x 64 bits x 1.75, and 24 x 32 bits x 2 inputs x 1.17
+     - 4,933
    * - total
-     - about 21,300 flops
-     - 165,336
+     - about 23,100 flops
+     - 177,625
 
-The estimate is 165,000 cells against the target of 200,000, 17 % under it. The split of the 228 cells of a pair between the compare and its flags is not measured. A generic count of a 64-bit less-than and equality (337 cells) scaled by 0.376 gives only 127 cells for the compare, and then a 32-bit pair takes 63 + 101 = 164 cells, the arrays 94,464, and the unit about 186,000 cells, still under the target. The 638,414 cells of today came mostly from keeping 40 key bytes per item in flops (371,613) and from 64-bit arrays (131,280). If the clock-gate cell cannot be used, the slot and request registers take 3.78 cells a bit, and the unit grows by about 35,700 cells, to about 201,000 or, with the larger pair, about 222,000, at or over the target.
+The estimate is about 178,000 cells against the target of 200,000, 11 % under it. The split of the 228 cells of a pair between the compare and its flags is not measured. A generic count of a 64-bit less-than and equality (337 cells) scaled by 0.376 gives only 127 cells for the compare, and then a 32-bit pair takes 63 + 101 = 164 cells, the arrays 94,464, and the unit about 198,000 cells, 1 % under the target. The 638,414 cells of today came mostly from keeping 40 key bytes per item in flops (371,613) and from 64-bit arrays (131,280). If the clock-gate cell cannot be used, the slot and request registers take 3.78 cells a bit, and the unit grows by about 39,300 cells, to about 217,000 or, with the larger pair, about 238,000, over the target.
 
 ``rh_fetch``
 ~~~~~~~~~~~~
@@ -511,12 +533,18 @@ The estimate is 165,000 cells against the target of 200,000, 17 % under it. The 
    * - bank grants
      - 32 leaves x 850 (four class picks of 8 ports, 8 bank address selects of 8 requesters, conflict checks), port leaf decode 1,500
      - 28,700
-   * - beat rotate
-     - 512 bits x 4 inputs x 1.17
-     - 2,396
+   * - beat half swap
+     - 512 bits x 2 inputs x 1.17
+     - 1,198
+   * - engine request buffers
+     - 32 ports x 3 entries x 21 bits x 3.78
+     - 7,620
+   * - grants of the root entries
+     - 32 leaves x about 400 (their leaf decode, four class picks and bank address inputs)
+     - 12,800
    * - ports in all
      -
-     - 179,536
+     - 198,758
    * - rest of the unit as built
      - 1,107,467 less about 495,000 of row selects (20 x 24,739)
      - about 612,000
@@ -528,9 +556,9 @@ The estimate is 165,000 cells against the target of 200,000, 17 % under it. The 
      - about -60,000
    * - total
      -
-     - about 676,000
+     - about 695,000
 
-The ports come to about 180,000 cells, 30,000 over the 150,000 that the plan sets aside for them, and they replace about 495,000 cells of row selects and about 56,000 of bank grants. The unit as a whole comes to about 676,000 cells against 350,000, and it misses by about 326,000, because the rest of the leaves is not reworked here.
+The ports come to about 199,000 cells, 49,000 over the 150,000 that the plan sets aside for them, and they replace about 495,000 cells of row selects and about 56,000 of bank grants. The unit as a whole comes to about 695,000 cells against 350,000, and it misses by about 345,000, because the rest of the leaves is not reworked here.
 
 The split of that rest comes from a generic count (Yosys ``synth`` run by hand, not by a make target) of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the arrays left out, with the per-leaf parts scaled to 32 leaves. Flops are priced at 3.78 cells a bit and the other generic cells at 0.376, the ratio of the hand-mapped to the generic count of one row select (24,739 to 65,720). It accounts for about 508,000 of the 612,000 cells.
 
@@ -566,7 +594,7 @@ The split of that rest comes from a generic count (Yosys ``synth`` run by hand, 
      - 1,077
      - about 6,000
 
-The output stages are the largest part left. Written through a clock gate per block, as the node rows are, they would take 1.75 cells a bit and save about 84,000 cells, which brings the unit to about 592,000. The target needs a rework of the leaf state and output stages, which this document does not design.
+The output stages are the largest part left. Written through a clock gate per block, as the node rows are, they would take 1.75 cells a bit and save about 84,000 cells, which brings the unit to about 611,000. The target needs a rework of the leaf state and output stages, which this document does not design.
 
 Macro bits of ``rh_fetch`` at the default:
 
@@ -679,10 +707,14 @@ Storage at the default
      - ``rh_fetch``
      - 32 x 32 leaf picks, 128 x 8 column picks, 32 x 64 data
      - flops
+   * - engine request buffers
+     - ``rh_fetch``
+     - 32 x 3 x 21 = 2,016
+     - flops
    * - slot word registers
      - ``rh_tiebreak``
-     - 8 x 28 x 64 = 14,336
-     - flops, one clock gate per slot
+     - 8 x 28 x 64 = 14,336, and 28 x 64 = 1,792 for the second words of the root context
+     - flops, one clock gate per slot and register
    * - request registers
      - ``rh_tiebreak``
      - 8 x 404 = 3,232
@@ -712,7 +744,7 @@ Storage at the default
      - 576 x 32 = 18,432
      - 13 ``fakeregfile_32x46``, as built
 
-Every macro array sits behind ``rh_ram_1r1w``. The word banks fit ``fakeregfile_64x64`` exactly, so the 768 register files of the stream buffers today, used at a quarter of their depth in synthesis, become 256 at full depth.
+Every macro array sits behind ``rh_ram_1r1w``. The word banks fit ``fakeregfile_64x64`` exactly, so the 512 ``fakeregfile_128x64`` that hold the stream buffers in the last synthesis of ``rh_fetch``, used at a quarter of their depth, become 256 ``fakeregfile_64x64`` at full depth. The other 256 macros of that run hold the record queues, which the RAM wrapper now places on 768 ``fakeregfile_32x46``.
 
 What the change costs
 ---------------------
@@ -725,19 +757,21 @@ What the change costs
    * - ``rh_tiebreak``
      - New engines, contexts and port picks. The arbiter of requests and the reply path stay.
    * - ``rh_fetch``
-     - ``rh_fetch_bank`` rewritten with the word banks and grants, new leaf word outputs and port selects in place of ``rh_fetch_row_select``, the shared beat register in place of the per-leaf copies. Leaves, scheduler, record queues and group queue stay.
+     - ``rh_fetch_bank`` rewritten with the word banks and grants, the engine request buffers and their grants, new leaf word outputs and port selects in place of ``rh_fetch_row_select``, the shared beat register in place of the per-leaf copies. Leaves, scheduler, record queues and group queue stay.
    * - ``rh_write``
      - Granule requests in place of row requests. Join, frees, packing, bursts and the check port stay.
    * - ``rh_mtree_node``
      - The node input store in place of ``rh_mtree_window`` and the narrow network record. Select, request rules, replies and kills stay.
    * - ``rtl/common``
-     - ``rh_clock_gate``, the wrapper of the clock-gate cell that the node rows and the engine slots use, and the flow setting that allows the cell.
+     - ``rh_clock_gate``, the wrapper of the clock-gate cell that the node rows and the engine slots use.
+   * - ``make gate``
+     - The generated cell models include the integrated clock gate, which they leave out today.
    * - ``rh_pkg``
      - ``rh_word_req_t`` and ``rh_granule_req_t`` in place of ``rh_row_req_t``, ``RhEngineWordPorts`` = 32 and ``RhLeafWordOutputs`` = 4 in place of ``RhEnginePorts``.
    * - ``make test-fetch``
-     - ``tb_rh_fetch`` drives word and granule ports and checks them against its buffer model with the new bank map. ``tb_rh_write`` answers granule requests. The new directed case ``port_priority``.
+     - ``tb_rh_fetch`` drives word and granule ports and checks them against its buffer model with the new bank map. ``tb_rh_write`` answers granule requests. The new directed cases ``port_priority`` and ``granule_map``.
    * - ``make test-mtree``
-     - The 8-way trees with ``rh_tiebreak`` get the buffer model behind the word ports. Every node case, the review cases S1, T2 and T3 and the tied rate tests run again unchanged.
+     - The 8-way trees with ``rh_tiebreak`` get the buffer model behind the word ports. Every node case, the review cases S1, T2 and T3 and the tied rate tests run again unchanged. The new directed case ``root_round_trip`` checks the 11-cycle round trip of the root on free banks.
    * - ``make formal``, ``make formal-sva``
      - The node harness and the node checker run again on the new node. The tie model stays, since the protocol stays.
    * - ``make test-top``, ``make measure``
