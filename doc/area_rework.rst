@@ -75,7 +75,7 @@ Engines
 
 ``rh_tiebreak`` keeps four engines. Each engine has one compare array and two contexts, so eight contexts in all. Context 0 of engine 0 takes only requests of the root, and every root request goes to it. The root never has two requests outstanding, so one context is enough for it. The other seven take the requests of the other nodes, the highest level first and round robin within a level, as today.
 
-A context has S = 2 x ``w`` + 4 slots (28 at the default): one for each of the 2 x ``w`` items and four end slots that read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0], in this order, so that in a full request an end slot and its item use different leaf word outputs. Slot i of context c uses engine port (i + S x c) mod 32. At the default the 28 slots of a context therefore lie on 28 different ports, and no port data need a crossbar on the engine side. A port serves up to ceil(8 x S / 32) slots, 4 at ``lanes`` 2, 7 at the default and 13 at ``lanes`` 8, where two slots of one context can share a port and are read in turn. Every cycle a port writes one pending read for which its buffer has a free entry, the root's first, then that of the slot whose node is at the highest level, then the lowest context. A freed entry is seen by the port in the second cycle after its grant. The returned word is loaded into the slot's 64-bit register, which holds only the word of the step in progress. The root context keeps two such registers per slot (see Root round trip).
+A context has S = 2 x ``w`` + 4 slots (28 at the default): one for each of the 2 x ``w`` items and four end slots that read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0], in this order, so that in a full request an end slot and its item use different leaf word outputs. Slot i of context c uses engine port (i + S x c) mod 32. At the default the 28 slots of a context therefore lie on 28 different ports, and no port data need a crossbar on the engine side. A port serves up to ceil(8 x S / 32) slots, 4 at ``lanes`` 2, 7 at the default and 13 at ``lanes`` 8, where two slots of one context can share a port and are read in turn. Every cycle a port writes one pending read for which its buffer has a free entry, the root's first, then that of the slot whose node is at the highest level, then the lowest context. A freed entry is seen by the port in the cycle after its grant, through a register in ``rh_fetch``, so the two entries for other nodes keep a port at one read a cycle, and the root entry takes a read every second cycle. The returned word is loaded into the slot's 64-bit register, which holds only the word of the step in progress. The root context keeps two such registers per slot (see Root round trip).
 
 Compare order
 ~~~~~~~~~~~~~
@@ -259,7 +259,7 @@ The levels share ports, leaf outputs, banks, arrays and contexts, so a cycle mod
      - 211 to 273
      - 257.7
 
-A node at level l moves 1.25 / 2^l records per cycle and settles 20.13 per request, so it may take 20.13 x 2^l / 1.25 cycles per request. In that model the root gives 1.43 records per cycle. The ports are 71 % busy (22.7 port cycles per cycle). The contexts are the tightest resource: 6.6 of the 8 are busy on average, so a request below the root waits about 10 cycles for one. With the first suffix word at random, the ports are 47 % busy and 3.1 contexts are busy. The model must be run again with the request buffers. Below the root every word step now takes one cycle more, and by an Erlang estimate the seven other contexts go from about 80 % to about 87 % busy and the mean wait for one from about 8 to about 18 cycles. Level 1, which is served first, sees little of that wait, and the deeper levels stay well inside the cycles they may take.
+A node at level l moves 1.25 / 2^l records per cycle and settles 20.13 per request, so it may take 20.13 x 2^l / 1.25 cycles per request. In that model the root gives 1.43 records per cycle. The ports are 71 % busy (22.7 port cycles per cycle). The contexts are the tightest resource: 6.6 of the 8 are busy on average, so a request below the root waits about 10 cycles for one. With the first suffix word at random, the ports are 47 % busy and 3.1 contexts are busy. A second cycle model of the five levels, also run outside the project, follows the rules of this document, with the request buffers, the reads ahead of the root and the bank map above. It gives the root 1.58 records per cycle, 7.4 of the 8 contexts busy, and mean cycles from request to reply of 24, 27, 35 and 90 at levels 1 to 4 (99th percentiles 37, 49, 77 and 368). Run with the earlier port rules it gives 1.41 at the root, 7.7 contexts busy and 200 cycles at level 4, and at 0.9 times the request rate it agrees with the table above. In both versions the contexts saturate at 1.1 times the request rate of the budget, so they are its smallest margin.
 
 Two cases are reported and not required. With 40-byte keys whose suffix words all tie but the last, a request needs four word steps. The root reads words 3 and 4 as its registers free up, and its round trip grows to about 17 cycles without conflicts and about 21 with them, about 0.95 records per cycle. With random suffix words the 40-byte case runs as the 24-byte one. With prefixes tied in groups of four the end prefixes mostly differ, so a request reads word 0 of every item and then word 1 of the tied items. The root round trip is then about 16 cycles without conflicts and about 19 with them, about 1.05 records per cycle at 20 settled records a request, where the RTL as built gives 1.66.
 

@@ -242,7 +242,7 @@ The rows K1 to K9 were worked on the rework before its RTL, with a bank model of
    * - K1
      - An engine port presents a word read, ``rh_fetch`` grants it in the same cycle, and the port picks its next read from that grant. One path therefore runs from the pending flags of a port's seven slots through its level pick and address, into ``rh_fetch`` through the leaf decode, the class picks, the check against write reads and the chain of four leaf outputs, and back to the slot's pending flag. No unit run times it, because the SDC gives every port 750 ps outside the unit, so ``rh_tiebreak`` may drive the request at 1,700 ps and ``rh_fetch`` may take 950 ps to the grant, against 2,450 ps for the whole loop. ``rh_fetch`` already takes 731 ps between these ports for the simpler grant of two sub-banks. If the request is registered at ``rh_fetch`` instead, every word step takes one cycle more, and the root round trip is 14 cycles without conflicts and 16.4 with them, so the root settles 1.23 records per cycle, below the 1.25 of the budget.
      - high
-     - Each engine port writes its reads into a request buffer in ``rh_fetch`` (one entry for the root, two in order for other nodes) and writes none without a free entry, so the loop from buffer to grant stays inside ``rh_fetch``. A leaf output picks among the root entries and the oldest other entries, the root's first, and the word returns with its slot tag. Buffered reads of a killed context are granted and dropped like those in flight, and the context is freed once it has none of either. To close the budget the root context keeps two words per slot and presents the read of the next word of an item as soon as a register of the slot and the port's root entry are free, without waiting for the compare. Its round trip is then 11 cycles without conflicts and 12.8 with them, 1.58 records per cycle. The other contexts keep one word per slot and take five cycles a word step. The five-level cycle model was run with same-cycle grants and must be run again. By an Erlang estimate the seven other contexts go from about 80 % to about 87 % busy and the mean wait for one from about 8 to about 18 cycles, which level 1, served first, sees little of. Corrected in the rework.
+     - Each engine port writes its reads into a request buffer in ``rh_fetch`` (one entry for the root, two in order for other nodes) and writes none without a free entry, so the loop from buffer to grant stays inside ``rh_fetch``. A leaf output picks among the root entries and the oldest other entries, the root's first, and the word returns with its slot tag. Buffered reads of a killed context are granted and dropped like those in flight, and the context is freed once it has none of either. To close the budget the root context keeps two words per slot and presents the read of the next word of an item as soon as a register of the slot and the port's root entry are free, without waiting for the compare. Its round trip is then 11 cycles without conflicts and 12.8 with them, 1.58 records per cycle. The other contexts keep one word per slot and take five cycles a word step. A second five-level model with these rules and the bank map of K5 gives the root 1.58 records per cycle, 7.4 of the 8 contexts busy, and mean request times of 24, 27, 35 and 90 cycles at levels 1 to 4 against the 32, 64, 129 and 258 they may take. For the same-cycle design it gives 1.41 at the root, 7.7 contexts busy and 200 cycles at level 4, and both saturate at 1.1 times the budget's request rate, so the contexts are the smallest margin of the budget. Corrected in the rework.
      - the path from an engine port to a bank grant in ``make syn-unit-synth-rh_fetch`` and ``make synth``, a root round trip of 11 cycles on free banks (``root_round_trip``, ``make test-mtree``), use case 2 (``make measure``), the kill sweep of T4 with reads held in the request buffers (``make test-mtree``)
    * - K2
      - The node rows, the node queue entries and the engine slots are written through clock gates, and the estimates price their bits at 1.75 cells instead of 3.78. The platform's dont-use list (``ICG*``) is passed to ABC, the flop mapping and the resizer (read in the flow scripts, not run), so it keeps them from choosing the cell but leaves an instance in place. The wrapper therefore needs no flow setting, and the platform configuration, read after the unit's, would override a plain one. The gate-level checks cannot run on such a netlist, because the cell models that ``make gate`` generates leave out every cell described by a state table, and the ICG cells are. Without the gates ``rh_tiebreak`` comes to about 217,000 cells and ``rh_mtree_node`` to about 65,000, over both targets.
@@ -262,7 +262,7 @@ The rows K1 to K9 were worked on the rework before its RTL, with a bank model of
    * - K5
      - With the skew of two words per entry, granules g and g + 3 of one leaf collide across an entry boundary, and a block's reads wait for the block before it, so one refused read holds up its block. Blocks of 48-byte records in which half of the successive records come from one run read at 1.00 records per cycle, and blocks drawn from two runs at 1.01, against the 1.33 of the rate table and the 1.25 of the budget. 32-byte records give 1.50 to 1.65 in the same cases, and one run of 16-byte records that starts inside an entry gives 2.0.
      - medium
-     - Word w lies in entry e = w div 8 of bank 2 x (g mod 4) + (h xor (e mod 2)), with granule g = w div 2 and half h = w mod 2. Four consecutive granules then lie in four bank pairs, and the reads of one leaf in one cycle are always consecutive granules of one run, so at ``lanes`` 2 and 4 no write read is refused and the rate table holds for any mix of runs. The swap of the two halves by entry parity still spreads a key word of consecutive records over four banks, and the bank model gives the root 2.15 and 1.95 issue cycles against 2.08 and 1.95 with the skew. At ``lanes`` 8 reads can still collide across rows, and ``write_bound`` keeps its form there. Corrected in the rework.
+     - Word w lies in entry e = w div 8 of bank 2 x (g mod 4) + (h xor (e mod 2)), with granule g = w div 2 and half h = w mod 2. Four consecutive granules then lie in four bank pairs, and the reads of one leaf in one cycle are always consecutive granules of one run, so at ``lanes`` 2 and 4 no write read is refused and the rate table holds for any mix of runs. The swap of the two halves by entry parity still spreads a key word of consecutive records over four banks, and the bank model gives the root 2.15 and 1.95 issue cycles against 2.08 and 1.95 with the skew. In the five-level model of K1 it lowers the mean request time at level 4 from 194 to 90 cycles. At ``lanes`` 8 reads can still collide across rows, and ``write_bound`` keeps its form there. Corrected in the rework.
      - ``write_bound`` in ``rh_fetch_bank``, a directed case ``granule_map`` (``make test-fetch``) with blocks of each record size from one run at every start granule and from two alternating runs, every write read granted in its first cycle at ``lanes`` 2 and 4
    * - K6
      - With prefixes tied in groups of four the end prefixes of a request nearly always differ, so step 1 reads word 1 of every item in vain and the request takes three word steps, 16 cycles at the root without conflicts and about 19 with them. At 20 settled records a request that is about 1.06 records per cycle, where the current RTL gives 1.66 (``make measure``). The figure is reported, not required, but the text gave only the 16 cycles.
