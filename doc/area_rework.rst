@@ -1,0 +1,784 @@
+Tie path, stream-buffer ports and merge node rework
+===================================================
+
+This is the design that the RTL of ``rh_tiebreak``, the stream-buffer read ports of ``rh_fetch``, the reads of ``rh_write`` and ``rh_mtree_node`` is being changed to. ``doc/architecture.rst`` describes the RTL as built. Where the two differ for these units, this document gives the design to build, and everything else in the architecture manual stays as it is.
+
+The engines read 8-byte key words through 32 word ports, and the stream buffers are split into eight word banks per leaf, so that many word reads proceed per cycle in every leaf. An engine context keeps one word per item, the word of the compare in progress, and compares word-serially, most significant word first, only while ties remain. ``rh_write`` reads one 16-byte granule per lane and cycle. The request protocol of the nodes stays. A merge node keeps its staging in a store written in place and read through pointers.
+
+Stream-buffer banks
+-------------------
+
+Each leaf keeps its 4 KiB stream buffer in eight word banks. Word w of the buffer (w = 2 x g + h for granule g and half h, 512 words) lies in entry e = w div 8 of bank 2 x (g mod 4) + (h xor (e mod 2)). Each 16-byte granule stays inside one bank pair (banks 2q and 2q + 1, q = g mod 4), and any four consecutive granules lie in four different pairs, so at ``lanes`` 2 and 4 the granule reads of one cycle never collide with each other. The two halves of a granule swap banks in odd entries, which spreads the same key word of consecutive records over at least four banks. Every bank has one write port and one read port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lanes``
+     - Bank width x depth
+     - Banks written by one beat
+     - Macro per bank
+     - Ratio
+   * - 2
+     - 64 x 64
+     - 4
+     - ``fakeregfile_64x64``
+     - 1.000
+   * - 4 (default)
+     - 64 x 64
+     - 8
+     - ``fakeregfile_64x64``
+     - 1.000
+   * - 8
+     - 128 x 32, entries e and e + 1 in one row
+     - 8
+     - ``fakeregfile_32x46``, 1 x 3
+     - 1.078
+
+A beat from the read master is written into one leaf per cycle. It is registered once for all leaves, together with the leaf that owns its AXI ID and the buffer position it fills, and each word w of the beat is written into its bank of that leaf as above. The per-leaf copy of every beat, which the timing rework of ``rh_fetch`` added, is replaced by this one register, because only one leaf takes a beat in any cycle. Each leaf still decodes the beat for its record queue and registers the queue writes, as today.
+
+Word and granule ports
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Number at the default
+     - Carries
+     - Reaches
+   * - Engine word port
+     - 32 (``RhEngineWordPorts``)
+     - one 8-byte word
+     - the leaf word output of its class (port mod 4) in any of the ``fan_in`` leaves
+   * - Leaf word output
+     - 4 per leaf (``RhLeafWordOutputs``), 128 in all
+     - one 8-byte word
+     - any of the eight banks of its leaf
+   * - Write granule port
+     - ``lanes`` (4)
+     - one 16-byte granule
+     - any bank pair of any leaf
+
+A word request carries the leaf, the word address, a root flag and the tag of its slot and register. A granule request carries the leaf and the granule. Each engine port writes its word requests into a request buffer in ``rh_fetch`` with one entry for the root's reads and two entries, kept in order, for the reads of other nodes, and it writes no read for which the buffer has no free entry. The banks are granted from the buffer entries, so the loop from a request to its grant and back stays inside ``rh_fetch`` and never runs through ``rh_tiebreak``. A request is granted at the earliest in the cycle after it is written, and its word appears on the port two cycles after the grant, together with its tag. The column and leaf picks are registered in the grant cycle, so the read cycle holds only the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port.
+
+A write granule request is presented from a register of ``rh_write``. At ``lanes`` 2 and 4 the bank map lets every write read be granted in the cycle in which it is presented, so ``rh_write`` needs no grant. At ``lanes`` 8 a write read can be refused, and ``rh_fetch`` then holds it in a request buffer like those of the engine ports, with ``rh_write`` waiting while the buffer is full.
+
+Each leaf grants its banks in this order every cycle:
+
+#. Write granule reads. The lowest write port wins a bank pair, and every write port that asks for the same pair and entry shares the read. At ``lanes`` 2 and 4 no two write reads of one cycle ask for one pair at two entries.
+#. Engine word reads. Each of the four leaf word outputs picks, among the root entry and the oldest other entry of each port of its class that ask this leaf for a bank not held by a write read of another entry, the root's read first and then the lowest port number. A root read therefore never waits behind refused reads of other nodes. An output whose pick needs a bank that a lower output has taken at another entry is refused in that cycle. Reads of the same bank entry share.
+
+A refused read stays in its buffer and is presented again in the next cycle. Each of the eight banks serves one read per cycle, so a leaf gives up to four engine words and the write granules of its free bank pairs in one cycle.
+
+Engines
+-------
+
+``rh_tiebreak`` keeps four engines. Each engine has one compare array and two contexts, so eight contexts in all. Context 0 of engine 0 takes only requests of the root, and every root request goes to it. The root never has two requests outstanding, so one context is enough for it. The other seven take the requests of the other nodes, the highest level first and round robin within a level, as today.
+
+A context has S = 2 x ``w`` + 4 slots (28 at the default): one for each of the 2 x ``w`` items and four end slots that read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0], in this order, so that in a full request an end slot and its item use different leaf word outputs. Slot i of context c uses engine port (i + S x c) mod 32. At the default the 28 slots of a context therefore lie on 28 different ports, and no port data need a crossbar on the engine side. A port serves up to ceil(8 x S / 32) slots, 4 at ``lanes`` 2, 7 at the default and 13 at ``lanes`` 8, where two slots of one context can share a port and are read in turn. Every cycle a port writes one pending read for which its buffer has a free entry, the root's first, then that of the slot whose node is at the highest level, then the lowest context. A freed entry is seen by the port in the cycle after its grant, through a register in ``rh_fetch``, so the two entries for other nodes keep a port at one read a cycle, and the root entry takes a read every second cycle. The returned word is loaded into the slot's 64-bit register, which holds only the word of the step in progress. The root context keeps two such registers per slot (see Root round trip).
+
+Compare order
+~~~~~~~~~~~~~
+
+A context compares in word steps, most significant word first. In each step every valid item is read that is still in a cross pair whose order is open.
+
+#. Step 1 reads word 1 of every item and word 0 through the four end slots. A and B are each sorted, so when the four end prefixes are equal every item has the same prefix, every pair ties in word 0, and word 0 of the other items is never read. Otherwise the context clears the pair flags that word 1 set, reads word 0 of every item, compares it, and reads word 1 again only for the items still tied.
+#. Step k + 1 reads word k + 1 of the items that are in a pair still tied after the high half of word k. The last word masks the bytes past ``key_len``.
+#. Pairs tied through the last word are ordered by run id.
+
+The array compares 32 bits a cycle, the high half of the word and then the low half. It holds ``w`` x ``w`` pair compares (144 at the default, 36 at ``lanes`` 2 and 576 at ``lanes`` 8), each with a decided and a less flag kept per context. The next step's reads are written into the request buffers after the high half, so a word step takes five cycles without conflicts: request, grant, bank read, port data into the slot registers, and the compare. The two halves of a word are compared in consecutive cycles, and the array passes to the other context only between words. When both contexts are ready, the one whose node is at the higher level goes first, so its compare waits at most the one cycle in which the other finishes a word. The words of the next step reach the slot registers four cycles after the high half, so they never overwrite a word whose low half is still to be compared.
+
+The root context does not wait for the compare. It writes the read of the next word of an item as soon as one of the slot's two registers is free, that is once the low half of the word it held has been compared, and the port's root entry is free, and each word goes into the register that it was read for. When the end prefixes differ, it drops the words read ahead and starts again from word 0 in the same way.
+
+The co-ranks, positions and settled counts are then formed from the less flags as today, and the reply register is loaded. ``tied`` is set when the end prefixes are equal or some cross pair is equal in word 0.
+
+Root round trip
+~~~~~~~~~~~~~~~
+
+The root round trip with 24-byte keys whose first suffix word ties, without conflicts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - Request valid at the root, accepted into the root context.
+   * - 1
+     - 28 reads into the root entries of the request buffers: word 1 of every item, word 0 of the end items.
+   * - 2
+     - Those reads granted.
+   * - 3
+     - Bank reads of word 1. The 24 reads of word 2 into the root entries.
+   * - 4
+     - Words 1 on the ports, loaded into the first slot registers. Reads of word 2 granted.
+   * - 5
+     - High half of word 1 compared, end prefixes compared. Bank reads of word 2.
+   * - 6
+     - Low half of word 1 compared. Words 2 loaded into the second slot registers.
+   * - 7, 8
+     - High and low half of word 2 compared.
+   * - 9
+     - Co-ranks, positions and settled counts into the reply register.
+   * - 10
+     - Reply at the root, ranks applied.
+   * - 11
+     - Next request valid.
+
+When word 1 decides every pair, the reply is loaded in cycle 7 and the round trip takes 9 cycles.
+
+Requests and replies
+--------------------
+
+The request protocol of the architecture manual (Tie path, Node side and Requests and replies) stays as it is: ``w`` = 3 x ``lanes`` items per input, ranks only for settled records, the settled counts, the ended flags, the request tag, and the rule that a request never crosses an end marker. The engines read words where they read rows before, and nothing in the request or the reply depends on that. The only change is the reserved root context. Kills act on contexts as today: granted reads of a killed context still arrive and are dropped, it sends no reply, and it is freed once no read is in flight. Its reads that wait in a request buffer are granted and dropped in the same way, so the context is freed once none of its reads is buffered or in flight.
+
+``rh_write`` and ``rh_check``
+-----------------------------
+
+``rh_write`` reads the granules of a root block in record order, granule n of the block on write port n mod ``lanes``, so a block takes one cycle per ``lanes`` granules. The reads of a block start once every read of the block before it is granted, and the four block entries let them start while that block is still being joined. A final pass reads every granule that holds key or index bytes, because ``rh_check`` compares full keys. That is every granule of the record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Granules read
+     - Read rate at ``lanes`` 4, records per cycle
+     - Write bus, intermediate pass
+     - Final pass with full keys to ``rh_check``
+   * - 16 bytes
+     - 1
+     - 4.00
+     - 4.00
+     - 4.00
+   * - 32 bytes
+     - 2
+     - 2.00
+     - 2.00
+     - 2.00
+   * - 48 bytes
+     - 3
+     - 1.33
+     - 1.33
+     - 1.33
+
+The write reads of one leaf in one cycle belong to one run, and because a block is in record order they are at most ``lanes`` consecutive granules, which the bank map places in different pairs. At ``lanes`` 2 and 4 no write read is therefore refused, whatever the mix of runs, and the rates of the table hold exactly. At ``lanes`` 8 the eight granules of one cycle can span two rows of a bank and lose a cycle. Use case 1 needs 3.6 records per cycle of 16-byte records and gets 4.0. The final pass of 32-byte records reads at 2.0 records per cycle and that of 48-byte records at 1.33, against the 1.25 of the use case 2 budget.
+
+Read budget at use case 2
+-------------------------
+
+The budget is worked at the default (``lanes`` 4, ``w`` 12) with 24-byte keys in 32-byte records, every prefix tied, five levels, and a root rate of 1.25 records per cycle. Each level then moves 1.25 records per cycle. A full request settles 20.13 records on average (the sum under Budget at use case 2 in the architecture manual), so each level sends 1.25 / 20.13 = 0.0621 requests per cycle.
+
+A request reads 24 + 4 + 24 = 52 words when the first suffix word ties and the second differs, as the use case states, and 24 + 4 = 28 words when the first suffix word already differs, as the ``make measure`` case draws it. The table uses 52.
+
+The issue cycles and port cycles come from a bank model of one request: the runs of each item drawn among the node's runs, consecutive records of one run at consecutive positions, the bank and output rules above, and 2.5 granule reads per cycle of ``rh_write`` at random places, over 20,000 requests per level. A port cycle is a cycle in which a port presents a read, granted or refused. This model was run outside the project, and ``make measure`` replaces its figures once the RTL exists. It used an earlier bank map that placed granule g in pair (g + e) mod 4. A second bank model of the map above gives the root 2.15 and 1.95 issue cycles against 2.08 and 1.95 for the earlier map, so the table stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Runs per input
+     - Words per cycle needed
+     - Issue cycles, step 1 and step 2
+     - Port cycles per word
+     - Port cycles per cycle needed
+     - Port cycles per cycle supplied
+   * - 0 (root)
+     - 16
+     - 3.23
+     - 2.03, 1.89
+     - 1.08
+     - 3.50
+     - 32.00
+   * - 1
+     - 8
+     - 3.23
+     - 2.30, 2.13
+     - 1.16
+     - 3.75
+     - 28.50
+   * - 2
+     - 4
+     - 3.23
+     - 2.81, 2.49
+     - 1.33
+     - 4.30
+     - 24.75
+   * - 3
+     - 2
+     - 3.23
+     - 3.49, 3.04
+     - 1.66
+     - 5.38
+     - 20.45
+   * - 4
+     - 1
+     - 3.23
+     - 4.54, 3.84
+     - 2.21
+     - 7.14
+     - 15.07
+   * - total
+     -
+     - 16.15
+     -
+     -
+     - 24.07
+     - 32.00
+
+Words per cycle needed are 0.0621 x 52 = 3.23 per level. The supply of a level is what the 32 ports leave after the levels above it. Every port serves the higher level first, but a leaf output ranks only the root first and then the port number, so below the root the column is an upper bound. The deep levels need more port cycles per word, because their items crowd few leaves: at level 4 the 12 items of an input come from one run, so four leaf word outputs take at least three cycles. The 128 leaf word outputs carry the 16.15 words at 13 % each, and the 256 banks, with the 5 bank reads per cycle of ``rh_write``, are 8 % busy. By this table the ports are 75 % busy. With the first suffix word drawn at random, the need is 13.34 port cycles per cycle, 42 %, and about 15 with the 24 reads of word 2 that the root then makes ahead in vain.
+
+The root bounds the rate. Its round trip is the 11 cycles above without conflicts, 12.4 cycles with the conflicts of its reads by the second bank model, and about 0.4 cycles more on average for the array. The other context of engine 0 holds the array in about 18 % of the cycles (one seventh of the 0.25 requests per cycle below the root, 5 array cycles each) and can delay each of the two words by one cycle. The root therefore settles 20.13 / 12.8 = 1.58 records per cycle against the 1.25 needed. Without the reads ahead, each word step of the root would take the five cycles of the other contexts, the round trip would be 14 cycles without conflicts and 16.4 with them, and the root would settle only 1.23 records per cycle. With the first suffix word at random the round trip is 9 cycles plus about 1.5 for conflicts and the array, 1.9 records per cycle.
+
+The levels share ports, leaf outputs, banks, arrays and contexts, so a cycle model of all five levels at once was run as well, outside the project, with the port rules of an earlier version of this design, in which a request was granted in the cycle in which it was presented: the root in its own context with a 12-cycle round trip when nothing conflicts, the other levels sending 0.0621 requests per cycle each at random, and ``rh_write``'s 2.5 granule reads per cycle. Over five seeds of 40,000 cycles it gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Mean cycles from request to reply
+     - 99th percentile
+     - Cycles a request may take at 1.25 records per cycle
+   * - 0 (root)
+     - 14.1
+     - 16
+     - 16.1
+   * - 1
+     - 18.9
+     - 31
+     - 32.2
+   * - 2
+     - 23.4
+     - 46
+     - 64.4
+   * - 3
+     - 32.2
+     - 76
+     - 128.8
+   * - 4
+     - 66
+     - 211 to 273
+     - 257.7
+
+A node at level l moves 1.25 / 2^l records per cycle and settles 20.13 per request, so it may take 20.13 x 2^l / 1.25 cycles per request. In that model the root gives 1.43 records per cycle. The ports are 71 % busy (22.7 port cycles per cycle). The contexts are the tightest resource: 6.6 of the 8 are busy on average, so a request below the root waits about 10 cycles for one. With the first suffix word at random, the ports are 47 % busy and 3.1 contexts are busy. A second cycle model of the five levels, also run outside the project, follows the rules of this document, with the request buffers, the reads ahead of the root and the bank map above. It gives the root 1.58 records per cycle, 7.4 of the 8 contexts busy, and mean cycles from request to reply of 24, 27, 35 and 90 at levels 1 to 4 (99th percentiles 37, 49, 77 and 368). Run with the earlier port rules it gives 1.41 at the root, 7.7 contexts busy and 200 cycles at level 4, and at 0.9 times the request rate it agrees with the table above. In both versions the contexts saturate at 1.1 times the request rate of the budget, so they are its smallest margin.
+
+Two cases are reported and not required. With 40-byte keys whose suffix words all tie but the last, a request needs four word steps. The root reads words 3 and 4 as its registers free up, and its round trip grows to about 17 cycles without conflicts and about 21 with them, about 0.95 records per cycle. With random suffix words the 40-byte case runs as the 24-byte one. With prefixes tied in groups of four the end prefixes mostly differ, so a request reads word 0 of every item and then word 1 of the tied items. The root round trip is then about 16 cycles without conflicts and about 19 with them, about 1.05 records per cycle at 20 settled records a request, where the RTL as built gives 1.66.
+
+Write progress
+--------------
+
+Write progress never depends on the engines. At every bank a write granule read is granted before any engine read, and an engine read is granted on a bank only when no write read holds that bank at another entry. Write reads therefore lose only to lower write ports on the same bank pair at another entry, which the bank map rules out at ``lanes`` 2 and 4, so there every write read is granted in the cycle in which it is presented. At ``lanes`` 8 the lowest pending write port is granted in every cycle. A block holds at most 3 x ``lanes`` granules, so its reads end within 3 x ``lanes`` cycles of its first read, and ``rh_write`` waits only for the root, its four block entries and the write channel.
+
+The engines make progress too. A refused engine read stays in its request buffer and is presented again, and a leaf word output grants a read in every cycle in which one of its class is presented and its bank is free. A bank is held against the engines only by write reads, which stop once the root FIFO is empty. A read can be passed over by reads of the root and of lower-numbered ports. Each of those belongs to a request in flight, and new requests come only from nodes that receive records. While a node waits on the refused read, its parent and every node above it run out of records from that side and stop, the other subtrees stop once the FIFOs above them are full, and the requests in flight end, so every engine read is granted. No cycle of waits can form, because write reads wait for nothing that engines hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+     - Property
+   * - ``write_first``
+     - ``rh_fetch_bank``, concurrent assertion
+     - No engine word read is granted on a bank in a cycle in which a write granule read holds that bank at another entry.
+   * - ``write_bound``
+     - ``rh_fetch_bank``, concurrent assertion
+     - A write granule read presented in cycle t is granted in cycle t at ``lanes`` 2 and 4, and by cycle t + 3 x ``lanes`` - 1 at ``lanes`` 8.
+   * - ``suffix_port_progress``
+     - ``make test-top``, default build, directed
+     - 32 runs of 48-byte records whose 40-byte keys tie through word 3, laid out so that the engines' word reads and ``rh_write``'s granule reads fall on the same bank pairs, with AWREADY and WREADY low 70 % of the time and then released. The output must be exact, both assertions must hold, and the case must end within its cycle watchdog.
+   * - ``granule_map``
+     - ``make test-fetch``, directed
+     - Blocks of 16-, 32- and 48-byte records from one run at every start granule and from two alternating runs, read at full rate. Every write read must be granted in its first cycle at ``lanes`` 2 and 4.
+   * - ``port_priority``
+     - ``make test-fetch``, directed
+     - All 32 engine ports present reads on the banks that the write ports read, every cycle. Every write read must be granted in its first cycle, and every engine read must be granted once the write reads stop.
+
+Node input store
+----------------
+
+Each input of a merge node keeps its input queue and, behind it, a staging store that replaces the shifted staging. The store holds ``s`` = 2 x ``w`` + ``lanes`` - 1 records (27 at the default) in 7 rows of ``lanes`` banks, and the record with index r sits in bank r mod ``lanes``. A block taken from the queue is written in place into one row, lane i into bank i, and no record moves after that. The window, the request handles and the ranks are read and written through pointers. The queue keeps its depth of ``Reserve`` + 1 blocks, because it still covers the round trip to the child, and ``count``, ``settled``, ``ended``, the ranks, the request rules and the replies keep the meaning that they have under Node side in the architecture manual. The order of the records at the node's output is therefore the same, although a record may leave in another cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width at the default
+     - Meaning
+   * - head row, head lane
+     - 7 and 4, one-hot
+     - Place of the first staged record.
+   * - head row selects
+     - 4 x 7, one-hot
+     - For each bank, the row that holds its window record: the head row for banks at or above the head lane, the next row for the others.
+   * - settle row, settle lane, settle row selects
+     - 7, 4 and 4 x 7, one-hot
+     - The same for the first unsettled record, which is always head + ``settled``.
+   * - tail row
+     - 7, one-hot
+     - Row of the next block.
+
+The tail is always at the start of a row, because every block is ``lanes`` records and a group closes only with ``count`` = 0. Pointers are one-hot, so a wrap from row 6 to row 0 is a rotate and needs no compare. Every decision uses ``count`` and ``settled`` as today and never a difference of pointers.
+
+Operations
+~~~~~~~~~~
+
+All four can happen in the same cycle, and none of them moves stored data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Condition
+     - Action
+   * - append
+     - The queue head is a live block, not an end marker, ``ended`` is clear and ``count`` <= ``s`` - ``lanes``.
+     - The block is written into the tail row, which then advances by one. ``count`` grows by ``lanes``.
+   * - step
+     - As under Node side.
+     - The head lane advances by k, with the carry into the head row, and the head row selects are set for the new head. ``count`` and ``settled`` change as today. The settle pointer moves with the head only when k exceeds ``settled``, which needs no request outstanding.
+   * - reply
+     - As under Node side (apply).
+     - Item j < ``settled_a`` (or ``settled_b``) writes ``next`` + its rank into the rank store at bank (settle lane + j) mod ``lanes``, in the row j div ``lanes`` after that bank's settle row select. The settle pointer then advances by the settled count.
+   * - request
+     - As under Node side.
+     - Item j of the input is read from the same place as a rank write of item j, so each bank serves three handle reads (pad, run, sequence) at its settle row select and the two rows after it. Items at or past ``count`` - ``settled`` are invalid, as today.
+
+The window read is the only wide read. Each bank reads one record and its rank, 86 bits, from its head row select through a 7:1 AND-OR, and window lane i takes bank (head lane + i) mod ``lanes``. A window lane past ``count`` shows a stale entry, which the compare key already marks as beyond the held records.
+
+Select loop
+~~~~~~~~~~~
+
+The loop runs from the head registers through the window read, the compare keys, one rank of ``lanes`` compares of the 76-bit keys and the priority encode of k, to the pointer add that sets the next head lane, head row and head row selects. The pointer add replaces the window shift. ``count`` and ``consumed`` are in the loop as today.
+
+The current node has +469 ps flop to flop at the slow corner (``make syn-unit-synth-rh_mtree_node``). Its loop ends with the shift of 27 records by k, three mux levels whose k select drives 27 x 86 pins per level and window through a buffer tree about six levels deep. The new loop ends with a rotate of the one-hot head lane by k, the carry into the one-hot head row and the per-bank row select, about five levels that drive 40 flops. It begins with the window read: a buffer tree of about three levels from each row select to its 86 gate inputs, a 7:1 AND-OR of three levels and a 4:1 rotate of two levels. Counting a 32-bit add (1.1 ns) as about 32 levels, or 35 ps a level, the loop grows by about six levels or 0.2 ns and keeps about +0.25 ns. This is an estimate. If synthesis shows the read at the start of the loop too slow, the window becomes a register of ``lanes`` records loaded by k from the 2 x ``lanes`` records at the head, which the same banked read gives one row further on. The loop then ends in a (``lanes`` + 1):1 select over 2 x ``lanes`` records instead of a shift over 27, at about 2,600 more cells per input.
+
+Hazards
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rule
+   * - Append and step in one cycle
+     - The append needs ``count`` <= ``s`` - ``lanes``, so at most six rows hold staged records and the tail row is free. The window reads the old contents, ``count`` becomes ``count`` + ``lanes`` - k, and the new records are read from the next cycle, as the shifted staging gives them. With ``count`` = 0 the head is the tail row, and no step is taken in that cycle, because the window is not full.
+   * - Rank write for records being taken
+     - With a request outstanding a step takes only settled records, which lie below the settle pointer, and a reply writes from the settle pointer onwards, so the two never meet. A step in the cycle of a reply uses the old ranks and ``settled``. A step that takes past ``settled`` has no request outstanding, so no reply is applied in that cycle.
+   * - Pointer wrap
+     - The rows form a ring of 7. An append needs ``count`` <= ``s`` - ``lanes``, so the tail never lands on a row that holds staged records. Ranks wrap modulo 2^``RankW``, and the compare uses the rank minus ``consumed`` as today.
+   * - Kill during a tie request
+     - A dead group clears ``count``, ``settled`` and ``ended`` as today and sets the head and the settle pointer to the tail, without clearing the store. Rank writes are enabled only by an applied reply, which needs a live group and a matching slot and tag, so a late reply writes nothing. The queue drops the slot's blocks at its head as today.
+   * - End marker among the staged records
+     - This cannot happen. An end marker is taken from the queue head into ``ended`` and is never written into the store, and no block behind it is appended until the group closes. The store therefore holds one group, and a request never reaches past the marker. An assertion checks that no append happens while ``ended`` is set.
+
+Sizes
+~~~~~
+
+The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each (``rh_clock_gate``), so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the platform's dont-use list (``ICG*``), which keeps synthesis and the resizer from choosing them but keeps an instance, so ``rh_clock_gate`` instantiates ``ICGx1_ASAP7_75t_R`` in the macro build and a latch with an AND in simulation, and the flow configuration stays as it is. The cell models of the gate-level checks leave out cells described by a state table, as the clock gates are, so they must model this cell before a netlist with clock gates is simulated. The queue gets a node-local module with gated entries, since ``rh_fifo`` serves other units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store, per input
+     - ``lanes`` 2
+     - ``lanes`` 4 (default)
+     - ``lanes`` 8
+     - Kind
+   * - input queue
+     - 5 x 163
+     - 6 x 323
+     - 7 x 643
+     - flops, one clock gate per entry
+   * - staging records
+     - 14 x 80 (7 rows of 2)
+     - 28 x 80 (7 rows of 4)
+     - 56 x 80 (7 rows of 8)
+     - flops, one clock gate per row
+   * - staging ranks
+     - 14 x 5
+     - 28 x 6
+     - 56 x 7
+     - flops
+   * - pointers
+     - 53
+     - 85
+     - 149
+     - flops
+   * - request register (per node)
+     - 12 x 16 + 20
+     - 24 x 16 + 20
+     - 48 x 16 + 20
+     - flops, one clock gate
+
+At the default an input stores 4,346 bits against 4,260 in the current node (6 x 323 + 27 x 86), because the store has one record more than ``s``.
+
+Cell estimates
+--------------
+
+The estimates count flops, comparators and multiplexer inputs and price them at rates taken from earlier synthesis of this design at the default:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - Value
+     - Source
+   * - stored bit with a hold path
+     - 3.78 cells
+     - a node input queue, 1,938 flops in 9,590 cells less its 2,268 read-mux cells (``make syn-unit-synth-rh_mtree_node``)
+   * - stored bit in a gated row
+     - 1.75 cells
+     - the same queue without its 3,884 hold gates
+   * - input of a binary-addressed mux
+     - 1.17 cells
+     - the same queue's read mux, 2,268 cells for 1,938 bits of 6:1
+   * - input of a one-hot AND-OR select
+     - 0.755 cells
+     - one row-port select of ``rh_fetch`` (64 sources of 512 bits, registered), 24,739 cells, mapped by hand with Yosys and ABC and not by a make target
+   * - 64-bit pair compare with its flags and run id compare
+     - 228 cells
+     - the cross compare arrays of ``rh_tiebreak``, 131,280 cells for 576 pairs (``make syn-unit-synth-rh_tiebreak``)
+   * - 32-bit pair compare with its flags and run id compare
+     - 128 cells
+     - the above with the 200 cells of the 64-bit compare halved and the 28 cells of flags and run id kept
+
+None of the new figures is a synthesis result.
+
+``rh_tiebreak``
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Count
+     - Cells
+   * - compare arrays
+     - 4 x 144 pairs x 128
+     - 73,728
+   * - array operand selects
+     - 4 x 24 operands x 32 bits x 4 inputs (two contexts, two halves) x 1.17
+     - 14,377
+   * - end prefix compares
+     - 4 x 3 equality compares of 64 bits x 90
+     - 1,080
+   * - co-ranks, positions, settled counts
+     - 4 x (24 popcounts of 12 bits, 24 position adds, settled logic)
+     - 6,000
+   * - reply registers
+     - 4 x 167 bits x 3.78
+     - 2,525
+   * - request intake
+     - 31 requests x 404 bits x 0.755, and the level arbiter
+     - 10,956
+   * - slot word registers
+     - 8 x 28 x 64 bits x 1.75
+     - 25,088
+   * - request registers
+     - 8 x 404 bits x 1.75
+     - 5,656
+   * - pair flags
+     - 8 x 144 x 2 bits x 3.78
+     - 8,709
+   * - slot pending flags
+     - 224 bits x 3.78
+     - 847
+   * - end item handle selects
+     - 8 x 2 x 12:1 x 15 bits x 1.17
+     - 3,370
+   * - port picks, addresses and return tags
+     - 32 x 300
+     - 9,600
+   * - context control, kill and quiet
+     - 8 x 300 + 1,000
+     - 3,400
+   * - end word selects into the end compares
+     - 4 x 4 words x 64 bits x 2 contexts x 1.17
+     - 2,396
+   * - byte masks of the last word
+     - 4 x 24 operands x 32 bits
+     - 3,072
+   * - read-needed terms of the pair flags
+     - 8 x 24 items, a 12-input OR each
+     - 768
+   * - slot clock gates and their enables
+     - 224 x 5
+     - 1,120
+   * - second word registers of the root context and their array inputs
+     - 28 x 64 bits x 1.75, and 24 x 32 bits x 2 inputs x 1.17
+     - 4,933
+   * - total
+     - about 23,100 flops
+     - 177,625
+
+The estimate is about 178,000 cells against the target of 200,000, 11 % under it. The split of the 228 cells of a pair between the compare and its flags is not measured. A generic count of a 64-bit less-than and equality (337 cells) scaled by 0.376 gives only 127 cells for the compare, and then a 32-bit pair takes 63 + 101 = 164 cells, the arrays 94,464, and the unit about 198,000 cells, 1 % under the target. The 638,414 cells of today came mostly from keeping 40 key bytes per item in flops (371,613) and from 64-bit arrays (131,280). If the clock-gate cell cannot be used, the slot and request registers take 3.78 cells a bit, and the unit grows by about 39,300 cells, to about 217,000 or, with the larger pair, about 238,000, over the target.
+
+``rh_fetch``
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Count
+     - Cells
+   * - leaf word outputs
+     - 32 leaves x 4 outputs x 8 banks x 64 bits x 0.755
+     - 49,480
+   * - engine port selects
+     - 32 ports x 32 leaves x 64 bits x 0.755
+     - 49,480
+   * - write granule selects
+     - 4 ports x 128 bank pairs x 128 bits x 0.755
+     - 49,480
+   * - bank grants
+     - 32 leaves x 850 (four class picks of 8 ports, 8 bank address selects of 8 requesters, conflict checks), port leaf decode 1,500
+     - 28,700
+   * - beat half swap
+     - 512 bits x 2 inputs x 1.17
+     - 1,198
+   * - engine request buffers
+     - 32 ports x 3 entries x 21 bits x 3.78
+     - 7,620
+   * - grants of the root entries
+     - 32 leaves x about 400 (their leaf decode, four class picks and bank address inputs)
+     - 12,800
+   * - ports in all
+     -
+     - 198,758
+   * - rest of the unit as built
+     - 1,107,467 less about 495,000 of row selects (20 x 24,739)
+     - about 612,000
+   * - bank grants as built, replaced by the new grants
+     - 32 x 4,681 generic cells x 0.376
+     - about -56,000
+   * - per-leaf beat registers, replaced by the shared one
+     - 32 x 512 bits x 3.78, less the shared register
+     - about -60,000
+   * - total
+     -
+     - about 695,000
+
+The ports come to about 199,000 cells, 49,000 over the 150,000 that the plan sets aside for them, and they replace about 495,000 cells of row selects and about 56,000 of bank grants. The unit as a whole comes to about 695,000 cells against 350,000, and it misses by about 345,000, because the rest of the leaves is not reworked here.
+
+The split of that rest comes from a generic count (Yosys ``synth`` run by hand, not by a make target) of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the arrays left out, with the per-leaf parts scaled to 32 leaves. Flops are priced at 3.78 cells a bit and the other generic cells at 0.376, the ratio of the hand-mapped to the generic count of one row select (24,739 to 65,720). It accounts for about 508,000 of the 612,000 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part, per leaf
+     - Generic cells
+     - Flops
+     - Cells at the default, 32 leaves
+   * - output stage (``rh_fifo`` of 4 blocks of 321 bits)
+     - 2,286
+     - 1,292
+     - about 168,000
+   * - run, issue and receive state (``rh_fetch_leaf``), beat register included
+     - 4,390
+     - 1,291
+     - about 193,000
+   * - leaf output (``rh_fetch_leaf_output``)
+     - 952
+     - 364
+     - about 51,000
+   * - bank grants (``rh_fetch_bank``)
+     - 4,681
+     - 0
+     - about 56,000
+   * - decode (``rh_fetch_decode``)
+     - 2,713
+     - 0
+     - about 33,000
+   * - scheduler and top, whole unit, counted at ``fan_in`` 8
+     - 7,222
+     - 1,077
+     - about 6,000
+
+The output stages are the largest part left. Written through a clock gate per block, as the node rows are, they would take 1.75 cells a bit and save about 84,000 cells, which brings the unit to about 611,000. The target needs a rework of the leaf state and output stages, which this document does not design.
+
+Macro bits of ``rh_fetch`` at the default:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Instances
+     - Width x depth
+     - Macro
+     - Macro bits
+     - Bits kept
+   * - stream buffer word banks
+     - 256
+     - 64 x 64
+     - ``fakeregfile_64x64``, 1 x 1
+     - 1,048,576
+     - 1,048,576
+   * - leaf record queues as built
+     - 128
+     - 73 x 68
+     - ``fakeregfile_32x46``, 3 x 2
+     - 1,130,496
+     - 635,392
+   * - leaf record queues of 64 rows
+     - 128
+     - 73 x 64
+     - ``fakeregfile_32x46``, 2 x 2
+     - 753,664
+     - 598,016
+
+With the record queues as built, ``rh_fetch`` holds 2,179,072 macro bits for 1,683,968 bits, 1.29 times, over the 1.25 of the target. Queues of 64 rows bring it to 1,802,240 for 1,646,592, 1.09 times. The four extra rows hold the partial last row of each of the four run entries. Whether the queue can do without them is a question for the leaf rework.
+
+``rh_mtree_node``
+~~~~~~~~~~~~~~~~~
+
+The current figures are those of ``make syn-unit-synth-rh_mtree_node`` at the default, per module of the kept hierarchy: 95,488 cells, of which each input window has 28,615 and 28,845, each queue 9,590 and 9,588, the network 12,598, the select 1,109 and the node's own logic 5,143.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component (both inputs)
+     - Arithmetic
+     - Cells
+   * - input queues, gated entries
+     - 2 x (1,938 x 1.75 + 2,268)
+     - 11,319
+   * - staging records, gated rows
+     - 2 x 2,240 bits x 1.75
+     - 7,840
+   * - staging ranks
+     - 2 x 168 bits x 3.78
+     - 1,270
+   * - window reads
+     - 2 x (4 banks x 7 x 86 + 4 lanes x 4 x 86) inputs x 0.755
+     - 5,714
+   * - request handle reads
+     - 2 x (4 x 3 x 7 x 16 + 12 x 4 x 16) inputs x 0.755
+     - 3,189
+   * - rank writes
+     - 2 x (12 x 4 x 6 + 28 x 3 x 6) inputs x 0.755
+     - 1,196
+   * - pointers and staging control
+     - about 1,000 per input
+     - 2,000
+   * - network with 97-bit lanes
+     - 12,598 scaled, see below
+     - 8,980
+   * - select
+     - measured
+     - 1,109
+   * - node logic, request register gated
+     - 5,143 measured, less 404 x (3.78 - 1.75) for the request register
+     - 4,323
+   * - total
+     -
+     - 46,940
+
+The estimate is about 47,000 cells against the target of 50,000, 6 % under it. Removing the shifts alone would leave the node near 74,000 cells, because the 8,692 stored bits of the two inputs cost 3.78 cells each with a hold path. Three further steps bring it under the target:
+
+- Gated rows and queue entries take the stored bits to 1.75 cells each.
+- The network carries the 76-bit key and the 80-bit record of every lane, 156 bits. If the key always contains the prefix, with the relative rank in its own 6-bit field above it and the prefix forced to zero for pads and records beyond the window, the record can be rebuilt from the key, its run id and its sequence, 97 bits a lane, and a pad then leaves with a zero prefix. The network then takes about 8,980 cells instead of 12,598 (flops, swap logic and buffers scaled by 97 / 156, its nine comparators by 82 / 76).
+- The window, handle and rank selects are one-hot AND-OR selects driven by the one-hot pointers, so they are priced at 0.755 cells an input rather than the 1.17 of the queue's binary-addressed mux.
+
+Without the clock gate the node comes to about 65,000 cells and misses by 30 %. The remaining step would then be to let the queue and the staging share one store of 8 rows of ``lanes`` records, with room while at most 3 blocks are held, which stores 2,560 bits per input instead of 4,178 and saved about 8,600 cells in the estimate with gated rows. It keeps ``Reserve`` blocks of space for the round trip but no longer keeps a full queue behind a full staging, so it needs the tied rates of ``make test-mtree`` and ``make measure`` before it can be adopted.
+
+Storage at the default
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Unit
+     - Bits
+     - Where
+   * - stream buffer word banks
+     - ``rh_fetch``
+     - 32 x 8 x 4,096 = 1,048,576
+     - 256 ``fakeregfile_64x64``
+   * - leaf record queues
+     - ``rh_fetch``
+     - 128 x 73 x 68 = 635,392
+     - 768 ``fakeregfile_32x46`` as built
+   * - shared beat register
+     - ``rh_fetch``
+     - 512 and its leaf select
+     - flops
+   * - engine port picks
+     - ``rh_fetch``
+     - 32 x 32 leaf picks, 128 x 8 column picks, 32 x 64 data
+     - flops
+   * - engine request buffers
+     - ``rh_fetch``
+     - 32 x 3 x 21 = 2,016
+     - flops
+   * - slot word registers
+     - ``rh_tiebreak``
+     - 8 x 28 x 64 = 14,336, and 28 x 64 = 1,792 for the second words of the root context
+     - flops, one clock gate per slot and register
+   * - request registers
+     - ``rh_tiebreak``
+     - 8 x 404 = 3,232
+     - flops, one clock gate per context
+   * - pair flags
+     - ``rh_tiebreak``
+     - 8 x 144 x 2 = 2,304
+     - flops
+   * - reply registers
+     - ``rh_tiebreak``
+     - 4 x 167 = 668
+     - flops
+   * - node input queues
+     - ``rh_mtree_node``
+     - 2 x 1,938 = 3,876
+     - flops, one clock gate per entry
+   * - node staging and ranks
+     - ``rh_mtree_node``
+     - 2 x (2,240 + 168) = 4,816
+     - flops, one clock gate per row for the records
+   * - node request register
+     - ``rh_mtree_node``
+     - 404
+     - flops, one clock gate
+   * - ``rh_write`` beat buffer
+     - ``rh_write``
+     - 576 x 32 = 18,432
+     - 13 ``fakeregfile_32x46``, as built
+
+Every macro array sits behind ``rh_ram_1r1w``. The word banks fit ``fakeregfile_64x64`` exactly, so the 512 ``fakeregfile_128x64`` that hold the stream buffers in the last synthesis of ``rh_fetch``, used at a quarter of their depth, become 256 ``fakeregfile_64x64`` at full depth. The other 256 macros of that run hold the record queues, which the RAM wrapper now places on 768 ``fakeregfile_32x46``.
+
+What the change costs
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Change
+   * - ``rh_tiebreak``
+     - New engines, contexts and port picks. The arbiter of requests and the reply path stay.
+   * - ``rh_fetch``
+     - ``rh_fetch_bank`` rewritten with the word banks and grants, the engine request buffers and their grants, new leaf word outputs and port selects in place of ``rh_fetch_row_select``, the shared beat register in place of the per-leaf copies. Leaves, scheduler, record queues and group queue stay.
+   * - ``rh_write``
+     - Granule requests in place of row requests. Join, frees, packing, bursts and the check port stay.
+   * - ``rh_mtree_node``
+     - The node input store in place of ``rh_mtree_window`` and the narrow network record. Select, request rules, replies and kills stay.
+   * - ``rtl/common``
+     - ``rh_clock_gate``, the wrapper of the clock-gate cell that the node rows and the engine slots use.
+   * - ``make gate``
+     - The generated cell models include the integrated clock gate, which they leave out today.
+   * - ``rh_pkg``
+     - ``rh_word_req_t`` and ``rh_granule_req_t`` in place of ``rh_row_req_t``, ``RhEngineWordPorts`` = 32 and ``RhLeafWordOutputs`` = 4 in place of ``RhEnginePorts``.
+   * - ``make test-fetch``
+     - ``tb_rh_fetch`` drives word and granule ports and checks them against its buffer model with the new bank map. ``tb_rh_write`` answers granule requests. The new directed cases ``port_priority`` and ``granule_map``.
+   * - ``make test-mtree``
+     - The 8-way trees with ``rh_tiebreak`` get the buffer model behind the word ports. Every node case, the review cases S1, T2 and T3 and the tied rate tests run again unchanged. The new directed case ``root_round_trip`` checks the 11-cycle round trip of the root on free banks.
+   * - ``make formal``, ``make formal-sva``
+     - The node harness and the node checker run again on the new node. The tie model stays, since the protocol stays.
+   * - ``make test-top``, ``make measure``
+     - No case changes. The new directed case ``suffix_port_progress``. Use case 1, use case 2 at 24 and 40 bytes and in groups of four are measured again.
+   * - ``make syn-unit-synth-*``
+     - ``rh_tiebreak``, ``rh_fetch``, ``rh_write`` and ``rh_mtree_node`` are synthesized again and the synthesis table is updated.
+   * - mutant table
+     - Rows whose lines go leave the table by its rule: M32 (``rh_tiebreak_engine.sv``), M37 (``rh_tiebreak_context.sv``), M41 (``rh_tiebreak_port.sv``), M42 (``rh_fetch_row_select.sv``) and M19 (``rh_mtree_window.sv``). M21, M33 and M34 (``rh_mtree_node.sv``), M16 and M17 (``rh_fetch``), M24 (``rh_write``) and M25 (``rh_check``) stay while their lines stay. A new draw adds rows for the new RTL.
+
+The request and reply formats, the node rules of the architecture manual, the tie model of the formal harness, the refill scheduler and its proof, ``rh_check``, the kill and quiet rules and the stream-buffer bound stay as built.
