@@ -50,6 +50,22 @@ module rh_mtree_window
 );
 
   localparam int unsigned FifoCountW = $clog2(Depth + 1);
+  localparam int unsigned Rows = (Staging + 1) / Lanes;
+  localparam int unsigned Spans = Window / Lanes;
+
+  if (Lanes < 2 || (Lanes & (Lanes - 1)) != 0 || Rows * Lanes != Staging + 1) begin : gen_bad_lanes
+    $error("rh_mtree_window needs a power-of-two lane count");
+  end
+
+  typedef logic [Rows-1:0] row_t;
+  typedef logic [Lanes-1:0] lane_t;
+
+  // one-hot place of a record and, per bank, the row of the first record at or after it
+  typedef struct packed {
+    row_t             row;
+    lane_t            lane;
+    row_t [Lanes-1:0] select;
+  } pointer_t;
 
   typedef struct packed {
     logic                     last;
@@ -57,30 +73,86 @@ module rh_mtree_window
     rh_tree_rec_t [Lanes-1:0] recs;
   } token_t;
 
-  token_t                                   in_token;
-  token_t                                   head;
-  logic                                     head_valid;
-  logic                                     head_pop;
-  logic         [FifoCountW-1:0]            fifo_count;
-  logic                                     head_dead;
-  logic                                     group_dead;
-  logic                                     take_end;
-  logic                                     append;
+  function automatic row_t rotate_row(row_t row, int unsigned by);
+    row_t result;
+    for (int r = 0; r < Rows; r++) begin
+      result[(r+by)%Rows] = row[r];
+    end
+    return result;
+  endfunction
 
-  rh_tree_rec_t [   Staging-1:0]            staging_q;
-  rh_tree_rec_t [   Staging-1:0]            extended;
-  rh_tree_rec_t [   Staging-1:0]            staging_d;
-  logic         [   Staging-1:0][RankW-1:0] rank_q;
-  logic         [   Staging-1:0][RankW-1:0] rank_set;
-  logic         [   Staging-1:0][RankW-1:0] rank_d;
-  logic         [    CountW-1:0]            count_q;
-  logic         [    CountW-1:0]            count_d;
-  logic         [    CountW-1:0]            settled_q;
-  logic         [    CountW-1:0]            settled_sum;
-  logic         [    CountW-1:0]            settled_d;
-  logic                                     ended_q;
-  logic         [   RhSlotW-1:0]            slot_q;
-  logic                                     long_key_q;
+  function automatic pointer_t point(row_t row, lane_t lane);
+    pointer_t result;
+    logic     reached;
+    result.row  = row;
+    result.lane = lane;
+    reached     = 1'b0;
+    for (int b = 0; b < Lanes; b++) begin
+      reached = reached || lane[b];
+      result.select[b] = reached ? row : rotate_row(row, 1);
+    end
+    return result;
+  endfunction
+
+  function automatic pointer_t advance_by(row_t row, lane_t from, int unsigned by);
+    lane_t lane;
+    logic  carry;
+    carry = 1'b0;
+    for (int b = 0; b < Lanes; b++) begin
+      lane[(b+by)%Lanes] = from[b];
+      if (b + by % Lanes >= Lanes) begin
+        carry = carry || from[b];
+      end
+    end
+    return point(rotate_row(row, by / Lanes + (carry ? 1 : 0)), lane);
+  endfunction
+
+  function automatic pointer_t advance(row_t row, lane_t lane, logic [CountW-1:0] by,
+                                       int unsigned most);
+    pointer_t result;
+    result = '0;
+    for (int n = 0; n <= most; n++) begin
+      if (by == CountW'(n)) begin
+        result = result | advance_by(row, lane, n);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic pointer_t row_start(row_t row);
+    return point(row, lane_t'(1));
+  endfunction
+
+  token_t                                              in_token;
+  token_t                                              head;
+  logic                                                head_valid;
+  logic                                                head_pop;
+  logic         [FifoCountW-1:0]                       fifo_count;
+  logic                                                head_dead;
+  logic                                                group_dead;
+  logic                                                take_end;
+  logic                                                append;
+
+  rh_tree_rec_t [      Rows-1:0][Lanes-1:0]            store_q;
+  logic         [      Rows-1:0][Lanes-1:0][RankW-1:0] rank_q;
+  logic         [      Rows-1:0][Lanes-1:0]            rank_write;
+  logic         [      Rows-1:0][Lanes-1:0][RankW-1:0] rank_value;
+  pointer_t                                            head_q;
+  pointer_t                                            head_d;
+  pointer_t                                            settle_q;
+  pointer_t                                            settle_d;
+  row_t                                                tail_q;
+  row_t                                                tail_d;
+  logic         [    CountW-1:0]                       count_q;
+  logic         [    CountW-1:0]                       count_d;
+  logic         [    CountW-1:0]                       settled_q;
+  logic         [    CountW-1:0]                       settled_sum;
+  logic         [    CountW-1:0]                       settled_d;
+  logic                                                settle_at_head;
+  logic                                                settle_at_tail;
+  logic                                                ended_q;
+  logic         [   RhSlotW-1:0]                       slot_q;
+  logic                                                long_key_q;
 
   // input queue
   assign in_token = '{last: in_end_i, slot: in_slot_i, recs: in_recs_i};
@@ -102,7 +174,7 @@ module rh_mtree_window
 
   assign room_o = fifo_count <= FifoCountW'(Depth - Reserve);
 
-  // tokens of killed slots are dropped at the head; nothing past an end marker enters the staging
+  // tokens of killed slots are dropped at the head; nothing past an end marker enters the store
   assign head_dead = head_valid && dead_i[head.slot];
   assign group_dead = (count_q != '0 || ended_q) && dead_i[slot_q];
   assign take_end = head_valid && !head_dead && head.last && !ended_q;
@@ -110,72 +182,59 @@ module rh_mtree_window
                       count_q <= CountW'(Staging - Lanes);
   assign head_pop = head_dead || take_end || append;
 
-  // staging with the head block placed behind the held records
-  // the shifts below move whole records in log2 steps, because a shift by a record count times
-  // the record width would be built as a bit-level barrel shifter over the whole staging
-  rh_tree_rec_t [   CountW:0][Staging-1:0]            placed;
-  logic         [   CountW:0][Staging-1:0][RankW-1:0] settle_placed;
-  rh_tree_rec_t [    TakeW:0][Staging-1:0]            shifted;
-  logic         [    TakeW:0][Staging-1:0][RankW-1:0] rank_shifted;
-  logic         [Staging-1:0]                         settle_mask;
-
-  for (genvar p = 0; p < Staging; p++) begin : gen_place_in
-    if (p < Lanes) begin : gen_block
-      assign placed[0][p] = head.recs[p];
-    end else begin : gen_empty
-      assign placed[0][p] = '0;
-    end
-    if (p < Window) begin : gen_ranks
-      assign settle_placed[0][p] = settle_ranks_i[p];
-    end else begin : gen_no_ranks
-      assign settle_placed[0][p] = '0;
-    end
-  end
-
-  for (genvar k = 0; k < CountW; k++) begin : gen_place
-    for (genvar p = 0; p < Staging; p++) begin : gen_position
-      if (p >= 2 ** k) begin : gen_from
-        assign placed[k+1][p] = count_q[k] ? placed[k][p-2**k] : placed[k][p];
-        assign settle_placed[k+1][p] = settled_q[k] ? settle_placed[k][p-2**k] : settle_placed[k][p];
-      end else begin : gen_fill
-        assign placed[k+1][p] = count_q[k] ? '0 : placed[k][p];
-        assign settle_placed[k+1][p] = settled_q[k] ? '0 : settle_placed[k][p];
+  // blocks written in place at the tail row
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < Rows; r++) begin
+      if (append && tail_q[r]) begin
+        store_q[r] <= head.recs;
       end
     end
   end
 
-  // settled records are the head of the staging, and the ranks of newly settled items land
-  // behind them
-  assign settle_mask = settle_i ? ~({Staging{1'b1}} << settle_count_i) << settled_q : '0;
+  // ranks of newly settled items, written from the settle pointer on
+  for (genvar b = 0; b < Lanes; b++) begin : gen_rank_bank
+    logic [Spans-1:0][RankW-1:0] value;
+    logic [Spans-1:0]            enable;
 
-  for (genvar p = 0; p < Staging; p++) begin : gen_extend
-    assign extended[p] = append && CountW'(p) >= count_q ? placed[CountW][p] : staging_q[p];
-    assign rank_set[p] = settle_mask[p] ? settle_placed[CountW][p] : rank_q[p];
-  end
+    for (genvar q = 0; q < Spans; q++) begin : gen_span
+      always_comb begin
+        value[q]  = '0;
+        enable[q] = 1'b0;
+        for (int h = 0; h < Lanes; h++) begin
+          if (settle_q.lane[h]) begin
+            value[q]  = value[q] | settle_ranks_i[q*Lanes+(b-h+Lanes)%Lanes];
+            enable[q] = enable[q] || CountW'(q * Lanes + (b - h + Lanes) % Lanes) < settle_count_i;
+          end
+        end
+        enable[q] = enable[q] && settle_i;
+      end
+    end
 
-  // window shift
-  assign shifted[0]      = extended;
-  assign rank_shifted[0] = rank_set;
-
-  for (genvar k = 0; k < TakeW; k++) begin : gen_take
-    logic shift;
-
-    assign shift = take_i && take_count_i[k];
-
-    for (genvar p = 0; p < Staging; p++) begin : gen_position
-      if (p + 2 ** k < Staging) begin : gen_from
-        assign shifted[k+1][p]      = shift ? shifted[k][p+2**k] : shifted[k][p];
-        assign rank_shifted[k+1][p] = shift ? rank_shifted[k][p+2**k] : rank_shifted[k][p];
-      end else begin : gen_fill
-        assign shifted[k+1][p]      = shift ? '0 : shifted[k][p];
-        assign rank_shifted[k+1][p] = shift ? '0 : rank_shifted[k][p];
+    always_comb begin
+      for (int r = 0; r < Rows; r++) begin
+        rank_write[r][b] = 1'b0;
+        rank_value[r][b] = '0;
+        for (int q = 0; q < Spans; q++) begin
+          if (settle_q.select[b][(r+Rows-q)%Rows]) begin
+            rank_write[r][b] = rank_write[r][b] || enable[q];
+            rank_value[r][b] = rank_value[r][b] | value[q];
+          end
+        end
       end
     end
   end
 
-  assign staging_d = shifted[TakeW];
-  assign rank_d    = rank_shifted[TakeW];
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < Rows; r++) begin
+      for (int b = 0; b < Lanes; b++) begin
+        if (rank_write[r][b]) begin
+          rank_q[r][b] <= rank_value[r][b];
+        end
+      end
+    end
+  end
 
+  // counts
   always_comb begin
     count_d = count_q;
     if (append) begin
@@ -186,12 +245,14 @@ module rh_mtree_window
     end
   end
 
-  // settled records stay a head of the staging; the clamp only matters for runs out of order
+  // settled records stay a head of the store; the clamp only matters for runs out of order
   assign settled_sum = settled_q + (settle_i ? settle_count_i : '0);
 
   always_comb begin
     taken_settled_o = '0;
     settled_d = settled_sum;
+    settle_at_head = 1'b0;
+    settle_at_tail = 1'b0;
     if (take_i) begin
       if (settled_sum > CountW'(take_count_i)) begin
         taken_settled_o = take_count_i;
@@ -199,16 +260,49 @@ module rh_mtree_window
       end else begin
         taken_settled_o = TakeW'(settled_sum);
         settled_d = '0;
+        settle_at_head = 1'b1;
       end
     end
     if (settled_d > count_d) begin
       settled_d = count_d;
+      settle_at_tail = 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    staging_q <= staging_d;
-    rank_q    <= rank_d;
+  // pointers; a step moves the head by k, and a wrap is a rotate of the one-hot row
+  assign tail_d = append ? rotate_row(tail_q, 1) : tail_q;
+
+  always_comb begin
+    head_d = head_q;
+    if (take_i) begin
+      head_d = advance(head_q.row, head_q.lane, CountW'(take_count_i), Lanes);
+    end
+  end
+
+  always_comb begin
+    settle_d = settle_q;
+    if (settle_at_tail) begin
+      settle_d = row_start(tail_d);
+    end else if (settle_at_head) begin
+      settle_d = head_d;
+    end else if (settle_i) begin
+      settle_d = advance(settle_q.row, settle_q.lane, settle_count_i, Window);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q   <= row_start(row_t'(1));
+      settle_q <= row_start(row_t'(1));
+      tail_q   <= row_t'(1);
+    end else if (group_dead) begin
+      head_q   <= row_start(tail_q);
+      settle_q <= row_start(tail_q);
+    end else begin
+      head_q   <= head_d;
+      settle_q <= settle_d;
+      tail_q   <= tail_d;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,35 +351,75 @@ module rh_mtree_window
     assign holds_o[s] = queued_q != '0 || ((count_q != '0 || ended_q) && slot_q == RhSlotW'(s));
   end
 
-  // handles from the first unsettled record, for a request
-  rh_tie_item_t [CountW:0][Staging-1:0] ahead;
+  // window read: each bank gives the record of its head row select, and lane i takes bank
+  // head lane + i
+  rh_tree_rec_t [Lanes-1:0]            bank_rec;
+  logic         [Lanes-1:0][RankW-1:0] bank_rank;
 
-  for (genvar p = 0; p < Staging; p++) begin : gen_ahead_in
-    assign ahead[0][p] = '{
-            valid: !staging_q[p].pad,
-            run: staging_q[p].run,
-            seq: staging_q[p].seq
-        };
-  end
-
-  // past the staging the shift reads a zero record, which is not a pad
-  for (genvar k = 0; k < CountW; k++) begin : gen_ahead
-    for (genvar p = 0; p < Staging; p++) begin : gen_position
-      if (p + 2 ** k < Staging) begin : gen_from
-        assign ahead[k+1][p] = settled_q[k] ? ahead[k][p+2**k] : ahead[k][p];
-      end else begin : gen_fill
-        assign ahead[k+1][p] = settled_q[k] ? '{valid: 1'b1, default: '0} : ahead[k][p];
+  always_comb begin
+    for (int b = 0; b < Lanes; b++) begin
+      bank_rec[b]  = '0;
+      bank_rank[b] = '0;
+      for (int r = 0; r < Rows; r++) begin
+        if (head_q.select[b][r]) begin
+          bank_rec[b]  = bank_rec[b] | store_q[r][b];
+          bank_rank[b] = bank_rank[b] | rank_q[r][b];
+        end
       end
     end
   end
 
-  assign ahead_o = ahead[CountW][Window-1:0];
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      recs_o[i] = '0;
+      rank_o[i] = '0;
+      for (int h = 0; h < Lanes; h++) begin
+        if (head_q.lane[h]) begin
+          recs_o[i] = recs_o[i] | bank_rec[(h+i)%Lanes];
+          rank_o[i] = rank_o[i] | bank_rank[(h+i)%Lanes];
+        end
+      end
+    end
+  end
 
-  assign recs_o  = staging_q[Lanes-1:0];
   for (genvar i = 0; i < Lanes; i++) begin : gen_ranked
     assign ranked_o[i] = CountW'(i) < settled_q;
   end
-  assign rank_o        = rank_q[Lanes-1:0];
+
+  // handles from the first unsettled record, for a request; each bank reads the rows of its
+  // settle row select and the two after it
+  rh_tie_item_t [Lanes-1:0][Spans-1:0] bank_item;
+
+  always_comb begin
+    rh_tie_item_t entry;
+    for (int b = 0; b < Lanes; b++) begin
+      for (int q = 0; q < Spans; q++) begin
+        bank_item[b][q] = '0;
+        for (int r = 0; r < Rows; r++) begin
+          entry = '{
+              valid: !store_q[(r+q)%Rows][b].pad,
+              run: store_q[(r+q)%Rows][b].run,
+              seq: store_q[(r+q)%Rows][b].seq
+          };
+          if (settle_q.select[b][r]) begin
+            bank_item[b][q] = bank_item[b][q] | entry;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < Window; j++) begin
+      ahead_o[j] = '0;
+      for (int h = 0; h < Lanes; h++) begin
+        if (settle_q.lane[h]) begin
+          ahead_o[j] = ahead_o[j] | bank_item[(h+j%Lanes)%Lanes][j/Lanes];
+        end
+      end
+    end
+  end
+
   assign count_o       = count_q;
   assign settled_o     = settled_q;
   assign ended_o       = ended_q;
@@ -347,6 +481,56 @@ module rh_mtree_window
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     append && started_o |-> head.slot == slot_q)
   else $error("rh_mtree_window: block of another slot inside a group");
+
+  // pointer invariants: the head is count records before the tail and settled records before
+  // the settle pointer, and every per-bank select follows its row and lane
+  function automatic int unsigned place(row_t row, lane_t lane);
+    int unsigned result;
+    result = 0;
+    for (int r = 0; r < Rows; r++) begin
+      if (row[r]) result += r * Lanes;
+    end
+    for (int b = 0; b < Lanes; b++) begin
+      if (lane[b]) result += b;
+    end
+    return result;
+  endfunction
+
+  int unsigned       head_place;
+  int unsigned       settle_place;
+  int unsigned       tail_place;
+  pointer_t          head_expect;
+  pointer_t          settle_expect;
+  logic        [4:0] one_hot;
+
+  assign head_place = place(head_q.row, head_q.lane);
+  assign settle_place = place(settle_q.row, settle_q.lane);
+  assign tail_place = place(tail_q, lane_t'(1));
+  assign head_expect = point(head_q.row, head_q.lane);
+  assign settle_expect = point(settle_q.row, settle_q.lane);
+  assign one_hot[0] = $onehot(head_q.row);
+  assign one_hot[1] = $onehot(head_q.lane);
+  assign one_hot[2] = $onehot(settle_q.row);
+  assign one_hot[3] = $onehot(settle_q.lane);
+  assign one_hot[4] = $onehot(tail_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &one_hot)
+  else $error("rh_mtree_window: pointer not one-hot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_q == head_expect && settle_q == settle_expect)
+  else $error("rh_mtree_window: bank row selects out of step with their pointer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (head_place + 32'(count_q)) % (Rows * Lanes) == tail_place)
+  else $error("rh_mtree_window: head and tail do not span the held records");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (head_place + 32'(settled_q)) % (Rows * Lanes) == settle_place)
+  else $error("rh_mtree_window: settle pointer apart from the settled count");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Staging)
+  else $error("rh_mtree_window: store overrun");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q <= count_q)
   else $error("rh_mtree_window: more settled records than held");
