@@ -487,8 +487,8 @@ Comparators and storage at the default:
      - 24 items x 16 bits and the header, about 0.4 kbit
    * - node input FIFOs
      - 2 x 6 blocks of 323 bits, 3.9 kbit per node
-   * - node staging
-     - 2 x 27 records of 80 bits and a 7-bit rank state, 4.7 kbit per node
+   * - node input stores
+     - 2 x 28 records of 80 bits with a 6-bit rank each, 4.8 kbit per node
    * - all 31 nodes
      - about 280 kbit
 
@@ -496,7 +496,7 @@ The key store of the contexts is kept in flops rather than behind ``rh_ram_1r1w`
 
 The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The staging of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
 
-The staging moves whole records. The appended block is placed at the held count, a step shifts the staging down by the records taken, and a request reads only the handles and pad flags from the settled count onwards. Each of these is built in log2 steps of one, two, four and more records, because a shift by a record count times the 80-bit record width becomes a bit-level barrel shifter over the whole 2,160-bit staging. Those bit-level shifters were most of the node's logic. The rework of the tie path and the merge node in ``doc/area_rework.rst`` replaces them with a store written in place.
+The staging is a store of 7 rows of ``lanes`` records per input (``rh_mtree_window``), one record more than 2 x ``w`` + ``lanes`` - 1, in which record r of the input sits in bank r mod ``lanes``. A block leaves the input FIFO into the tail row, lane i into bank i, and no record moves after that. A one-hot head pointer (row and lane) marks the first held record and a one-hot settle pointer the first unsettled one, always ``settled`` records after the head. Each pointer keeps, per bank, the row of the first record at or after it. The window is read through the head pointer: every bank reads its row, and window lane i takes bank head lane + i. A step advances the head by k, so the select loop ends in a rotate of the one-hot head lane and a carry into the head row, not in a shift of the records. The request handles are read, and the ranks of a reply written, through the settle pointer, at the bank's row and the two rows after it. A killed group moves both pointers to the tail and leaves the store as it is. ``count`` and ``settled`` keep every decision, so no pointer difference is ever formed. The rows of the store, the entries of the input FIFO (``rh_mtree_queue``) and the node's request register are written through ``rh_gated_reg``, which places the platform's integrated clock gate in front of plain flops in the macro build and is an enable flop in simulation and in the proofs. The ranks are written record by record and keep their hold path.
 
 Stream-buffer bound
 ~~~~~~~~~~~~~~~~~~~

@@ -6,6 +6,7 @@ rtl/common/rh_fifo_ram.sv
 rtl/common/rh_skid.sv
 rtl/common/rh_rr_arb.sv
 rtl/common/rh_quiet_track.sv
+rtl/common/rh_gated_reg.sv
 rtl/common/rh_ram_1r1w.sv
 rtl/common/rh_ram_1p.sv
 rtl/common/rh_axi_guard.sv
@@ -51,6 +52,7 @@ rtl/fetch/rh_fetch_row_select.sv
 rtl/fetch/rh_fetch.sv
 rtl/mtree/rh_mtree_select.sv
 rtl/mtree/rh_mtree_network.sv
+rtl/mtree/rh_mtree_queue.sv
 rtl/mtree/rh_mtree_window.sv
 rtl/mtree/rh_mtree_node.sv
 rtl/mtree/rh_mtree.sv

@@ -21,11 +21,11 @@ cover: depth 20
 smtbmc yices
 
 [script]
-order: read_slang -D NODE_ORDER rh_pkg.sv rh_fifo.sv rh_mtree_select.sv rh_mtree_network.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
-select: read_slang -D NODE_SELECT rh_pkg.sv rh_fifo.sv rh_mtree_select.sv rh_mtree_network.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
-count: read_slang -D NODE_COUNT rh_pkg.sv rh_fifo.sv rh_mtree_select.sv rh_mtree_network.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
+order: read_slang -D NODE_ORDER rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_mtree_queue.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
+select: read_slang -D NODE_SELECT rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_mtree_queue.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
+count: read_slang -D NODE_COUNT rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_mtree_queue.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
 network: read_slang rh_pkg.sv rh_mtree_network.sv rh_mtree_network_harness.sv --top rh_mtree_network_harness
-cover: read_slang -D NODE_COVER rh_pkg.sv rh_fifo.sv rh_mtree_select.sv rh_mtree_network.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
+cover: read_slang -D NODE_COVER rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_mtree_queue.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
 network: prep -top rh_mtree_network_harness
 order: prep -top rh_mtree_node_harness
 select: prep -top rh_mtree_node_harness
@@ -36,9 +36,10 @@ opt -fast
 
 [files]
 ../../rtl/common/rh_pkg.sv
-../../rtl/common/rh_fifo.sv
+../../rtl/common/rh_gated_reg.sv
 ../../rtl/mtree/rh_mtree_select.sv
 ../../rtl/mtree/rh_mtree_network.sv
+../../rtl/mtree/rh_mtree_queue.sv
 ../../rtl/mtree/rh_mtree_window.sv
 ../../rtl/mtree/rh_mtree_node.sv
 rh_mtree_tie_model.sv

@@ -98,6 +98,7 @@ module rh_mtree_node
   logic                                               tied_mode_q;
   logic                                               tag_q;
   rh_tie_hdr_t                                        hdr_q;
+  rh_tie_hdr_t                                        request_hdr;
   rh_tie_item_t [  Items-1:0]                         items_q;
   logic         [  RankW-1:0]                         consumed_q;
   logic         [  RankW-1:0]                         next_q;
@@ -266,6 +267,16 @@ module rh_mtree_node
     assign request_ready[x] = complete[x] || unsettled[x] >= CountW'(Window) || !enough;
   end
 
+  assign request_hdr = '{
+          node: node_id_i,
+          slot: group_slot,
+          key_len: slot_key_len_i[group_slot],
+          rec_code: '0,
+          a_ended: complete[0],
+          b_ended: complete[1],
+          tag: !tag_q
+      };
+
   assign send = group_long && !outstanding_q && can_merge && (tied_mode_q || tied) &&
                 (&has_item) && (&request_ready);
 
@@ -329,20 +340,24 @@ module rh_mtree_node
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (send) begin
-      hdr_q <= '{
-          node: node_id_i,
-          slot: group_slot,
-          key_len: slot_key_len_i[group_slot],
-          rec_code: '0,
-          a_ended: complete[0],
-          b_ended: complete[1],
-          tag: !tag_q
-      };
-      items_q <= {ahead_items[1], ahead_items[0]};
-    end
-  end
+  // request register behind one clock gate
+  rh_gated_reg #(
+      .T(rh_tie_hdr_t)
+  ) u_request_hdr (
+      .clk_i,
+      .enable_i(send),
+      .data_i  (request_hdr),
+      .data_o  (hdr_q)
+  );
+
+  rh_gated_reg #(
+      .T(rh_tie_item_t[Items-1:0])
+  ) u_request_items (
+      .clk_i,
+      .enable_i(send),
+      .data_i  ({ahead_items[1], ahead_items[0]}),
+      .data_o  (items_q)
+  );
 
   assign tie_req_valid_o = request_q && !group_dead;
   assign tie_req_hdr_o = hdr_q;

@@ -157,10 +157,10 @@ module rh_mtree_window
   // input queue
   assign in_token = '{last: in_end_i, slot: in_slot_i, recs: in_recs_i};
 
-  rh_fifo #(
+  rh_mtree_queue #(
       .T    (token_t),
       .Depth(Depth)
-  ) u_fifo (
+  ) u_queue (
       .clk_i,
       .rst_ni,
       .in_valid_i (in_valid_i),
@@ -182,13 +182,16 @@ module rh_mtree_window
                       count_q <= CountW'(Staging - Lanes);
   assign head_pop = head_dead || take_end || append;
 
-  // blocks written in place at the tail row
-  always_ff @(posedge clk_i) begin
-    for (int r = 0; r < Rows; r++) begin
-      if (append && tail_q[r]) begin
-        store_q[r] <= head.recs;
-      end
-    end
+  // blocks written in place at the tail row, one clock gate per row
+  for (genvar r = 0; r < Rows; r++) begin : gen_row
+    rh_gated_reg #(
+        .T(rh_tree_rec_t[Lanes-1:0])
+    ) u_row (
+        .clk_i,
+        .enable_i(append && tail_q[r]),
+        .data_i  (head.recs),
+        .data_o  (store_q[r])
+    );
   end
 
   // ranks of newly settled items, written from the settle pointer on
