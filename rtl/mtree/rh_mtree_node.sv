@@ -98,7 +98,6 @@ module rh_mtree_node
   logic                                               tied_mode_q;
   logic                                               tag_q;
   rh_tie_hdr_t                                        hdr_q;
-  rh_tie_hdr_t                                        request_hdr;
   rh_tie_item_t [  Items-1:0]                         items_q;
   logic         [  RankW-1:0]                         consumed_q;
   logic         [  RankW-1:0]                         next_q;
@@ -266,6 +265,8 @@ module rh_mtree_node
     assign complete[x] = (ended[x] && unsettled[x] <= CountW'(Window)) || pad_inside;
     assign request_ready[x] = complete[x] || unsettled[x] >= CountW'(Window) || !enough;
   end
+
+  rh_tie_hdr_t request_hdr;
 
   assign request_hdr = '{
           node: node_id_i,
