@@ -778,7 +778,7 @@ The cover run reaches the following points:
    * - A step takes two real records with equal full keys after a tie reply
      - 7
 
-No induction was run on the node. An unbounded proof would need invariants that tie the queued blocks and the stagings to the harness books (group numbers, consecutive sequences, sorted full keys), the ranks of settled records to their positions in the true merge counted from ``consumed``, the items of an outstanding request and the held reply of the tie model to the unsettled records at the same staging positions, and the taken records in the network to the output books. The earlier node's proof did this in nine groups, one per run, each assumed one cycle earlier in the others. The staging, rank and request state of the current node was not given such invariants.
+Induction on the node with the tie model is the task ``induct`` of the node proof (``make formal-induct``, outside ``make formal``). It asserts the properties of the order, select and count tasks together, and invariants of both input stores: one-hot pointers, per-bank row selects that follow their pointer, the head ``count`` records before the tail and ``settled`` records before the settle pointer, at most 2 x ``w`` + ``lanes`` - 1 records held, and the group's slot and key length in every started store and in every block of the input queue. At depth 8 the induction step fails in about a minute, on the order of a taken record against the last record taken, and the base case was stopped undecided at step 8 by the 20-minute limit after passing steps 1 to 7. The store reduces the pointer part of an unbounded proof to these few lines, because every record keeps one bank and row while it is held. The rest is still missing: invariants that tie the stored records to the harness books (group numbers, consecutive sequences, sorted full keys), the ranks of settled records to their positions in the true merge counted from ``consumed``, the items of an outstanding request and the held reply of the tie model to the unsettled records at the same store positions, and the taken records in the network to the output books.
 
 Concurrent SVA
 ~~~~~~~~~~~~~~

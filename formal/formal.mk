@@ -72,3 +72,11 @@ formal-sva:
 	  > $(FORMAL_BUILD)/sva/build.log 2>&1 || { cat $(FORMAL_BUILD)/sva/build.log; exit 1; }
 	$(FORMAL_BUILD)/sva/obj/Vtb_rh_formal_props | tee $(FORMAL_BUILD)/sva/run.log
 	@grep -q "tb_rh_formal_props: PASS" $(FORMAL_BUILD)/sva/run.log
+
+# induction on the node proof with the tie model, kept out of make formal because its induction
+# step does not close yet (see the known issues)
+.PHONY: formal-induct
+formal-induct:
+	@mkdir -p $(FORMAL_BUILD)
+	@sh -c "$$FORMAL_ONE" sh node:node.sby:induct
+	@grep -q '^PASS' $(FORMAL_BUILD)/node_induct/status

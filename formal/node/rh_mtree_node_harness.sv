@@ -292,6 +292,118 @@ module rh_mtree_node_harness
   end
 `endif
 
+`ifdef NODE_INDUCT
+  // store pointers of both inputs, asserted so that an induction step starts from consistent
+  // pointers: the head lies count records before the tail and settled records before the settle
+  // pointer, and the per-bank row selects follow their pointer
+  localparam int unsigned Staging = 2 * rh_tie_window(Cfg) + Lanes - 1;
+  localparam int unsigned Rows = (Staging + 1) / Lanes;
+
+  function automatic int unsigned place(logic [Rows-1:0] row, logic [Lanes-1:0] lane);
+    int unsigned result;
+    result = 0;
+    for (int r = 0; r < Rows; r++) begin
+      if (row[r]) result += r * Lanes;
+    end
+    for (int b = 0; b < Lanes; b++) begin
+      if (lane[b]) result += b;
+    end
+    return result;
+  endfunction
+
+  function automatic logic one_hot(logic [Rows-1:0] bits);
+    return bits != '0 && (bits & (bits - 1'b1)) == '0;
+  endfunction
+
+  function automatic logic follows(logic [Rows-1:0] row, logic [Lanes-1:0] lane,
+                                   logic [Lanes-1:0][Rows-1:0] select);
+    logic reached;
+    logic result;
+    reached = 1'b0;
+    result  = 1'b1;
+    for (int b = 0; b < Lanes; b++) begin
+      reached = reached || lane[b];
+      if (select[b] != (reached ? row : {row[Rows-2:0], row[Rows-1]})) result = 1'b0;
+    end
+    return result;
+  endfunction
+
+  for (genvar x = 0; x < 2; x++) begin : gen_store
+    logic [   Rows-1:0]              head_row;
+    logic [  Lanes-1:0]              head_lane;
+    logic [  Lanes-1:0][   Rows-1:0] head_select;
+    logic [   Rows-1:0]              settle_row;
+    logic [  Lanes-1:0]              settle_lane;
+    logic [  Lanes-1:0][   Rows-1:0] settle_select;
+    logic [   Rows-1:0]              tail_row;
+    logic [        4:0]              count;
+    logic [        4:0]              settled;
+    logic                            started;
+    logic [RhSlotW-1:0]              window_slot;
+    logic                            window_long;
+    logic [  Depth-1:0][RhSlotW-1:0] queued_slot;
+    logic [  Depth-1:0]              queued;
+
+    if (x == 0) begin : gen_a
+      assign head_row      = u_node.gen_input[0].u_window.head_q.row;
+      assign head_lane     = u_node.gen_input[0].u_window.head_q.lane;
+      assign head_select   = u_node.gen_input[0].u_window.head_q.select;
+      assign settle_row    = u_node.gen_input[0].u_window.settle_q.row;
+      assign settle_lane   = u_node.gen_input[0].u_window.settle_q.lane;
+      assign settle_select = u_node.gen_input[0].u_window.settle_q.select;
+      assign tail_row      = u_node.gen_input[0].u_window.tail_q;
+      assign count         = 5'(u_node.gen_input[0].u_window.count_q);
+      assign settled       = 5'(u_node.gen_input[0].u_window.settled_q);
+      assign started       = u_node.gen_input[0].u_window.started_o;
+      assign window_slot   = u_node.gen_input[0].u_window.slot_q;
+      assign window_long   = u_node.gen_input[0].u_window.long_key_q;
+      for (genvar e = 0; e < Depth; e++) begin : gen_entry
+        assign queued_slot[e] = u_node.gen_input[0].u_window.u_queue.entry_q[e].slot;
+        assign queued[e] = (e + Depth - 32'(u_node.gen_input[0].u_window.u_queue.read_ptr_q)) % Depth
+            < 32'(u_node.gen_input[0].u_window.u_queue.count_q);
+      end
+    end else begin : gen_b
+      assign head_row      = u_node.gen_input[1].u_window.head_q.row;
+      assign head_lane     = u_node.gen_input[1].u_window.head_q.lane;
+      assign head_select   = u_node.gen_input[1].u_window.head_q.select;
+      assign settle_row    = u_node.gen_input[1].u_window.settle_q.row;
+      assign settle_lane   = u_node.gen_input[1].u_window.settle_q.lane;
+      assign settle_select = u_node.gen_input[1].u_window.settle_q.select;
+      assign tail_row      = u_node.gen_input[1].u_window.tail_q;
+      assign count         = 5'(u_node.gen_input[1].u_window.count_q);
+      assign settled       = 5'(u_node.gen_input[1].u_window.settled_q);
+      assign started       = u_node.gen_input[1].u_window.started_o;
+      assign window_slot   = u_node.gen_input[1].u_window.slot_q;
+      assign window_long   = u_node.gen_input[1].u_window.long_key_q;
+      for (genvar e = 0; e < Depth; e++) begin : gen_entry
+        assign queued_slot[e] = u_node.gen_input[1].u_window.u_queue.entry_q[e].slot;
+        assign queued[e] = (e + Depth - 32'(u_node.gen_input[1].u_window.u_queue.read_ptr_q)) % Depth
+            < 32'(u_node.gen_input[1].u_window.u_queue.count_q);
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (one_hot(head_row) && one_hot(head_lane) && one_hot(settle_row));
+        assert (one_hot(settle_lane) && one_hot(tail_row));
+        assert (follows(head_row, head_lane, head_select));
+        assert (follows(settle_row, settle_lane, settle_select));
+        assert ((place(head_row, head_lane) + count) % (Rows * Lanes) == place(tail_row, 1));
+        assert ((place(
+            head_row, head_lane
+        ) + settled) % (Rows * Lanes) == place(
+            settle_row, settle_lane
+        ));
+        assert (count <= 5'(Staging) && settled <= count);
+        assert (!started || (window_slot == slot_q && window_long == long_key));
+        for (int e = 0; e < Depth; e++) begin
+          assert (!queued[e] || queued_slot[e] == slot_q);
+        end
+      end
+    end
+  end
+`endif
+
 `ifdef NODE_ORDER
   always_comb begin
     if (rst_ni) begin

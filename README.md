@@ -119,7 +119,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `rh_fetch`'s leaf record queues (73 x 68 bits per lane at the default) fit no register file within 1.25 times their bits and are past the 4,096 bits that the flow keeps in flops, so each takes six `fakeregfile_32x46` at 1.78 times its bits. The unit then holds 2,260,992 macro bits for 1,683,968 stored bits, 1.34 times, over the rule of 1.25, until the queues take another shape (all lanes in one word of 64 rows would be 1.10 times). The figure comes from the RAM wrapper's choice per array, as `doc/architecture.rst` works it, not from a synthesis run of the current `rh_fetch`.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
 - `make gate-top` has not run on the synthesized small build: the Verilator front end takes about 7.5 KB per cell (`make gate-unit` on the `rh_check` and `rh_gather` netlists), about 13 GB for the 1,807,910 cells of the current `make synth-small` netlist, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (every control output known from the second clock edge, 5.6 GB peak in Icarus, 6 minutes), with cell models generated from the Liberty views and checked against the vendor models by `make gate-cells` and `make gate-unit`.
-- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
+- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node (`make formal-induct`, outside `make formal`) fails: its induction step at depth 8 breaks the order of the taken records, and its base case was stopped undecided at step 8 after 20 minutes. Only the pointers of the input stores and the group's slot have invariants, and the stored records, ranks and the outstanding request are not yet tied to the harness's record of each group.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
