@@ -679,6 +679,8 @@ The estimate is about 47,000 cells against the target of 50,000, 6 % under it. R
 - The network carries the 76-bit key and the 80-bit record of every lane, 156 bits. If the key always contains the prefix, with the relative rank in its own 6-bit field above it and the prefix forced to zero for pads and records beyond the window, the record can be rebuilt from the key, its run id and its sequence, 97 bits a lane, and a pad then leaves with a zero prefix. The network then takes about 8,980 cells instead of 12,598 (flops, swap logic and buffers scaled by 97 / 156, its nine comparators by 82 / 76).
 - The window, handle and rank selects are one-hot AND-OR selects driven by the one-hot pointers, so they are priced at 0.755 cells an input rather than the 1.17 of the queue's binary-addressed mux.
 
+The store as built (``rh_mtree_window``, with its rows, the queue entries and the request register behind ``rh_gated_reg``) synthesizes to 48,884 cells with 12,504 flops and 28 clock gates (``make syn-unit-synth-rh_mtree_node``), with the network still at 156 bits a lane (12,598 cells), so the narrowed network is not needed for the target. ``rh_gated_reg`` holds the gate and its flops together and is an enable flop outside the macro build, so the RTL simulation and the proofs have no gated clock.
+
 Without the clock gate the node comes to about 65,000 cells and misses by 30 %. The remaining step would then be to let the queue and the staging share one store of 8 rows of ``lanes`` records, with room while at most 3 blocks are held, which stores 2,560 bits per input instead of 4,178 and saved about 8,600 cells in the estimate with gated rows. It keeps ``Reserve`` blocks of space for the round trip but no longer keeps a full queue behind a full staging, so it needs the tied rates of ``make test-mtree`` and ``make measure`` before it can be adopted.
 
 Storage at the default
