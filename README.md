@@ -55,17 +55,7 @@ The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (F
 
 A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails.
 
-The parts of `make ci` below were timed alone with GNU `time` (user and system time of every child) on the shared 8-core machine, on the current RTL. A whole clean `.ci/run` on two cores has not yet completed, and the default build with its cases, nine unit targets with the rate checks, and eight mutant rows have not been timed.
-
-| Part of `make ci` | Core-minutes |
-|---|---|
-| `lint` | 2.1 |
-| `elab` | 8.6 |
-| `formal` (ten proofs and the SVA run) | 4.4 |
-| `tb-build-small`, the 30 cases of `test-top-small` and `coverage-small` | 10.6 |
-| `mutants`, 26 of the 34 rows (each row's time is in `build/mutants/results.tsv`) | 22.4 |
-| `test-units`, 17 of its targets | 22.8 |
-| `tb-build-default`, `test-top-default`, `coverage-default` and `measure` | not timed |
+A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
 `make regress` has not been run as a whole. The figures of `test-random` and `test-range` in the results below are from earlier runs, as each row states. Of the unit test targets that left CI, those at 8 lanes of `rh_host` and `rh_gather`, the 16/2/40 and 32/4/40 builds of `rh_jobseq` and the other five `rh_extract` builds passed on their own, and the others were not run.
 
@@ -80,7 +70,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same with 40-byte keys, and with prefixes tied in groups of about four records | | 1.09 with 40-byte keys, 1.66 with ties in groups of four | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
 | Use case 3: the same with the second job still generating runs | at most 256 | 8,591 (3,442 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 177 mid-pass, 210 mid-gather | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 201 mid-pass, 208 mid-gather | `measure` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
@@ -91,8 +81,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 before HEAD moved to acceptance; `random_lagoon`, which failed there, passes on the current tree (the other 12 not run again) | `test-random` |
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) on the RTL of commit 7b34c37 | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and at 64/2/16 on the RTL of commit 7b34c37; 6 of 6 at 64/8/40 before the new tie path and run generation, and its rebuild was stopped for lack of memory | `test-range` |
-| Line and branch coverage of the RTL | 90 % | default 96.8 % and 96.7 %, small 96.1 % and 97.2 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build) | `coverage-default`, `coverage-small` |
-| Mutants killed | 30 rows, at most two waived | In a run of this tree, 24 of the 26 rows that had finished were killed, and M01 and M32 survived, both waived as equivalent by argument. M26, M27 and M39 to M44 had not finished. M01 was counted as killed in earlier runs only because `test-common` refuses to build it (its width warnings are fatal there), and a failed build is now reported as such. M18 left the table with its line in the fetch timing rework | `mutants` |
+| Line and branch coverage of the RTL | 90 % | default 97.1 % and 96.5 %, small 96.3 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build) | `coverage-default`, `coverage-small` |
+| Mutants killed | 30 rows, at most two waived | 32 of 34 rows killed, M01 and M32 waived as equivalent by argument. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
