@@ -30,7 +30,8 @@ all: lint test elab
 ci: tb-build lint elab test formal mutants coverage
 
 # the longer runs, outside CI
-regress: test-units-all test-random test-range test-mtree-wide test-mtree-bound
+regress: test-units-all test-random test-top-regress coverage-regress test-range test-mtree-wide \
+  test-mtree-bound
 
 # Unit testbenches. CI builds each unit at the shipped lane counts and at one end of its range,
 # and make regress builds the rest of every unit's configurations.

@@ -6,6 +6,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
 
 COV_CONFIGS := small default
+comma := ,
 override COV_TARGET := 90
 
 define COV_SUMMARY
@@ -13,6 +14,7 @@ import collections, pathlib, re, sys
 
 cov_dir, cfg, target, repo = pathlib.Path(sys.argv[1]), sys.argv[2], float(sys.argv[3]), pathlib.Path(sys.argv[4])
 run_status = int(sys.argv[5])
+runs = sys.argv[6] if len(sys.argv) > 6 else f"configuration {cfg}, cases of the list top"
 
 def fatal(message):
     print(f"FAIL coverage [{cfg}]\n  {message}")
@@ -114,7 +116,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 out = []
-out.append(f"RTL line coverage, configuration {cfg}, cases of the list top")
+out.append(f"RTL line coverage, {runs}")
 out.append("")
 out.append(f"{'file':48} {'lines':>15} {'branches':>15} {'excl':>5}")
 totals = {"line": [0, 0], "branch": [0, 0], "excluded": 0}
@@ -212,17 +214,22 @@ sys.exit(code)
 endef
 export COV_SUMMARY
 
-.PHONY: coverage $(addprefix coverage-,$(COV_CONFIGS))
+.PHONY: coverage coverage-regress $(addprefix coverage-,$(COV_CONFIGS))
 
 # every shipped build is measured on its own, from the coverage data of its test-top cases
 coverage: $(addprefix coverage-,$(COV_CONFIGS))
 
-$(addprefix coverage-,$(COV_CONFIGS)): coverage-%: top-run-%
-	@dir=$(BUILD)/tb-$*; \
-	test -f $$dir/run.status || { echo "FAIL coverage: the case list did not run"; exit 1; }; \
+# merge and summary of the case folders under $(2) into $(1), for the exclusions of $(3), after
+# the case runs whose status files are $(4), described by $(5)
+define cov_report
+@dir=$(1); mkdir -p $$dir; \
+	for status in $(4); do \
+	  test -f $$status || { echo "FAIL coverage: the case list of $$status did not run"; exit 1; }; \
+	done; \
+	run_status=$$(cat $(4) | sort -n | tail -1); \
 	rm -f $$dir/merged.dat; \
-	cases=$$(ls -d $$dir/cases/*/ 2>/dev/null); \
-	[ -n "$$cases" ] || { echo "FAIL coverage: no case folders in $$dir/cases"; exit 1; }; \
+	cases=$$(for folder in $(2); do ls -d $$folder/cases/*/ 2>/dev/null; done); \
+	[ -n "$$cases" ] || { echo "FAIL coverage: no case folders in $(2)"; exit 1; }; \
 	files=""; : > $$dir/missing.txt; for case in $$cases; do \
 	  if [ -s $$case/coverage.dat ]; then files="$$files $$case/coverage.dat"; \
 	  else basename $$case >> $$dir/missing.txt; fi; \
@@ -231,4 +238,16 @@ $(addprefix coverage-,$(COV_CONFIGS)): coverage-%: top-run-%
 	  || { cat $$dir/merge.log; echo "FAIL coverage: merge failed"; exit 1; }; \
 	$(VERILATOR_COVERAGE) --annotate $$dir/annotated $$dir/merged.dat > $$dir/annotate.log 2>&1 \
 	  || { cat $$dir/annotate.log; echo "FAIL coverage: annotation failed"; exit 1; }; \
-	cd $(REPO) && $(PYTHON) -c "$$COV_SUMMARY" $$dir $* $(COV_TARGET) $(REPO) $$(cat $$dir/run.status)
+	cd $(REPO) && $(PYTHON) -c "$$COV_SUMMARY" $$dir $(3) $(COV_TARGET) $(REPO) $$run_status "$(5)"
+endef
+
+$(addprefix coverage-,$(COV_CONFIGS)): coverage-%: top-run-%
+	$(call cov_report,$(BUILD)/tb-$*,$(BUILD)/tb-$*,$*,$(BUILD)/tb-$*/run.status,configuration $*$(comma) cases of the list top)
+
+# The default build with the list regress as well, whose three-pass case reaches the bins that
+# the CI cases cannot afford, so the exclusions of the default build do not hold here.
+COV_REGRESS_CASES := $(BUILD)/tb-default $(BUILD)/regress-default
+COV_REGRESS_STATUS := $(addsuffix /run.status,$(COV_REGRESS_CASES))
+
+coverage-regress: top-run-default regress-run
+	$(call cov_report,$(BUILD)/coverage-regress,$(COV_REGRESS_CASES),regress,$(COV_REGRESS_STATUS),configuration default$(comma) cases of the lists top and regress)

@@ -38,7 +38,7 @@ TB_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOP
 tb_defines = +define+RH_FAN_IN=$(word 1,$(TB_CFG_$(1))) +define+RH_LANES=$(word 2,$(TB_CFG_$(1))) \
   +define+RH_MAX_KEY=$(word 3,$(TB_CFG_$(1)))
 
-.PHONY: test-top test-range test-random measure tb-build
+.PHONY: test-top test-range test-random test-top-regress measure tb-build
 
 tb-build: $(addprefix tb-build-,$(TOP_CFGS))
 
@@ -99,12 +99,19 @@ $(foreach cfg,$(TOP_CFGS),$(eval $(call tb_top_rule,$(cfg))))
 
 test-top: $(addprefix test-top-,$(TOP_CFGS))
 
-# builds that only run outside CI, without coverage
+# Builds that only run outside CI, without coverage. They split the model into small files and
+# functions and compile them at -O0 with one job, because the 64/8/40 model ran the shared
+# machine out of memory when it was built like the others.
+RANGE_SPLIT ?= --output-split 4000 --output-split-cfuncs 400
+RANGE_BUILD_JOBS ?= 1
+range_flags = $(subst -j $(TB_BUILD_JOBS) --build-jobs $(TB_BUILD_JOBS),-j $(RANGE_BUILD_JOBS) \
+  --build-jobs $(RANGE_BUILD_JOBS),$(TB_FLAGS)) $(RANGE_SPLIT)
+
 define tb_build_rule
 .PHONY: tb-build-$(1)
 tb-build-$(1):
 	mkdir -p $(BUILD)/tb-$(1)
-	cd $(REPO) && $(VERILATOR) $(TB_FLAGS) $(call tb_defines,$(1)) -f $(RTL_F) $(TB_SRC) \
+	cd $(REPO) && $(VERILATOR) $(range_flags) $(call tb_defines,$(1)) -f $(RTL_F) $(TB_SRC) \
 	  -Mdir $(BUILD)/tb-$(1)/obj -o ../Vtb_top > $(BUILD)/tb-$(1).build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb-$(1).build.log; exit 1)
 endef
@@ -141,3 +148,22 @@ measure: tb-build-default
 	@chmod +x $(BUILD)/measure/Vtb_top
 	$(PYTHON) $(REPO)/dv/tests/rh_run.py --list measure --cfg default --build $(BUILD)/measure \
 	  --jobs $(MEASURE_JOBS) --timeout $(MEASURE_TIMEOUT)
+
+# the list regress on the default build of test-top, in a case folder of its own; its status is
+# kept for coverage-regress
+REGRESS_TIMEOUT ?= 3600
+
+.PHONY: regress-run
+regress-run: tb-build-default
+	@rm -rf $(BUILD)/regress-default/cases $(BUILD)/regress-default/run.status
+	@mkdir -p $(BUILD)/regress-default
+	@printf '%s\n' "$$TOP_WRAPPER" | sed 's|@BINARY@|$(BUILD)/tb-default/obj/Vtb_top|' \
+	  > $(BUILD)/regress-default/Vtb_top
+	@chmod +x $(BUILD)/regress-default/Vtb_top
+	@$(PYTHON) $(REPO)/dv/tests/rh_run.py --list regress --cfg default --build $(BUILD)/regress-default \
+	  --jobs $(TOP_JOBS) --timeout $(REGRESS_TIMEOUT) > $(BUILD)/regress-default/run.log 2>&1; \
+	  echo $$? > $(BUILD)/regress-default/run.status
+	@cat $(BUILD)/regress-default/run.log
+
+test-top-regress: regress-run
+	@test "$$(cat $(BUILD)/regress-default/run.status)" = 0
