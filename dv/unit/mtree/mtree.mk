@@ -24,6 +24,12 @@ f8l8_PARAMS := -GFanIn=8 -GLanes=8
 f32l4_PARAMS := -GFanIn=32 -GLanes=4
 f64l8_PARAMS := -GFanIn=64 -GLanes=8
 
+# The two wide builds split the model into small files and functions, so that gcc neither holds
+# one huge function in memory nor spends most of the build on it.
+MTREE_SPLIT := --output-split 4000 --output-split-cfuncs 400
+f32l4_BUILD := $(MTREE_SPLIT)
+f64l8_BUILD := $(MTREE_SPLIT)
+
 # named seeds
 MTREE_SEED_first := 1
 MTREE_SEED_second := 2
@@ -39,7 +45,7 @@ MTREE_RATE_TIED := 1.0
 define MTREE_CONFIG_RULES
 $(MTREE_BUILD)/$(1)/tb_rh_mtree: $(MTREE_SRC) $(MTREE_TB)
 	mkdir -p $(MTREE_BUILD)/$(1)
-	$(VERILATOR) $(MTREE_VFLAGS) $($(1)_PARAMS) --top-module tb_rh_mtree -Mdir $(MTREE_BUILD)/$(1) \
+	$(VERILATOR) $(MTREE_VFLAGS) $($(1)_PARAMS) $($(1)_BUILD) --top-module tb_rh_mtree -Mdir $(MTREE_BUILD)/$(1) \
 	  -o tb_rh_mtree $(MTREE_SRC) $(MTREE_TB) > $(MTREE_BUILD)/$(1)/build.log 2>&1 || \
 	  (cat $(MTREE_BUILD)/$(1)/build.log; exit 1)
 
