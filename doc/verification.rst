@@ -168,7 +168,7 @@ Test plan
 Long cases
 ~~~~~~~~~~
 
-The list ``regress`` holds cases that take more than about three minutes of one core at the default build, which the CI budget cannot take. It runs outside CI on the build of ``make tb-build-default``.
+The list ``regress`` holds cases that take more than about three minutes of one core at the default build, which the CI budget cannot take. ``make test-top-regress`` runs it outside CI on the build of ``make tb-build-default``, and ``make regress`` includes it.
 
 .. list-table::
    :header-rows: 1
@@ -244,6 +244,8 @@ The new abort cases, the three-pass case and the earlier abort cases were run at
 
 In both failing cases the aborted job's completion was written 17 and 28 cycles after that of the older job, and the older job was exact. When the abort was written the older job had issued 8 of its 48 and 32 of its 256 index-list bursts. In ``abort_gather_queued_behind_gather`` the aborted job had not read a trace, and the older job had issued 10 trace-output bursts and completed about 10,300 cycles after the abort.
 
+On the RTL of commit 752d9bf, ``make test-top-regress`` ran the list ``regress`` two cases at a time at a load of about 13, and ``make coverage-regress`` ran the list ``top`` of the default build beside it. ``abort_queued_behind_long_pass`` passed in 95,093 cycles with 35 cycles from ABORT to the completion (189 s of simulator CPU time, 280 s of wall time), and ``three_pass_short_runs`` passed in 39,832 cycles (87 s and 166 s). In the same run of the list ``top``, ABORT to completion took 43 cycles in ``abort_queued_behind_pass``, 33 in ``abort_gather_queued_behind_gather``, 54 and 17 in ``abort_behind_end_marker`` and 201 and 124 in ``abort_mid_pass``, and every case passed.
+
 Random cases
 ~~~~~~~~~~~~
 
@@ -253,27 +255,28 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
 
 ``random_tied_pumice``, ``random_tied_rowan`` and ``random_tied_sienna`` run at the default configuration only and weight the draw towards the tie path. Their keys are 24 to 40 bytes long, with the fields placed back to back, and the first 8 key bytes of a job tie in groups of about 2, 4, 8 or 32 records, while the later fields are drawn as above. About 70 % of their jobs gather when the traces take at most 1,000,000 bytes. Most of their aborts come at a drawn index-list write, a quarter to three quarters of the way through the final pass, because only the final pass writes the index list.
 
-``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the small build its 13 cases took 20 minutes one at a time, the longest 251 seconds. At the default build it holds 13 cases, the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. The default list was last run on the RTL of commit 7b34c37, through ``rh_run.py`` with the arguments of ``make test-random`` on the build of ``make tb-build-default``. Its cases ran two at a time on the shared machine at a load of about 10 to 15 and took 121 to 1,392 seconds each. The small list was not run again on that RTL.
+``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the default build it holds 13 cases, the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. Both lists were run by ``make test-random`` on the RTL of commit 752d9bf, each on its own (``RANDOM_CFGS``), two cases at a time on the shared machine at a load of about 8 to 13. The cases ran on the builds of ``make tb-build-small`` and ``make tb-build-default``, at ``-O1``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
+   * - Configuration
      - Cases
-     - Configurations
      - Result
-   * - ``test-random``
+     - CPU time
+     - Wall time
+   * - small
      - 13
-     - small
-     - 12 passed on the tree before HEAD moved to acceptance; ``random_lagoon``, which failed there, passed alone on the current tree, and the other 12 were not run again
-   * - ``test-random``
-     - 10
-     - default
-     - 10 passed on the RTL of 7b34c37
-   * - ``test-random``
-     - 3 tied seeds
-     - default
-     - 3 passed on the RTL of 7b34c37 (1,392, 986 and 826 s)
+     - 12 passed, ``random_lagoon`` failed (known issue)
+     - 11.7 minutes
+     - 11.1 minutes, the longest case 598 s
+   * - default
+     - 13
+     - 13 passed
+     - 13.1 minutes
+     - 12.4 minutes, the longest case 389 s (``random_tied_pumice``)
+
+``random_lagoon`` hangs at the small build. Its job 0x101, four records with SLVERR on a run generation write, never completes, and the watchdog ends the case at 3,000,000 cycles. The other five jobs completed by cycle 26,327. The failure was the same when the case was run again alone. The case had passed alone on an earlier tree.
 
 Configuration range
 ~~~~~~~~~~~~~~~~~~~
@@ -821,7 +824,9 @@ Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``, by f
      - 96.6 %
      - 94 of 94 hit, 1 excluded
 
-The figures were measured by ``make coverage-default`` and ``make coverage-small`` in a clean run of ``.ci/run`` on the current tree. Two cover bins are excluded. WINDOW_FAULT only follows a request outside the job's windows, which the design never issues, and the guard's rejection path is run in ``make test-host``. Three merge passes are only reached at the small build, because at FAN_IN 32 a third pass needs more than 1,024 runs.
+The figures were measured by ``make coverage-default`` and ``make coverage-small`` in a clean run of ``.ci/run`` on the current tree. Two cover bins are excluded. WINDOW_FAULT only follows a request outside the job's windows, which the design never issues, and the guard's rejection path is run in ``make test-host``. At FAN_IN 32 a third merge pass needs more than 1,024 runs, which no case of the list ``top`` reaches at the default build.
+
+``make coverage-regress``, part of ``make regress``, counts the ``top`` cases of the default build together with the list ``regress``, whose ``three_pass_short_runs`` hits the three-pass bin, so that bin is not excluded there. On the RTL of commit 752d9bf it gave 97.1 % of lines and 96.7 % of branches, with 95 of 95 bins hit and WINDOW_FAULT excluded. ``make coverage-default`` on the ``top`` cases of the same run gave 97.1 % and 96.5 %.
 
 The coverage build of the default configuration is the heaviest step of CI. On this machine, shared with other runs at a load of about 14 on 8 cores, its Verilator build took 205 s with two jobs, and its 22 cases took 1,348 s one at a time, the longest 178 s (``abort_behind_end_marker``), and 842 s two at a time. The small build took 146 s to compile and 441 s in all with two jobs. Both builds run side by side under ``make -j``, each with half of ``nproc`` jobs for compiling and for cases (``COV_JOBS``).
 
