@@ -99,13 +99,15 @@ $(foreach cfg,$(TOP_CFGS),$(eval $(call tb_top_rule,$(cfg))))
 
 test-top: $(addprefix test-top-,$(TOP_CFGS))
 
-# Builds that only run outside CI, without coverage. They split the model into small files and
-# functions and compile them at -O0 with one job, because the 64/8/40 model ran the shared
-# machine out of memory when it was built like the others.
+# Builds that only run outside CI, without coverage. Verilator puts the C++ of a model into as
+# many files as it has build jobs, and at 64/8/40 one such file took more than 6 GB in gcc while
+# Verilator itself held another 6.5 GB. These builds therefore split the model into small
+# functions, group them into RANGE_GROUPS files and compile them after Verilator has exited.
 RANGE_SPLIT ?= --output-split 4000 --output-split-cfuncs 400
-RANGE_BUILD_JOBS ?= 1
-range_flags = $(subst -j $(TB_BUILD_JOBS) --build-jobs $(TB_BUILD_JOBS),-j $(RANGE_BUILD_JOBS) \
-  --build-jobs $(RANGE_BUILD_JOBS),$(TB_FLAGS)) $(RANGE_SPLIT)
+RANGE_GROUPS ?= 64
+RANGE_BUILD_JOBS ?= 2
+range_flags = $(subst --binary,--cc --main --exe,$(subst -j $(TB_BUILD_JOBS) --build-jobs $(TB_BUILD_JOBS),-j 1,$(TB_FLAGS))) \
+  $(RANGE_SPLIT) --output-groups $(RANGE_GROUPS)
 
 define tb_build_rule
 .PHONY: tb-build-$(1)
@@ -113,6 +115,8 @@ tb-build-$(1):
 	mkdir -p $(BUILD)/tb-$(1)
 	cd $(REPO) && $(VERILATOR) $(range_flags) $(call tb_defines,$(1)) -f $(RTL_F) $(TB_SRC) \
 	  -Mdir $(BUILD)/tb-$(1)/obj -o ../Vtb_top > $(BUILD)/tb-$(1).build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb-$(1).build.log; exit 1)
+	$(MAKE) -C $(BUILD)/tb-$(1)/obj -f Vtb_top.mk -j $(RANGE_BUILD_JOBS) >> $(BUILD)/tb-$(1).build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb-$(1).build.log; exit 1)
 endef
 

@@ -24,9 +24,10 @@ f8l8_PARAMS := -GFanIn=8 -GLanes=8
 f32l4_PARAMS := -GFanIn=32 -GLanes=4
 f64l8_PARAMS := -GFanIn=64 -GLanes=8
 
-# The two wide builds split the model into small files and functions, so that gcc neither holds
-# one huge function in memory nor spends most of the build on it.
-MTREE_SPLIT := --output-split 4000 --output-split-cfuncs 400
+# Verilator puts the C++ of a model into as many files as it has build jobs, so the two wide
+# builds split it into small functions and group those into more files, to keep gcc's memory and
+# time per file small.
+MTREE_SPLIT := --output-split 4000 --output-split-cfuncs 400 --output-groups 64
 f32l4_BUILD := $(MTREE_SPLIT)
 f64l8_BUILD := $(MTREE_SPLIT)
 
