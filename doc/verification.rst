@@ -321,27 +321,29 @@ Configuration range
    * - ``range_bus_error``
      - SLVERR on an index-list write, DECERR on a run generation write and SLVERR on a header read, while a fourth job runs.
 
-The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) on the shared machine. The build times and the run times of one case at a time in the table are from earlier runs. The ``narrow`` result was measured on the RTL of commit 7b34c37 at a load of about 10 to 15, through ``rh_run.py`` with the arguments of ``make test-range`` on the build of ``make tb-build-narrow``, two cases at a time. Its build was stopped twice while the machine was short of memory and completed at the third attempt. The ``shortkey`` result was measured in the same way on the same RTL, with its build of ``make tb-build-shortkey``. The ``wide`` result was measured at a load of about 14 before the tie path and the run generation were redesigned. Its build on the current tree needs about 5 GB of memory and was killed once when the machine ran out of it, so it has not run again. ``test-range`` is not part of CI, because its three builds alone take about 41 minutes of one core.
+The range builds split the model into functions of at most 400 statements, group them into 64 files (``RANGE_GROUPS``) and compile those at ``-O0`` with two jobs (``RANGE_BUILD_JOBS``) after Verilator has exited. Verilator otherwise puts the model into as many files as it has build jobs. At 64/8/40 with one job, that single file had taken 5.9 GB in gcc after four minutes, while Verilator still held 6.5 GB. The earlier range builds were compiled with one job in that way.
+
+The ``wide`` build and list were run on the RTL of commit 752d9bf, by ``make tb-build-wide`` and ``make test-range`` with ``RANGE_CFGS=wide``, two cases at a time at a load of about 13. The ``shortkey`` and ``narrow`` results are from earlier runs on the RTL of commit 7b34c37, through ``rh_run.py`` with the arguments of ``make test-range``, two cases at a time. The ``narrow`` build was then stopped twice while the machine was short of memory. ``test-range`` is not part of CI for its build time.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Build time
+     - Build
      - Run time of the list
      - Result
    * - ``wide``
-     - 25.0 minutes (253 MB of C++)
-     - 19.1 minutes
-     - 6 passed
+     - 34 minutes of wall time, 38.0 minutes of CPU time, 6.48 GB peak (Verilator), 127 grouped files of C++
+     - 8.2 minutes, 14.5 minutes of CPU time
+     - 6 passed on 752d9bf, ABORT to completion 43 cycles mid-pass and 52 mid-gather
    * - ``shortkey``
-     - 19.5 minutes
-     - 6.0 minutes one at a time, and 6.9 minutes of case time two at a time on 7b34c37
-     - 6 passed, again on 7b34c37
+     - 19.5 minutes with one job, on an earlier tree
+     - 6.9 minutes of case time two at a time on 7b34c37
+     - 6 passed on 7b34c37
    * - ``narrow``
-     - 8.7 minutes
-     - 6.9 minutes one at a time, and 21.7 minutes of case time two at a time on 7b34c37
-     - 6 passed, again on 7b34c37
+     - 8.7 minutes with one job, on an earlier tree
+     - 21.7 minutes of case time two at a time on 7b34c37
+     - 6 passed on 7b34c37
 
 Unit testbenches
 ----------------
