@@ -207,7 +207,7 @@ A half is claimed by the first record of a run that leaves the cascade, provided
 
 Once the next run's half is full it becomes the leaves' target, and each leaf moves to its block there in the cycle in which it queues the end marker of its previous run. The next run's first records thus enter the tree while the last leaves still finish the previous run. A half is free again once every leaf has queued its end marker for it. The root keeps its own copy of the run's settings and is at most one run behind the newest target, so a new target is taken only after every leaf has moved to the current one and the root has started on the run before it.
 
-Records of a killed job are dropped where they stand: at the half fill, in the drain, whose leaves stop reading one cycle later through a kill register per leaf and then queue their end markers and whose root discards the run, and in the run writer. The half fill frees a half that the run was filling or that holds it full and waiting. A half that the leaves are reading is freed only by the leaves, and the leaves never start on a half whose slot is being killed in that cycle. Inside the cascade the records flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. A group still being assembled is dropped. If the front has already sent a group of the run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held once its table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
+Records of a killed job are dropped where they stand: at the half fill, in the drain, whose leaves stop reading one cycle later through a kill register per leaf and then queue their end markers and whose root discards the run, and in the run writer. A leaf that moves to the next half loads its kill register from that half's slot, so the kill of the run it leaves never ends its block of the next job's run unread. The half fill frees a half that the run was filling or that holds it full and waiting. A half that the leaves are reading is freed only by the leaves, and the leaves never start on a half whose slot is being killed in that cycle. Inside the cascade the records flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. A group still being assembled is dropped. If the front has already sent a group of the run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held once its table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
 
 The kill port is registered, and the unit acts on a kill one cycle after it arrives, so no input port reaches the halves or the sort network through logic. From that cycle the key beats of the slot that wait in the input registers are dropped, and beats and commands of the slot still queued hold its quiet. Three outputs look at the port itself to keep the kill's own cycle clean: the run writer presents no new write request and no report for the slot, the quiet of the slot is held back, and a key beat of the slot is taken and dropped. A write request that was already presented stays up until it is taken, and its burst is written and answered before the quiet. Only bursts not yet presented are dropped. A beat of a killed slot is always taken at once, so the key stream can stop.
 

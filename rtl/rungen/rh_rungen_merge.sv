@@ -456,7 +456,10 @@ module rh_rungen_merge
         if (marker_push[way]) begin
           marker_sent_q[way] <= 1'b1;
         end
+        // a leaf that moves takes the kill of its new half, so the kill of the run it leaves
+        // does not end the next run's block unread
         if (leaf_load[way]) begin
+          leaf_killed_q[way] <= half_killed[target_half_q];
           marker_sent_q[way] <= 1'b0;
           leaf_gen_q[way] <= target_gen_q;
           leaf_half_q[way] <= target_half_q;
@@ -574,6 +577,10 @@ module rh_rungen_merge
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !marker_sent_q[way] |-> half_state_q[leaf_half_q[way]] == HalfDrain)
     else $error("rh_rungen_merge: leaf reads a half that is not draining");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      marker_push[way] && read_pos_q[way] != read_end_q[way] |-> half_killed[leaf_half_q[way]])
+    else $error("rh_rungen_merge: end marker queued before a live block was read");
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit && out_valid_q |-> out_ready_i)
