@@ -390,6 +390,27 @@ module tb_rh_rungen;
   bit probe_refused_watch = 1'b0;
   int unsigned probe_refused_requests = 0;
   rh_mem_req_t probe_refused_req;
+  int probe_move_job = -1;
+  bit probe_move_done = 1'b0;
+
+  // a leaf still reads the job's run while the next job's run is the target and holds a block for
+  // that leaf, so the leaf moves to it in the cycles after a kill of the job
+  function automatic bit leaf_behind_target();
+    int unsigned next_slot;
+    next_slot = jobs[probe_move_job+1].slot;
+    if (!u_dut.u_merge.target_valid_q ||
+        u_dut.u_merge.half_run_q[u_dut.u_merge.target_half_q].slot != RhSlotW'(next_slot)) begin
+      return 1'b0;
+    end
+    for (int unsigned way = 0; way < 8; way++) begin
+      if (u_dut.u_merge.leaf_gen_q[way] != u_dut.u_merge.target_gen_q &&
+          !u_dut.u_merge.marker_sent_q[way] &&
+          u_dut.u_merge.load_start[way] != u_dut.u_merge.load_end[way]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   initial begin
     probe_kill_valid = 1'b0;
@@ -411,6 +432,15 @@ module tb_rh_rungen;
         job_killed[probe_queued_job] = 1'b1;
         probe_queued_done = 1'b1;
         probe_queued_job = -1;
+      end
+      if (probe_move_job >= 0 && !job_killed[probe_move_job] &&
+          slot_job[jobs[probe_move_job].slot] == probe_move_job &&
+          leaf_behind_target()) begin
+        probe_kill_valid <= 1'b1;
+        probe_kill_slot  <= RhSlotW'(jobs[probe_move_job].slot);
+        job_killed[probe_move_job] = 1'b1;
+        probe_move_done = 1'b1;
+        probe_move_job = -1;
       end
       if (probe_refused_watch && wr_req_valid && wr_req_ready && wr_req == probe_refused_req) begin
         probe_refused_taken = 1'b1;
@@ -964,6 +994,30 @@ module tb_rh_rungen;
     end
     $display("CASE rungen_kill_refused_request: quiet %0d cycles after the kill",
              quiet_cycle[probe_job] - kill_cycle[probe_job]);
+
+    // rungen_kill_leaf_move: a kill while leaves still read the job's run and the next run, of
+    // another job, is already their target; that job's first write burst gets SLVERR, and its
+    // records must still be written and its bus error reported
+    key_gap_percent    = 0;
+    req_ready_percent  = 100;
+    data_ready_percent = 100;
+    rsp_latency_max    = 4;
+    probe_job          = next_job;
+    add_job(2048, 1, 11, .partial_beats(1'b0), .duplicates(16));
+    add_job(600, 1, 11, .error_burst(0), .partial_beats(1'b0));
+    probe_move_job = probe_job;
+    fork
+      wait_all_done();
+      repeat (50_000) @(posedge clk);
+    join_any
+    disable fork;
+    if (!probe_move_done || !job_quiet[probe_job] || !job_reported[probe_job+1]) begin
+      fail("rungen_kill_leaf_move: kill not sent, no quiet or next job not reported");
+    end else begin
+      $display("CASE rungen_kill_leaf_move: quiet %0d cycles after the kill, next job reported %0d",
+               quiet_cycle[probe_job] - kill_cycle[probe_job],
+               report_cycle[probe_job+1] - kill_cycle[probe_job]);
+    end
 
     repeat (50) @(posedge clk);
     if (errors != 0) begin
