@@ -265,7 +265,7 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
    * - ``test-random``
      - 13
      - small
-     - 12 passed on the tree before HEAD moved to acceptance; ``random_lagoon``, which failed there, passed alone on the current tree, and the other 12 were not run again
+     - 13 passed through ``rh_run.py`` with the arguments of ``make test-random`` on the build of ``make tb-build-small``, once a drain leaf that moves on from a killed run no longer drops the next job's block; before that fix ``random_lagoon`` hung at commit 752d9bf
    * - ``test-random``
      - 10
      - default
