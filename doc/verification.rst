@@ -267,16 +267,16 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
      - Wall time
    * - small
      - 13
-     - 12 passed, ``random_lagoon`` failed (known issue)
+     - 13 passed once a drain leaf that moves on from a killed run no longer ends the next job's block unread; before that fix ``random_lagoon`` hung on 752d9bf and the other 12 passed
      - 11.7 minutes
      - 11.1 minutes, the longest case 598 s
    * - default
      - 13
-     - 13 passed
+     - 13 passed on 752d9bf
      - 13.1 minutes
      - 12.4 minutes, the longest case 389 s (``random_tied_pumice``)
 
-``random_lagoon`` hangs at the small build. Its job 0x101, four records with SLVERR on a run generation write, never completes, and the watchdog ends the case at 3,000,000 cycles. The other five jobs completed by cycle 26,327. The failure was the same when the case was run again alone. The case had passed alone on an earlier tree.
+On 752d9bf ``random_lagoon`` hung at the small build. Its job 0x101, four records with SLVERR on a run generation write, never completed, and the watchdog ended the case at 3,000,000 cycles. Job 0x100 was killed at cycle 7,487 while the drain of run generation read its run. The drain leaves that moved on to job 0x101's half still held the kill of the half they left for one cycle and queued the end marker of their new block unread, so job 0x101's run reached the run writer without records and was never written or reported. A moving leaf now takes the kill of its new half, an assertion in ``rh_rungen_merge`` checks that a leaf ends a block early only while its own half's slot is killed, and ``rungen_kill_leaf_move`` in ``make test-rungen`` fails without the fix.
 
 Configuration range
 ~~~~~~~~~~~~~~~~~~~
@@ -370,7 +370,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - every field type, size, byte order and direction, float specials, strides 1 to 65,536, only covering beats read, bus errors, kills including a sweep around the report cycle, reset in traffic, nine builds
    * - ``test-rungen``
      - ``rh_rungen``
-     - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs
+     - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), a kill while leaves still read the job's run and another job's run is already their target, whose first write burst gets SLVERR and whose records and bus error must still come (``rungen_kill_leaf_move``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs
    * - ``test-fetch``
      - ``rh_fetch``
      - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, bus error, kill, scheduler choices against a model

@@ -71,6 +71,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
 | Use case 3: the same with the second job still generating runs | at most 256 | 8,591 (3,442 in a second case) | `measure` |
 | Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 201 mid-pass, 208 mid-gather | `measure` |
+| Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 54, 17, 43, 33 and 35 cycles | `test-top` (the first four), `test-top-regress` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
@@ -115,7 +116,6 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
-- `abort_behind_end_marker` at the default build takes 2,820 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. A probe of each unit's quiet pulse showed the tree reporting the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` 2,451 and 2,483 cycles after, when the older job ahead of it finishes. By reading the RTL (not probed term by term), `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,667 cycles. Those two figures come from the clean run of this landing, and the probe of the quiet pulses was made on the RTL before it. With the earlier, slower run generation the aborted job's merge probably began only after the older job had drained, which would explain the 70 cycles; that was not traced.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
 - Repeated code: `rh_mtree_window` writes its log2 record shift four times. One shared shift module for the window passed a 3,000,000-cycle differential simulation against the window and every proof, but grew the node from 95,488 to 134,996 cells (`make syn-unit-synth-rh_mtree_node`), because the hierarchy kept the zero records above LANES from folding away, so it is not in the tree. The input store planned for the node removes the shifts. `rh_ram_1p` and `rh_ram_1r1w` each carry their own copy of the macro choice (tile counts, macro bits and the pick within 1.25 times the array), about 75 lines, over their two macro tables.
