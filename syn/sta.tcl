@@ -27,15 +27,25 @@ set cells 0
 set flops 0
 set macros 0
 set macro_bits 0
+set black_boxes {}
+set parent_cells [dict create]
+set parent_flops [dict create]
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
     continue
   }
+  if {[get_property $cell liberty_cell] in {"" NULL}} {
+    lappend black_boxes [get_property $cell ref_name]
+    continue
+  }
   incr cells
   set ref [get_property $cell ref_name]
-  if {[regexp {^(DFF|DHL|DLL|SDF|ASYNC_DFF)} $ref]} {
-    incr flops
-  }
+  set flop [regexp {^(DFF|DHL|DLL|SDF|ASYNC_DFF)} $ref]
+  incr flops $flop
+  set parent "(top level)"
+  regexp {^((?:[^/\\]|\\.)*)/} [get_full_name $cell] -> parent
+  dict incr parent_cells $parent
+  dict incr parent_flops $parent $flop
   if {[regexp {^fake[a-z]*7?_(\d+)x(\d+)} $ref -> words width]} {
     incr macros
     incr macro_bits [expr {$words * $width}]
@@ -43,6 +53,18 @@ foreach cell [get_cells -hierarchical *] {
 }
 set report [open $::env(RH_REPORT) a]
 puts $report "cells $cells flops $flops macros $macros macro_bits $macro_bits"
+if {[llength $black_boxes] > 0} {
+  set counts {}
+  foreach ref [lsort -unique $black_boxes] {
+    lappend counts "$ref [llength [lsearch -all $black_boxes $ref]]"
+  }
+  puts $report "black boxes [llength $black_boxes]: [join $counts {, }]"
+}
+# leaf cells under each instance of the top module
+foreach parent [lsort [dict keys $parent_cells]] {
+  puts $report [format "instance %s cells %d flops %d" $parent [dict get $parent_cells $parent] \
+    [dict get $parent_flops $parent]]
+}
 close $report
 
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -fields {fanout} \
