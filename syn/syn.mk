@@ -18,17 +18,19 @@ define syn_run
 	  RH_PARAMS="$(3)" RH_FILES="$(SYN_FILES)" $(4)
 endef
 
-# static timing of a synthesized netlist at the slow corner: $(1) name, $(2) top
+# static timing of a synthesized netlist at the slow corner: $(1) name, $(2) top, $(3) netlist if
+# not the flow's own
 define syn_sta
 	cd $(SYN_BUILD)/$(1) && \
-	  RH_NETLIST=$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v RH_TOP=$(2) \
+	  RH_NETLIST=$(or $(3),$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v) RH_TOP=$(2) \
 	  RH_SDC=$(REPO)/syn/constraints.sdc RH_PLATFORM=$(SYN_PLATFORM) \
 	  RH_REPORT=$(SYN_BUILD)/$(1)/sta_wc.txt \
 	  sta -no_splash -exit $(REPO)/syn/sta.tcl > $(SYN_BUILD)/$(1)/sta_wc.log 2>&1
 	@tail -n 4 $(SYN_BUILD)/$(1)/sta_wc.txt
 endef
 
-.PHONY: synth synth-small synth-default sta-small sta-default synth-units pnr pnr-top pnr-units
+.PHONY: synth synth-small synth-default sta-small sta-default synth-glue synth-units pnr pnr-top \
+  pnr-units
 synth: synth-small synth-default sta-small sta-default
 
 synth-small:
@@ -42,6 +44,24 @@ sta-small:
 
 sta-default:
 	$(call syn_sta,top_default,rh_top_flat)
+
+# The top level at the default with the units as black boxes, so that its own logic can be added to
+# the unit figures. Only the Yosys netlist is built, because the flow cannot link black boxes. The
+# front end refuses a black box with a type parameter, so rh_host and the two multiplexers stay in
+# and are counted by module. Every module is kept, because the size estimate that decides which
+# modules to flatten has no cost for a black box.
+GLUE_BLACKBOXES := rh_jobseq rh_extract rh_rungen rh_fetch rh_mtree_node rh_tiebreak rh_write \
+  rh_check rh_gather
+
+# OpenSTA cannot read the parameters of the black box instances, so they are left out of its copy.
+GLUE_NETLIST := $(SYN_BUILD)/top_glue/results/asap7/top_glue/base/1_2_yosys.v
+
+synth-glue:
+	$(call syn_run,top_glue,rh_top_flat,FanIn 32 Lanes 4 MaxKey 40,$(GLUE_NETLIST) \
+	  SYNTH_BLACKBOXES="$(GLUE_BLACKBOXES)" SYNTH_MINIMUM_KEEP_SIZE=)
+	perl -ne '$$c = $$1, next if /^  (\w+) #\($$/; $$_ = "  $$c $$1\n", $$c = "" if $$c && /^  \) (.*)$$/; print unless $$c' \
+	  $(GLUE_NETLIST) > $(SYN_BUILD)/top_glue/sta_netlist.v
+	$(call syn_sta,top_glue,rh_top_flat,$(SYN_BUILD)/top_glue/sta_netlist.v)
 
 pnr-top:
 	$(call syn_run,top_small,rh_top_flat,FanIn 8 Lanes 2 MaxKey 24,finish)
