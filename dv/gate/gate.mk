@@ -12,7 +12,7 @@ GATE_CASE ?= odd_counts
 GATE_TIME := /usr/bin/time -v
 GATE_CELL_MODELS := $(PYTHON) $(REPO)/dv/gate/cell_models.py $(GATE_LIBERTY)
 
-.PHONY: gate gate-reset gate-top gate-cells gate-unit gate-inputs
+.PHONY: gate gate-reset gate-top gate-cells gate-unit gate-inputs gate-units-top
 
 gate: gate-cells gate-reset gate-top
 
@@ -79,3 +79,43 @@ gate-top: gate-inputs
 	@grep -E "Maximum resident|Elapsed" $(GATE_BUILD)/top.build.log
 	$(PYTHON) $(REPO)/dv/tests/rh_run.py --case $(GATE_CASE) --cfg small --build $(GATE_BUILD)/top \
 	  --jobs 1 --timeout 7200
+
+# Unit netlists of syn-unit-synth-<unit> in place of their RTL inside the top-level testbench at
+# the default build, for when the whole small netlist does not fit in memory. Each netlist
+# replaces the RTL module of the same name, and the parameter overrides that rh_top passes find
+# nothing to set in it. GATE_FORM vendor simulates the cells with the platform's own models,
+# inline with the generated assignments, which take less memory.
+GATE_UNITS ?= rh_rungen
+GATE_FORM ?= vendor
+GATE_UNITS_BUILD = $(GATE_BUILD)/units-$(subst $(eval) ,-,$(strip $(GATE_UNITS)))-$(GATE_FORM)
+gate_unit_netlist = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+gate-units-top:
+	@for unit in $(GATE_UNITS); do \
+	  test -f $(call gate_unit_netlist,$$unit) || { echo "FAIL gate: no netlist of $$unit"; exit 1; }; \
+	done
+	@test -n "$(wildcard $(GATE_CELL_DIR)/*RVT*.v)" || { echo "FAIL gate: no cell models"; exit 1; }
+	@case "$(GATE_FORM)" in vendor|inline) ;; *) echo "FAIL gate: form $(GATE_FORM)"; exit 1 ;; esac
+	@rm -rf $(GATE_UNITS_BUILD) && mkdir -p $(GATE_UNITS_BUILD)
+	@for unit in $(GATE_UNITS); do \
+	  if [ "$(GATE_FORM)" = inline ]; then \
+	    $(GATE_CELL_MODELS) --inline --netlist $(call gate_unit_netlist,$$unit) \
+	      --netlist-out $(GATE_UNITS_BUILD)/$$unit.v || exit 1; \
+	  else cp $(call gate_unit_netlist,$$unit) $(GATE_UNITS_BUILD)/$$unit.v; fi; \
+	  sed -n 's/^module \\\?\([^ (]*\).*/\1/p' $(GATE_UNITS_BUILD)/$$unit.v \
+	    >> $(GATE_UNITS_BUILD)/netlist_modules.txt; \
+	done
+	@for file in $(filter-out %/rh_syn_host.sv,$(SYN_FILES)); do \
+	  grep -qxF "$$(basename $$file .sv)" $(GATE_UNITS_BUILD)/netlist_modules.txt || echo $$file; \
+	done > $(GATE_UNITS_BUILD)/rtl.f
+	@echo "$$(grep -c . $(GATE_UNITS_BUILD)/netlist_modules.txt) netlist modules," \
+	  "$$(wc -l < $(GATE_UNITS_BUILD)/rtl.f) of $(words $(filter-out %/rh_syn_host.sv,$(SYN_FILES))) RTL files kept"
+	cd $(REPO) && $(GATE_TIME) $(VERILATOR) $(TB_FLAGS) -j 1 --build-jobs 1 -Wno-PINNOTFOUND \
+	  $(call tb_defines,default) -f $(GATE_UNITS_BUILD)/rtl.f \
+	  $(addprefix $(GATE_UNITS_BUILD)/,$(addsuffix .v,$(GATE_UNITS))) $(GATE_MODELS) \
+	  $(if $(filter vendor,$(GATE_FORM)),$(GATE_VENDOR_CELLS)) $(TB_SRC) \
+	  -Mdir $(GATE_UNITS_BUILD)/obj -o ../Vtb_top > $(GATE_UNITS_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(GATE_UNITS_BUILD)/build.log; exit 1; }
+	@grep -E "Maximum resident|Elapsed" $(GATE_UNITS_BUILD)/build.log
+	$(PYTHON) $(REPO)/dv/tests/rh_run.py --case $(GATE_CASE) --cfg default \
+	  --build $(GATE_UNITS_BUILD) --jobs 1 --timeout 7200
