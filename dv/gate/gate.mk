@@ -82,8 +82,9 @@ gate-top: gate-inputs
 
 # Unit netlists of syn-unit-synth-<unit> in place of their RTL inside the top-level testbench at
 # the default build, for when the whole small netlist does not fit in memory. Each netlist
-# replaces the RTL module of the same name, and the parameter overrides that rh_top passes find
-# nothing to set in it. GATE_FORM vendor simulates the cells with the platform's own models,
+# replaces the RTL module of the same name. The unit runs take the default configuration, which
+# is the only one this target builds, so the Cfg that rh_top passes, and finds nothing to set in
+# a netlist, has the value the netlist was synthesized with. GATE_FORM vendor simulates the cells with the platform's own models,
 # inline with the generated assignments, which take less memory.
 GATE_UNITS ?= rh_rungen
 GATE_FORM ?= vendor
