@@ -111,7 +111,8 @@ gate-units-top:
 	done > $(GATE_UNITS_BUILD)/rtl.f
 	@echo "$$(grep -c . $(GATE_UNITS_BUILD)/netlist_modules.txt) netlist modules," \
 	  "$$(wc -l < $(GATE_UNITS_BUILD)/rtl.f) of $(words $(filter-out %/rh_syn_host.sv,$(SYN_FILES))) RTL files kept"
-	cd $(REPO) && $(GATE_TIME) $(VERILATOR) $(TB_FLAGS) -j 1 --build-jobs 1 -Wno-PINNOTFOUND \
+	cd $(REPO) && $(GATE_TIME) $(VERILATOR) $(TB_FLAGS) -j 2 --build-jobs 2 --output-groups $(TOP_GROUPS) \
+	  -Wno-PINNOTFOUND \
 	  $(call tb_defines,default) -f $(GATE_UNITS_BUILD)/rtl.f \
 	  $(addprefix $(GATE_UNITS_BUILD)/,$(addsuffix .v,$(GATE_UNITS))) $(GATE_MODELS) \
 	  $(if $(filter vendor,$(GATE_FORM)),$(GATE_VENDOR_CELLS)) $(TB_SRC) \
