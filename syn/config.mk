@@ -5,7 +5,9 @@ export DESIGN_NICKNAME = $(RH_NICK)
 export VERILOG_FILES = $(RH_FILES)
 export VERILOG_INCLUDE_DIRS = $(RH_REPO)/rtl/common
 export VERILOG_DEFINES = -DRH_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = $(RH_PARAMS)
+# a unit at a reduced size takes its configuration struct from RH_CFG (FAN_IN LANES MAX_KEY)
+rh_cfg_pattern = '{fan_in:$(word 1,$(RH_CFG)),lanes:$(word 2,$(RH_CFG)),max_key:$(word 3,$(RH_CFG))}
+export VERILOG_TOP_PARAMS = $(RH_PARAMS) $(if $(RH_CFG),Cfg $(rh_cfg_pattern))
 export SDC_FILE = $(RH_REPO)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -25,10 +27,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
+# pins on two layers each way and one track apart, because a unit run has up to 9,000 ports
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(RH_REPO)/syn/cts_repair.tcl
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 40
 
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55

@@ -9,13 +9,20 @@ SYN_PLATFORM := $(FLOW_HOME)/platforms/asap7
 PNR_UNITS := rh_syn_host rh_jobseq rh_extract rh_rungen rh_fetch rh_mtree_node rh_tiebreak rh_write \
   rh_check rh_gather
 
-# one flow target in build/syn/<name>: $(1) name, $(2) top, $(3) parameters, $(4) flow target
+# Units past 40,000 cells at the default are laid out at a reduced size, given as FAN_IN, LANES and
+# MAX_KEY of their configuration struct, in a run folder of their own so that a synthesis at the
+# default in build/syn/<unit> is never taken up by the layout. rh_gather depends on LANES alone.
+PNR_CFG_rh_gather := 8 2 24
+pnr_name = $(if $(PNR_CFG_$(1)),$(1)_reduced,$(1))
+
+# one flow target in build/syn/<name>: $(1) name, $(2) top, $(3) parameters, $(4) flow target,
+# $(5) a unit's reduced configuration
 define syn_run
 	@mkdir -p $(SYN_BUILD)/$(1)
 	$(MAKE) -C $(SYN_BUILD)/$(1) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(REPO)/syn/config.mk FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYN_CORES) \
 	  WORK_HOME=$(SYN_BUILD)/$(1) RH_REPO=$(REPO) RH_TOP=$(2) RH_NICK=$(1) \
-	  RH_PARAMS="$(3)" RH_FILES="$(SYN_FILES)" $(4)
+	  RH_PARAMS="$(3)" RH_CFG="$(5)" RH_FILES="$(SYN_FILES)" $(4)
 endef
 
 # static timing of a synthesized netlist at the slow corner: $(1) name, $(2) top
@@ -58,23 +65,28 @@ pnr-units:
 	done
 
 syn-unit-%:
-	$(call syn_run,$*,$*,,finish)
-	$(call pnr_report,$*,$*,)
+	$(call syn_run,$(call pnr_name,$*),$*,,finish,$(PNR_CFG_$*))
+	$(call pnr_report,$(call pnr_name,$*),$*,,$(PNR_CFG_$*))
 
 # figures of a finished layout: slack at every corner with the routed parasitics, then the summary
 define pnr_report
-	$(call syn_run,$(1),$(2),$(3),run RUN_SCRIPT=$(REPO)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=rh_corners)
+	$(call syn_run,$(1),$(2),$(3),run RUN_SCRIPT=$(REPO)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=rh_corners,$(4))
 	$(PYTHON) $(REPO)/syn/pnr_report.py $(SYN_BUILD)/$(1) $(1) | tee $(SYN_BUILD)/$(1)/pnr_report.txt
 	@grep -q "^PASS" $(SYN_BUILD)/$(1)/pnr_report.txt
 endef
 
 pnr-report-%:
-	$(call pnr_report,$*,$*,)
+	$(call pnr_report,$(call pnr_name,$*),$*,,$(PNR_CFG_$*))
 
 # one unit through synthesis only, then slow-corner timing of its netlist
 syn-unit-synth-%:
 	$(call syn_run,$*,$*,,synth)
 	$(call syn_sta,$*,$*)
+
+# the same at the size of its layout run
+pnr-synth-%:
+	$(call syn_run,$(call pnr_name,$*),$*,,synth,$(PNR_CFG_$*))
+	$(call syn_sta,$(call pnr_name,$*),$*)
 
 pnr: pnr-units pnr-top
 
