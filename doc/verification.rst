@@ -180,71 +180,34 @@ The list ``regress`` holds cases that take more than about three minutes of one 
    * - ``three_pass_short_runs``
      - One job of 16,385 records in runs of 16 (run_log2 = 4), so that its 1,025 runs take three merge passes at FAN_IN 32. The completion, the index list and both scratch regions must match the model, and the model's order must match lexsort.
 
-The new abort cases, the three-pass case and the earlier abort cases were run at the default build on the RTL of commit e972247, each through ``rh_run.py --cfg default --build build/tb-default --case NAME`` on the build of ``make tb-build-default``, with the simulator seed 7 and two cases at a time. The shared machine ran at a load of about 25 to 33 on 8 cores, so the CPU times are well above those of an idle machine. Wall and CPU times include case generation and the check. A known issue is listed in ``dv/tests/known_issues.txt``.
+The abort cases were run at the default build on the RTL of commit 752d9bf: the list ``top`` in a clean ``.ci/run`` (``make test-top-default`` and ``make measure``) and the list ``regress`` by ``make test-top-regress``. Every case passed and its older job was exact.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - List
-     - Cycles
      - ABORT to completion (cycles)
-     - CPU time
-     - Wall time
-     - Result
    * - ``abort_queued_behind_pass``
      - ``top``
-     - 24,613
-     - 5,335
-     - 173 s
-     - 187 s
-     - failed, known issue
+     - 43
    * - ``abort_gather_queued_behind_gather``
      - ``top``
-     - 13,066
-     - 30
-     - 95 s
-     - 190 s
-     - passed
-   * - ``abort_queued_behind_long_pass``
-     - ``regress``
-     - 94,980
-     - 20,771
-     - 612 s
-     - 1,153 s
-     - failed, known issue
-   * - ``three_pass_short_runs``
-     - ``regress``
-     - 39,832
-     - none
-     - 240 s
-     - 477 s
-     - passed
+     - 33
    * - ``abort_behind_end_marker``
      - ``top``
-     - 27,406
-     - 2,820 and 1,667
-     - 151 s
-     - 286 s
-     - passed
+     - 54 and 17
    * - ``abort_mid_pass``
      - ``top``, ``measure``
-     - 11,773
-     - 177 and 59
-     - 80 s
-     - 176 s
-     - passed
+     - 201 and 124
    * - ``uc4_abort_gather_busy``
      - ``measure``
-     - 23,867
-     - 210
-     - 166 s
-     - 294 s
-     - passed
+     - 208
+   * - ``abort_queued_behind_long_pass``
+     - ``regress``
+     - 35 (95,093 cycles in all)
 
-In both failing cases the aborted job's completion was written 17 and 28 cycles after that of the older job, and the older job was exact. When the abort was written the older job had issued 8 of its 48 and 32 of its 256 index-list bursts. In ``abort_gather_queued_behind_gather`` the aborted job had not read a trace, and the older job had issued 10 trace-output bursts and completed about 10,300 cycles after the abort.
-
-On the RTL of commit 752d9bf, ``make test-top-regress`` ran the list ``regress`` two cases at a time at a load of about 13, and ``make coverage-regress`` ran the list ``top`` of the default build beside it. ``abort_queued_behind_long_pass`` passed in 95,093 cycles with 35 cycles from ABORT to the completion (189 s of simulator CPU time, 280 s of wall time), and ``three_pass_short_runs`` passed in 39,832 cycles (87 s and 166 s). In the same run of the list ``top``, ABORT to completion took 43 cycles in ``abort_queued_behind_pass``, 33 in ``abort_gather_queued_behind_gather``, 54 and 17 in ``abort_behind_end_marker`` and 201 and 124 in ``abort_mid_pass``, and every case passed.
+``three_pass_short_runs`` passed in 39,832 cycles in the same run of the list ``regress``. On the RTL of commit e972247, before ``rh_fetch`` and ``rh_write`` released a killed group in place, the aborted job's completion was written only 17 to 28 cycles after that of the older job: 5,335 cycles after the ABORT in ``abort_queued_behind_pass``, 20,771 in ``abort_queued_behind_long_pass`` and 2,820 and 1,667 in ``abort_behind_end_marker``.
 
 Random cases
 ~~~~~~~~~~~~
