@@ -323,7 +323,7 @@ Configuration range
 
 The range builds split the model into functions of at most 400 statements, group them into 64 files (``RANGE_GROUPS``) and compile those at ``-O0`` with two jobs (``RANGE_BUILD_JOBS``) after Verilator has exited. Verilator otherwise puts the model into as many files as it has build jobs. At 64/8/40 with one job, that single file had taken 5.9 GB in gcc after four minutes, while Verilator still held 6.5 GB. The earlier range builds were compiled with one job in that way.
 
-The ``wide`` and ``shortkey`` builds and lists were run on the RTL of commit 752d9bf, by ``make tb-build-wide`` or ``make tb-build-shortkey`` and then ``make test-range`` with ``RANGE_CFGS`` naming the build, two cases at a time at a load of about 6 to 13. The ``narrow`` result is from an earlier run on the RTL of commit 7b34c37, through ``rh_run.py`` with the arguments of ``make test-range``, two cases at a time. Its build was then stopped twice while the machine was short of memory. ``test-range`` is not part of CI for its build time.
+The three builds and lists were run on the RTL of commit 752d9bf, each by its ``make tb-build-NAME`` and then ``make test-range`` with ``RANGE_CFGS`` naming the build, two cases at a time at a load of about 6 to 13. The peaks are the largest process as reported by GNU ``time``. At the ``narrow`` build the whole process tree, sampled every two seconds, peaked at 1.26 GB during Verilator, so its compile stayed below that. ``test-range`` is not part of CI for its build time.
 
 .. list-table::
    :header-rows: 1
@@ -335,15 +335,15 @@ The ``wide`` and ``shortkey`` builds and lists were run on the RTL of commit 752
    * - ``wide``
      - 34 minutes of wall time, 38.0 minutes of CPU time, 6.48 GB peak (Verilator), 127 grouped files of C++
      - 8.2 minutes, 14.5 minutes of CPU time
-     - 6 passed on 752d9bf, ABORT to completion 43 cycles mid-pass and 52 mid-gather
+     - 6 passed on 752d9bf
    * - ``shortkey``
      - 8 minutes of wall time, 11.5 minutes of CPU time, 1.91 GB peak (Verilator)
      - 1.8 minutes, 3.0 minutes of CPU time
      - 6 passed on 752d9bf
    * - ``narrow``
-     - 8.7 minutes with one job, on an earlier tree
-     - 21.7 minutes of case time two at a time on 7b34c37
-     - 6 passed on 7b34c37
+     - 5.5 minutes of wall time, 7.5 minutes of CPU time, 1.24 GB peak (Verilator)
+     - 3.0 minutes, 5.6 minutes of CPU time
+     - 6 passed on 752d9bf
 
 Unit testbenches
 ----------------
