@@ -43,9 +43,11 @@ The test command is `make ci`, which `.ci/run` calls after it has installed `mak
 | `make coverage` | yes | line, branch and cover-point coverage of the RTL from the `test-top` cases, at both builds |
 | `make formal` | yes | SymbiYosys proofs of the merge node and the refill bound, and the same properties as SVA in Verilator |
 | `make mutants` | yes | the mutant table of deliberate test bugs, each applied to a copy and run against the cheapest test that kills it |
-| `make regress` | no | `test-units-all`, `test-random`, `test-range`, `test-mtree-wide` and `test-mtree-bound` |
+| `make regress` | no | `test-units-all`, `test-random`, `test-top-regress`, `coverage-regress`, `test-range`, `test-mtree-wide` and `test-mtree-bound` |
 | `make test-units-all` | no | every unit test target, among them those at 8 lanes, the 16/2/40 and 32/4/40 sequencer builds and the other extraction, fetch and tree builds |
 | `make test-random` | no | every named random multi-job case at the small and default builds |
+| `make test-top-regress` | no | the case list `regress` (the long abort and three-pass cases) at the default build |
+| `make coverage-regress` | no | coverage of the `test-top` cases of the default build together with the list `regress` |
 | `make test-range` | no | a short case list at three more builds (64/8/40, 16/8/8, 64/2/16) |
 | `make test-mtree-wide`, `make test-mtree-bound` | no | the tree testbench at 32/4, and the stream-buffer bound at 64/8 |
 | `make synth`, `make pnr` | no | OpenROAD-flow-scripts on ASAP7 (see `syn/README.rst`) |
@@ -57,7 +59,7 @@ A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passe
 
 A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` has not been run as a whole. The figures of `test-random` and `test-range` in the results below are from earlier runs, as each row states. Of the unit test targets that left CI, those at 8 lanes of `rh_host` and `rh_gather`, the 16/2/40 and 32/4/40 builds of `rh_jobseq` and the other five `rh_extract` builds passed on their own, and the others were not run.
+The parts of `make regress` ran on the RTL of commit 752d9bf, one or two at a time beside other runs, except `test-mtree-bound`, whose build was stopped unfinished, and `test-mtree-wide`, which was not started for lack of time. `test-units-all` passed with its one known failure (`rungen_l4_rate_rec16`) in 107 CPU minutes, and the range builds peaked at 6.48 GB (64/8/40), 1.91 GB (16/8/8) and 1.24 GB (64/2/16) now that they split the model into small functions and compile it after Verilator has exited. The one failure on 752d9bf, `random_lagoon` at the small build, was a drain leaf of run generation that kept the kill of the run it left for one cycle. After its fix the list `random` passed 13 of 13 at the small build, the other runs were not repeated on the fixed tree, and the fix changes only the kill register load of a drain leaf.
 
 ## Results
 
@@ -79,10 +81,10 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
-| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 before HEAD moved to acceptance; `random_lagoon`, which failed there, passes on the current tree (the other 12 not run again) | `test-random` |
-| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) on the RTL of commit 7b34c37 | `test-random` |
-| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and at 64/2/16 on the RTL of commit 7b34c37; 6 of 6 at 64/8/40 before the new tie path and run generation, and its rebuild was stopped for lack of memory | `test-range` |
-| Line and branch coverage of the RTL | 90 % | default 97.1 % and 96.5 %, small 96.3 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build) | `coverage-default`, `coverage-small` |
+| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13 with the drain leaf kill fix; on 752d9bf, before it, `random_lagoon` hung and the other 12 passed | `test-random` |
+| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) on 752d9bf | `test-random` |
+| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build on 752d9bf | `test-range` |
+| Line and branch coverage of the RTL | 90 % | default 97.1 % and 96.5 %, small 96.3 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.1 % and 96.7 %, 95 of 95 bins hit and WINDOW_FAULT excluded (752d9bf) | `coverage-default`, `coverage-small`, `coverage-regress` |
 | Mutants killed | 30 rows, at most two waived | 32 of 34 rows killed, M01 and M32 waived as equivalent by argument. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
@@ -118,7 +120,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
-- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
+- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time, and it has never run. Its 64/8 testbench build now splits the model into small files (4.46 GB in Verilator and 2.2 GB per gcc job), but it was stopped unfinished.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
