@@ -655,10 +655,10 @@ The arrays at the default build, and the choice of each, are listed below. Ratio
    * - ``rh_write``
      - beat buffer
      - 1
-     - 576 x 32
+     - 528 x 32
      - ``fakeregfile_32x46``
-     - 1 x 13
-     - 1.038
+     - 1 x 12
+     - 1.045
    * - ``rh_gather``
      - index queue
      - 1
@@ -711,10 +711,10 @@ Per unit at the default build:
      - 1.078
      - 635,392
    * - ``rh_write``
-     - 13
-     - 19,136
-     - 18,432
-     - 1.038
+     - 12
+     - 17,664
+     - 16,896
+     - 1.045
      - 0
    * - ``rh_gather``
      - 70
