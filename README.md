@@ -99,7 +99,9 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Synthesized small build (1,511,263 cells, 752d9bf) leaving reset from X in Icarus | every control output known | known from the second clock edge, 4.9 GB peak to compile and 1.4 GB to simulate | `gate-reset` |
 | Synthesized small build through one top-level case | passes | not run, about 11 GB needed with the generated cell models and 38 GB with the platform's (see known issues) | `gate-top` |
 | Netlists of `rh_write`, `rh_jobseq` and `rh_check` at the default inside the top-level testbench, platform cell models | `odd_counts` passes | fails: every job ends at once with a window fault from the extraction and nothing is written (see known issues) | `gate-units-top` |
-| Layout, whole block at FAN_IN 8, LANES 2, and units at the default | routed, no DRC, no negative slack | not run | `pnr` |
+| Layout of `rh_check` at the default (flow of the previous hold margins) | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 24,361 cells, core 5,896 µm², utilisation 0.487; WC setup +365.6 ps, hold +54.3 ps; BC setup +684.4 ps, hold -5.8 ps, so hold is missed at BC (RTL of e972247; `rh_check` and its RAM wrapper have not changed in ways that reach its arrays) | `syn-unit-rh_check` |
+| Layout of `rh_host` with both multiplexers at the default | the same | not finished: after clock tree synthesis 47,812 instances with 11,609 hold buffers, and global routing had not cleared its overflow when the session ended | `syn-unit-rh_syn_host` |
+| Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
 Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID.
 
@@ -115,6 +117,8 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `rh_extract` is 178,536 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract`, 13,973 flops, nine macros, +609.9 ps at 400 MHz before placement), after three attempts that took it from 254,704. The span assembler holds 78,711 cells, the four key selects about 12,000 each and the output queue 21,432. It is still far past the 40,000 cells that a unit layout can take here.
 - `rh_fetch`'s leaf record queues (73 x 68 bits per lane at the default) fit no register file within 1.25 times their bits and are past the 4,096 bits that the flow keeps in flops, so each takes six `fakeregfile_32x46` at 1.78 times its bits. The unit then holds 2,260,992 macro bits for 1,683,968 stored bits, 1.34 times, over the rule of 1.25, until the queues take another shape (all lanes in one word of 64 rows would be 1.10 times). The figure comes from the RAM wrapper's choice per array, as `doc/architecture.rst` works it, not from a synthesis run of the current `rh_fetch`.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
+- Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree, which no finished layout has yet confirmed. The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract`, `rh_write` or the merge node has been run.
+- In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
 - `make gate-top` has not run on the synthesized small build: its 1,511,263 cells need about 11 GB in Verilator with the cell models generated from the Liberty views, and about 38 GB with the platform's own models, more than one run may take on the shared machine. `make gate-reset` passes on that netlist with the generated models, which `make gate-cells` compares against the vendor models (190 cells, no mismatch).
 - `make gate-units-top` with the netlists of `rh_write`, `rh_jobseq` and `rh_check` (154,864 cells) at the default in the top-level testbench, on the platform's cell models, fails `odd_counts`: every job ends at once with a window fault reported by the extraction, and nothing is written. It has not been traced, so it is not known whether a netlist or the cell models are at fault. The netlist of `rh_rungen` does not fit in memory under either cell model.
 - The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
