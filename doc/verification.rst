@@ -180,7 +180,7 @@ The list ``regress`` holds cases that take more than about three minutes of one 
    * - ``three_pass_short_runs``
      - One job of 16,385 records in runs of 16 (run_log2 = 4), so that its 1,025 runs take three merge passes at FAN_IN 32. The completion, the index list and both scratch regions must match the model, and the model's order must match lexsort.
 
-The abort cases were run at the default build on the RTL of commit 752d9bf: the list ``top`` in a clean ``.ci/run`` (``make test-top-default`` and ``make measure``) and the list ``regress`` by ``make test-top-regress``. Every case passed and its older job was exact.
+The abort cases were run at the default build on commit a5cd3e9: the list ``top`` in a clean ``.ci/run`` (``make test-top-default`` and ``make measure``) and the list ``regress`` by ``make test-top-regress``. Every case passed and its older job was exact. The same figures came from both lists on 752d9bf.
 
 .. list-table::
    :header-rows: 1
@@ -218,7 +218,7 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
 
 ``random_tied_pumice``, ``random_tied_rowan`` and ``random_tied_sienna`` run at the default configuration only and weight the draw towards the tie path. Their keys are 24 to 40 bytes long, with the fields placed back to back, and the first 8 key bytes of a job tie in groups of about 2, 4, 8 or 32 records, while the later fields are drawn as above. About 70 % of their jobs gather when the traces take at most 1,000,000 bytes. Most of their aborts come at a drawn index-list write, a quarter to three quarters of the way through the final pass, because only the final pass writes the index list.
 
-``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the default build it holds 13 cases, the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. Both lists were run by ``make test-random`` on the RTL of commit 752d9bf, each on its own (``RANDOM_CFGS``), two cases at a time on the shared machine at a load of about 8 to 13. The cases ran on the builds of ``make tb-build-small`` and ``make tb-build-default``, at ``-O1``.
+``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the default build it holds 13 cases, the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. Both lists were run by ``make test-random`` on commit 752d9bf, each on its own (``RANDOM_CFGS``), two cases at a time on the shared machine at a load of about 8 to 13, and again on commit a5cd3e9, which holds the fix below, together with ``make test-top-regress`` at a low priority beside a clean ``.ci/run``, where every case of both lists passed. The cases ran on the builds of ``make tb-build-small`` and ``make tb-build-default``, at ``-O1``. The times in the table are those of 752d9bf.
 
 .. list-table::
    :header-rows: 1
@@ -230,12 +230,12 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
      - Wall time
    * - small
      - 13
-     - 13 passed once a drain leaf that moves on from a killed run no longer ends the next job's block unread; before that fix ``random_lagoon`` hung on 752d9bf and the other 12 passed
+     - 13 passed on a5cd3e9; on 752d9bf, before a drain leaf that moves on from a killed run stopped ending the next job's block unread, ``random_lagoon`` hung and the other 12 passed
      - 11.7 minutes
      - 11.1 minutes, the longest case 598 s
    * - default
      - 13
-     - 13 passed on 752d9bf
+     - 13 passed on 752d9bf and on a5cd3e9
      - 13.1 minutes
      - 12.4 minutes, the longest case 389 s (``random_tied_pumice``)
 

@@ -57,9 +57,9 @@ The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (F
 
 A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails.
 
-A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
+A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. A clean run of a5cd3e9, whose RTL, tests and make files are those of this landing, passed on all eight cores beside other runs in 37 min 14 s, with 138.2 core-minutes. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-The parts of `make regress` ran on the RTL of commit 752d9bf, one or two at a time beside other runs, except `test-mtree-bound`, whose build was stopped unfinished, and `test-mtree-wide`, which was not started for lack of time. `test-units-all` passed with its one known failure (`rungen_l4_rate_rec16`) in 107 CPU minutes, and the range builds peaked at 6.48 GB (64/8/40), 1.91 GB (16/8/8) and 1.24 GB (64/2/16) now that they split the model into small functions and compile it after Verilator has exited. The one failure on 752d9bf, `random_lagoon` at the small build, was a drain leaf of run generation that kept the kill of the run it left for one cycle. After its fix the list `random` passed 13 of 13 at the small build, the other runs were not repeated on the fixed tree, and the fix changes only the kill register load of a drain leaf.
+`make test-random` and `make test-top-regress` passed on a5cd3e9 (46 minutes beside the clean run above, 38.6 CPU minutes). The other parts of `make regress` ran on the RTL of commit 752d9bf, one or two at a time beside other runs, except `test-mtree-bound`, whose build was stopped unfinished, and `test-mtree-wide`, which was not started for lack of time. `test-units-all` passed with its one known failure (`rungen_l4_rate_rec16`) in 107 CPU minutes, and the range builds peaked at 6.48 GB (64/8/40), 1.91 GB (16/8/8) and 1.24 GB (64/2/16) now that they split the model into small functions and compile it after Verilator has exited. The one failure on 752d9bf, `random_lagoon` at the small build, was a drain leaf of run generation that kept the kill of the run it left for one cycle, which a5cd3e9 fixes. That fix changes only the kill register load of a drain leaf, and the runs on 752d9bf other than `test-random` and `test-top-regress` were not repeated after it.
 
 ## Results
 
@@ -77,12 +77,12 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
-| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.995, 0.990 and 0.993; from the first key 0.870, 0.864 and 0.861 | `test-rungen` |
+| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.994, 0.992 and 0.992; from the first key 0.870, 0.865 and 0.861 | `test-rungen` |
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
-| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13 with the drain leaf kill fix; on 752d9bf, before it, `random_lagoon` hung and the other 12 passed | `test-random` |
-| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) on 752d9bf | `test-random` |
+| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13 | `test-random` |
+| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build on 752d9bf | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 97.1 % and 96.5 %, small 96.3 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.1 % and 96.7 %, 95 of 95 bins hit and WINDOW_FAULT excluded (752d9bf) | `coverage-default`, `coverage-small`, `coverage-regress` |
 | Mutants killed | 30 rows, at most two waived | 32 of 34 rows killed, M01 and M32 waived as equivalent by argument. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
@@ -110,7 +110,7 @@ Both builds pass `make lint` and `make elab`. Every top-level case of `make test
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,591 and 3,442 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
-- Run generation reaches 0.995 records per cycle (0.9949) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
+- Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` meets 400 MHz before placement (`make syn-unit-synth-rh_fetch` on 6cf5d98, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop). Each leaf has since taken its own output stage (`rh_fetch_leaf_output`) and the RAM wrapper chooses macros by shape, and the unit has not been synthesized again, because its run takes about two hours.
 - `rh_rungen` meets 400 MHz before placement but has 877,465 cells and 132,546 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 752d9bf). The twelve merge windows (five pair mergers and seven drain nodes) hold 247,468 cells and the flop stores of cascade stages 0 to 2 hold 180,261. Its worst path runs from the kill input to the quiet output through eight gates.
 - `synth-default` has not been run: its units add up to about 6.0 million cells, four times the small build, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about 6 hours and 15 GB. The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
