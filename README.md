@@ -71,7 +71,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.64 | `measure` |
 | The same with 40-byte keys, and with prefixes tied in groups of about four records | | 1.09 with 40-byte keys, 1.66 with ties in groups of four | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
-| Use case 3: the same with the second job still generating runs | at most 256 | 8,591 (3,442 in a second case) | `measure` |
+| Use case 3: the same with the second job still generating runs | at most 256 | 8,626 (3,442 in a second case) | `measure` |
 | Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 201 mid-pass, 208 mid-gather | `measure` |
 | Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 54, 17, 43, 33 and 35 cycles | `test-top` (the first four), `test-top-regress` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
@@ -109,12 +109,12 @@ Both builds pass `make lint` and `make elab`. Every top-level case of `make test
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,591 and 3,442 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
+- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,626 and 3,442 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` meets 400 MHz before placement (`make syn-unit-synth-rh_fetch` on 6cf5d98, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop). Each leaf has since taken its own output stage (`rh_fetch_leaf_output`) and the RAM wrapper chooses macros by shape, and the unit has not been synthesized again, because its run takes about two hours.
 - `rh_rungen` meets 400 MHz before placement but has 877,465 cells and 132,546 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 752d9bf). The twelve merge windows (five pair mergers and seven drain nodes) hold 247,468 cells and the flop stores of cascade stages 0 to 2 hold 180,261. Its worst path runs from the kill input to the quiet output through eight gates.
 - `synth-default` has not been run: its units add up to about 6.0 million cells, four times the small build, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about 6 hours and 15 GB. The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
-- `rh_extract` is 178,536 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract`, 13,973 flops, nine macros, +609.9 ps at 400 MHz before placement), after three attempts that took it from 254,704. The span assembler holds 78,711 cells, the four key selects about 12,000 each and the output queue 21,432. It is still far past the 40,000 cells that a unit layout can take here.
+- `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
 - `rh_fetch`'s leaf record queues (73 x 68 bits per lane at the default) fit no register file within 1.25 times their bits and are past the 4,096 bits that the flow keeps in flops, so each takes six `fakeregfile_32x46` at 1.78 times its bits. The unit then holds 2,260,992 macro bits for 1,683,968 stored bits, 1.34 times, over the rule of 1.25, until the queues take another shape (all lanes in one word of 64 rows would be 1.10 times). The figure comes from the RAM wrapper's choice per array, as `doc/architecture.rst` works it, not from a synthesis run of the current `rh_fetch`.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
 - Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree, which no finished layout has yet confirmed. The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract`, `rh_write` or the merge node has been run.
