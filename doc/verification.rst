@@ -286,7 +286,7 @@ Configuration range
 
 The range builds split the model into functions of at most 400 statements, group them into 64 files (``RANGE_GROUPS``) and compile those at ``-O0`` with two jobs (``RANGE_BUILD_JOBS``) after Verilator has exited. Verilator otherwise puts the model into as many files as it has build jobs. At 64/8/40 with one job, that single file had taken 5.9 GB in gcc after four minutes, while Verilator still held 6.5 GB. The earlier range builds were compiled with one job in that way.
 
-The three builds and lists were run on the RTL of commit 752d9bf, each by its ``make tb-build-NAME`` and then ``make test-range`` with ``RANGE_CFGS`` naming the build, two cases at a time at a load of about 6 to 13. The peaks are the largest process as reported by GNU ``time``. At the ``narrow`` build the whole process tree, sampled every two seconds, peaked at 1.26 GB during Verilator, so its compile stayed below that. ``test-range`` is not part of CI for its build time.
+The three builds and lists were run on the RTL of commit 752d9bf, each by its ``make tb-build-NAME`` and then ``make test-range`` with ``RANGE_CFGS`` naming the build, two cases at a time at a load of about 6 to 13. The peaks are the largest process as reported by GNU ``time``. At the ``narrow`` build the whole process tree, sampled every two seconds, peaked at 1.26 GB during Verilator, so its compile stayed below that. ``test-range`` is not part of CI for its build time. The ``shortkey`` and ``narrow`` builds and lists were run again on commit a5cd3e9, which holds the fix of the drain leaf kill, one build at a time beside a clean ``.ci/run``, and the times in the table are those of 752d9bf.
 
 .. list-table::
    :header-rows: 1
@@ -302,11 +302,11 @@ The three builds and lists were run on the RTL of commit 752d9bf, each by its ``
    * - ``shortkey``
      - 8 minutes of wall time, 11.5 minutes of CPU time, 1.91 GB peak (Verilator)
      - 1.8 minutes, 3.0 minutes of CPU time
-     - 6 passed on 752d9bf
+     - 6 passed on 752d9bf and on a5cd3e9
    * - ``narrow``
      - 5.5 minutes of wall time, 7.5 minutes of CPU time, 1.24 GB peak (Verilator)
      - 3.0 minutes, 5.6 minutes of CPU time
-     - 6 passed on 752d9bf
+     - 6 passed on 752d9bf and on a5cd3e9
 
 Unit testbenches
 ----------------

@@ -59,7 +59,7 @@ A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passe
 
 A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. A clean run of a5cd3e9, whose RTL, tests and make files are those of this landing, passed on all eight cores beside other runs in 37 min 14 s, with 138.2 core-minutes. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make test-random` and `make test-top-regress` passed on a5cd3e9 (46 minutes beside the clean run above, 38.6 CPU minutes). The other parts of `make regress` ran on the RTL of commit 752d9bf, one or two at a time beside other runs, except `test-mtree-bound`, whose build was stopped unfinished, and `test-mtree-wide`, which was not started for lack of time. `test-units-all` passed with its one known failure (`rungen_l4_rate_rec16`) in 107 CPU minutes, and the range builds peaked at 6.48 GB (64/8/40), 1.91 GB (16/8/8) and 1.24 GB (64/2/16) now that they split the model into small functions and compile it after Verilator has exited. The one failure on 752d9bf, `random_lagoon` at the small build, was a drain leaf of run generation that kept the kill of the run it left for one cycle, which a5cd3e9 fixes. That fix changes only the kill register load of a drain leaf, and the runs on 752d9bf other than `test-random` and `test-top-regress` were not repeated after it.
+`make test-random`, `make test-top-regress` and `make test-range` at 16/8/8 and 64/2/16 passed on a5cd3e9, beside the clean run above. The other parts of `make regress` ran on the RTL of commit 752d9bf, one or two at a time beside other runs, except `test-mtree-bound`, whose build was stopped unfinished, and `test-mtree-wide`, which was not started for lack of time. `test-units-all` passed with its one known failure (`rungen_l4_rate_rec16`) in 107 CPU minutes, and the range builds peaked at 6.48 GB (64/8/40), 1.91 GB (16/8/8) and 1.24 GB (64/2/16) now that they split the model into small functions and compile it after Verilator has exited. The one failure on 752d9bf, `random_lagoon` at the small build, was a drain leaf of run generation that kept the kill of the run it left for one cycle, which a5cd3e9 fixes. That fix changes only the kill register load of a drain leaf, and the runs on 752d9bf other than `test-random`, `test-top-regress` and those two range builds were not repeated after it.
 
 ## Results
 
@@ -83,7 +83,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13 | `test-random` |
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) | `test-random` |
-| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build on 752d9bf | `test-range` |
+| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build; 16/8/8 and 64/2/16 on a5cd3e9, 64/8/40 on 752d9bf | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 97.1 % and 96.5 %, small 96.3 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.1 % and 96.7 %, 95 of 95 bins hit and WINDOW_FAULT excluded (752d9bf) | `coverage-default`, `coverage-small`, `coverage-regress` |
 | Mutants killed | 30 rows, at most two waived | 32 of 34 rows killed, M01 and M32 waived as equivalent by argument. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
