@@ -526,7 +526,7 @@ The measurement build splits the C++ into up to 24 groups and compiles them with
 Formal verification
 -------------------
 
-Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtree_node`` with its select, window and network) and the refill scheduler (``rh_fetch_sched``). Each harness is plain SystemVerilog read by Yosys through ``read_slang``. Helper state is kept in ordinary registers and every property is an immediate assertion. The same properties are also written as concurrent SVA in checker modules for the two RTL modules, and a Verilator testbench runs them with random stimulus. ``make formal`` runs the proofs and the Verilator run, and it fails unless every run reports PASS. A missing ``sby`` or ``verilator``, an error, a time-out (2,400 s per run) or an undecided proof fails the target.
+Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtree_node`` with its select, window and network) and the refill scheduler (``rh_fetch_sched``). Each harness is plain SystemVerilog read by Yosys through ``read_slang``. Helper state is kept in ordinary registers and every property is an immediate assertion. The same properties are also written as concurrent SVA in checker modules for the two RTL modules, and a Verilator testbench runs them with random stimulus. ``make formal`` runs the proofs and the Verilator run, and it fails unless every run reports PASS. A missing ``sby`` or ``verilator``, an error, a time-out (1,200 s per run, ``FORMAL_TIMEOUT``) or an undecided proof fails the target.
 
 Merge node
 ~~~~~~~~~~
