@@ -168,7 +168,7 @@ Test plan
 Long cases
 ~~~~~~~~~~
 
-The list ``regress`` holds cases that take more than about three minutes of one core at the default build, which the CI budget cannot take. It runs outside CI on the build of ``make tb-build-default``.
+The list ``regress`` holds cases that take more than about three minutes of one core at the default build, which the CI budget cannot take. ``make test-top-regress`` runs it outside CI on the build of ``make tb-build-default``, and ``make regress`` includes it.
 
 .. list-table::
    :header-rows: 1
@@ -180,69 +180,34 @@ The list ``regress`` holds cases that take more than about three minutes of one 
    * - ``three_pass_short_runs``
      - One job of 16,385 records in runs of 16 (run_log2 = 4), so that its 1,025 runs take three merge passes at FAN_IN 32. The completion, the index list and both scratch regions must match the model, and the model's order must match lexsort.
 
-The new abort cases, the three-pass case and the earlier abort cases were run at the default build on the RTL of commit e972247, each through ``rh_run.py --cfg default --build build/tb-default --case NAME`` on the build of ``make tb-build-default``, with the simulator seed 7 and two cases at a time. The shared machine ran at a load of about 25 to 33 on 8 cores, so the CPU times are well above those of an idle machine. Wall and CPU times include case generation and the check. A known issue is listed in ``dv/tests/known_issues.txt``.
+The abort cases were run at the default build on commit a5cd3e9: the list ``top`` in a clean ``.ci/run`` (``make test-top-default`` and ``make measure``) and the list ``regress`` by ``make test-top-regress``. Every case passed and its older job was exact. The same figures came from both lists on 752d9bf.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - List
-     - Cycles
      - ABORT to completion (cycles)
-     - CPU time
-     - Wall time
-     - Result
    * - ``abort_queued_behind_pass``
      - ``top``
-     - 24,613
-     - 5,335
-     - 173 s
-     - 187 s
-     - failed, known issue
+     - 43
    * - ``abort_gather_queued_behind_gather``
      - ``top``
-     - 13,066
-     - 30
-     - 95 s
-     - 190 s
-     - passed
-   * - ``abort_queued_behind_long_pass``
-     - ``regress``
-     - 94,980
-     - 20,771
-     - 612 s
-     - 1,153 s
-     - failed, known issue
-   * - ``three_pass_short_runs``
-     - ``regress``
-     - 39,832
-     - none
-     - 240 s
-     - 477 s
-     - passed
+     - 33
    * - ``abort_behind_end_marker``
      - ``top``
-     - 27,406
-     - 2,820 and 1,667
-     - 151 s
-     - 286 s
-     - passed
+     - 54 and 17
    * - ``abort_mid_pass``
      - ``top``, ``measure``
-     - 11,773
-     - 177 and 59
-     - 80 s
-     - 176 s
-     - passed
+     - 201 and 124
    * - ``uc4_abort_gather_busy``
      - ``measure``
-     - 23,867
-     - 210
-     - 166 s
-     - 294 s
-     - passed
+     - 208
+   * - ``abort_queued_behind_long_pass``
+     - ``regress``
+     - 35 (95,093 cycles in all)
 
-In both failing cases the aborted job's completion was written 17 and 28 cycles after that of the older job, and the older job was exact. When the abort was written the older job had issued 8 of its 48 and 32 of its 256 index-list bursts. In ``abort_gather_queued_behind_gather`` the aborted job had not read a trace, and the older job had issued 10 trace-output bursts and completed about 10,300 cycles after the abort.
+``three_pass_short_runs`` passed in 39,832 cycles in the same run of the list ``regress``. On the RTL of commit e972247, before ``rh_fetch`` and ``rh_write`` released a killed group in place, the aborted job's completion was written only 17 to 28 cycles after that of the older job: 5,335 cycles after the ABORT in ``abort_queued_behind_pass``, 20,771 in ``abort_queued_behind_long_pass`` and 2,820 and 1,667 in ``abort_behind_end_marker``.
 
 Random cases
 ~~~~~~~~~~~~
@@ -253,27 +218,28 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
 
 ``random_tied_pumice``, ``random_tied_rowan`` and ``random_tied_sienna`` run at the default configuration only and weight the draw towards the tie path. Their keys are 24 to 40 bytes long, with the fields placed back to back, and the first 8 key bytes of a job tie in groups of about 2, 4, 8 or 32 records, while the later fields are drawn as above. About 70 % of their jobs gather when the traces take at most 1,000,000 bytes. Most of their aborts come at a drawn index-list write, a quarter to three quarters of the way through the final pass, because only the final pass writes the index list.
 
-``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the small build its 13 cases took 20 minutes one at a time, the longest 251 seconds. At the default build it holds 13 cases, the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. The default list was last run on the RTL of commit 7b34c37, through ``rh_run.py`` with the arguments of ``make test-random`` on the build of ``make tb-build-default``. Its cases ran two at a time on the shared machine at a load of about 10 to 15 and took 121 to 1,392 seconds each. The small list was not run again on that RTL.
+``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the default build it holds 13 cases, the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. Both lists were run by ``make test-random`` on commit 752d9bf, each on its own (``RANDOM_CFGS``), two cases at a time on the shared machine at a load of about 8 to 13, and again on commit a5cd3e9, which holds the fix below, together with ``make test-top-regress`` at a low priority beside a clean ``.ci/run``, where every case of both lists passed. The cases ran on the builds of ``make tb-build-small`` and ``make tb-build-default``, at ``-O1``. The times in the table are those of 752d9bf.
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
+   * - Configuration
      - Cases
-     - Configurations
      - Result
-   * - ``test-random``
+     - CPU time
+     - Wall time
+   * - small
      - 13
-     - small
-     - 12 passed on the tree before HEAD moved to acceptance; ``random_lagoon``, which failed there, passed alone on the current tree, and the other 12 were not run again
-   * - ``test-random``
-     - 10
-     - default
-     - 10 passed on the RTL of 7b34c37
-   * - ``test-random``
-     - 3 tied seeds
-     - default
-     - 3 passed on the RTL of 7b34c37 (1,392, 986 and 826 s)
+     - 13 passed on a5cd3e9; on 752d9bf, before a drain leaf that moves on from a killed run stopped ending the next job's block unread, ``random_lagoon`` hung and the other 12 passed
+     - 11.7 minutes
+     - 11.1 minutes, the longest case 598 s
+   * - default
+     - 13
+     - 13 passed on 752d9bf and on a5cd3e9
+     - 13.1 minutes
+     - 12.4 minutes, the longest case 389 s (``random_tied_pumice``)
+
+On 752d9bf ``random_lagoon`` hung at the small build. Its job 0x101, four records with SLVERR on a run generation write, never completed, and the watchdog ended the case at 3,000,000 cycles. Job 0x100 was killed at cycle 7,487 while the drain of run generation read its run. The drain leaves that moved on to job 0x101's half still held the kill of the half they left for one cycle and queued the end marker of their new block unread, so job 0x101's run reached the run writer without records and was never written or reported. A moving leaf now takes the kill of its new half, an assertion in ``rh_rungen_merge`` checks that a leaf ends a block early only while its own half's slot is killed, and ``rungen_kill_leaf_move`` in ``make test-rungen`` fails without the fix.
 
 Configuration range
 ~~~~~~~~~~~~~~~~~~~
@@ -318,27 +284,29 @@ Configuration range
    * - ``range_bus_error``
      - SLVERR on an index-list write, DECERR on a run generation write and SLVERR on a header read, while a fourth job runs.
 
-The builds were compiled with one compile job each (``TB_BUILD_JOBS=1``) on the shared machine. The build times and the run times of one case at a time in the table are from earlier runs. The ``narrow`` result was measured on the RTL of commit 7b34c37 at a load of about 10 to 15, through ``rh_run.py`` with the arguments of ``make test-range`` on the build of ``make tb-build-narrow``, two cases at a time. Its build was stopped twice while the machine was short of memory and completed at the third attempt. The ``shortkey`` result was measured in the same way on the same RTL, with its build of ``make tb-build-shortkey``. The ``wide`` result was measured at a load of about 14 before the tie path and the run generation were redesigned. Its build on the current tree needs about 5 GB of memory and was killed once when the machine ran out of it, so it has not run again. ``test-range`` is not part of CI, because its three builds alone take about 41 minutes of one core.
+The range builds split the model into functions of at most 400 statements, group them into 64 files (``RANGE_GROUPS``) and compile those at ``-O0`` with two jobs (``RANGE_BUILD_JOBS``) after Verilator has exited. Verilator otherwise puts the model into as many files as it has build jobs. At 64/8/40 with one job, that single file had taken 5.9 GB in gcc after four minutes, while Verilator still held 6.5 GB. The earlier range builds were compiled with one job in that way.
+
+The three builds and lists were run on the RTL of commit 752d9bf, each by its ``make tb-build-NAME`` and then ``make test-range`` with ``RANGE_CFGS`` naming the build, two cases at a time at a load of about 6 to 13. The peaks are the largest process as reported by GNU ``time``. At the ``narrow`` build the whole process tree, sampled every two seconds, peaked at 1.26 GB during Verilator, so its compile stayed below that. ``test-range`` is not part of CI for its build time. The ``shortkey`` and ``narrow`` builds and lists were run again on commit a5cd3e9, which holds the fix of the drain leaf kill, one build at a time beside a clean ``.ci/run``, and the times in the table are those of 752d9bf.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Build time
+     - Build
      - Run time of the list
      - Result
    * - ``wide``
-     - 25.0 minutes (253 MB of C++)
-     - 19.1 minutes
-     - 6 passed
+     - 34 minutes of wall time, 38.0 minutes of CPU time, 6.48 GB peak (Verilator), 127 grouped files of C++
+     - 8.2 minutes, 14.5 minutes of CPU time
+     - 6 passed on 752d9bf
    * - ``shortkey``
-     - 19.5 minutes
-     - 6.0 minutes one at a time, and 6.9 minutes of case time two at a time on 7b34c37
-     - 6 passed, again on 7b34c37
+     - 8 minutes of wall time, 11.5 minutes of CPU time, 1.91 GB peak (Verilator)
+     - 1.8 minutes, 3.0 minutes of CPU time
+     - 6 passed on 752d9bf and on a5cd3e9
    * - ``narrow``
-     - 8.7 minutes
-     - 6.9 minutes one at a time, and 21.7 minutes of case time two at a time on 7b34c37
-     - 6 passed, again on 7b34c37
+     - 5.5 minutes of wall time, 7.5 minutes of CPU time, 1.24 GB peak (Verilator)
+     - 3.0 minutes, 5.6 minutes of CPU time
+     - 6 passed on 752d9bf and on a5cd3e9
 
 Unit testbenches
 ----------------
@@ -365,7 +333,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - every field type, size, byte order and direction, float specials, strides 1 to 65,536, only covering beats read, bus errors, kills including a sweep around the report cycle, reset in traffic, nine builds
    * - ``test-rungen``
      - ``rh_rungen``
-     - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs
+     - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), a kill while leaves still read the job's run and another job's run is already their target, whose first write burst gets SLVERR and whose records and bus error must still come (``rungen_kill_leaf_move``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs
    * - ``test-fetch``
      - ``rh_fetch``
      - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, bus error, kill, scheduler choices against a model
@@ -558,7 +526,7 @@ The measurement build splits the C++ into up to 24 groups and compiles them with
 Formal verification
 -------------------
 
-Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtree_node`` with its select, window and network) and the refill scheduler (``rh_fetch_sched``). Each harness is plain SystemVerilog read by Yosys through ``read_slang``. Helper state is kept in ordinary registers and every property is an immediate assertion. The same properties are also written as concurrent SVA in checker modules for the two RTL modules, and a Verilator testbench runs them with random stimulus. ``make formal`` runs the proofs and the Verilator run, and it fails unless every run reports PASS. A missing ``sby`` or ``verilator``, an error, a time-out (2,400 s per run) or an undecided proof fails the target.
+Two parts of the merge phase are checked with SymbiYosys: a merge node (``rh_mtree_node`` with its select, window and network) and the refill scheduler (``rh_fetch_sched``). Each harness is plain SystemVerilog read by Yosys through ``read_slang``. Helper state is kept in ordinary registers and every property is an immediate assertion. The same properties are also written as concurrent SVA in checker modules for the two RTL modules, and a Verilator testbench runs them with random stimulus. ``make formal`` runs the proofs and the Verilator run, and it fails unless every run reports PASS. A missing ``sby`` or ``verilator``, an error, a time-out (1,200 s per run, ``FORMAL_TIMEOUT``) or an undecided proof fails the target.
 
 Merge node
 ~~~~~~~~~~
@@ -821,7 +789,9 @@ Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``, by f
      - 96.6 %
      - 94 of 94 hit, 1 excluded
 
-The figures were measured by ``make coverage-default`` and ``make coverage-small`` in a clean run of ``.ci/run`` on the current tree. Two cover bins are excluded. WINDOW_FAULT only follows a request outside the job's windows, which the design never issues, and the guard's rejection path is run in ``make test-host``. Three merge passes are only reached at the small build, because at FAN_IN 32 a third pass needs more than 1,024 runs.
+The figures were measured by ``make coverage-default`` and ``make coverage-small`` in a clean run of ``.ci/run`` on the current tree. Two cover bins are excluded. WINDOW_FAULT only follows a request outside the job's windows, which the design never issues, and the guard's rejection path is run in ``make test-host``. At FAN_IN 32 a third merge pass needs more than 1,024 runs, which no case of the list ``top`` reaches at the default build.
+
+``make coverage-regress``, part of ``make regress``, counts the ``top`` cases of the default build together with the list ``regress``, whose ``three_pass_short_runs`` hits the three-pass bin, so that bin is not excluded there. On the RTL of commit 752d9bf it gave 97.1 % of lines and 96.7 % of branches, with 95 of 95 bins hit and WINDOW_FAULT excluded. ``make coverage-default`` on the ``top`` cases of the same run gave 97.1 % and 96.5 %.
 
 The coverage build of the default configuration is the heaviest step of CI. On this machine, shared with other runs at a load of about 14 on 8 cores, its Verilator build took 205 s with two jobs, and its 22 cases took 1,348 s one at a time, the longest 178 s (``abort_behind_end_marker``), and 842 s two at a time. The small build took 146 s to compile and 441 s in all with two jobs. Both builds run side by side under ``make -j``, each with half of ``nproc`` jobs for compiling and for cases (``COV_JOBS``).
 

@@ -43,9 +43,11 @@ The test command is `make ci`, which `.ci/run` calls after it has installed `mak
 | `make coverage` | yes | line, branch and cover-point coverage of the RTL from the `test-top` cases, at both builds |
 | `make formal` | yes | SymbiYosys proofs of the merge node and the refill bound, and the same properties as SVA in Verilator |
 | `make mutants` | yes | the mutant table of deliberate test bugs, each applied to a copy and run against the cheapest test that kills it |
-| `make regress` | no | `test-units-all`, `test-random`, `test-range`, `test-mtree-wide` and `test-mtree-bound` |
+| `make regress` | no | `test-units-all`, `test-random`, `test-top-regress`, `coverage-regress`, `test-range`, `test-mtree-wide` and `test-mtree-bound` |
 | `make test-units-all` | no | every unit test target, among them those at 8 lanes, the 16/2/40 and 32/4/40 sequencer builds and the other extraction, fetch and tree builds |
 | `make test-random` | no | every named random multi-job case at the small and default builds |
+| `make test-top-regress` | no | the case list `regress` (the long abort and three-pass cases) at the default build |
+| `make coverage-regress` | no | coverage of the `test-top` cases of the default build together with the list `regress` |
 | `make test-range` | no | a short case list at three more builds (64/8/40, 16/8/8, 64/2/16) |
 | `make test-mtree-wide`, `make test-mtree-bound` | no | the tree testbench at 32/4, and the stream-buffer bound at 64/8 |
 | `make synth`, `make pnr` | no | OpenROAD-flow-scripts on ASAP7 (see `syn/README.rst`) |
@@ -55,19 +57,9 @@ The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (F
 
 A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails.
 
-The parts of `make ci` below were timed alone with GNU `time` (user and system time of every child) on the shared 8-core machine, on the current RTL. A whole clean `.ci/run` on two cores has not yet completed, and the default build with its cases, nine unit targets with the rate checks, and eight mutant rows have not been timed.
+A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. A clean run of a5cd3e9, whose RTL, tests and make files are those of this landing, passed on all eight cores beside other runs in 37 min 14 s, with 138.2 core-minutes. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-| Part of `make ci` | Core-minutes |
-|---|---|
-| `lint` | 2.1 |
-| `elab` | 8.6 |
-| `formal` (ten proofs and the SVA run) | 4.4 |
-| `tb-build-small`, the 30 cases of `test-top-small` and `coverage-small` | 10.6 |
-| `mutants`, 26 of the 34 rows (each row's time is in `build/mutants/results.tsv`) | 22.4 |
-| `test-units`, 17 of its targets | 22.8 |
-| `tb-build-default`, `test-top-default`, `coverage-default` and `measure` | not timed |
-
-`make regress` has not been run as a whole. The figures of `test-random` and `test-range` in the results below are from earlier runs, as each row states. Of the unit test targets that left CI, those at 8 lanes of `rh_host` and `rh_gather`, the 16/2/40 and 32/4/40 builds of `rh_jobseq` and the other five `rh_extract` builds passed on their own, and the others were not run.
+`make test-random`, `make test-top-regress` and `make test-range` at 16/8/8 and 64/2/16 passed on a5cd3e9, beside the clean run above. The other parts of `make regress` ran on the RTL of commit 752d9bf, one or two at a time beside other runs, except `test-mtree-bound`, whose build was stopped unfinished, and `test-mtree-wide`, which was not started for lack of time. `test-units-all` passed with its one known failure (`rungen_l4_rate_rec16`) in 107 CPU minutes, and the range builds peaked at 6.48 GB (64/8/40), 1.91 GB (16/8/8) and 1.24 GB (64/2/16) now that they split the model into small functions and compile it after Verilator has exited. The one failure on 752d9bf, `random_lagoon` at the small build, was a drain leaf of run generation that kept the kill of the run it left for one cycle, which a5cd3e9 fixes. That fix changes only the kill register load of a drain leaf, and the runs on 752d9bf other than `test-random`, `test-top-regress` and those two range builds were not repeated after it.
 
 ## Results
 
@@ -79,31 +71,37 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.64 | `measure` |
 | The same with 40-byte keys, and with prefixes tied in groups of about four records | | 1.09 with 40-byte keys, 1.66 with ties in groups of four | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
-| Use case 3: the same with the second job still generating runs | at most 256 | 8,591 (3,442 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 177 mid-pass, 210 mid-gather | `measure` |
+| Use case 3: the same with the second job still generating runs | at most 256 | 8,626 (3,442 in a second case) | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 201 mid-pass, 208 mid-gather | `measure` |
+| Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 54, 17, 43, 33 and 35 cycles | `test-top` (the first four), `test-top-regress` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
-| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.995, 0.990 and 0.993; from the first key 0.870, 0.864 and 0.861 | `test-rungen` |
+| Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.994, 0.992 and 0.992; from the first key 0.870, 0.865 and 0.861 | `test-rungen` |
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
-| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 12 of 13 before HEAD moved to acceptance; `random_lagoon`, which failed there, passes on the current tree (the other 12 not run again) | `test-random` |
-| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) on the RTL of commit 7b34c37 | `test-random` |
-| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and at 64/2/16 on the RTL of commit 7b34c37; 6 of 6 at 64/8/40 before the new tie path and run generation, and its rebuild was stopped for lack of memory | `test-range` |
-| Line and branch coverage of the RTL | 90 % | default 96.8 % and 96.7 %, small 96.1 % and 97.2 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build) | `coverage-default`, `coverage-small` |
-| Mutants killed | 30 rows, at most two waived | In a run of this tree, 24 of the 26 rows that had finished were killed, and M01 and M32 survived, both waived as equivalent by argument. M26, M27 and M39 to M44 had not finished. M01 was counted as killed in earlier runs only because `test-common` refuses to build it (its width warnings are fatal there), and a failed build is now reported as such. M18 left the table with its line in the fetch timing rework | `mutants` |
+| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13 | `test-random` |
+| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) | `test-random` |
+| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build; 16/8/8 and 64/2/16 on a5cd3e9, 64/8/40 on 752d9bf | `test-range` |
+| Line and branch coverage of the RTL | 90 % | default 97.1 % and 96.5 %, small 96.3 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.1 % and 96.7 %, 95 of 95 bins hit and WINDOW_FAULT excluded (752d9bf) | `coverage-default`, `coverage-small`, `coverage-regress` |
+| Mutants killed | 30 rows, at most two waived | 32 of 34 rows killed, M01 and M32 waived as equivalent by argument. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +610, +184, +606, +326 and +596 ps (cells in `syn/README.rst`; `rh_write` 78,409 cells against its target of 80,000) | `syn-unit-synth-<unit>` |
-| Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack, at most 50,000 cells | +135.7 ps setup (+171.7 ps flop to flop), 48,884 cells, 12,504 flops | `syn-unit-synth-rh_mtree_node` |
-| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +219.0 ps (1,107,467 cells, +821.3 ps flop to flop), met, and +277.5 ps flop to flop (1,382,407 cells, 212,134 flops, on an earlier run generation RTL), met (see known issues) | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +295, +184, +594, +427 and +596 ps (`rh_host` on 9c433c1, whose RTL is unchanged, the others on 752d9bf; cells in `syn/README.rst`, `rh_write` 77,543 cells against its target of 80,000) | `syn-unit-synth-<unit>` |
+| Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +419.4 ps setup, 95,488 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
+| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +219.0 ps (1,107,467 cells, +821.3 ps flop to flop, on the RTL of 6cf5d98, before each leaf took its own output stage), met, and +678.5 ps (+1,088.4 ps flop to flop, on 752d9bf), met | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
+| `rh_rungen` at the default | 500,000 cells, 115,000 flops | 877,465 cells, 132,546 flops, 85 macros at 1.003 times the bits kept, on 752d9bf, missed (see known issues) | `syn-unit-synth-rh_rungen` |
 | `rh_tiebreak` at the default, 400 MHz, slow corner, before placement | no negative slack | +105.7 ps setup (+613.2 ps flop to flop), 638,414 cells, 67,827 flops | `syn-unit-synth-rh_tiebreak` |
-| Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | -51.3 ps (1,807,910 cells) on the RTL of commit 7b34c37, missed (see known issues); the default build not run | `synth-small`, `sta-small` |
-| Synthesized small build (1,807,910 cells) leaving reset from X in Icarus | every control output known | known from the second clock edge, 5.6 GB peak | `gate-reset` |
-| Synthesized small build through one top-level case | passes | not run, about 13 GB needed (see known issues) | `gate-top` |
-| Layout, whole block at FAN_IN 8, LANES 2, and units at the default | routed, no DRC, no negative slack | not run | `pnr` |
+| Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +307.2 ps (1,511,263 cells, 220,298 flops, 402 macros) on 752d9bf, met | `synth-small`, `sta-small` |
+| The whole block at the default, unit by unit with the top level's own logic | | 6,031,051 cells, 738,891 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack +105.7 ps (`rh_tiebreak`); `synth-default` itself not run, about 6 hours and 15 GB by the small build's figures | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
+| Synthesized small build (1,511,263 cells, 752d9bf) leaving reset from X in Icarus | every control output known | known from the second clock edge, 4.9 GB peak to compile and 1.4 GB to simulate | `gate-reset` |
+| Synthesized small build through one top-level case | passes | not run, about 11 GB needed with the generated cell models and 38 GB with the platform's (see known issues) | `gate-top` |
+| Netlists of `rh_write`, `rh_jobseq` and `rh_check` at the default inside the top-level testbench, platform cell models | `odd_counts` passes | fails: every job ends at once with a window fault from the extraction and nothing is written (see known issues) | `gate-units-top` |
+| Layout of `rh_check` at the default (flow of the previous hold margins) | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 24,361 cells, core 5,896 µm², utilisation 0.487; WC setup +365.6 ps, hold +54.3 ps; BC setup +684.4 ps, hold -5.8 ps, so hold is missed at BC (RTL of e972247; its synthesis on 752d9bf gives the same figures) | `syn-unit-rh_check` |
+| Layout of `rh_host` with both multiplexers at the default | the same | not finished: after clock tree synthesis 47,812 instances with 11,609 hold buffers, and global routing had not cleared its overflow after 26 of its 30 extra iterations when the run was last read | `syn-unit-rh_syn_host` |
+| Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
 Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID.
 
@@ -111,26 +109,30 @@ Both builds pass `make lint` and `make elab`. Every top-level case of `make test
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,591 and 3,442 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
-- Run generation reaches 0.995 records per cycle (0.9949) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
-- `rh_fetch` meets 400 MHz before placement since each leaf registers its kill flags, read beats and record queue writes (`make syn-unit-synth-rh_fetch`, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop); the earlier RTL missed by 1,989.3 ps. `rh_rungen` meets 400 MHz before placement once the drain registers its read grant (`make syn-unit-synth-rh_rungen` on commit e973441, worst setup slack +277.5 ps, flop to flop, 1,382,407 cells, 212,134 flops, 153 register-file macros); the RTL before missed by 315.8 ps. Its worst path now runs from the half fill's state register to a half's write address, 1,044 ps of it in one gate that drives 34 loads. That run still had the full-width sort network (391,932 cells), the halves on register files and the stores of cascade stage 3 in flops (174,560 cells), so it misses the area targets of 500,000 cells and 115,000 flops. The current RTL, with the word-serial sort network, the halves on one-port RAMs and stage 3 on register files, has not been synthesized to completion, and its register account in the architecture manual comes to about 128,000 bits. In that run the unit's top level (group assembly, group registers and cut) held 218,211 cells, the seven drain nodes 153,769 and the five pair mergers 109,775. `synth-default` has not been run.
-- `make synth-small` misses 400 MHz before placement by 51.3 ps (1,807,910 cells, 311,453 flops, 335 register-file macros), on the RTL of commit 7b34c37, before this landing's rework of `rh_fetch`, `rh_rungen` and `rh_tiebreak`. Its worst path runs from the kill slot register of `rh_jobseq` through the then unregistered kill input of `rh_rungen` to a half's read address, which the registered kill input now removes. The small build has not been synthesized again, and `synth-default` has not been run.
-- `rh_extract` is 178,536 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract`, 13,973 flops, nine macros, +609.9 ps at 400 MHz before placement), after three attempts that took it from 254,704. The span assembler holds 78,711 cells, the four key selects about 12,000 each and the output queue 21,432. It is still far past the 40,000 cells that a unit layout can take here.
+- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,626 and 3,442 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
+- Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
+- `rh_fetch` meets 400 MHz before placement (`make syn-unit-synth-rh_fetch` on 6cf5d98, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop). Each leaf has since taken its own output stage (`rh_fetch_leaf_output`) and the RAM wrapper chooses macros by shape, and the unit has not been synthesized again, because its run takes about two hours.
+- `rh_rungen` meets 400 MHz before placement but has 877,465 cells and 132,546 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 752d9bf). The twelve merge windows (five pair mergers and seven drain nodes) hold 247,468 cells and the flop stores of cascade stages 0 to 2 hold 180,261. Its worst path runs from the kill input to the quiet output through eight gates.
+- `synth-default` has not been run: its units add up to about 6.0 million cells, four times the small build, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about 6 hours and 15 GB. The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
+- `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
 - `rh_fetch`'s leaf record queues (73 x 68 bits per lane at the default) fit no register file within 1.25 times their bits and are past the 4,096 bits that the flow keeps in flops, so each takes six `fakeregfile_32x46` at 1.78 times its bits. The unit then holds 2,260,992 macro bits for 1,683,968 stored bits, 1.34 times, over the rule of 1.25, until the queues take another shape (all lanes in one word of 64 rows would be 1.10 times). The figure comes from the RAM wrapper's choice per array, as `doc/architecture.rst` works it, not from a synthesis run of the current `rh_fetch`.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
-- `make gate-top` has not run on the synthesized small build: the Verilator front end takes about 7.5 KB per cell (`make gate-unit` on the `rh_check` and `rh_gather` netlists), about 13 GB for the 1,807,910 cells of the current `make synth-small` netlist, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (every control output known from the second clock edge, 5.6 GB peak in Icarus, 6 minutes), with cell models generated from the Liberty views and checked against the vendor models by `make gate-cells` and `make gate-unit`.
-- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node (`make formal-induct`, outside `make formal`) fails: its induction step at depth 8 breaks the order of the taken records, and its base case was stopped undecided at step 8 after 20 minutes. Only the pointers of the input stores and the group's slot have invariants, and the stored records, ranks and the outstanding request are not yet tied to the harness's record of each group.
+- Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree, which no finished layout has yet confirmed. The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract`, `rh_write` or the merge node has been run.
+- In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
+- `make gate-top` has not run on the synthesized small build: its 1,511,263 cells need about 11 GB in Verilator with the cell models generated from the Liberty views, and about 38 GB with the platform's own models, more than one run may take on the shared machine. `make gate-reset` passes on that netlist with the generated models, which `make gate-cells` compares against the vendor models (190 cells, no mismatch).
+- `make gate-units-top` with the netlists of `rh_write`, `rh_jobseq` and `rh_check` (154,864 cells) at the default in the top-level testbench, on the platform's cell models, fails `odd_counts`: every job ends at once with a window fault reported by the extraction, and nothing is written. It has not been traced, so it is not known whether a netlist or the cell models are at fault. The netlist of `rh_rungen` does not fit in memory under either cell model.
+- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
-- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time. Its 64/8 testbench build was started and stopped after an hour of C++ compilation, so it has not run.
+- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time, and it has never run. Its 64/8 testbench build now splits the model into small files (4.46 GB in Verilator and 2.2 GB per gcc job), but it was stopped unfinished.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
-- `abort_behind_end_marker` at the default build takes 2,820 cycles from ABORT to the completion (`make test-top`), within 4,096 but far above the 70 cycles of the earlier tree. A probe of each unit's quiet pulse showed the tree reporting the killed slot quiet 4 cycles after the kill, but `rh_fetch` and `rh_write` 2,451 and 2,483 cycles after, when the older job ahead of it finishes. By reading the RTL (not probed term by term), `rh_fetch` retires its group queue in order and each leaf frees run entries in order, and `rh_write` holds every live group of its in-order group queue. This contradicts the fix of review case S4 for those two units. `abort_during_merge` shows the same, 1,667 cycles. Those two figures come from the clean run of this landing, and the probe of the quiet pulses was made on the RTL before it. With the earlier, slower run generation the aborted job's merge probably began only after the older job had drained, which would explain the 70 cycles; that was not traced.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
-- Repeated code: `rh_ram_1p` and `rh_ram_1r1w` each carry their own copy of the macro choice (tile counts, macro bits and the pick within 1.25 times the array), about 75 lines, over their two macro tables.
+- Repeated code: `rh_mtree_window` writes its log2 record shift four times. One shared shift module for the window passed a 3,000,000-cycle differential simulation against the window and every proof, but grew the node from 95,488 to 134,996 cells (`make syn-unit-synth-rh_mtree_node`), because the hierarchy kept the zero records above LANES from folding away, so it is not in the tree. The input store planned for the node removes the shifts. `rh_ram_1p` and `rh_ram_1r1w` each carry their own copy of the macro choice (tile counts, macro bits and the pick within 1.25 times the array), about 75 lines, over their two macro tables.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
-- The merge node's clock gates (`rh_gated_reg`, 28 `ICGx1_ASAP7_75t_R` cells per node in `make syn-unit-synth-rh_mtree_node`) are enable flops in simulation and in the proofs, so only a gate-level run checks the gated rows, and by review row K2 the cell models of `make gate` leave out cells described by a state table, as the clock gates are. No gate-level run has been made on a netlist with them.
+- The merge node meets 400 MHz before placement (+419.4 ps, `make syn-unit-synth-rh_mtree_node`) but is 95,488 cells with 12,162 flops at the default (183,401 before its staging shifts moved whole records), so the 31 nodes of the tree come to about 3.0 million cells. The two input windows hold about 63 % of a node's cells by a generic Yosys count.
+- The rework of the tie path, the stream-buffer ports and the merge node that is meant to bring `rh_tiebreak`, `rh_fetch` and `rh_mtree_node` to their area targets is designed and reviewed (`doc/area_rework.rst`, review rows K1 to K9 in `doc/design_review.rst`) but not built, so the tests that those rows name do not exist yet. By its estimates, not by synthesis, `rh_tiebreak` (about 178,000 cells) and the node (about 47,000) meet their targets only with clock-gate cells, which the gate-level models do not yet cover, and `rh_fetch` (about 695,000 cells against 350,000) still misses, because its leaf state and output stages are not reworked.
 - `rh_tiebreak` meets 400 MHz before placement (+105.7 ps, `make syn-unit-synth-rh_tiebreak`) but is 638,414 cells with 67,827 flops at the default, far past the 40,000 cells that a unit layout can take here. Its eight contexts, which keep the key store of 24 items of 40 bytes each in flops, hold 371,613 of the cells and the cross compare arrays 131,280.
 
 ## Layout
