@@ -324,7 +324,7 @@ A node settles prefix ties by requests to ``rh_tiebreak``. A request carries the
 Node side
 ^^^^^^^^^
 
-Each input keeps a staging of 2 x ``w`` + ``lanes`` - 1 records behind its input FIFO: fewer than ``lanes`` settled records left from an earlier reply, ``w`` settled by the last reply and ``w`` for the next request. The staging, the windows, the unsettled counts, the request items and the cross-tie check only ever hold records of the current group, because the staging takes no block past the input's end marker until the group closes. Settled records always form the head of each staging (``settled_a`` and ``settled_b`` records). Only settled records carry a rank, which is their position in the node's own count of settled records, kept modulo the next power of two above 2 x the staging size. A reply gives the items it settles the ranks ``next`` + position, and ``next`` advances by m. Items that the reply leaves unsettled take no rank. The select and the network compare the rank minus ``consumed`` (the count of settled records that have left the node), which is small and never wraps.
+Each input holds up to 2 x ``w`` + ``lanes`` - 1 records in its input store behind its input FIFO: fewer than ``lanes`` settled records left from an earlier reply, ``w`` settled by the last reply and ``w`` for the next request. The store, the windows, the unsettled counts, the request items and the cross-tie check only ever hold records of the current group, because the store takes no block past the input's end marker until the group closes. Settled records always form the head of each store (``settled_a`` and ``settled_b`` records). Only settled records carry a rank, which is their position in the node's own count of settled records, kept modulo the next power of two above twice that record count. A reply gives the items it settles the ranks ``next`` + position, and ``next`` advances by m. Items that the reply leaves unsettled take no rank. The select and the network compare the rank minus ``consumed`` (the count of settled records that have left the node), which is small and never wraps.
 
 The compare key of a record in the select and the network is, from the top: beyond the held records, pad, not settled, then for a settled record its relative rank and for any other record its prefix followed by the run id (keys of at most 8 bytes only), then input and window position. Settled records come before every record that is not settled, because a request settles a prefix of the true merge of everything the node still holds, and this holds in the key even for runs that are out of order in memory, so a step never takes a record of an outstanding request. Unsettled records of one input keep their order by window position, so each window stays sorted by the key.
 
@@ -338,7 +338,7 @@ The compare key of a record in the select and the network is, from the top: beyo
    * - request
      - Key longer than 8 bytes, no request outstanding, both windows full or ended, at least one unsettled real record on each input, a cross prefix tie among the unsettled records of the windows or a tie seen by the engine in the previous request, and on each input either the input ended inside the request, ``w`` unsettled records present, or fewer than ``lanes`` settled records in the node. Its items are the records after the settled ones, which a step in the same cycle cannot take.
    * - apply a reply
-     - The reply must carry the node's slot and the tag of its outstanding request. The ``settled_a`` items of A take ranks at staging positions from the current ``settled_a`` onwards, and likewise for B. Steps taken while a request is outstanding consume only settled records, so the request's first record is still at the settled count when the reply arrives.
+     - The reply must carry the node's slot and the tag of its outstanding request. The ``settled_a`` items of A take ranks at store positions from the current ``settled_a`` onwards, and likewise for B. Steps taken while a request is outstanding consume only settled records, so the request's first record is still at the settled count when the reply arrives.
 
 A node never waits for more records than its two windows. With both windows full, every reply settles at least one record, and a request with ``lanes`` unsettled records on each input settles at least ``lanes``, so a node whose windows are full always steps within a bounded number of round trips.
 
@@ -494,9 +494,9 @@ Comparators and storage at the default:
 
 The key store of the contexts is kept in flops rather than behind ``rh_ram_1r1w``, because a context can take a row on each of the 12 ports in one cycle and its engine reads a word of all 24 items at once.
 
-The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The staging of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
+The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The store of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
 
-The staging is a store of 7 rows of ``lanes`` records per input (``rh_mtree_window``), one record more than 2 x ``w`` + ``lanes`` - 1, in which record r of the input sits in bank r mod ``lanes``. A block leaves the input FIFO into the tail row, lane i into bank i, and no record moves after that. A one-hot head pointer (row and lane) marks the first held record and a one-hot settle pointer the first unsettled one, always ``settled`` records after the head. Each pointer keeps, per bank, the row of the first record at or after it. The window is read through the head pointer: every bank reads its row, and window lane i takes bank head lane + i. A step advances the head by k, so the select loop ends in a rotate of the one-hot head lane and a carry into the head row, not in a shift of the records. The request handles are read, and the ranks of a reply written, through the settle pointer, at the bank's row and the two rows after it. A killed group moves both pointers to the tail and leaves the store as it is. ``count`` and ``settled`` keep every decision, so no pointer difference is ever formed. The rows of the store, the entries of the input FIFO (``rh_mtree_queue``) and the node's request register are written through ``rh_gated_reg``, which places the platform's integrated clock gate in front of plain flops in the macro build and is an enable flop in simulation and in the proofs. The ranks are written record by record and keep their hold path.
+The input store (``rh_mtree_window``) has 7 rows of ``lanes`` records, one record more than 2 x ``w`` + ``lanes`` - 1, and record r of the input sits in bank r mod ``lanes``. It replaces the staging of earlier versions, which shifted whole records in log2 steps on every append, step and request and held most of the node's logic. A block leaves the input FIFO into the tail row, lane i into bank i, and no record moves after that. A one-hot head pointer (row and lane) marks the first held record and a one-hot settle pointer the first unsettled one, always ``settled`` records after the head. Each pointer keeps, per bank, the row of the first record at or after it. The window is read through the head pointer: every bank reads its row, and window lane i takes bank head lane + i. A step advances the head by k, so the select loop ends in a rotate of the one-hot head lane and a carry into the head row, not in a shift of the records. The request handles are read, and the ranks of a reply written, through the settle pointer, at the bank's row and the two rows after it. A killed group moves both pointers to the tail and leaves the store as it is. ``count`` and ``settled`` keep every decision, so no pointer difference is ever formed. The rows of the store, the entries of the input FIFO (``rh_mtree_queue``) and the node's request register are written through ``rh_gated_reg`` (see Clock gates). The ranks are written record by record and keep their hold path. ``make syn-unit-synth-rh_mtree_node`` gives 48,884 cells for the node at the default against its target of 50,000.
 
 Stream-buffer bound
 ~~~~~~~~~~~~~~~~~~~
@@ -526,7 +526,7 @@ Budgets
      - Plan
    * - clock
      - 2.5 ns at the slow corner
-     - the node loop is one rank of 64-bit compares, a priority encode and the window shift; wide compares elsewhere are split over stages
+     - the node loop is one rank of 64-bit compares, a priority encode and the advance of the one-hot head pointer; wide compares elsewhere are split over stages
    * - use case 1
      - 3.6 records per cycle at the root, 200-cycle read latency
      - the read bus carries four 16-byte records per beat, so it must be 90 % busy; 12.8 KB in flight is 13 of the 32 bursts
@@ -724,3 +724,12 @@ Per unit at the default build:
      - 0
 
 The other units hold no array behind the wrappers. The leaf record queues of ``rh_fetch`` (73 x 68 bits per lane at the default, 4,964 bits) fit no register file within the rule, and they are past 4,096 bits, so each takes ``fakeregfile_32x46`` at 3 x 2 tiles, 1.78 times its bits. Over the unit that adds 128 queues of 8,832 macro bits for 635,392 stored bits, and ``rh_fetch`` comes to 2,260,992 macro bits for 1,683,968 stored, 1.34 times, over the rule until the queues are reshaped (for example all lanes in one word of 64 rows, which 14 macros of ``fakeregfile_32x46`` hold at 1.10 times). The table above gives the unit without the queues.
+
+Clock gates
+~~~~~~~~~~~
+
+``rh_gated_reg`` is the only wrapper for clock gating. It is a register of a parameter type (``T``) with an enable (``enable_i``), data in and out and no reset. In the macro build it places the platform's integrated clock gate (``ICGx1_ASAP7_75t_R``) in front of plain flops. Everywhere else, in simulation, lint and the proofs, it is an enable flop, so no testbench or proof sees a gated clock.
+
+It is used for wide data that are written in one cycle and then held for many: the 7 rows of each input store, the entries of each node input FIFO (6 at the default) and the two halves of a node's request register, 28 gates per node at the default. A gated flop needs no hold path, so a stored bit costs about 1.75 cells instead of 3.78, and without the gates the node would come to about 65,000 cells by the estimate in ``doc/area_rework.rst``, over its target. The slot word registers of the reworked tie path are planned on the same wrapper. Control state is never placed behind it, because the wrapper has no reset.
+
+The platform's dont-use list names the integrated gates, which keeps synthesis from choosing one on its own but leaves the instances of the wrapper in place, so the flow needs no setting for them. The gate-level cell models leave out cells described by a state table, as the integrated gate is, so no gate-level run has been made on a netlist with gates.

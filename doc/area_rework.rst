@@ -1,7 +1,7 @@
 Tie path, stream-buffer ports and merge node rework
 ===================================================
 
-This is the design that the RTL of ``rh_tiebreak``, the stream-buffer read ports of ``rh_fetch``, the reads of ``rh_write`` and ``rh_mtree_node`` is being changed to. ``doc/architecture.rst`` describes the RTL as built. Where the two differ for these units, this document gives the design to build, and everything else in the architecture manual stays as it is.
+This is the design that the RTL of ``rh_tiebreak``, the stream-buffer read ports of ``rh_fetch`` and the reads of ``rh_write`` is being changed to. Its merge node part is built: ``rh_mtree_node`` keeps its records in input stores written in place, as in the ``rh_mtree_node`` section below. ``doc/architecture.rst`` describes the RTL as built, the node included. Where the two differ for the other units, this document gives the design to build, and everything else in the architecture manual stays as it is.
 
 The engines read 8-byte key words through 32 word ports, and the stream buffers are split into eight word banks per leaf, so that many word reads proceed per cycle in every leaf. An engine context keeps one word per item, the word of the compare in progress, and compares word-serially, most significant word first, only while ties remain. ``rh_write`` reads one 16-byte granule per lane and cycle. The request protocol of the nodes stays. A merge node keeps its staging in a store written in place and read through pointers.
 
@@ -373,7 +373,7 @@ Hazards
 Sizes
 ~~~~~
 
-The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each (``rh_clock_gate``), so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the platform's dont-use list (``ICG*``), which keeps synthesis and the resizer from choosing them but keeps an instance, so ``rh_clock_gate`` instantiates ``ICGx1_ASAP7_75t_R`` in the macro build and a latch with an AND in simulation, and the flow configuration stays as it is. The cell models of the gate-level checks leave out cells described by a state table, as the clock gates are, so they must model this cell before a netlist with clock gates is simulated. The queue gets a node-local module with gated entries, since ``rh_fifo`` serves other units.
+The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each, so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the platform's dont-use list (``ICG*``), which keeps synthesis and the resizer from choosing them but keeps an instance, so the wrapper instantiates ``ICGx1_ASAP7_75t_R`` in the macro build and the flow configuration stays as it is. As built, the wrapper is ``rh_gated_reg``, a register of a parameter type with an enable that holds the gate together with the flops it drives. Outside the macro build it is an enable flop rather than a latch and an AND, so no simulation or proof has a gated clock. The cell models of the gate-level checks leave out cells described by a state table, as the clock gates are, so they must model this cell before a netlist with clock gates is simulated. The queue gets a node-local module with gated entries, since ``rh_fifo`` serves other units.
 
 .. list-table::
    :header-rows: 1
@@ -631,7 +631,7 @@ With the record queues as built, ``rh_fetch`` holds 2,179,072 macro bits for 1,6
 ``rh_mtree_node``
 ~~~~~~~~~~~~~~~~~
 
-The current figures are those of ``make syn-unit-synth-rh_mtree_node`` at the default, per module of the kept hierarchy: 95,488 cells, of which each input window has 28,615 and 28,845, each queue 9,590 and 9,588, the network 12,598, the select 1,109 and the node's own logic 5,143.
+Before the rework, ``make syn-unit-synth-rh_mtree_node`` gave at the default, per module of the kept hierarchy, 95,488 cells, of which each input window has 28,615 and 28,845, each queue 9,590 and 9,588, the network 12,598, the select 1,109 and the node's own logic 5,143.
 
 .. list-table::
    :header-rows: 1
@@ -763,9 +763,9 @@ What the change costs
    * - ``rh_write``
      - Granule requests in place of row requests. Join, frees, packing, bursts and the check port stay.
    * - ``rh_mtree_node``
-     - The node input store in place of ``rh_mtree_window`` and the narrow network record. Select, request rules, replies and kills stay.
+     - The node input store in place of the shifted staging of ``rh_mtree_window``, and the narrow network record. Select, request rules, replies and kills stay. The store is built, inside ``rh_mtree_window``, and the network keeps its 156 bits a lane.
    * - ``rtl/common``
-     - ``rh_clock_gate``, the wrapper of the clock-gate cell that the node rows and the engine slots use.
+     - ``rh_gated_reg``, the clock-gated register that the node rows and the engine slots use. It is built and used by the node.
    * - ``make gate``
      - The generated cell models include the integrated clock gate, which they leave out today.
    * - ``rh_pkg``

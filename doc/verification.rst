@@ -799,3 +799,36 @@ Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` is a table of deliberate test bugs. ``dv/mutants/draw.py`` drew each row's line with ``shuf`` from a fixed random source, half from control lines, and picked its fault from a fixed list of operators. Each row names the test that must catch it. ``make mutants`` applies every row to its own copy of the committed tree and runs that test. A build error is no kill, and a survivor fails the target unless it is waived (at most two, with reasons, in ``dv/mutants/waivers.tsv``) or listed in ``dv/unit/known_issues.txt``.
+
+A row whose line moves with a change to its file follows the line, and a row whose line is gone leaves the table. When the input store replaced the shifted staging of ``rh_mtree_window``, M19 followed its line, and a draw over ``rh_mtree_window.sv`` and ``rh_mtree_queue.sv`` added M45 to M48. They ran through ``dv/mutants/run.sh`` against ``test-mtree-f2l4``, one row at a time on a loaded machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Result
+     - Wall time
+     - CPU time
+   * - M45
+     - elaboration check of the queue depth
+     - survived
+     - 61 s
+     - 90 s
+   * - M46
+     - ``group_dead`` of the input store
+     - killed, wrong record order at the tree output
+     - 55 s
+     - 84 s
+   * - M47
+     - carry of the pointer advance into the head row
+     - killed, pointer assertion of the input store
+     - 54 s
+     - 90 s
+   * - M48
+     - enable of a store row's gated register
+     - killed, monotone assertion of the select
+     - 84 s
+     - 103 s
+
+M45 moves the check from ``Depth < 2`` to ``Depth <= 2``. Every queue in the tree has a depth of 5 to 7, where neither version elaborates the check, and at a depth of 2 the copy would not build, so no test can kill it. It is listed in ``dv/unit/known_issues.txt``. No eqy or mcy proof was run. The rows M19, M21, M33 and M34 of the tree were run again in the same way on the input store and were killed in 57 to 84 s each.

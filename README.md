@@ -26,7 +26,7 @@ Rhine-MSE is a memory-to-memory merge-sort engine for the storage-side card of a
 - Output check per job (key order, count and index checksum), optional gather of whole traces with byte-lane realignment.
 - Abort by descriptor tag and bus-error handling that drain only the affected job.
 
-Configuration is one struct, `rh_pkg::rh_cfg_t` (`fan_in` 8 to 64, `lanes` 2 to 8, `max_key` 8 to 40; default 32, 4, 40). `rtl/top/rh_top_flat.sv` wraps `rh_top` with plain AXI port names and integer parameters. Software sees the registers through `sw/rh_regs.h`. The interface is specified in `doc/interface.rst`, the design as built in `doc/architecture.rst`, the rework of the tie path, the stream-buffer ports and the merge node that the RTL is being changed to in `doc/area_rework.rst`, the review of the plan in `doc/design_review.rst` and the tests in `doc/verification.rst`.
+Configuration is one struct, `rh_pkg::rh_cfg_t` (`fan_in` 8 to 64, `lanes` 2 to 8, `max_key` 8 to 40; default 32, 4, 40). `rtl/top/rh_top_flat.sv` wraps `rh_top` with plain AXI port names and integer parameters. Software sees the registers through `sw/rh_regs.h`. The interface is specified in `doc/interface.rst`, the design as built in `doc/architecture.rst`, the rework of the tie path, the stream-buffer ports and the merge node in `doc/area_rework.rst`, so far built for the merge node only, the review of the plan in `doc/design_review.rst` and the tests in `doc/verification.rst`.
 
 ## Build and test
 
@@ -85,17 +85,17 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build; 16/8/8 and 64/2/16 on a5cd3e9, 64/8/40 on 752d9bf | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 97.1 % and 96.5 %, small 96.3 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.1 % and 96.7 %, 95 of 95 bins hit and WINDOW_FAULT excluded (752d9bf) | `coverage-default`, `coverage-small`, `coverage-regress` |
-| Mutants killed | 30 rows, at most two waived | 32 of 34 rows killed, M01 and M32 waived as equivalent by argument. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
+| Mutants killed | 30 rows, at most two waived | 35 of 38 rows killed, M01 and M32 waived as equivalent by argument, and M45 survived (see known issues). The tree rows M19, M21, M33 and M34 and the rows M45 to M48 of the input store ran on this landing's RTL, the other rows on a5cd3e9. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +295, +184, +594, +427 and +596 ps (`rh_host` on 9c433c1, whose RTL is unchanged, the others on 752d9bf; cells in `syn/README.rst`, `rh_write` 77,543 cells against its target of 80,000) | `syn-unit-synth-<unit>` |
-| Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +419.4 ps setup, 95,488 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
+| Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack, at most 50,000 cells | +135.7 ps setup (+171.7 ps flop to flop), 48,884 cells, 12,504 flops, on e156f43, whose node logic is unchanged | `syn-unit-synth-rh_mtree_node` |
 | Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +219.0 ps (1,107,467 cells, +821.3 ps flop to flop, on the RTL of 6cf5d98, before each leaf took its own output stage), met, and +678.5 ps (+1,088.4 ps flop to flop, on 752d9bf), met | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
 | `rh_rungen` at the default | 500,000 cells, 115,000 flops | 877,465 cells, 132,546 flops, 85 macros at 1.003 times the bits kept, on 752d9bf, missed (see known issues) | `syn-unit-synth-rh_rungen` |
 | `rh_tiebreak` at the default, 400 MHz, slow corner, before placement | no negative slack | +105.7 ps setup (+613.2 ps flop to flop), 638,414 cells, 67,827 flops | `syn-unit-synth-rh_tiebreak` |
 | Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +307.2 ps (1,511,263 cells, 220,298 flops, 402 macros) on 752d9bf, met | `synth-small`, `sta-small` |
-| The whole block at the default, unit by unit with the top level's own logic | | 6,031,051 cells, 738,891 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack +105.7 ps (`rh_tiebreak`); `synth-default` itself not run, about 6 hours and 15 GB by the small build's figures | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
+| The whole block at the default, unit by unit with the top level's own logic | | 4,586,327 cells, 749,493 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack +105.7 ps (`rh_tiebreak`); `synth-default` itself not run, about 4.5 hours and 11 GB by the small build's figures | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
 | Synthesized small build (1,511,263 cells, 752d9bf) leaving reset from X in Icarus | every control output known | known from the second clock edge, 4.9 GB peak to compile and 1.4 GB to simulate | `gate-reset` |
 | Synthesized small build through one top-level case | passes | not run, about 11 GB needed with the generated cell models and 38 GB with the platform's (see known issues) | `gate-top` |
 | Netlists of `rh_write`, `rh_jobseq` and `rh_check` at the default inside the top-level testbench, platform cell models | `odd_counts` passes | fails: every job ends at once with a window fault from the extraction and nothing is written (see known issues) | `gate-units-top` |
@@ -113,7 +113,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` meets 400 MHz before placement (`make syn-unit-synth-rh_fetch` on 6cf5d98, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop). Each leaf has since taken its own output stage (`rh_fetch_leaf_output`) and the RAM wrapper chooses macros by shape, and the unit has not been synthesized again, because its run takes about two hours.
 - `rh_rungen` meets 400 MHz before placement but has 877,465 cells and 132,546 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 752d9bf). The twelve merge windows (five pair mergers and seven drain nodes) hold 247,468 cells and the flop stores of cascade stages 0 to 2 hold 180,261. Its worst path runs from the kill input to the quiet output through eight gates.
-- `synth-default` has not been run: its units add up to about 6.0 million cells, four times the small build, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about 6 hours and 15 GB. The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
+- `synth-default` has not been run: its units add up to about 4.6 million cells, three times the small build, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about 4.5 hours and 11 GB. The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
 - `rh_fetch`'s leaf record queues (73 x 68 bits per lane at the default) fit no register file within 1.25 times their bits and are past the 4,096 bits that the flow keeps in flops, so each takes six `fakeregfile_32x46` at 1.78 times its bits. The unit then holds 2,260,992 macro bits for 1,683,968 stored bits, 1.34 times, over the rule of 1.25, until the queues take another shape (all lanes in one word of 64 rows would be 1.10 times). The figure comes from the RAM wrapper's choice per array, as `doc/architecture.rst` works it, not from a synthesis run of the current `rh_fetch`.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
@@ -121,7 +121,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
 - `make gate-top` has not run on the synthesized small build: its 1,511,263 cells need about 11 GB in Verilator with the cell models generated from the Liberty views, and about 38 GB with the platform's own models, more than one run may take on the shared machine. `make gate-reset` passes on that netlist with the generated models, which `make gate-cells` compares against the vendor models (190 cells, no mismatch).
 - `make gate-units-top` with the netlists of `rh_write`, `rh_jobseq` and `rh_check` (154,864 cells) at the default in the top-level testbench, on the platform's cell models, fails `odd_counts`: every job ends at once with a window fault reported by the extraction, and nothing is written. It has not been traced, so it is not known whether a netlist or the cell models are at fault. The netlist of `rh_rungen` does not fit in memory under either cell model.
-- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
+- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node (`make formal-induct`, outside `make formal`) fails: its induction step at depth 8 breaks the order of the taken records, and its base case was stopped undecided at step 8 after 20 minutes. Only the pointers of the input stores and the group's slot have invariants, and the stored records, ranks and the outstanding request are not yet tied to the harness's record of each group.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time, and it has never run. Its 64/8 testbench build now splits the model into small files (4.46 GB in Verilator and 2.2 GB per gcc job), but it was stopped unfinished.
@@ -129,10 +129,11 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
-- Repeated code: `rh_mtree_window` writes its log2 record shift four times. One shared shift module for the window passed a 3,000,000-cycle differential simulation against the window and every proof, but grew the node from 95,488 to 134,996 cells (`make syn-unit-synth-rh_mtree_node`), because the hierarchy kept the zero records above LANES from folding away, so it is not in the tree. The input store planned for the node removes the shifts. `rh_ram_1p` and `rh_ram_1r1w` each carry their own copy of the macro choice (tile counts, macro bits and the pick within 1.25 times the array), about 75 lines, over their two macro tables.
+- Repeated code: `rh_ram_1p` and `rh_ram_1r1w` each carry their own copy of the macro choice (tile counts, macro bits and the pick within 1.25 times the array), about 75 lines, over their two macro tables.
+- Mutant M45 survives `make mutants`. It changes the elaboration check of `rh_mtree_queue` from `Depth < 2` to `Depth <= 2`, and every queue in the tree has a depth of 5 to 7, so no test can kill it. No eqy or mcy proof has been run, and `dv/mutants/draw.py` does not leave out elaboration checks.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
-- The merge node meets 400 MHz before placement (+419.4 ps, `make syn-unit-synth-rh_mtree_node`) but is 95,488 cells with 12,162 flops at the default (183,401 before its staging shifts moved whole records), so the 31 nodes of the tree come to about 3.0 million cells. The two input windows hold about 63 % of a node's cells by a generic Yosys count.
-- The rework of the tie path, the stream-buffer ports and the merge node that is meant to bring `rh_tiebreak`, `rh_fetch` and `rh_mtree_node` to their area targets is designed and reviewed (`doc/area_rework.rst`, review rows K1 to K9 in `doc/design_review.rst`) but not built, so the tests that those rows name do not exist yet. By its estimates, not by synthesis, `rh_tiebreak` (about 178,000 cells) and the node (about 47,000) meet their targets only with clock-gate cells, which the gate-level models do not yet cover, and `rh_fetch` (about 695,000 cells against 350,000) still misses, because its leaf state and output stages are not reworked.
+- The merge node's clock gates (`rh_gated_reg`, 28 `ICGx1_ASAP7_75t_R` cells per node in `make syn-unit-synth-rh_mtree_node`) are enable flops in simulation and in the proofs, so only a gate-level run checks the gated rows, and by review row K2 the cell models of `make gate` leave out cells described by a state table, as the clock gates are. No gate-level run has been made on a netlist with them.
+- The rework of the tie path and the stream-buffer ports that is meant to bring `rh_tiebreak` and `rh_fetch` to their area targets is designed and reviewed (`doc/area_rework.rst`, review rows K1 to K9 in `doc/design_review.rst`) but not built, so the tests that those rows name for the engines, ports and banks do not exist yet. Only the merge node part is built. By its estimates, not by synthesis, `rh_tiebreak` (about 178,000 cells) meets its target only with clock-gate cells, which the gate-level models do not yet cover, and `rh_fetch` (about 695,000 cells against 350,000) still misses, because its leaf state and output stages are not reworked.
 - `rh_tiebreak` meets 400 MHz before placement (+105.7 ps, `make syn-unit-synth-rh_tiebreak`) but is 638,414 cells with 67,827 flops at the default, far past the 40,000 cells that a unit layout can take here. Its eight contexts, which keep the key store of 24 items of 40 bytes each in flops, hold 371,613 of the cells and the cross compare arrays 131,280.
 
 ## Layout
