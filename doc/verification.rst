@@ -732,6 +732,8 @@ Each bounded task was also run once with ``sby`` on a copy of its ``.sby`` file 
      - 86 s
      - not reached after 748 s
 
+These depths were reached on the node with shifted stagings. On the node with input stores, ``make formal-proofs FORMAL_JOBS=2`` passed all ten runs at the depths of the first table (``node order`` in 113 s of wall time), and ``node order`` was run once more in the same way with a depth of 10 under a wall-clock limit of 1,500 s. It passed steps 0 to 6 (7 cycles) after 92 s, and step 7 was still undecided when the limit stopped it 1,401 s later, so the bounded proof of the new node reaches 7 cycles, as before.
+
 The cover run reaches the following points:
 
 .. list-table::

@@ -121,7 +121,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
 - `make gate-top` has not run on the synthesized small build: its 1,511,263 cells need about 11 GB in Verilator with the cell models generated from the Liberty views, and about 38 GB with the platform's own models, more than one run may take on the shared machine. `make gate-reset` passes on that netlist with the generated models, which `make gate-cells` compares against the vendor models (190 cells, no mismatch).
 - `make gate-units-top` with the netlists of `rh_write`, `rh_jobseq` and `rh_check` (154,864 cells) at the default in the top-level testbench, on the platform's cell models, fails `odd_counts`: every job ends at once with a window fault reported by the extraction, and nothing is written. It has not been traced, so it is not known whether a netlist or the cell models are at fault. The netlist of `rh_rungen` does not fit in memory under either cell model.
-- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node (`make formal-induct`, outside `make formal`) fails: its induction step at depth 8 breaks the order of the taken records, and its base case was stopped undecided at step 8 after 20 minutes. Only the pointers of the input stores and the group's slot have invariants, and the stored records, ranks and the outstanding request are not yet tied to the harness's record of each group.
+- The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node (`make formal-induct`, outside `make formal`) fails: its induction step at depth 8 breaks the order of the taken records, and its base case was stopped undecided at step 8 after 20 minutes. Only the pointers of the input stores and the group's slot have invariants, and the stored records, ranks and the outstanding request are not yet tied to the harness's record of each group. A run of `node order` with a larger depth on the node with input stores passed 7 cycles in 92 s and left step 7 undecided after 1,401 s.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time, and it has never run. Its 64/8 testbench build now splits the model into small files (4.46 GB in Verilator and 2.2 GB per gcc job), but it was stopped unfinished.
