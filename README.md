@@ -103,7 +103,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Layout of `rh_host` with both multiplexers at the default | the same | not finished: after clock tree synthesis 47,812 instances with 11,609 hold buffers, and global routing had not cleared its overflow after 26 of its 30 extra iterations when the run was last read | `syn-unit-rh_syn_host` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
-Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID.
+Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. With the input store of the merge node, the case list `top` has passed at the small build, and at the default build it has not yet run. The figures of `measure`, `coverage`, `test-random` and `test-range` were taken on the node with shifted stagings, and the tree rates of `test-mtree` on the input store.
 
 ## Known issues
 
