@@ -1,7 +1,7 @@
 Tie path, stream-buffer ports and merge node rework
 ===================================================
 
-This is the design that the RTL of ``rh_tiebreak``, the stream-buffer read ports of ``rh_fetch``, the reads of ``rh_write`` and ``rh_mtree_node`` is being changed to. ``doc/architecture.rst`` describes the RTL as built. Where the two differ for these units, this document gives the design to build, and everything else in the architecture manual stays as it is.
+This is the design that the RTL of ``rh_tiebreak``, the stream-buffer read ports of ``rh_fetch`` and the reads of ``rh_write`` is being changed to. Its merge node part is built: ``rh_mtree_node`` keeps its records in input stores written in place, as in the ``rh_mtree_node`` section below. ``doc/architecture.rst`` describes the RTL as built, the node included. Where the two differ for the other units, this document gives the design to build, and everything else in the architecture manual stays as it is.
 
 The engines read 8-byte key words through 32 word ports, and the stream buffers are split into eight word banks per leaf, so that many word reads proceed per cycle in every leaf. An engine context keeps one word per item, the word of the compare in progress, and compares word-serially, most significant word first, only while ties remain. ``rh_write`` reads one 16-byte granule per lane and cycle. The request protocol of the nodes stays. A merge node keeps its staging in a store written in place and read through pointers.
 
@@ -373,7 +373,7 @@ Hazards
 Sizes
 ~~~~~
 
-The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each (``rh_clock_gate``), so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the platform's dont-use list (``ICG*``), which keeps synthesis and the resizer from choosing them but keeps an instance, so ``rh_clock_gate`` instantiates ``ICGx1_ASAP7_75t_R`` in the macro build and a latch with an AND in simulation, and the flow configuration stays as it is. The cell models of the gate-level checks leave out cells described by a state table, as the clock gates are, so they must model this cell before a netlist with clock gates is simulated. The queue gets a node-local module with gated entries, since ``rh_fifo`` serves other units.
+The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each, so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the platform's dont-use list (``ICG*``), which keeps synthesis and the resizer from choosing them but keeps an instance, so the wrapper instantiates ``ICGx1_ASAP7_75t_R`` in the macro build and the flow configuration stays as it is. As built, the wrapper is ``rh_gated_reg``, a register of a parameter type with an enable that holds the gate together with the flops it drives. Outside the macro build it is an enable flop rather than a latch and an AND, so no simulation or proof has a gated clock. The cell models of the gate-level checks leave out cells described by a state table, as the clock gates are, so they must model this cell before a netlist with clock gates is simulated. The queue gets a node-local module with gated entries, since ``rh_fifo`` serves other units.
 
 .. list-table::
    :header-rows: 1
@@ -631,7 +631,7 @@ With the record queues as built, ``rh_fetch`` holds 2,179,072 macro bits for 1,6
 ``rh_mtree_node``
 ~~~~~~~~~~~~~~~~~
 
-The current figures are those of ``make syn-unit-synth-rh_mtree_node`` at the default, per module of the kept hierarchy: 95,488 cells, of which each input window has 28,615 and 28,845, each queue 9,590 and 9,588, the network 12,598, the select 1,109 and the node's own logic 5,143.
+Before the rework, ``make syn-unit-synth-rh_mtree_node`` gave at the default, per module of the kept hierarchy, 95,488 cells, of which each input window has 28,615 and 28,845, each queue 9,590 and 9,588, the network 12,598, the select 1,109 and the node's own logic 5,143.
 
 .. list-table::
    :header-rows: 1
@@ -678,6 +678,8 @@ The estimate is about 47,000 cells against the target of 50,000, 6 % under it. R
 - Gated rows and queue entries take the stored bits to 1.75 cells each.
 - The network carries the 76-bit key and the 80-bit record of every lane, 156 bits. If the key always contains the prefix, with the relative rank in its own 6-bit field above it and the prefix forced to zero for pads and records beyond the window, the record can be rebuilt from the key, its run id and its sequence, 97 bits a lane, and a pad then leaves with a zero prefix. The network then takes about 8,980 cells instead of 12,598 (flops, swap logic and buffers scaled by 97 / 156, its nine comparators by 82 / 76).
 - The window, handle and rank selects are one-hot AND-OR selects driven by the one-hot pointers, so they are priced at 0.755 cells an input rather than the 1.17 of the queue's binary-addressed mux.
+
+The store as built (``rh_mtree_window``, with its rows, the queue entries and the request register behind ``rh_gated_reg``) synthesizes to 48,884 cells with 12,504 flops and 28 clock gates (``make syn-unit-synth-rh_mtree_node``), with the network still at 156 bits a lane (12,598 cells), so the narrowed network is not needed for the target. ``rh_gated_reg`` holds the gate and its flops together and is an enable flop outside the macro build, so the RTL simulation and the proofs have no gated clock.
 
 Without the clock gate the node comes to about 65,000 cells and misses by 30 %. The remaining step would then be to let the queue and the staging share one store of 8 rows of ``lanes`` records, with room while at most 3 blocks are held, which stores 2,560 bits per input instead of 4,178 and saved about 8,600 cells in the estimate with gated rows. It keeps ``Reserve`` blocks of space for the round trip but no longer keeps a full queue behind a full staging, so it needs the tied rates of ``make test-mtree`` and ``make measure`` before it can be adopted.
 
@@ -761,9 +763,9 @@ What the change costs
    * - ``rh_write``
      - Granule requests in place of row requests. Join, frees, packing, bursts and the check port stay.
    * - ``rh_mtree_node``
-     - The node input store in place of ``rh_mtree_window`` and the narrow network record. Select, request rules, replies and kills stay.
+     - The node input store in place of the shifted staging of ``rh_mtree_window``, and the narrow network record. Select, request rules, replies and kills stay. The store is built, inside ``rh_mtree_window``, and the network keeps its 156 bits a lane.
    * - ``rtl/common``
-     - ``rh_clock_gate``, the wrapper of the clock-gate cell that the node rows and the engine slots use.
+     - ``rh_gated_reg``, the clock-gated register that the node rows and the engine slots use. It is built and used by the node.
    * - ``make gate``
      - The generated cell models include the integrated clock gate, which they leave out today.
    * - ``rh_pkg``

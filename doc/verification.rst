@@ -732,6 +732,8 @@ Each bounded task was also run once with ``sby`` on a copy of its ``.sby`` file 
      - 86 s
      - not reached after 748 s
 
+These depths were reached on the node with shifted stagings. On the node with input stores, ``make formal-proofs FORMAL_JOBS=2`` passed all ten runs at the depths of the first table (``node order`` in 113 s of wall time), and ``node order`` was run once more in the same way with a depth of 10 under a wall-clock limit of 1,500 s. It passed steps 0 to 6 (7 cycles) after 92 s, and step 7 was still undecided when the limit stopped it 1,401 s later, so the bounded proof of the new node reaches 7 cycles, as before.
+
 The cover run reaches the following points:
 
 .. list-table::
@@ -746,7 +748,7 @@ The cover run reaches the following points:
    * - A step takes two real records with equal full keys after a tie reply
      - 7
 
-No induction was run on the node. An unbounded proof would need invariants that tie the queued blocks and the stagings to the harness books (group numbers, consecutive sequences, sorted full keys), the ranks of settled records to their positions in the true merge counted from ``consumed``, the items of an outstanding request and the held reply of the tie model to the unsettled records at the same staging positions, and the taken records in the network to the output books. The earlier node's proof did this in nine groups, one per run, each assumed one cycle earlier in the others. The staging, rank and request state of the current node was not given such invariants.
+Induction on the node with the tie model is the task ``induct`` of the node proof (``make formal-induct``, outside ``make formal``). It asserts the properties of the order, select and count tasks together, and invariants of both input stores: one-hot pointers, per-bank row selects that follow their pointer, the head ``count`` records before the tail and ``settled`` records before the settle pointer, at most 2 x ``w`` + ``lanes`` - 1 records held, and the group's slot and key length in every started store and in every block of the input queue. At depth 8 the induction step fails in about a minute, on the order of a taken record against the last record taken, and the base case was stopped undecided at step 8 by the 20-minute limit after passing steps 1 to 7. The store reduces the pointer part of an unbounded proof to these few lines, because every record keeps one bank and row while it is held. The rest is still missing: invariants that tie the stored records to the harness books (group numbers, consecutive sequences, sorted full keys), the ranks of settled records to their positions in the true merge counted from ``consumed``, the items of an outstanding request and the held reply of the tie model to the unsettled records at the same store positions, and the taken records in the network to the output books.
 
 Concurrent SVA
 ~~~~~~~~~~~~~~
@@ -799,3 +801,36 @@ Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` is a table of deliberate test bugs. ``dv/mutants/draw.py`` drew each row's line with ``shuf`` from a fixed random source, half from control lines, and picked its fault from a fixed list of operators. Each row names the test that must catch it. ``make mutants`` applies every row to its own copy of the committed tree and runs that test. A build error is no kill, and a survivor fails the target unless it is waived (at most two, with reasons, in ``dv/mutants/waivers.tsv``) or listed in ``dv/unit/known_issues.txt``.
+
+A row whose line moves with a change to its file follows the line, and a row whose line is gone leaves the table. When the input store replaced the shifted staging of ``rh_mtree_window``, M19 followed its line, and a draw over ``rh_mtree_window.sv`` and ``rh_mtree_queue.sv`` added M45 to M48. They ran through ``dv/mutants/run.sh`` against ``test-mtree-f2l4``, one row at a time on a loaded machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Result
+     - Wall time
+     - CPU time
+   * - M45
+     - elaboration check of the queue depth
+     - survived
+     - 61 s
+     - 90 s
+   * - M46
+     - ``group_dead`` of the input store
+     - killed, wrong record order at the tree output
+     - 55 s
+     - 84 s
+   * - M47
+     - carry of the pointer advance into the head row
+     - killed, pointer assertion of the input store
+     - 54 s
+     - 90 s
+   * - M48
+     - enable of a store row's gated register
+     - killed, monotone assertion of the select
+     - 84 s
+     - 103 s
+
+M45 moves the check from ``Depth < 2`` to ``Depth <= 2``. Every queue in the tree has a depth of 5 to 7, where neither version elaborates the check, and at a depth of 2 the copy would not build, so no test can kill it. It is listed in ``dv/unit/known_issues.txt``. No eqy or mcy proof was run. The rows M19, M21, M33 and M34 of the tree were run again in the same way on the input store and were killed in 57 to 84 s each.

@@ -24,8 +24,10 @@ FORMAL_RUNS := \
 FORMAL_SVA_SRC := \
   rtl/common/rh_pkg.sv \
   rtl/common/rh_fifo.sv \
+  rtl/common/rh_gated_reg.sv \
   rtl/mtree/rh_mtree_select.sv \
   rtl/mtree/rh_mtree_network.sv \
+  rtl/mtree/rh_mtree_queue.sv \
   rtl/mtree/rh_mtree_window.sv \
   rtl/mtree/rh_mtree_node.sv \
   rtl/fetch/rh_fetch_sched.sv \
@@ -70,3 +72,11 @@ formal-sva:
 	  > $(FORMAL_BUILD)/sva/build.log 2>&1 || { cat $(FORMAL_BUILD)/sva/build.log; exit 1; }
 	$(FORMAL_BUILD)/sva/obj/Vtb_rh_formal_props | tee $(FORMAL_BUILD)/sva/run.log
 	@grep -q "tb_rh_formal_props: PASS" $(FORMAL_BUILD)/sva/run.log
+
+# induction on the node proof with the tie model, kept out of make formal because its induction
+# step does not close yet (see the known issues)
+.PHONY: formal-induct
+formal-induct:
+	@mkdir -p $(FORMAL_BUILD)
+	@sh -c "$$FORMAL_ONE" sh node:node.sby:induct
+	@grep -q '^PASS' $(FORMAL_BUILD)/node_induct/status
