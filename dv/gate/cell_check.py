@@ -320,10 +320,7 @@ def main():
         liberty.update(cell_models.read_cells(path))
     cells = []
     for name in sorted(liberty):
-        entry = liberty[name]
-        if entry['state'] and entry['state']['kind'] == 'statetable':
-            continue
-        cell = cell_models.Cell(entry)
+        cell = cell_models.Cell(liberty[name])
         if cell.inputs and cell.outputs:
             cells.append(cell)
     if options.cells_from:
@@ -333,9 +330,7 @@ def main():
     by_name = {cell.name: cell for cell in cells}
     if options.netlist:
         return check_netlist(options, {name: cell_models.Cell(liberty[name])
-                                       for name in sorted(liberty)
-                                       if not (liberty[name]['state'] and
-                                               liberty[name]['state']['kind'] == 'statetable')})
+                                       for name in sorted(liberty)})
 
     folder = os.path.abspath(options.folder)
     os.makedirs(folder, exist_ok=True)
@@ -366,8 +361,9 @@ def main():
 
     status = 0
     combinational = sum(1 for cell in cells if not cell.state)
+    tables = sum(1 for cell in cells if cell.rows is not None)
     print(f'{len(cells)} cells checked ({combinational} combinational, '
-          f'{len(cells) - combinational} flops and latches)')
+          f'{len(cells) - combinational - tables} flops and latches, {tables} clock gates)')
     for form, trace in traces.items():
         if set(trace) != set(vendor):
             print(f'FAIL cell_check: {form} trace has {len(trace)} entries, vendor {len(vendor)}')

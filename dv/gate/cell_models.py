@@ -5,11 +5,14 @@ import argparse
 import gzip
 import itertools
 import re
+import shutil
 import sys
 
 GROUP = re.compile(r'^\s*(\w+)\s*\(([^)]*)\)\s*\{')
 ATTRIBUTE = re.compile(r'^\s*(\w+)\s*:\s*"?([^";]*)"?\s*;')
-TOKEN = re.compile(r'\s*(!|\*|\+|\^|\(|\)|\'|[A-Za-z_][A-Za-z0-9_]*|[01])')
+TOKEN = re.compile(r'\s*(!|\*|&|\+|\||\^|\(|\)|\'|[A-Za-z_][A-Za-z0-9_]*|[01])')
+TABLE = re.compile(r'^\s*table\s*:\s*"')
+TABLE_LEVELS = {'L': 0, 'H': 1}
 INSTANCE = re.compile(r'^(\s*)(\S+)\s+(\\\S+ |\S+)\s*\($')
 CONNECTION = re.compile(r'^\s*\.(\w+)\((.*)\),?$')
 ATTRIBUTES = re.compile(r'^\s*\(\*.*\*\)\s*$')
@@ -30,8 +33,23 @@ def read_cells(path):
     cells = {}
     stack = []
     cell = None
+    table = None
     with open_liberty(path) as text:
         for line in text:
+            # a state table spans several lines, each ending in a backslash
+            if table is None and stack and stack[-1][0] == 'statetable' and TABLE.match(line):
+                table = ''
+            if table is not None:
+                table += line.replace('\\', ' ')
+                if '";' not in line:
+                    continue
+                stack[-1][1]['table'] = table.split('"')[1]
+                table = None
+                for _ in range(max(line.count('}') - line.count('{'), 0)):
+                    if stack:
+                        stack.pop()
+                continue
+
             group = GROUP.match(line)
             if group:
                 kind = group.group(1)
@@ -42,7 +60,7 @@ def read_cells(path):
                     cells[cell['name']] = cell
                     entry = ('cell', cell)
                 elif cell is not None and kind == 'pin' and stack and stack[-1][0] == 'cell':
-                    pin = {'direction': None, 'function': None}
+                    pin = {'direction': None, 'function': None, 'state_function': None}
                     cell['pins'][names[0]] = pin
                     cell['order'].append(names[0])
                     entry = ('pin', pin)
@@ -59,7 +77,7 @@ def read_cells(path):
             if attribute and stack:
                 kind, target = stack[-1]
                 name, value = attribute.group(1), attribute.group(2).strip()
-                if kind == 'pin' and name in ('direction', 'function'):
+                if kind == 'pin' and name in ('direction', 'function', 'state_function'):
                     target[name] = value
                 elif kind in ('ff', 'latch'):
                     target[name] = value
@@ -100,7 +118,7 @@ class Function:
 
     def parse_or(self):
         node = self.parse_xor()
-        while self.peek() == '+':
+        while self.peek() in ('+', '|'):
             self.take()
             node = ('|', node, self.parse_xor())
         return node
@@ -114,8 +132,8 @@ class Function:
 
     def parse_and(self):
         node = self.parse_unary()
-        while self.peek() not in (None, '+', '^', ')'):
-            if self.peek() == '*':
+        while self.peek() not in (None, '+', '|', '^', ')'):
+            if self.peek() in ('*', '&'):
                 self.take()
             node = ('&', node, self.parse_unary())
         return node
@@ -197,11 +215,15 @@ class Cell:
         self.outputs = [name for name in liberty['order'] if pins[name]['direction'] == 'output']
         self.functions = {}
         for name in self.outputs:
-            if pins[name]['function'] is None:
+            function = pins[name]['function'] or pins[name]['state_function']
+            if function is None:
                 raise ValueError(f'output {name} of {self.name} has no function')
-            self.functions[name] = Function(pins[name]['function'])
+            self.functions[name] = Function(function)
         self.state = liberty['state']
-        if self.state:
+        self.rows = None
+        if self.state and self.state['kind'] == 'statetable':
+            self.table_setup()
+        elif self.state:
             self.state_setup()
 
     def state_setup(self):
@@ -224,8 +246,54 @@ class Cell:
             raise ValueError(f'{self.name}: output is not the state')
         self.inverted = text == self.var_inverse
 
+    # A state table is taken as level-sensitive with one internal node, as the clock gates have.
+    # The primitive form follows the table row by row, and the two-state forms see it as a latch
+    # whose enable and data are read from the table.
+    def table_setup(self):
+        state = self.state
+        self.table_inputs = state['names'][0].split()
+        nodes = state['names'][1].split()
+        if len(nodes) != 1 or set(self.table_inputs) - set(self.inputs):
+            raise ValueError(f'{self.name}: state table of other than input pins and one node')
+        self.kind = 'latch'
+        self.var, self.var_inverse = nodes[0], None
+        self.rows = []
+        for row in state.get('table', '').split(','):
+            fields = [field.split() for field in row.split(':')]
+            if len(fields) != 3 or len(fields[0]) != len(self.table_inputs) or \
+                    len(fields[1]) != 1 or len(fields[2]) != 1 or \
+                    set(fields[0] + fields[1]) - {'L', 'H', '-'} or fields[2][0] not in 'LHNX':
+                raise ValueError(f'{self.name}: cannot read state table row "{row.strip()}"')
+            self.rows.append((fields[0], fields[1][0], fields[2][0]))
+        self.both = 'X'
+        self.inverted = False
+
+        enable = []
+        data = []
+        for bits in itertools.product((0, 1), repeat=len(self.inputs)):
+            values = dict(zip(self.inputs, bits))
+            low, high = self.table_next(values, 0), self.table_next(values, 1)
+            if low is None or high is None or (low, high) == (1, 0):
+                raise ValueError(f'{self.name}: state table is not a latch')
+            enable.append(int(low == high))
+            data.append(low if low == high else 0)
+        self.parts = {'clear': None, 'preset': None, 'clocked_on': None, 'next_state': None,
+                      'enable': Function(sum_of_products(enable, self.inputs)),
+                      'data_in': Function(sum_of_products(data, self.inputs))}
+
+    def table_next(self, values, state):
+        """Next value of the node from the first matching row, None where the table gives X."""
+        for levels, current, following in self.rows:
+            if all(level == '-' or TABLE_LEVELS[level] == values[name]
+                   for name, level in zip(self.table_inputs, levels)) and \
+                    (current == '-' or TABLE_LEVELS[current] == state):
+                return {'L': 0, 'H': 1, 'N': state, 'X': None}[following]
+        return None
+
     def step(self, old, new, state):
         """Next state of a flop or latch from known values."""
+        if self.rows is not None:
+            return self.table_next(new, state)
         parts = self.parts
         clear = parts['clear'].value(new) if parts['clear'] else 0
         preset = parts['preset'].value(new) if parts['preset'] else 0
@@ -258,7 +326,8 @@ class Cell:
         parts = self.parts
         var = self.var
         lines.append(f'  reg {var};')
-        lines.append(f'  wire {self.var_inverse} = ~{var};')
+        if self.var_inverse:
+            lines.append(f'  wire {self.var_inverse} = ~{var};')
         if self.kind == 'latch':
             lines.append(f"  wire enable = {parts['enable'].verilog()};")
             lines.append(f"  wire data = {parts['data_in'].verilog()};")
@@ -301,10 +370,16 @@ class Cell:
             if not names.get(pin):
                 raise ValueError(f'input {pin} of {name} is not connected')
         lines = []
-        if self.state:
-            if self.kind == 'latch':
-                raise ValueError(f'latch {name} has no inline form')
-            state = name[:-1] + '__state ' if name.startswith('\\') else name + '__state'
+        if self.state and self.kind == 'latch':
+            state = label(name, '__state')
+            names[self.var] = state
+            if self.var_inverse:
+                names[self.var_inverse] = '~' + state
+            lines.append(f'reg {state};')
+            lines.append(f"always @* if ({self.parts['enable'].verilog(names)}) {state} = "
+                         f"{self.parts['data_in'].verilog(names)};")
+        elif self.state:
+            state = label(name, '__state')
             names[self.var] = state
             names[self.var_inverse] = '~' + state
             parts = self.parts
@@ -357,7 +432,14 @@ class Cell:
     def primitive_names(self):
         return {name: f'{self.name}__{name}' for name in self.outputs}
 
+    def state_primitive_name(self):
+        return f'{self.name}__{self.var}'
+
     def primitives(self):
+        if self.rows is not None:
+            return [self.sequential_primitive(self.var, self.state_primitive_name())] + \
+                [self.combinational_primitive(name, self.inputs + [self.var])
+                 for name in self.outputs]
         if self.state:
             return [self.sequential_primitive()]
         return [self.combinational_primitive(name) for name in self.outputs]
@@ -365,9 +447,9 @@ class Cell:
     # Each table row is a prime implicant of the output or of its inverse, with ? for the inputs
     # it leaves out, so an output is known exactly when every 0 and 1 in place of the unknown
     # inputs gives the same value.
-    def combinational_primitive(self, output):
+    def combinational_primitive(self, output, inputs=None):
         function = self.functions[output]
-        inputs = self.inputs
+        inputs = inputs or self.inputs
         name = self.primitive_names()[output]
         if not inputs:
             return None
@@ -385,9 +467,9 @@ class Cell:
 
     # one row for every single-input change from every input and state level, its result merged
     # over the 0 and 1 that each unknown could stand for
-    def sequential_primitive(self):
-        output = self.outputs[0]
-        name = self.primitive_names()[output]
+    def sequential_primitive(self, output=None, name=None):
+        output = output or self.outputs[0]
+        name = name or self.primitive_names()[output]
         inputs = self.inputs
         lines = [f"primitive {name} ({output}, {', '.join(inputs)});",
                  f'  output {output};', f'  reg {output};', f"  input {', '.join(inputs)};",
@@ -427,6 +509,24 @@ class Cell:
         if not self.inverted or level == 'x':
             return level
         return str(1 - int(level))
+
+
+def label(name, suffix):
+    """A name derived from an instance name, which may be an escaped identifier."""
+    return name[:-1] + suffix + ' ' if name.startswith('\\') else name + suffix
+
+
+def sum_of_products(table, inputs):
+    """Liberty function of the inputs that is 1 where the table is."""
+    cubes = prime_cubes(table, len(inputs), 1)
+    if not cubes:
+        return '0'
+    terms = []
+    for cube in cubes:
+        factors = [name if level == '1' else '!' + name
+                   for name, level in zip(inputs, cube) if level != '?']
+        terms.append('(' + ' * '.join(factors) + ')' if factors else '1')
+    return ' + '.join(terms)
 
 
 def prime_cubes(table, count, value):
@@ -511,6 +611,14 @@ def rewrite(netlist, output, cells, inline=False):
             if inline:
                 out.writelines(cell.statements(name, connections, indent, tied.get(module, {})))
                 continue
+            state = []
+            if cell.rows is not None:
+                node = label(name, f'__{cell.var}')
+                sources = [connections.get(port) or "1'bz" for port in cell.inputs]
+                out.write(f'{indent}wire {node};\n')
+                out.write(f"{indent}{cell.state_primitive_name()} {FLOP_DELAY} "
+                          f"{label(name, f'__{cell.var}_node')} ({node}, {', '.join(sources)});\n")
+                state = [node]
             for pin, primitive in cell.primitive_names().items():
                 target = connections.get(pin, '')
                 if not target:
@@ -518,10 +626,41 @@ def rewrite(netlist, output, cells, inline=False):
                 if not cell.inputs:
                     out.write(f"{indent}assign {target} = {cell.functions[pin].verilog()};\n")
                     continue
-                sources = [connections.get(port) or "1'bz" for port in cell.inputs]
-                delay = f' {FLOP_DELAY}' if cell.state else ''
-                label = name[:-1] + f'__{pin} ' if name.startswith('\\') else f'{name}__{pin}'
-                out.write(f"{indent}{primitive}{delay} {label} ({target}, {', '.join(sources)});\n")
+                sources = [connections.get(port) or "1'bz" for port in cell.inputs] + state
+                delay = f' {FLOP_DELAY}' if cell.state and not state else ''
+                out.write(f"{indent}{primitive}{delay} {label(name, f'__{pin}')} "
+                          f"({target}, {', '.join(sources)});\n")
+    return count
+
+
+def private_modules(path, top):
+    """Give every module of a netlist but its top a name of its own, in place.
+
+    A submodule of a unit netlist may carry the name of an RTL module, which would then take the
+    place of that module wherever the RTL around the netlist uses it, with other parameters.
+    """
+    with open(path) as text:
+        lines = text.readlines()
+    names = {line.split()[1].split('(')[0] for line in lines if line.startswith('module ')}
+    names.discard(top)
+
+    def renamed(name):
+        return '\\' + top + '__' + name[1:] if name.startswith('\\') else top + '__' + name
+
+    count = 0
+    with open(path, 'w') as out:
+        for line in lines:
+            if line.startswith('module '):
+                name = line.split()[1].split('(')[0]
+                if name in names:
+                    line = line.replace(name, renamed(name), 1)
+                    count += 1
+            else:
+                instance = INSTANCE.match(line.rstrip('\n'))
+                if instance and instance.group(2) in names:
+                    indent, name = instance.group(1), instance.group(2)
+                    line = indent + renamed(name) + line[len(indent) + len(name):]
+            out.write(line)
     return count
 
 
@@ -536,19 +675,18 @@ def main():
     parser.add_argument('--netlist-out', help='rewritten netlist')
     parser.add_argument('--inline', action='store_true',
                         help='rewrite onto continuous assignments and always blocks instead')
+    parser.add_argument('--vendor', action='store_true',
+                        help='keep the cell instances, for the vendor models')
+    parser.add_argument('--private', metavar='TOP',
+                        help='rename every module of the rewritten netlist but TOP')
     options = parser.parse_args()
 
     liberty = {}
     for path in options.liberty:
         liberty.update(read_cells(path))
-    cells = {}
-    skipped = []
-    for name in sorted(liberty):
-        if liberty[name]['state'] and liberty[name]['state']['kind'] == 'statetable':
-            skipped.append(name)
-            continue
-        cells[name] = Cell(liberty[name])
-    print(f'{len(cells)} cells modelled, {len(skipped)} left out: {" ".join(skipped)}')
+    cells = {name: Cell(liberty[name]) for name in sorted(liberty)}
+    tables = sum(1 for cell in cells.values() if cell.rows is not None)
+    print(f'{len(cells)} cells modelled, {tables} of them from state tables')
 
     header = (f'// generated by cell_models.py from {len(options.liberty)} Liberty files, '
               'do not edit\n`timescale 1ns / 1ps\n\n')
@@ -564,10 +702,15 @@ def main():
                 for primitive in cell.primitives():
                     if primitive:
                         out.write(primitive + '\n')
-    if options.netlist:
+    if options.netlist and options.vendor:
+        shutil.copyfile(options.netlist, options.netlist_out)
+    elif options.netlist:
         count = rewrite(options.netlist, options.netlist_out, cells, options.inline)
         form = 'inline' if options.inline else 'on primitives'
         print(f'{options.netlist_out}: {count} cell instances {form}')
+    if options.netlist and options.private:
+        count = private_modules(options.netlist_out, options.private)
+        print(f'{options.netlist_out}: {count} modules renamed, {options.private} kept')
     return 0
 
 

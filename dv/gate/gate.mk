@@ -12,7 +12,7 @@ GATE_CASE ?= odd_counts
 GATE_TIME := /usr/bin/time -v
 GATE_CELL_MODELS := $(PYTHON) $(REPO)/dv/gate/cell_models.py $(GATE_LIBERTY)
 
-.PHONY: gate gate-reset gate-top gate-cells gate-unit gate-inputs gate-units-top
+.PHONY: gate gate-reset gate-top gate-cells gate-unit gate-inputs gate-units-top gate-unit-tb
 
 gate: gate-cells gate-reset gate-top
 
@@ -82,42 +82,100 @@ gate-top: gate-inputs
 
 # Unit netlists of syn-unit-synth-<unit> in place of their RTL inside the top-level testbench at
 # the default build, for when the whole small netlist does not fit in memory. Each netlist
-# replaces the RTL module of the same name. The unit runs take the default configuration, which
-# is the only one this target builds, so the Cfg that rh_top passes, and finds nothing to set in
-# a netlist, has the value the netlist was synthesized with. GATE_FORM vendor simulates the cells with the platform's own models,
-# inline with the generated assignments, which take less memory.
-GATE_UNITS ?= rh_rungen
-GATE_FORM ?= vendor
-GATE_UNITS_BUILD = $(GATE_BUILD)/units-$(subst $(eval) ,-,$(strip $(GATE_UNITS)))-$(GATE_FORM)
+# replaces the RTL module of the same name, and its submodules are renamed so that they never
+# replace an RTL module that the rest of the design uses with other parameters. The unit runs take
+# the default configuration, which is the only one this target builds, so the Cfg that rh_top
+# passes, and finds nothing to set in a netlist, has the value the netlist was synthesized with.
+# The cells are written inline, because Verilator mis-simulates the platform's flop models: their
+# user-defined primitives miss a clock edge in the time step in which the data input changes too,
+# so a flop fed by another flop on the same clock never loads.
+GATE_UNITS ?= rh_write rh_jobseq rh_check
+GATE_UNITS_BUILD = $(GATE_BUILD)/units-$(subst $(eval) ,-,$(strip $(GATE_UNITS)))
 gate_unit_netlist = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+# A port of the RTL that the netlist lacks would be left open without a word, so every pin that
+# is not found fails the build, and the parameters that are not found are listed.
+define gate_pin_check
+	@if grep -q "PINNOTFOUND.*Pin not found" $(1); then \
+	  grep "PINNOTFOUND.*Pin not found" $(1) | head -5; echo "FAIL gate: netlist port missing"; exit 1; fi
+	@echo "parameters not found in the netlists:" \
+	  "$$(grep -o "Parameter not found: '[^']*'" $(1) | sort | uniq -c | tr -s ' ' | tr '\n' ';')"
+endef
 
 gate-units-top:
 	@for unit in $(GATE_UNITS); do \
 	  test -f $(call gate_unit_netlist,$$unit) || { echo "FAIL gate: no netlist of $$unit"; exit 1; }; \
 	done
-	@test -n "$(wildcard $(GATE_CELL_DIR)/*RVT*.v)" || { echo "FAIL gate: no cell models"; exit 1; }
-	@case "$(GATE_FORM)" in vendor|inline) ;; *) echo "FAIL gate: form $(GATE_FORM)"; exit 1 ;; esac
+	@test $(words $(GATE_LIBERTY)) -eq 5 || { echo "FAIL gate: Liberty files missing"; exit 1; }
 	@rm -rf $(GATE_UNITS_BUILD) && mkdir -p $(GATE_UNITS_BUILD)
 	@for unit in $(GATE_UNITS); do \
-	  if [ "$(GATE_FORM)" = inline ]; then \
-	    $(GATE_CELL_MODELS) --inline --netlist $(call gate_unit_netlist,$$unit) \
-	      --netlist-out $(GATE_UNITS_BUILD)/$$unit.v || exit 1; \
-	  else cp $(call gate_unit_netlist,$$unit) $(GATE_UNITS_BUILD)/$$unit.v; fi; \
-	  sed -n 's/^module \\\?\([^ (]*\).*/\1/p' $(GATE_UNITS_BUILD)/$$unit.v \
-	    >> $(GATE_UNITS_BUILD)/netlist_modules.txt; \
+	  $(GATE_CELL_MODELS) --inline --private $$unit \
+	    --netlist $(call gate_unit_netlist,$$unit) --netlist-out $(GATE_UNITS_BUILD)/$$unit.v || exit 1; \
 	done
 	@for file in $(filter-out %/rh_syn_host.sv,$(SYN_FILES)); do \
-	  grep -qxF "$$(basename $$file .sv)" $(GATE_UNITS_BUILD)/netlist_modules.txt || echo $$file; \
+	  case " $(GATE_UNITS) " in *" $$(basename $$file .sv) "*) ;; *) echo $$file ;; esac; \
 	done > $(GATE_UNITS_BUILD)/rtl.f
-	@echo "$$(grep -c . $(GATE_UNITS_BUILD)/netlist_modules.txt) netlist modules," \
+	@echo "$(words $(GATE_UNITS)) netlists," \
 	  "$$(wc -l < $(GATE_UNITS_BUILD)/rtl.f) of $(words $(filter-out %/rh_syn_host.sv,$(SYN_FILES))) RTL files kept"
 	cd $(REPO) && $(GATE_TIME) $(VERILATOR) $(TB_FLAGS) -j 2 --build-jobs 2 --output-groups $(TOP_GROUPS) \
-	  -Wno-PINNOTFOUND \
+	  -Wwarn-PINNOTFOUND \
 	  $(call tb_defines,default) -f $(GATE_UNITS_BUILD)/rtl.f \
-	  $(addprefix $(GATE_UNITS_BUILD)/,$(addsuffix .v,$(GATE_UNITS))) $(GATE_MODELS) \
-	  $(if $(filter vendor,$(GATE_FORM)),$(GATE_VENDOR_CELLS)) $(TB_SRC) \
+	  $(addprefix $(GATE_UNITS_BUILD)/,$(addsuffix .v,$(GATE_UNITS))) $(GATE_MODELS) $(TB_SRC) \
 	  -Mdir $(GATE_UNITS_BUILD)/obj -o ../Vtb_top > $(GATE_UNITS_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(GATE_UNITS_BUILD)/build.log; exit 1; }
+	$(call gate_pin_check,$(GATE_UNITS_BUILD)/build.log)
 	@grep -E "Maximum resident|Elapsed" $(GATE_UNITS_BUILD)/build.log
 	$(PYTHON) $(REPO)/dv/tests/rh_run.py --case $(GATE_CASE) --cfg default \
 	  --build $(GATE_UNITS_BUILD) --jobs 1 --timeout 7200
+
+# A unit testbench with the netlist of syn-unit-synth-<unit> in place of the unit's RTL, at the
+# configuration that the netlist was synthesized with. The merge node runs in the two-way tree,
+# which holds one node.
+GATE_TB_UNIT ?= rh_jobseq
+GATE_TB_BUILD = $(GATE_BUILD)/tb-$(GATE_TB_UNIT)
+
+GATE_TB_TOP_rh_jobseq := tb_rh_jobseq
+GATE_TB_SRC_rh_jobseq = $(JOBSEQ_RTL) $(JOBSEQ_TB)
+GATE_TB_FLAGS_rh_jobseq = -I$(REPO)/dv/unit/jobseq -GFanIn=32 -GLanes=4 -GMaxKey=40
+GATE_TB_RUNS_rh_jobseq := plain
+
+GATE_TB_TOP_rh_write := tb_rh_write
+GATE_TB_SRC_rh_write = $(WRITE_RTL) $(FETCH_DV)/tb_rh_write.sv
+GATE_TB_FLAGS_rh_write = -I$(FETCH_DV) -GLanes=4 -GSeed=22
+GATE_TB_RUNS_rh_write := plain
+
+GATE_TB_TOP_rh_check := tb_rh_check
+GATE_TB_SRC_rh_check = $(WRITE_RTL) $(FETCH_DV)/tb_rh_check.sv
+GATE_TB_FLAGS_rh_check = -I$(FETCH_DV) -GLanes=4
+GATE_TB_RUNS_rh_check := plain
+
+GATE_TB_TOP_rh_mtree_node := tb_rh_mtree
+GATE_TB_SRC_rh_mtree_node = $(MTREE_SRC) $(MTREE_TB)
+GATE_TB_FLAGS_rh_mtree_node = --x-assign unique --x-initial unique -GFanIn=2 -GLanes=4
+GATE_TB_RUNS_rh_mtree_node := +scenario=mixed,+verilator+seed+$(MTREE_SEED_first) \
+  +scenario=mixed,+rtl_engine,+verilator+seed+$(MTREE_SEED_first) \
+  +scenario=mixed,+rtl_engine,+stalls=70,+verilator+seed+$(MTREE_SEED_second) \
+  +scenario=review,+rtl_engine,+verilator+seed+$(MTREE_SEED_first)
+
+gate-unit-tb:
+	@test -n "$(GATE_TB_TOP_$(GATE_TB_UNIT))" || { echo "FAIL gate: no testbench for $(GATE_TB_UNIT)"; exit 1; }
+	@test -f $(call gate_unit_netlist,$(GATE_TB_UNIT)) || \
+	  { echo "FAIL gate: no netlist $(call gate_unit_netlist,$(GATE_TB_UNIT))"; exit 1; }
+	@test $(words $(GATE_LIBERTY)) -eq 5 || { echo "FAIL gate: Liberty files missing"; exit 1; }
+	@rm -rf $(GATE_TB_BUILD) && mkdir -p $(GATE_TB_BUILD)
+	$(GATE_CELL_MODELS) --inline --private $(GATE_TB_UNIT) \
+	  --netlist $(call gate_unit_netlist,$(GATE_TB_UNIT)) --netlist-out $(GATE_TB_BUILD)/netlist.v
+	$(GATE_TIME) $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
+	  -Wwarn-PINNOTFOUND -j 2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	  $(GATE_TB_FLAGS_$(GATE_TB_UNIT)) --top-module $(GATE_TB_TOP_$(GATE_TB_UNIT)) \
+	  $(filter-out %/$(GATE_TB_UNIT).sv,$(GATE_TB_SRC_$(GATE_TB_UNIT))) $(GATE_TB_BUILD)/netlist.v \
+	  $(GATE_MODELS) -Mdir $(GATE_TB_BUILD)/obj -o ../sim \
+	  > $(GATE_TB_BUILD)/build.log 2>&1 || { tail -40 $(GATE_TB_BUILD)/build.log; exit 1; }
+	$(call gate_pin_check,$(GATE_TB_BUILD)/build.log)
+	@grep -E "Maximum resident|Elapsed" $(GATE_TB_BUILD)/build.log
+	@for run in $(GATE_TB_RUNS_$(GATE_TB_UNIT)); do \
+	  name=$$(echo $$run | tr '+=,' '__-'); log=$(GATE_TB_BUILD)/run$$name.log; \
+	  $(GATE_TB_BUILD)/sim $$(echo $$run | tr ',' ' ' | sed 's/^plain$$//') > $$log 2>&1; status=$$?; \
+	  if [ $$status -eq 0 ] && grep -q "^PASS" $$log; then echo "PASS $(GATE_TB_UNIT) $$run"; \
+	  else grep -v "^-" $$log | tail -12; echo "FAIL $(GATE_TB_UNIT) $$run"; exit 1; fi; \
+	done
