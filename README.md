@@ -97,8 +97,9 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +307.2 ps (1,511,263 cells, 220,298 flops, 402 macros) on 752d9bf, met | `synth-small`, `sta-small` |
 | The whole block at the default, unit by unit with the top level's own logic | | 6,031,051 cells, 738,891 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack +105.7 ps (`rh_tiebreak`); `synth-default` itself not run, about 6 hours and 15 GB by the small build's figures | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
 | Synthesized small build (1,511,263 cells, 752d9bf) leaving reset from X in Icarus | every control output known | known from the second clock edge, 4.9 GB peak to compile and 1.4 GB to simulate | `gate-reset` |
-| Synthesized small build through one top-level case | passes | not run, about 11 GB needed with the generated cell models and 38 GB with the platform's (see known issues) | `gate-top` |
-| Netlists of `rh_write`, `rh_jobseq` and `rh_check` at the default inside the top-level testbench, platform cell models | `odd_counts` passes | fails: every job ends at once with a window fault from the extraction and nothing is written (see known issues) | `gate-units-top` |
+| Synthesized small build through one top-level case | passes | not run, about 11 GB needed (see known issues) | `gate-top` |
+| Netlists of `rh_write`, `rh_jobseq` and `rh_check` (752d9bf) at the default inside the top-level testbench, cell models generated from the Liberty views | `odd_counts` passes | passes on 73d359c, 9 min 34 s to build, 2.6 GB | `gate-units-top` |
+| The same netlists each in its unit testbench | passes | all three pass on 73d359c | `gate-unit-tb` |
 | Layout of `rh_check` at the default (flow of the previous hold margins) | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 24,361 cells, core 5,896 µm², utilisation 0.487; WC setup +365.6 ps, hold +54.3 ps; BC setup +684.4 ps, hold -5.8 ps, so hold is missed at BC (RTL of e972247; its synthesis on 752d9bf gives the same figures) | `syn-unit-rh_check` |
 | Layout of `rh_host` with both multiplexers at the default | the same | not finished: after clock tree synthesis 47,812 instances with 11,609 hold buffers, and global routing had not cleared its overflow after 26 of its 30 extra iterations when the run was last read | `syn-unit-rh_syn_host` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
@@ -119,8 +120,8 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
 - Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree, which no finished layout has yet confirmed. The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract`, `rh_write` or the merge node has been run.
 - In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
-- `make gate-top` has not run on the synthesized small build: its 1,511,263 cells need about 11 GB in Verilator with the cell models generated from the Liberty views, and about 38 GB with the platform's own models, more than one run may take on the shared machine. `make gate-reset` passes on that netlist with the generated models, which `make gate-cells` compares against the vendor models (190 cells, no mismatch).
-- `make gate-units-top` with the netlists of `rh_write`, `rh_jobseq` and `rh_check` (154,864 cells) at the default in the top-level testbench, on the platform's cell models, fails `odd_counts`: every job ends at once with a window fault reported by the extraction, and nothing is written. It has not been traced, so it is not known whether a netlist or the cell models are at fault. The netlist of `rh_rungen` does not fit in memory under either cell model.
+- `make gate-top` has not run on the synthesized small build: its 1,511,263 cells need about 11 GB in Verilator, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (752d9bf, which has no clock gates) with the generated cell models, which `make gate-cells` compares against the vendor models (200 cells with the ten clock gates, no mismatch). The netlist of `rh_rungen` does not fit in `make gate-units-top` (about 7.5 GB in the Verilator front end on top of the default build).
+- The platform's own cell models cannot be simulated in Verilator 5.052: a flop, a user-defined primitive there, does not load when its data input changes in the same time step as its clock edge, as it does behind another flop on the same clock. On them the netlists of `rh_write`, `rh_jobseq` and `rh_check` fail `odd_counts` (every job ends at once with a window fault of the extraction) and the `rh_check` netlist fails its unit testbench, while both pass with the generated models. Every Verilator gate-level run therefore uses the generated models, and the platform's models are used in Icarus only (`make gate-cells`, `make gate-unit`).
 - The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node was not run; it needs invariants that tie the queued blocks, stagings, ranks and the outstanding request to the harness's record of each group.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
@@ -132,7 +133,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Repeated code: `rh_mtree_window` writes its log2 record shift four times. One shared shift module for the window passed a 3,000,000-cycle differential simulation against the window and every proof, but grew the node from 95,488 to 134,996 cells (`make syn-unit-synth-rh_mtree_node`), because the hierarchy kept the zero records above LANES from folding away, so it is not in the tree. The input store planned for the node removes the shifts. `rh_ram_1p` and `rh_ram_1r1w` each carry their own copy of the macro choice (tile counts, macro bits and the pick within 1.25 times the array), about 75 lines, over their two macro tables.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - The merge node meets 400 MHz before placement (+419.4 ps, `make syn-unit-synth-rh_mtree_node`) but is 95,488 cells with 12,162 flops at the default (183,401 before its staging shifts moved whole records), so the 31 nodes of the tree come to about 3.0 million cells. The two input windows hold about 63 % of a node's cells by a generic Yosys count.
-- The rework of the tie path, the stream-buffer ports and the merge node that is meant to bring `rh_tiebreak`, `rh_fetch` and `rh_mtree_node` to their area targets is designed and reviewed (`doc/area_rework.rst`, review rows K1 to K9 in `doc/design_review.rst`) but not built, so the tests that those rows name do not exist yet. By its estimates, not by synthesis, `rh_tiebreak` (about 178,000 cells) and the node (about 47,000) meet their targets only with clock-gate cells, which the gate-level models do not yet cover, and `rh_fetch` (about 695,000 cells against 350,000) still misses, because its leaf state and output stages are not reworked.
+- The rework of the tie path, the stream-buffer ports and the merge node that is meant to bring `rh_tiebreak`, `rh_fetch` and `rh_mtree_node` to their area targets is designed and reviewed (`doc/area_rework.rst`, review rows K1 to K9 in `doc/design_review.rst`) but not built, so the tests that those rows name do not exist yet. By its estimates, not by synthesis, `rh_tiebreak` (about 178,000 cells) and the node (about 47,000) meet their targets only with clock-gate cells, and `rh_fetch` (about 695,000 cells against 350,000) still misses, because its leaf state and output stages are not reworked.
 - `rh_tiebreak` meets 400 MHz before placement (+105.7 ps, `make syn-unit-synth-rh_tiebreak`) but is 638,414 cells with 67,827 flops at the default, far past the 40,000 cells that a unit layout can take here. Its eight contexts, which keep the key store of 24 items of 40 bytes each in flops, hold 371,613 of the cells and the cross compare arrays 131,280.
 
 ## Layout
