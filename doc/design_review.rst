@@ -248,7 +248,7 @@ The rows K1 to K9 were worked on the rework before its RTL, with a bank model of
      - The node rows, the node queue entries and the engine slots are written through clock gates, and the estimates price their bits at 1.75 cells instead of 3.78. The platform's dont-use list (``ICG*``) is passed to ABC, the flop mapping and the resizer (read in the flow scripts, not run), so it keeps them from choosing the cell but leaves an instance in place. The wrapper therefore needs no flow setting, and the platform configuration, read after the unit's, would override a plain one. The gate-level checks cannot run on such a netlist, because the cell models that ``make gate`` generates leave out every cell described by a state table, and the ICG cells are. Without the gates ``rh_tiebreak`` comes to about 217,000 cells and ``rh_mtree_node`` to about 65,000, over both targets.
      - medium
      - ``rh_clock_gate`` instantiates ``ICGx1_ASAP7_75t_R`` in the macro build and a latch with an AND in simulation. The dont-use list stays as it is. The cell model generator models the integrated clock gate from its state table before a netlist with gates is simulated. Corrected in the rework.
-     - ``make gate`` on a netlist that contains ``rh_clock_gate`` (one top-level test and the reset from X), the ICG count in the cell report of ``make syn-unit-synth-rh_mtree_node``
+     - ``make gate-cells`` (the ten clock gates against the vendor models), ``make gate-unit-tb GATE_TB_UNIT=rh_mtree_node`` (the node netlist with 28 ``ICGx1`` in the tree testbench), the ICG count in the cell report of ``make syn-unit-synth-rh_mtree_node``. ``make gate`` on a small build with clock gates has not been run
    * - K3
      - At the default the word ports, leaf outputs, write selects and the request buffers of K1 take about 199,000 cells, 49,000 over their share, and the rest of ``rh_fetch`` stays as built at about 496,000 cells (612,000 less the old grants and the per-leaf beat registers). The unit comes to about 695,000 cells against its target of 350,000. The output stages (about 168,000) and the leaf state (about 193,000) are not redesigned.
      - medium

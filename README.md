@@ -100,6 +100,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Synthesized small build through one top-level case | passes | not run, about 11 GB needed (see known issues) | `gate-top` |
 | Netlists of `rh_write`, `rh_jobseq` and `rh_check` (752d9bf) at the default inside the top-level testbench, cell models generated from the Liberty views | `odd_counts` passes | passes on 73d359c, 9 min 34 s to build, 2.6 GB | `gate-units-top` |
 | The same netlists each in its unit testbench | passes | all three pass on 73d359c | `gate-unit-tb` |
+| Netlist of `rh_mtree_node` with its 28 clock gates (48,884 cells, 73d359c) in the two-way tree testbench | passes | passes in all four runs, 22 min 39 s to build, 1.9 GB | `gate-unit-tb GATE_TB_UNIT=rh_mtree_node` |
 | Layout of `rh_check` at the default (flow of the previous hold margins) | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 24,361 cells, core 5,896 µm², utilisation 0.487; WC setup +365.6 ps, hold +54.3 ps; BC setup +684.4 ps, hold -5.8 ps, so hold is missed at BC (RTL of e972247; its synthesis on 752d9bf gives the same figures) | `syn-unit-rh_check` |
 | Layout of `rh_host` with both multiplexers at the default | the same | not finished: after clock tree synthesis 47,812 instances with 11,609 hold buffers, and global routing had not cleared its overflow after 26 of its 30 extra iterations when the run was last read | `syn-unit-rh_syn_host` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
