@@ -6,6 +6,7 @@ rtl/common/rh_fifo_ram.sv
 rtl/common/rh_skid.sv
 rtl/common/rh_rr_arb.sv
 rtl/common/rh_quiet_track.sv
+rtl/common/rh_gated_reg.sv
 rtl/common/rh_ram_1r1w.sv
 rtl/common/rh_ram_1p.sv
 rtl/common/rh_axi_guard.sv
@@ -36,6 +37,8 @@ rtl/rungen/rh_rungen_sort16.sv
 rtl/rungen/rh_rungen_cut.sv
 rtl/rungen/rh_rungen_pack.sv
 rtl/rungen/rh_rungen_unpack.sv
+rtl/rungen/rh_rungen_bank.sv
+rtl/rungen/rh_rungen_queue.sv
 rtl/rungen/rh_rungen_store.sv
 rtl/rungen/rh_rungen_pair.sv
 rtl/rungen/rh_rungen_stage.sv

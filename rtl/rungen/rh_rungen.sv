@@ -163,7 +163,7 @@ module rh_rungen
   assign beat_in.slot  = key_slot_i;
   assign beat_in.last  = key_last_i;
 
-  rh_fifo #(
+  rh_rungen_queue #(
       .T    (beat_t),
       .Depth(2)
   ) u_beat (
@@ -424,21 +424,31 @@ module rh_rungen
     end
   end
 
-  // held records, including a beat's overflow past a closed group
-  always_ff @(posedge clk_i) begin
-    if (beat_take) begin
-      for (int unsigned position = 0; position < Records; position++) begin
-        for (int unsigned lane = 0; lane < Lanes; lane++) begin
-          if (32'(total) >= Records) begin
-            if (position + Records == 32'(fill_count_q) + lane) begin
-              fill_q[position] <= lane_recs[lane];
-            end
-          end else if (position == 32'(fill_count_q) + lane) begin
-            fill_q[position] <= lane_recs[lane];
-          end
+  // held records, including a beat's overflow past a closed group, each behind its own gate
+  for (genvar position = 0; position < Records; position++) begin : gen_fill
+    logic fill_write;
+    rec_t fill_rec;
+
+    always_comb begin
+      fill_write = 1'b0;
+      fill_rec   = lane_recs[0];
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (32'(total) >= Records ? position + Records == 32'(fill_count_q) + lane :
+            position == 32'(fill_count_q) + lane) begin
+          fill_write = beat_take;
+          fill_rec   = lane_recs[lane];
         end
       end
     end
+
+    rh_gated_reg #(
+        .T(rec_t)
+    ) u_fill (
+        .clk_i   (clk_i),
+        .enable_i(fill_write),
+        .data_i  (fill_rec),
+        .data_o  (fill_q[position])
+    );
   end
 
   // tag table

@@ -48,18 +48,34 @@ module rh_rungen_cut #(
   // the network sends each group word by word, most significant first, so every record of the
   // group register shifts its words in
   for (genvar slot = 0; slot < Slots; slot++) begin : gen_group
-    always_ff @(posedge clk_i) begin
-      if (word_valid_i && write_q == SlotW'(slot)) begin
-        for (int unsigned position = 0; position < Records; position++) begin
-          group_q[slot].recs[position] <= rec_t'({
-            group_q[slot].recs[position][$bits(rec_t)-WordW-1:0], words_i[position]
-          });
-        end
-        if (word_last_i) begin
-          group_q[slot].info <= info_i;
-        end
-      end
+    rec_t [Records-1:0] shifted;
+    logic               shift;
+
+    assign shift = word_valid_i && write_q == SlotW'(slot);
+
+    for (genvar position = 0; position < Records; position++) begin : gen_position
+      assign shifted[position] = rec_t'({
+        group_q[slot].recs[position][$bits(rec_t)-WordW-1:0], words_i[position]
+      });
     end
+
+    rh_gated_reg #(
+        .T(rec_t[Records-1:0])
+    ) u_recs (
+        .clk_i   (clk_i),
+        .enable_i(shift),
+        .data_i  (shifted),
+        .data_o  (group_q[slot].recs)
+    );
+
+    rh_gated_reg #(
+        .T(info_t)
+    ) u_info (
+        .clk_i   (clk_i),
+        .enable_i(shift && word_last_i),
+        .data_i  (info_i),
+        .data_o  (group_q[slot].info)
+    );
   end
 
   // oldest group, one record per cycle

@@ -28,6 +28,8 @@ module rh_rungen_store
   localparam int unsigned Rows = Granules / Banks;
   localparam int unsigned RowW = $clog2(Rows);
   localparam int unsigned RecGranules = (KeyBytes + 8) / 16;
+  // a bank below this size fits no register file within 1.25 times its bits
+  localparam int unsigned MacroMinBits = 4096;
 
   if (Granules != 1 << GranuleAddrW || Rows < 2) begin : gen_bad_size
     $error("rh_rungen_store needs a power-of-two size of at least 128 bytes");
@@ -84,6 +86,19 @@ module rh_rungen_store
           .we_i   (bank_write),
           .addr_i (bank_write ? write_row : read_row),
           .wdata_i(bank_wdata),
+          .rdata_o(bank_rdata[bank])
+      );
+    end else if (Rows * GranuleW < MacroMinBits) begin : gen_rows
+      rh_rungen_bank #(
+          .Width(GranuleW),
+          .Depth(Rows)
+      ) u_bank (
+          .clk_i  (clk_i),
+          .we_i   (bank_write),
+          .waddr_i(write_row),
+          .wdata_i(bank_wdata),
+          .re_i   (read_i),
+          .raddr_i(read_row),
           .rdata_o(bank_rdata[bank])
       );
     end else begin : gen_two_port

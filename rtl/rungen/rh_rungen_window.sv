@@ -60,22 +60,53 @@ module rh_rungen_window #(
     return result;
   endfunction
 
-  item_t  [1:0][ Depth-1:0] item_q;
-  item_t  [1:0][ Depth-1:0] shifted;
-  logic   [1:0][CountW-1:0] count_q;
-  flags_t                   flags_q;
-  logic                     flags_ok_q;
+  typedef logic [Depth-1:0] onehot_t;
 
-  logic   [1:0]             head_valid;
-  flags_t                   head_flags;
-  flags_t                   next_a_flags;
-  flags_t                   next_b_flags;
-  flags_t                   arrive_a_flags;
-  flags_t                   arrive_b_flags;
+  // one-hot pick of a side's entries
+  function automatic item_t select(item_t [Depth-1:0] entries, onehot_t pick);
+    logic [ItemW-1:0] bits;
+    bits = '0;
+    for (int unsigned position = 0; position < Depth; position++) begin
+      bits = bits | ({ItemW{pick[position]}} & entries[position]);
+    end
+    return bits;
+  endfunction
 
+  function automatic onehot_t rotate(onehot_t pointer);
+    return {pointer[Depth-2:0], pointer[Depth-1]};
+  endfunction
+
+  item_t   [1:0][ Depth-1:0] entry_q;
+  onehot_t [1:0]             head_q;
+  onehot_t [1:0]             tail_q;
+  item_t   [1:0]             second;
+  logic    [1:0][CountW-1:0] count_q;
+  flags_t                    flags_q;
+  logic                      flags_ok_q;
+
+  logic    [1:0]             head_valid;
+  flags_t                    head_flags;
+  flags_t                    next_a_flags;
+  flags_t                    next_b_flags;
+  flags_t                    arrive_a_flags;
+  flags_t                    arrive_b_flags;
+
+  // records stay where they were written, and the head and tail pointers move
   for (genvar side = 0; side < 2; side++) begin : gen_side
+    for (genvar position = 0; position < Depth; position++) begin : gen_entry
+      rh_gated_reg #(
+          .T(item_t)
+      ) u_entry (
+          .clk_i   (clk_i),
+          .enable_i(push_i[side] && tail_q[side][position]),
+          .data_i  (item_i[side]),
+          .data_o  (entry_q[side][position])
+      );
+    end
+
     assign head_valid[side] = count_q[side] != '0;
-    assign head_o[side]     = item_q[side][0];
+    assign head_o[side]     = select(entry_q[side], head_q[side]);
+    assign second[side]     = select(entry_q[side], rotate(head_q[side]));
   end
 
   assign count_o        = count_q;
@@ -83,23 +114,31 @@ module rh_rungen_window #(
   assign flags_ok_o     = flags_ok_q;
 
   // flags for the heads after either pop, so the loop only combines slices
-  assign head_flags     = compare(item_q[0][0], item_q[1][0]);
-  assign next_a_flags   = compare(item_q[0][1], item_q[1][0]);
-  assign next_b_flags   = compare(item_q[0][0], item_q[1][1]);
+  assign head_flags     = compare(head_o[0], head_o[1]);
+  assign next_a_flags   = compare(second[0], head_o[1]);
+  assign next_b_flags   = compare(head_o[0], second[1]);
 
   // an item arriving at a side that is empty after this cycle becomes its head, so the flags
   // against it are taken from the input to keep a thin window at one item per cycle
-  assign arrive_a_flags = compare(item_i[0], item_q[1][0]);
-  assign arrive_b_flags = compare(item_q[0][0], item_i[1]);
+  assign arrive_a_flags = compare(item_i[0], head_o[1]);
+  assign arrive_b_flags = compare(head_o[0], item_i[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q    <= '0;
+      head_q     <= {2{onehot_t'(1)}};
+      tail_q     <= {2{onehot_t'(1)}};
       flags_q    <= '0;
       flags_ok_q <= 1'b0;
     end else begin
       for (int unsigned side = 0; side < 2; side++) begin
         count_q[side] <= count_q[side] - CountW'(pop_i[side]) + CountW'(push_i[side]);
+        if (pop_i[side]) begin
+          head_q[side] <= rotate(head_q[side]);
+        end
+        if (push_i[side]) begin
+          tail_q[side] <= rotate(tail_q[side]);
+        end
       end
 
       if (pop_i[0] && pop_i[1]) begin
@@ -123,29 +162,6 @@ module rh_rungen_window #(
     end
   end
 
-  always_comb begin
-    for (int unsigned side = 0; side < 2; side++) begin
-      shifted[side][Depth-1] = item_q[side][Depth-1];
-      for (int unsigned position = 0; position + 1 < Depth; position++) begin
-        shifted[side][position] = item_q[side][position+1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned side = 0; side < 2; side++) begin
-      for (int unsigned position = 0; position < Depth; position++) begin
-        if (position + 32'(pop_i[side]) < 32'(count_q[side])) begin
-          if (pop_i[side]) begin
-            item_q[side][position] <= shifted[side][position];
-          end
-        end else if (push_i[side] && position + 32'(pop_i[side]) == 32'(count_q[side])) begin
-          item_q[side][position] <= item_i[side];
-        end
-      end
-    end
-  end
-
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -159,6 +175,13 @@ module rh_rungen_window #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_i[side] |-> 32'(count_q[side]) < Depth || pop_i[side])
     else $error("rh_rungen_window: window overflow");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
+        head_q[side]
+    ) && $onehot(
+        tail_q[side]
+    ))
+    else $error("rh_rungen_window: pointer not one-hot");
   end
   // verilator lint_on SYNCASYNCNET
 `endif
