@@ -157,11 +157,11 @@ Run generation
 
 ``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). Key beats enter through a two-entry queue. A 16-record odd-even merge sort network takes a group every ``words`` cycles at most, where ``words`` is the record width in 64-bit words (6 at ``max_key`` 40), and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
 
-Each group from the sort network is one 16-record block. Three group registers in ``rh_rungen_cut`` take the network's output, and the oldest is cut into single records, each marked when it ends its block or its run. Three credits cover the network and the registers, because a group spends 16 cycles in the network at ``max_key`` 40 and its register is busy for 16 more while it is cut. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
+Each group from the sort network is one 16-record block. Two group registers in ``rh_rungen_cut`` take the network's output, and the older is cut into single records, each marked when it ends its block or its run. Two credits cover the network and the registers, because a group spends 11 cycles in the network at ``max_key`` 40, fewer than the 16 cycles in which the other register is cut. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
 
-The network is word-serial. A serializer takes the group in one cycle and then feeds the first level one 64-bit word of every record per cycle, most significant word first, with the record zero-extended at the top. Each of the 63 compare-exchange cells keeps two flags for the group that passes through it (decided and swapped). While every earlier word of its pair was equal, a cell passes the smaller word down and the larger up, which is the right order for those words whatever follows. From the first word that differs it routes every later word of the pair the same way. A register follows every level, so a path holds one 64-bit compare and a word select. The last word of a group leaves ``words`` + 10 cycles after the group enters, and each group register shifts in the words of all 16 records as they arrive. The front sends a group only while the serializer is free or shifting out its last word, so a key beat that would close a group waits until then. A group every 6 cycles is well above the cut's one every 16 cycles.
+The network is word-serial. A serializer takes the group in one cycle and then feeds the first level one 64-bit word of every record per cycle, most significant word first, with the record zero-extended at the top. Each of the 63 compare-exchange cells keeps two flags for the group that passes through it (decided and swapped). While every earlier word of its pair was equal, a cell passes the smaller word down and the larger up, which is the right order for those words whatever follows. From the first word that differs it routes every later word of the pair the same way. A register follows every second level, so a path holds two 64-bit compares and their word selects. The last word of a group leaves ``words`` + 5 cycles after the group enters, and each group register shifts in the words of all 16 records as they arrive. The front sends a group only while the serializer is free or shifting out its last word, so a key beat that would close a group waits until then. A group every 6 cycles is well above the cut's one every 16 cycles.
 
-The word-serial form was chosen for its size. It holds 16,642 flops at ``max_key`` 40: the serializer (16 records of 384 bits, 6,144), ten level registers of 16 words (10,240), two flags per cell and the control bits that travel with each word. A full-width network that splits each 353-bit compare over two cycles holds the group at every level, 62,128 bits in eleven registers, with 63 comparators of 353 bits. Registered only every second level, it would still hold six group registers (33,888 bits) and the same comparators.
+The word-serial form was chosen for its size. It holds 11,462 flops at ``max_key`` 40: the serializer (16 records of 384 bits, 6,144), five level registers of 16 words (5,120), two flags per cell and the control bits that travel with each word. A full-width network that splits each 353-bit compare over two cycles holds the group at every level, 62,128 bits in eleven registers, with 63 comparators of 353 bits. Registered only every second level, it would still hold six group registers (33,888 bits) and the same comparators.
 
 Runs in flight carry a 3-bit tag into a table of eight entries, which holds the slot, the record size, the run address and the job-last flag. The front takes an entry with the first group of a run and stalls while none is free. The entry is released when the run's last record reaches the half fill, which latches the slot, size, address and job-last flag into the half when it claims it. The drain and the run writer use that copy, so a released tag can be reused at once.
 
@@ -198,7 +198,7 @@ A stage merges only when its blocks fit its stores. Stage ``k`` merges records o
 
 A store holds at most four blocks. Each block has a queue entry with its tag and, once its last record is written, its end pointer, so the reader marks the record that ends the block. A pair queue of four entries holds each pair's tag, whether it is lone and whether it ends the run. The writer adds a pair when the first block starts. A pair becomes lone when its first block ends its run, or at once in a stage that does not merge that size. The merger waits with a record of A until B has a head or the pair is known to be lone, so a lone block never meets a block of the next run.
 
-The pair merger keeps a window of four records per side and, like the merge nodes of the tree, compares 64-bit slices one cycle ahead for the pairs of heads that can be current in the next cycle (both heads, A's second against B's head, A's head against B's second). A record that arrives at a side left empty is compared with the other head as it arrives, straight from the store's read data, so a side that holds a single record still pops every cycle. The drain's merge nodes do the same, and both use one window module (``rh_rungen_window``) that holds the two windows and their flags. The loop holds only the combine of those flags, the pop and the window shift. Once one side has given its last record of the pair, the other side pops without a compare. The flags for the next pair are the ones already computed, because the side that finished first already shows the next pair's head. No cycle is spent between pairs or between runs.
+The pair merger keeps a window of four records per side and, like the merge nodes of the tree, compares 64-bit slices one cycle ahead for the pairs of heads that can be current in the next cycle (both heads, A's second against B's head, A's head against B's second). A record that arrives at a side left empty is compared with the other head as it arrives, straight from the store's read data, so a side that holds a single record still pops every cycle. The drain's merge nodes do the same, and both use one window module (``rh_rungen_window``) that holds the two windows and their flags. A record stays in the entry where it was written, and one-hot head and tail pointers per side pick the head, the second record and the entry to write, so a pop moves a pointer and no record. The loop holds only the combine of those flags, the pop and the pointer step. Once one side has given its last record of the pair, the other side pops without a compare. The flags for the next pair are the ones already computed, because the side that finished first already shows the next pair's head. No cycle is spent between pairs or between runs.
 
 Halves and the drain
 ~~~~~~~~~~~~~~~~~~~~
@@ -250,7 +250,7 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
 
 The fill of run ``r`` + 1 overlaps the drain of run ``r``. A half changes hands twice per run (drain to fill and fill to drain), and each handover costs a cycle or two, so a run completes every 4,096 cycles plus those handovers and any bubble of the cascade or the drain, just under one record per cycle. Reaching one record per cycle or more would need stages that retire two records per cycle in the cascade, the half ports and the drain. The cascade holds about 500 records before the first reaches a half, and the first fill is not overlapped, so from the first key to the last write of ``N`` runs the rate is at most ``N`` / (``N`` + 1), 0.87 for eight runs of 16-byte records. At 32 and 48 bytes a run has 2,048 and 1,024 records and the same bounds hold, above the 0.80 records per cycle that extraction delivers at a 240-byte header stride. ``make test-rungen`` prints, for each record size, the rate over eight runs from the first key and the steady-state rate between the first and the last run completion, and checks the steady-state rate. It also measures runs of 16 and 32 records of 32 and 48 bytes, where the handovers recur every few dozen cycles.
 
-The halves are one-port RAM macros, and the stores of stages 3 and 4 are register-file macros (a 32 x 128-bit bank of stage 3 takes three ``fakeregfile_32x46``). The stores of stages 0 to 2 (3.5 KiB) are flops, because their banks of 512 to 2,048 bits fit no macro within 1.25 times their bits. Records are also held in registers, which are loaded whole or shifted and never read by a stored address. At ``max_key`` 40 a record is 353 bits, and 354 bits in the cascade and the drain, which carry a block end or an end marker beside it.
+The halves are one-port RAM macros, and the stores of stages 3 and 4 are register-file macros (a 32 x 128-bit bank of stage 3 takes three ``fakeregfile_32x46``). The stores of stages 0 to 2 (3.5 KiB) are flops, because their banks of 512 to 2,048 bits fit no macro within 1.25 times their bits. The banks of those stages are rows of flops in ``rh_rungen_bank``, which keeps the registered read of ``rh_ram_1r1w``. Records are also held in registers. The bank rows, the window entries, the group registers, the group assembly and the queues of run generation are written through ``rh_gated_reg``, whose clock gate takes the place of a hold multiplexer on every bit. Window entries and queue entries are read through their pointers, and no register is searched. At ``max_key`` 40 a record is 353 bits, and 354 bits in the cascade and the drain, which carry a block end or an end marker beside it.
 
 .. list-table::
    :header-rows: 1
@@ -264,12 +264,12 @@ The halves are one-port RAM macros, and the stores of stages 3 and 4 are registe
    * - group assembly
      - 16
      - 5,648
-   * - sort network, serializer, ten word levels and cell flags
-     - 16 records and 160 words
-     - 16,642
+   * - sort network, serializer, five word levels and cell flags
+     - 16 records and 80 words
+     - 11,462
    * - group registers
-     - 48
-     - 16,944
+     - 32
+     - 11,296
    * - cut and drain output registers
      - 2
      - 706
@@ -286,7 +286,7 @@ The halves are one-port RAM macros, and the stores of stages 3 and 4 are registe
      - 3.5 KiB
      - 28,672
 
-The cascade stores and the drain take the largest shares. Smaller windows were tried and not kept: three records per side in the cascade stages lowered the steady rate of 4,096-record runs of 16-byte records from 0.995 to 0.984, and two per side in the drain nodes as well lowered that of 16-record runs from 0.84 to 0.82 (``make test-rungen``). The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 3,072 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
+The cascade stores and the drain take the largest shares. Smaller windows were tried and not kept: three records per side in the cascade stages lowered the steady rate of 4,096-record runs of 16-byte records from 0.995 to 0.984, and two per side in the drain nodes as well lowered that of 16-record runs from 0.84 to 0.82 (``make test-rungen``). Three per side in the six nodes of the four-way trees alone, and four in the root, lowered the steady rate of 48-byte runs from 0.992 to 0.989. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 3,072 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
 
 Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 
@@ -559,7 +559,7 @@ Storage
      - two 1 KiB bursts and their strobes, 2.25 KiB
      - one write, one read
    * - run generation registers (input, group assembly, sort network, groups, windows, leaf queues)
-     - 230 records and 160 words, about 11 KiB at ``max_key`` 40
+     - 214 records and 80 words, about 10 KiB at ``max_key`` 40
      - registers
    * - stream buffers
      - ``fan_in`` x 4 KiB in two sub-banks each

@@ -44,7 +44,7 @@ module rh_rungen
   localparam int unsigned Records = 16;
   localparam int unsigned FillW = $clog2(Records + Lanes);
   localparam int unsigned PosW = $clog2(RhHalfBytes / RhGranuleBytes);
-  localparam int unsigned GroupSlots = 3;
+  localparam int unsigned GroupSlots = 2;
   localparam int unsigned CreditW = $clog2(GroupSlots + 1);
   localparam int unsigned CmdDepth = 2;
   localparam int unsigned Tags = 8;

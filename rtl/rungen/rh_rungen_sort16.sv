@@ -20,6 +20,7 @@ module rh_rungen_sort16 #(
   localparam int unsigned Records = 16;
   localparam int unsigned Words = ($bits(rec_t) + WordW - 1) / WordW;
   localparam int unsigned Levels = 10;
+  localparam int unsigned RegisterEvery = 2;
   localparam int unsigned WideW = Words * WordW;
   localparam int unsigned LeftW = $clog2(Words + 1);
 
@@ -105,21 +106,21 @@ module rh_rungen_sort16 #(
 
   assign in_ready_o = ready_q;
 
-  // one register after every level
-  logic  [  Levels:0][Records-1:0][WordW-1:0] level_q;
+  // a register after every second level, so a path holds two 64-bit compares and their selects
+  logic  [  Levels:0][Records-1:0][WordW-1:0] level_words;
   logic  [Levels-1:0][Records-1:0][WordW-1:0] level_next;
-  logic  [  Levels:0]                         valid_q;
-  logic  [Levels-1:0]                         first_q;
-  logic  [  Levels:0]                         last_q;
-  info_t [  Levels:0]                         info_q;
+  logic  [  Levels:0]                         level_valid;
+  logic  [Levels-1:0]                         level_first;
+  logic  [  Levels:0]                         level_last;
+  info_t [  Levels:0]                         level_info;
 
   always_comb begin
-    valid_q[0] = left_q != '0;
-    first_q[0] = 32'(left_q) == Words;
-    last_q[0]  = left_q == LeftW'(1);
-    info_q[0]  = serial_info_q;
+    level_valid[0] = left_q != '0;
+    level_first[0] = 32'(left_q) == Words;
+    level_last[0]  = left_q == LeftW'(1);
+    level_info[0]  = serial_info_q;
     for (int unsigned lane = 0; lane < Records; lane++) begin
-      level_q[0][lane] = serial_q[lane][WideW-1-:WordW];
+      level_words[0][lane] = serial_q[lane][WideW-1-:WordW];
     end
   end
 
@@ -133,48 +134,70 @@ module rh_rungen_sort16 #(
         ) u_cell (
             .clk_i  (clk_i),
             .rst_ni (rst_ni),
-            .valid_i(valid_q[level]),
-            .first_i(first_q[level]),
-            .a_i    (level_q[level][lane]),
-            .b_i    (level_q[level][Partner]),
+            .valid_i(level_valid[level]),
+            .first_i(level_first[level]),
+            .a_i    (level_words[level][lane]),
+            .b_i    (level_words[level][Partner]),
             .low_o  (level_next[level][lane]),
             .high_o (level_next[level][Partner])
         );
       end else if (Partner < 0) begin : gen_pass
-        assign level_next[level][lane] = level_q[level][lane];
+        assign level_next[level][lane] = level_words[level][lane];
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        valid_q[level+1] <= 1'b0;
-        last_q[level+1]  <= 1'b0;
-      end else begin
-        valid_q[level+1] <= valid_q[level];
-        last_q[level+1]  <= last_q[level];
-      end
-    end
+    if (level % RegisterEvery == RegisterEvery - 1 || level + 1 == Levels) begin : gen_register
+      logic  [Records-1:0][WordW-1:0] words_q;
+      info_t                          info_q;
+      logic                           valid_q;
+      logic                           last_q;
 
-    if (level + 1 < Levels) begin : gen_first
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          first_q[level+1] <= 1'b0;
+          valid_q <= 1'b0;
+          last_q  <= 1'b0;
         end else begin
-          first_q[level+1] <= first_q[level];
+          valid_q <= level_valid[level];
+          last_q  <= level_last[level];
         end
       end
-    end
 
-    always_ff @(posedge clk_i) begin
-      level_q[level+1] <= level_next[level];
-      info_q[level+1]  <= info_q[level];
+      always_ff @(posedge clk_i) begin
+        words_q <= level_next[level];
+        info_q  <= level_info[level];
+      end
+
+      assign level_words[level+1] = words_q;
+      assign level_info[level+1]  = info_q;
+      assign level_valid[level+1] = valid_q;
+      assign level_last[level+1]  = last_q;
+
+      if (level + 1 < Levels) begin : gen_first
+        logic first_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            first_q <= 1'b0;
+          end else begin
+            first_q <= level_first[level];
+          end
+        end
+
+        assign level_first[level+1] = first_q;
+      end
+    end else begin : gen_through
+      assign level_words[level+1] = level_next[level];
+      assign level_info[level+1]  = level_info[level];
+      assign level_valid[level+1] = level_valid[level];
+      assign level_first[level+1] = level_first[level];
+      assign level_last[level+1]  = level_last[level];
     end
   end
 
-  assign out_valid_o = valid_q[Levels];
-  assign out_last_o  = last_q[Levels];
-  assign out_words_o = level_q[Levels];
-  assign out_info_o  = info_q[Levels];
+  assign out_valid_o = level_valid[Levels];
+  assign out_last_o  = level_last[Levels];
+  assign out_words_o = level_words[Levels];
+  assign out_info_o  = level_info[Levels];
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
