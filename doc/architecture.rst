@@ -198,7 +198,7 @@ A stage merges only when its blocks fit its stores. Stage ``k`` merges records o
 
 A store holds at most four blocks. Each block has a queue entry with its tag and, once its last record is written, its end pointer, so the reader marks the record that ends the block. A pair queue of four entries holds each pair's tag, whether it is lone and whether it ends the run. The writer adds a pair when the first block starts. A pair becomes lone when its first block ends its run, or at once in a stage that does not merge that size. The merger waits with a record of A until B has a head or the pair is known to be lone, so a lone block never meets a block of the next run.
 
-The pair merger keeps a window of four records per side and, like the merge nodes of the tree, compares 64-bit slices one cycle ahead for the pairs of heads that can be current in the next cycle (both heads, A's second against B's head, A's head against B's second). A record that arrives at a side left empty is compared with the other head as it arrives, straight from the store's read data, so a side that holds a single record still pops every cycle. The drain's merge nodes do the same, and both use one window module (``rh_rungen_window``) that holds the two windows and their flags. A record stays in the entry where it was written, and one-hot head and tail pointers per side pick the head, the second record and the entry to write, so a pop moves a pointer and no record. The loop holds only the combine of those flags, the pop and the pointer step. Once one side has given its last record of the pair, the other side pops without a compare. The flags for the next pair are the ones already computed, because the side that finished first already shows the next pair's head. No cycle is spent between pairs or between runs.
+The pair merger keeps a window of four records per side and, like the merge nodes of the tree, compares 64-bit slices one cycle ahead for the pairs of heads that can be current in the next cycle (both heads, A's next head against B's head, A's head against B's next head). A side's next head is its second record or, while the side holds at most one, the record arriving from the store's read data, so a side that holds a single record still pops every cycle. The drain's merge nodes do the same, and both use one window module (``rh_rungen_window``) that holds the two windows and their flags. A record stays in the entry where it was written, and one-hot head and tail pointers per side pick the head, the second record and the entry to write, so a pop moves a pointer and no record. The loop holds only the combine of those flags, the pop and the pointer step. Once one side has given its last record of the pair, the other side pops without a compare. The flags for the next pair are the ones already computed, because the side that finished first already shows the next pair's head. No cycle is spent between pairs or between runs.
 
 Halves and the drain
 ~~~~~~~~~~~~~~~~~~~~
@@ -234,7 +234,7 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
    * - cascade stage ``k``
      - 4,096
      - the first block of a pair (16 x 2^k records at 16 bytes) and about 5 cycles
-     - 5 per stage (three window pairs, two arriving records), 25 in all, in 64-bit slices
+     - 3 per stage (both heads and each side's next head against the other head), 15 in all, in 64-bit slices
    * - half fill
      - 4,096
      - none
@@ -242,7 +242,7 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
    * - drain
      - 4,096 and the root's end marker
      - after the whole run is in the half
-     - 35 in seven nodes, in 64-bit slices
+     - 21 in seven nodes, in 64-bit slices
    * - run writer
      - 4,096 (1,024 beats, 64 bursts)
      - one 1 KiB burst

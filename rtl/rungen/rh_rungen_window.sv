@@ -80,6 +80,7 @@ module rh_rungen_window #(
   onehot_t [1:0]             head_q;
   onehot_t [1:0]             tail_q;
   item_t   [1:0]             second;
+  item_t   [1:0]             follow;
   logic    [1:0][CountW-1:0] count_q;
   flags_t                    flags_q;
   logic                      flags_ok_q;
@@ -88,8 +89,6 @@ module rh_rungen_window #(
   flags_t                    head_flags;
   flags_t                    next_a_flags;
   flags_t                    next_b_flags;
-  flags_t                    arrive_a_flags;
-  flags_t                    arrive_b_flags;
 
   // records stay where they were written, and the head and tail pointers move
   for (genvar side = 0; side < 2; side++) begin : gen_side
@@ -107,21 +106,20 @@ module rh_rungen_window #(
     assign head_valid[side] = count_q[side] != '0;
     assign head_o[side]     = select(entry_q[side], head_q[side]);
     assign second[side]     = select(entry_q[side], rotate(head_q[side]));
+
+    // A side that holds at most one record takes its next head from the input, so an arriving
+    // item is compared as it arrives and a thin window still moves one item per cycle.
+    assign follow[side]     = 32'(count_q[side]) >= 2 ? second[side] : item_i[side];
   end
 
-  assign count_o        = count_q;
-  assign a_greater_o    = greater(flags_q);
-  assign flags_ok_o     = flags_ok_q;
+  assign count_o      = count_q;
+  assign a_greater_o  = greater(flags_q);
+  assign flags_ok_o   = flags_ok_q;
 
   // flags for the heads after either pop, so the loop only combines slices
-  assign head_flags     = compare(head_o[0], head_o[1]);
-  assign next_a_flags   = compare(second[0], head_o[1]);
-  assign next_b_flags   = compare(head_o[0], second[1]);
-
-  // an item arriving at a side that is empty after this cycle becomes its head, so the flags
-  // against it are taken from the input to keep a thin window at one item per cycle
-  assign arrive_a_flags = compare(item_i[0], head_o[1]);
-  assign arrive_b_flags = compare(head_o[0], item_i[1]);
+  assign head_flags   = compare(head_o[0], head_o[1]);
+  assign next_a_flags = compare(follow[0], head_o[1]);
+  assign next_b_flags = compare(head_o[0], follow[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,19 +142,19 @@ module rh_rungen_window #(
       if (pop_i[0] && pop_i[1]) begin
         flags_ok_q <= 1'b0;
       end else if (pop_i[0]) begin
-        flags_q    <= 32'(count_q[0]) >= 2 ? next_a_flags : arrive_a_flags;
+        flags_q    <= next_a_flags;
         flags_ok_q <= (32'(count_q[0]) >= 2 || push_i[0]) && head_valid[1];
       end else if (pop_i[1]) begin
-        flags_q    <= 32'(count_q[1]) >= 2 ? next_b_flags : arrive_b_flags;
+        flags_q    <= next_b_flags;
         flags_ok_q <= (32'(count_q[1]) >= 2 || push_i[1]) && head_valid[0];
       end else if (head_valid[0] && head_valid[1]) begin
         flags_q    <= head_flags;
         flags_ok_q <= 1'b1;
       end else if (head_valid[0]) begin
-        flags_q    <= arrive_b_flags;
+        flags_q    <= next_b_flags;
         flags_ok_q <= push_i[1];
       end else begin
-        flags_q    <= arrive_a_flags;
+        flags_q    <= next_a_flags;
         flags_ok_q <= push_i[0] && head_valid[1];
       end
     end
