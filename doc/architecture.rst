@@ -286,7 +286,7 @@ The halves are one-port RAM macros, and the stores of stages 3 and 4 are registe
      - 3.5 KiB
      - 28,672
 
-The cascade stores and the drain take the largest shares. Smaller windows were tried and not kept: three records per side in the cascade stages lowered the steady rate of 4,096-record runs of 16-byte records from 0.995 to 0.984, and two per side in the drain nodes as well lowered that of 16-record runs from 0.84 to 0.82 (``make test-rungen``). Three per side in the six nodes of the four-way trees alone, and four in the root, lowered the steady rate of 48-byte runs from 0.992 to 0.989. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 3,072 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
+The cascade stores and the drain take the largest shares. Smaller windows were tried and not kept: three records per side in the cascade stages lowered the steady rate of 4,096-record runs of 16-byte records from 0.995 to 0.984, and two per side in the drain nodes as well lowered that of 16-record runs from 0.84 to 0.82 (``make test-rungen``). Three per side in the six nodes of the four-way trees alone, and four in the root, lowered the steady rate of 48-byte runs from 0.992 to 0.989, and three-entry leaf queues lowered that of 16-record runs from 0.84 to 0.67. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 3,072 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
 
 Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 
