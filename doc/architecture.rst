@@ -571,7 +571,7 @@ Storage
      - 32 x 1 KiB
      - one write, one read
 
-Every array sits behind ``rh_ram_1r1w`` (one write port and one read port) or ``rh_ram_1p`` (one port that either reads or writes). Read data are registered and appear in the cycle after the read. In the flop arrays and the macro models they are then held until the next read, and a write through ``rh_ram_1p`` leaves them unchanged. A read of ``rh_ram_1r1w`` at the address written in the same cycle returns the old word.
+Every array sits behind ``rh_ram_1r1w`` (one write port and one read port) or ``rh_ram_1p`` (one port that either reads or writes). Read data are registered and appear in the cycle after the read. In the flop arrays and the macro models they are then held until the next read, and a write through ``rh_ram_1p`` leaves them unchanged. A read of ``rh_ram_1r1w`` at the address written in the same cycle returns the old word. The cascade banks of run generation below 4,096 bits are the exception: they are rows of flops behind clock gates in ``rh_rungen_bank``, with the same registered read, and the stage never reads a granule in the cycle it is written.
 
 Simulation builds keep every array in flops. With ``RH_ASAP7_MACROS`` defined, as synthesis defines it, each wrapper chooses one macro type at elaboration and tiles the array with it in depth and width. ``rh_ram_1r1w`` chooses among the platform's register files (``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and ``rh_ram_1p`` among its fifteen one-port RAMs (the ``fakeram7_*`` and ``fakeram_*`` macros, which have no write mask). Of the macros whose tiling holds at most 1.25 times the array's bits, the one with the fewest macro bits is taken, and of equals the one with the fewest macros. An array that no macro fits within that rule stays in flops if it holds at most 4,096 bits, the largest flop memory that the flow accepts (``SYNTH_MEMORY_MAX_BITS``). A larger one takes the macro with the fewest bits all the same, because synthesis would refuse it in flops. The upper address bits select the depth tile, and a tile index registered with the read selects its read data. The width tiles of a depth tile share its address and enables, and the spare bits of the last width tile are written as zeros and never read.
 
