@@ -303,12 +303,15 @@ module rh_rungen
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // the beat rotated by the fill count, so that slot j holds lane j - fill count modulo the lanes
   always_comb begin
+    rh_key_rec_t source;
     lane_count = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      source                = beat.recs[source_lane(lane, fill_count_q)];
       lane_recs[lane].pad   = 1'b0;
-      lane_recs[lane].key   = key_of(beat.recs[lane].key, job.rec_code);
-      lane_recs[lane].index = beat.recs[lane].index;
+      lane_recs[lane].key   = key_of(source.key, job.rec_code);
+      lane_recs[lane].index = source.index;
       lane_count            = lane_count + LaneW'(beat.mask[lane]);
     end
   end
@@ -342,19 +345,16 @@ module rh_rungen
   // a run cut short by a kill is closed with one pad, so every stage sees its end
   assign emit_close = close_pending_q && credit_ok;
 
-  // positions below the fill count come from the held records, then from the beat
+  // positions below the fill count come from the held records, then from the rotated beat, in
+  // which a position always takes the same slot
   always_comb begin
     for (int unsigned position = 0; position < Records; position++) begin
       emit_recs[position]     = '0;
       emit_recs[position].pad = 1'b1;
       if (position < 32'(fill_count_q)) begin
         emit_recs[position] = fill_q[position];
-      end else if (!flush_q) begin
-        for (int unsigned lane = 0; lane < Lanes; lane++) begin
-          if (position == 32'(fill_count_q) + lane && lane < 32'(lane_count)) begin
-            emit_recs[position] = lane_recs[lane];
-          end
-        end
+      end else if (!flush_q && position < 32'(fill_count_q) + 32'(lane_count)) begin
+        emit_recs[position] = lane_recs[slot_of(position)];
       end
     end
   end
@@ -425,31 +425,39 @@ module rh_rungen
   end
 
   // held records, including a beat's overflow past a closed group, each behind its own gate
-  for (genvar position = 0; position < Records; position++) begin : gen_fill
-    logic fill_write;
-    rec_t fill_rec;
+  localparam int unsigned LaneSelW = $clog2(Lanes);
+  localparam int unsigned OffsetW = $clog2(Records);
 
-    always_comb begin
-      fill_write = 1'b0;
-      fill_rec   = lane_recs[0];
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (32'(total) >= Records ? position + Records == 32'(fill_count_q) + lane :
-            position == 32'(fill_count_q) + lane) begin
-          fill_write = beat_take;
-          fill_rec   = lane_recs[lane];
-        end
-      end
-    end
+  for (genvar position = 0; position < Records; position++) begin : gen_fill
+    logic [OffsetW-1:0] offset;
+    logic               fill_write;
+
+    // a beat writes the positions from the fill count on, and past a closed group those from the
+    // start of the next group
+    assign offset = OffsetW'(position - 32'(fill_count_q));
+    assign fill_write = beat_take && 32'(offset) < Lanes &&
+        (32'(total) >= Records ? position < 32'(fill_count_q) : position >= 32'(fill_count_q));
 
     rh_gated_reg #(
         .T(rec_t)
     ) u_fill (
         .clk_i   (clk_i),
         .enable_i(fill_write),
-        .data_i  (fill_rec),
+        .data_i  (lane_recs[slot_of(position)]),
         .data_o  (fill_q[position])
     );
   end
+
+  function automatic logic [LaneSelW-1:0] source_lane(int unsigned slot, logic [FillW-1:0] fill);
+    return LaneSelW'(slot - 32'(fill));
+  endfunction
+
+  // the slot of a position is its low bits, because the lanes divide the group
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [LaneSelW-1:0] slot_of(int unsigned position);
+    return LaneSelW'(position);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // tag table
   always_ff @(posedge clk_i or negedge rst_ni) begin
