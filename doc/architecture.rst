@@ -155,7 +155,7 @@ At the default, ``make syn-unit-synth-rh_extract`` gives 178,536 cells, 13,973 f
 Run generation
 --------------
 
-``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). Key beats enter through a two-entry queue. A 16-record odd-even merge sort network takes a group every ``words`` cycles at most, where ``words`` is the record width in 64-bit words (6 at ``max_key`` 40), and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
+``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). Key beats enter through a two-entry queue. The group assembly holds the records of a group that has not closed, and the beat that closes a group goes to the sort network together with them. Each beat is rotated by the number of records already held, so that group position ``p`` always takes slot ``p`` mod ``lanes`` of the rotated beat and neither the assembly nor the group sent to the network selects among lanes. A 16-record odd-even merge sort network takes a group every ``words`` cycles at most, where ``words`` is the record width in 64-bit words (6 at ``max_key`` 40), and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
 
 Each group from the sort network is one 16-record block. Two group registers in ``rh_rungen_cut`` take the network's output, and the older is cut into single records, each marked when it ends its block or its run. Two credits cover the network and the registers, because a group spends 11 cycles in the network at ``max_key`` 40, fewer than the 16 cycles in which the other register is cut. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
 
