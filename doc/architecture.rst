@@ -225,7 +225,7 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
      - Comparators (353-bit at ``max_key`` 40)
    * - sort network
      - 1,536 at a group every 6 cycles
-     - 16 cycles to the last word, after one cycle in the input queue
+     - 11 cycles to the last word, after one cycle in the input queue
      - 63 of 64 bits, one word per cycle each
    * - group cut
      - 4,096
