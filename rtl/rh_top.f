@@ -37,6 +37,8 @@ rtl/rungen/rh_rungen_sort16.sv
 rtl/rungen/rh_rungen_cut.sv
 rtl/rungen/rh_rungen_pack.sv
 rtl/rungen/rh_rungen_unpack.sv
+rtl/rungen/rh_rungen_bank.sv
+rtl/rungen/rh_rungen_queue.sv
 rtl/rungen/rh_rungen_store.sv
 rtl/rungen/rh_rungen_pair.sv
 rtl/rungen/rh_rungen_stage.sv
