@@ -333,7 +333,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - every field type, size, byte order and direction, float specials, strides 1 to 65,536, only covering beats read, bus errors, kills including a sweep around the report cycle, reset in traffic, nine builds
    * - ``test-rungen``
      - ``rh_rungen``
-     - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), a kill while leaves still read the job's run and another job's run is already their target, whose first write burst gets SLVERR and whose records and bus error must still come (``rungen_kill_leaf_move``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs
+     - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), a kill while leaves still read the job's run and another job's run is already their target, whose first write burst gets SLVERR and whose records and bus error must still come (``rungen_kill_leaf_move``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs, and in the eight runs of each record size no cycle in which the cut holds no sorted group while a key beat waits (``rungen_cut_gapless``)
    * - ``test-fetch``
      - ``rh_fetch``
      - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, bus error, kill, scheduler choices against a model

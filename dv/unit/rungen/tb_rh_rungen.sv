@@ -718,18 +718,44 @@ module tb_rh_rungen;
     end while (!done);
   endtask
 
+  // cut without a group while a beat waits
+  // A credit returned with a group's last record must bring the next group to the cut before the
+  // other group register has been cut, so at full key speed the cut never runs dry.
+  bit          cut_watch = 1'b0;
+  bit          cut_started = 1'b0;
+  int unsigned cut_dry_cycles = 0;
+
+  always @(posedge clk) begin
+    if (cut_watch) begin
+      if (cut_started && u_dut.u_cut.count_q == '0 && u_dut.beat_valid) cut_dry_cycles++;
+      if (u_dut.u_cut.take) cut_started = 1'b1;
+    end
+  end
+
   // rate over runs of one record size: first key to last write, and run completion to completion
-  task automatic measure_runs(int unsigned rec_code, int unsigned runs, int unsigned run_log2);
+  task automatic measure_runs(int unsigned rec_code, int unsigned runs, int unsigned run_log2,
+                              bit check_cut = 1'b0);
     int unsigned     index;
     int unsigned     run_len;
     longint unsigned total;
     longint unsigned steady;
     string           label;
-    run_len = 1 << run_log2;
-    label   = run_log2 == 12 - rec_code ? "" : $sformatf(" runs%0d", run_len);
-    index   = next_job;
+    run_len        = 1 << run_log2;
+    label          = run_log2 == 12 - rec_code ? "" : $sformatf(" runs%0d", run_len);
+    index          = next_job;
+    cut_watch      = check_cut;
+    cut_started    = 1'b0;
+    cut_dry_cycles = 0;
     add_job(runs * run_len, rec_code, run_log2, .partial_beats(1'b0), .duplicates(256));
     wait_all_done();
+    cut_watch = 1'b0;
+    if (check_cut) begin
+      $display("CUT lanes %0d rec%0d: %0d cycles without a sorted group while a beat waits", Lanes,
+               rec_bytes(rec_code), cut_dry_cycles);
+      if (cut_dry_cycles != 0) begin
+        fail($sformatf("rungen_cut_gapless: the cut ran dry in %0d cycles", cut_dry_cycles));
+      end
+    end
     total  = last_data_cycle[index] - first_key_cycle[index] + 1;
     steady = run_done_cycle[index][runs-1] - run_done_cycle[index][0];
     $display("RATE lanes %0d rec%0d%s: %0d runs of %0d in %0d cycles, %0.3f records per cycle",
@@ -897,7 +923,7 @@ module tb_rh_rungen;
     data_ready_percent = 100;
     rsp_latency_max    = 4;
     for (int unsigned rec_code = 0; rec_code < 3; rec_code++) begin
-      measure_runs(rec_code, 8, 12 - rec_code);
+      measure_runs(rec_code, 8, 12 - rec_code, .check_cut(1'b1));
     end
 
     // short runs of the larger records, where a run costs its handover more often
