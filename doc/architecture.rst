@@ -157,7 +157,7 @@ Run generation
 
 ``rh_rungen`` cuts the key stream into runs of the planned length and sorts each run on (key, trace index). Key beats enter through a two-entry queue. The group assembly holds the records of a group that has not closed, and the beat that closes a group goes to the sort network together with them. Each beat is rotated by the number of records already held, so that group position ``p`` always takes slot ``p`` mod ``lanes`` of the rotated beat and neither the assembly nor the group sent to the network selects among lanes. A 16-record odd-even merge sort network takes a group every ``words`` cycles at most, where ``words`` is the record width in 64-bit words (6 at ``max_key`` 40), and closes a partial last group with pads that never reach memory. The sorted 16-record blocks stream through a cascade of five two-way merge stages into one of two 64 KiB halves, which then receives a run as at most eight sorted blocks. A single eight-way pass drains a full half to the run writer while the next run fills the other half. Every stage after the sort network moves one record per cycle, and the fill never waits for the drain except when both halves hold runs.
 
-Each group from the sort network is one 16-record block. Two group registers in ``rh_rungen_cut`` take the network's output, and the older is cut into single records, each marked when it ends its block or its run. Two credits cover the network and the registers, because a group spends 11 cycles in the network at ``max_key`` 40, fewer than the 16 cycles in which the other register is cut. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
+Each group from the sort network is one 16-record block. Two group registers in ``rh_rungen_cut`` take the network's output, and the older is cut into single records, each marked when it ends its block or its run. Two credits cover the network and the registers. The credit loop is 13 cycles: the credit returns a cycle after the cut takes a group's last record, the waiting group enters the network in that cycle, and its first record reaches the cut 12 cycles later at ``max_key`` 40. The other register is cut in the meantime, so the cut never waits as long as that register holds at least 12 records. A shorter group ahead, the last group of a job or a closing group of k records after a kill, leaves the cut idle for up to 12 - k cycles. Only the beat that closes a group needs a credit, so the next group is already assembled when a credit returns and the network's latency does not slow a key stream that arrives at the cut's rate.
 
 The network is word-serial. A serializer takes the group in one cycle and then feeds the first level one 64-bit word of every record per cycle, most significant word first, with the record zero-extended at the top. Each of the 63 compare-exchange cells keeps two flags for the group that passes through it (decided and swapped). While every earlier word of its pair was equal, a cell passes the smaller word down and the larger up, which is the right order for those words whatever follows. From the first word that differs it routes every later word of the pair the same way. A register follows every second level, so a path holds two 64-bit compares and their word selects. The last word of a group leaves ``words`` + 5 cycles after the group enters, and each group register shifts in the words of all 16 records as they arrive. The front sends a group only while the serializer is free or shifting out its last word, so a key beat that would close a group waits until then. A group every 6 cycles is well above the cut's one every 16 cycles.
 
@@ -248,7 +248,7 @@ The figures are for ``lanes`` 4 and a full run. Each stage after the sort networ
      - one 1 KiB burst
      - none
 
-The fill of run ``r`` + 1 overlaps the drain of run ``r``. A half changes hands twice per run (drain to fill and fill to drain), and each handover costs a cycle or two, so a run completes every 4,096 cycles plus those handovers and any bubble of the cascade or the drain, just under one record per cycle. Reaching one record per cycle or more would need stages that retire two records per cycle in the cascade, the half ports and the drain. The cascade holds about 500 records before the first reaches a half, and the first fill is not overlapped, so from the first key to the last write of ``N`` runs the rate is at most ``N`` / (``N`` + 1), 0.87 for eight runs of 16-byte records. At 32 and 48 bytes a run has 2,048 and 1,024 records and the same bounds hold, above the 0.80 records per cycle that extraction delivers at a 240-byte header stride. ``make test-rungen`` prints, for each record size, the rate over eight runs from the first key and the steady-state rate between the first and the last run completion, and checks the steady-state rate. It also measures runs of 16 and 32 records of 32 and 48 bytes, where the handovers recur every few dozen cycles.
+The fill of run ``r`` + 1 overlaps the drain of run ``r``. A half changes hands twice per run (drain to fill and fill to drain), and each handover costs a cycle or two, so a run completes every 4,096 cycles plus those handovers and any bubble of the cascade or the drain, just under one record per cycle. Reaching one record per cycle or more would need stages that retire two records per cycle in the cascade, the half ports and the drain. The cascade holds about 500 records before the first reaches a half, and the first fill is not overlapped, so from the first key to the last write of ``N`` runs the rate is at most ``N`` / (``N`` + 1), 0.89 for eight runs. ``make test-rungen`` measures 0.870 for eight runs of 16-byte records. At 32 and 48 bytes a run has 2,048 and 1,024 records and the same bounds hold, above the 0.80 records per cycle that extraction delivers at a 240-byte header stride. ``make test-rungen`` prints, for each record size, the rate over eight runs from the first key and the steady-state rate between the first and the last run completion, and checks the steady-state rate. It also measures runs of 16 and 32 records of 32 and 48 bytes, where the handovers recur every few dozen cycles.
 
 The halves are one-port RAM macros, and the stores of stages 3 and 4 are register-file macros (a 32 x 128-bit bank of stage 3 takes three ``fakeregfile_32x46``). The stores of stages 0 to 2 (3.5 KiB) are flops, because their banks of 512 to 2,048 bits fit no macro within 1.25 times their bits. The banks of those stages are rows of flops in ``rh_rungen_bank``, which keeps the registered read of ``rh_ram_1r1w``. Records are also held in registers. The bank rows, the window entries, the group registers, the group assembly and the queues of run generation are written through ``rh_gated_reg``, whose clock gate takes the place of a hold multiplexer on every bit. Window entries and queue entries are read through their pointers, and no register is searched. At ``max_key`` 40 a record is 353 bits, and 354 bits in the cascade and the drain, which carry a block end or an end marker beside it.
 
@@ -286,7 +286,7 @@ The halves are one-port RAM macros, and the stores of stages 3 and 4 are registe
      - 3.5 KiB
      - 28,672
 
-The cascade stores and the drain take the largest shares. Smaller windows were tried and not kept: three records per side in the cascade stages lowered the steady rate of 4,096-record runs of 16-byte records from 0.995 to 0.984, and two per side in the drain nodes as well lowered that of 16-record runs from 0.84 to 0.82 (``make test-rungen``). Three per side in the six nodes of the four-way trees alone, and four in the root, lowered the steady rate of 48-byte runs from 0.992 to 0.989, and three-entry leaf queues lowered that of 16-record runs from 0.84 to 0.67. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 3,072 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
+The cascade stores and the drain take the largest shares. Smaller windows were tried and not kept: three records per side in the cascade stages lowered the steady rate of 4,096-record runs of 16-byte records from 0.995 to 0.984 on an earlier design of the unit (the unit as built gives 0.994), and two per side in the drain nodes as well lowered that of 16-record runs from 0.84 to 0.82 (``make test-rungen``). Three per side in the six nodes of the four-way trees alone, and four in the root, lowered the steady rate of 48-byte runs from 0.992 to 0.989, and three-entry leaf queues lowered that of 16-record runs from 0.84 to 0.67. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 3,072 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
 
 Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 

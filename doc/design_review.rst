@@ -110,7 +110,7 @@ The plan was reviewed before design work by reviewers who had not written it and
    * - G1
      - Eight 4,096-record runs of 16-byte records: every stage moves one record per cycle, and a half changes hands twice per run, so the steady state stays just under one record per cycle and the rate from the first key is about 0.87.
      - high
-     - None in this design, two-record stages are needed in the cascade, the half ports and the drain. Measured at LANES 4: 0.995 records per cycle in the steady state of eight runs and 0.870 from the first key. The miss is listed.
+     - None in this design, two-record stages are needed in the cascade, the half ports and the drain. Measured at LANES 4: 0.994 records per cycle in the steady state of eight runs and 0.870 from the first key. The miss is listed.
      - steady-state rate of eight runs of 16-byte records (``make test-rungen``), listed in the known issues
    * - G2
      - A kill of a job whose run is being drained, with the job's next run filling the other half and another job's run behind: the fill frees both halves, the next job claims the drained half, and the drain frees it again under the new run.
