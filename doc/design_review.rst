@@ -299,15 +299,15 @@ The rows L1 to L3 were worked after the RTL of the area rework of run generation
    * - L1
      - LANES 4, eight runs of 16-byte records at full key speed, both credits held and the closing beat of group N + 2 waiting for one. The cut takes the last record of group N at cycle r. The credit counter frees the credit at r + 1, group N + 2 enters the serializer in that cycle, its last word leaves the network at r + 12, and the cut takes its first record at r + 13, while group N + 1 is cut from r + 1 to r + 16. The loop is 13 cycles, not the 11 that the text sets against 16, so it stays hidden only behind a group of at least 12 records, with four cycles to spare. No test guards that slack. A copy with the credit deliberately returned five cycles later left the cut without a group for one cycle in every second group and lowered the steady rates of the eight full runs to 0.9695 at every record size. Its only errors in ``make test-rungen-lanes4`` came from the check added below, and by their rules the rates give a known miss for 16 bytes and pass against 0.80 for 32 and 48 bytes. A copy with the credit returned four cycles later passed and gave the rates of the unit as built (0.9944, 0.9918 and 0.9922).
      - low
-     - The text should give the 13-cycle loop and the 12-record condition. A shorter group ahead (the last group of a job or a closing pad of k records) leaves the cut idle for up to 12 - k cycles at a job end or a kill, which the text should also say. ``rungen_cut_gapless`` is added to the eight full runs of each record size at full key speed. It counts the cycles in which the cut holds no sorted group after its first record of the job while a key beat waits at the front, and it fails on any such cycle. It found 1,023, 511 and 255 such cycles in the copy with the five-cycle delay.
+     - The text now gives the 13-cycle loop, the 12-record condition, and the idle of up to 12 - k cycles behind a shorter group ahead (the last group of a job or a closing pad of k records). ``rungen_cut_gapless`` is added to the eight full runs of each record size at full key speed. It counts the cycles in which the cut holds no sorted group after its first record of the job while a key beat waits at the front, and it fails on any such cycle. It found 1,023, 511 and 255 such cycles in the copy with the five-cycle delay.
      - ``rungen_cut_gapless`` (``make test-rungen``, LANES 2, 4 and 8)
    * - L2
      - Eight runs of 16-byte records from the first key. The budget text bounds the rate by ``N`` / (``N`` + 1) and gives 0.87 for eight runs, but 8 / 9 is 0.889. The 0.870 is what ``make test-rungen`` measures at LANES 4 (32,768 records in 37,677 cycles). The sentence predates the rework, which shortened the measurement by five cycles (37,682 before).
      - low
-     - State the bound as 0.89 and the measured 0.870 separately, with the make target that measured it.
+     - The text now states the bound as 0.89 and the measured 0.870 separately, with the make target that measured it.
      - the rate from the first key printed by ``make test-rungen`` (reported, not checked)
    * - L3
      - Eight 4,096-record runs of 16-byte records at LANES 4. Row G1 and the account of smaller windows give a steady rate of 0.995, and the account sets the 0.984 of three-record windows against it. ``make test-rungen`` gives 0.9944 (one run every 4,119.0 cycles) on the unit as built and on the unit before the rework alike, as the README says. The 32- and 48-byte rates (0.9918 and 0.9922) and the 16- and 32-record runs (0.8421 to 0.9143) are also unchanged by the rework.
      - low
-     - Give 0.994 in G1 and in the account of smaller windows, and either measure the three-record windows again on the current design or say that the 0.984 was measured on an earlier one.
+     - G1 and the account of smaller windows now give 0.994, and the account says that the 0.984 was measured on an earlier design.
      - ``rungen_l4_rate_rec16`` (``make test-rungen``), listed in the known issues
