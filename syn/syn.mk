@@ -13,6 +13,7 @@ PNR_UNITS := rh_syn_host rh_jobseq rh_extract rh_rungen rh_fetch rh_mtree_node r
 # MAX_KEY of their configuration struct, in a run folder of their own so that a synthesis at the
 # default in build/syn/<unit> is never taken up by the layout. rh_gather depends on LANES alone.
 PNR_CFG_rh_gather := 8 2 24
+PNR_CFG_rh_mtree_node := 32 2 40
 pnr_name = $(if $(PNR_CFG_$(1)),$(1)_reduced,$(1))
 
 # one flow target in build/syn/<name>: $(1) name, $(2) top, $(3) parameters, $(4) flow target,
