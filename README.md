@@ -103,6 +103,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Netlist of `rh_mtree_node` with its 28 clock gates (48,884 cells, 73d359c) in the two-way tree testbench | passes | passes in all four runs, 22 min 39 s to build, 1.9 GB | `gate-unit-tb GATE_TB_UNIT=rh_mtree_node` |
 | Layout of `rh_check` at the default (flow of the previous hold margins) | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 24,361 cells, core 5,896 µm², utilisation 0.487; WC setup +365.6 ps, hold +54.3 ps; BC setup +684.4 ps, hold -5.8 ps, so hold is missed at BC (RTL of e972247; its synthesis on 752d9bf gives the same figures) | `syn-unit-rh_check` |
 | Layout of `rh_host` with both multiplexers at the default | the same | not finished: after clock tree synthesis 47,812 instances with 11,609 hold buffers, and global routing had not cleared its overflow after 26 of its 30 extra iterations when the run was last read | `syn-unit-rh_syn_host` |
+| Layout of `rh_check` at the default with the current hold margins (40 ps after global routing, 60 ps after the clock tree) | routed, no DRC, no negative slack at WC and BC | not finished. After the clock tree 9,523 hold buffers for 1,943 endpoints (-214.1 ps before the repair, +60.0 ps after). After global routing 28,619 instances, utilisation 0.560, BC hold +58.1 ps, WC setup +94.4 ps (`kill_valid_i` to `quiet_slot_o[0]`, 639 ps of it in six hold buffers). The first detailed routing was stopped by the out-of-memory killer at 6.8 GB, and a second was still routing at this landing (RTL and flow of 933a93f) | `syn-unit-rh_check` |
+| Layout of the merge node with the input store at FAN_IN 32, LANES 2, MAX_KEY 40 | the same | not run. 19,670 cells, 5,919 flops and 28 clock gates in synthesis, WC setup +456.8 ps and hold -17.4 ps before placement (RTL of 06b5fe1) | `pnr-synth-rh_mtree_node`, `syn-unit-rh_mtree_node` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
 Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. With the input store of the merge node, the case list `top` has passed at the small build, and at the default build it has not yet run. The figures of `measure`, `coverage`, `test-random` and `test-range` were taken on the node with shifted stagings, and the tree rates of `test-mtree` on the input store.
@@ -119,14 +121,14 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
 - `rh_fetch`'s leaf record queues (73 x 68 bits per lane at the default) fit no register file within 1.25 times their bits and are past the 4,096 bits that the flow keeps in flops, so each takes six `fakeregfile_32x46` at 1.78 times its bits. The unit then holds 2,260,992 macro bits for 1,683,968 stored bits, 1.34 times, over the rule of 1.25, until the queues take another shape (all lanes in one word of 64 rows would be 1.10 times). The figure comes from the RAM wrapper's choice per array, as `doc/architecture.rst` works it, not from a synthesis run of the current `rh_fetch`.
 - The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
-- Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree, which no finished layout has yet confirmed. The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract`, `rh_write` or the merge node has been run.
+- Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree. On a fourth layout of `rh_check` they held hold at BC to +58.1 ps after global routing, at the cost of 9,523 hold buffers and a WC setup margin that fell from +365.6 to +94.4 ps, but no routed layout has confirmed them yet. The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract`, `rh_write` or the merge node has been run. Detailed routing of `rh_check` (28,619 instances) took 6.8 GB with two threads, so `rh_gather` at LANES 2 would need about 14 GB with its hold buffers.
 - In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
 - `make gate-top` has not run on the synthesized small build: its 1,511,263 cells need about 11 GB in Verilator, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (752d9bf, which has no clock gates) with the generated cell models, which `make gate-cells` compares against the vendor models (200 cells with the ten clock gates, no mismatch). The netlist of `rh_rungen` does not fit in `make gate-units-top` (about 7.5 GB in the Verilator front end on top of the default build).
 - The platform's own cell models cannot be simulated in Verilator 5.052: a flop, a user-defined primitive there, does not load when its data input changes in the same time step as its clock edge, as it does behind another flop on the same clock. On them the netlists of `rh_write`, `rh_jobseq` and `rh_check` fail `odd_counts` (every job ends at once with a window fault of the extraction) and the `rh_check` netlist fails its unit testbench, while both pass with the generated models. Every Verilator gate-level run therefore uses the generated models, and the platform's models are used in Icarus only (`make gate-cells`, `make gate-unit`).
 - The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node (`make formal-induct`, outside `make formal`) fails: its induction step at depth 8 breaks the order of the taken records, and its base case was stopped undecided at step 8 after 20 minutes. Only the pointers of the input stores and the group's slot have invariants, and the stored records, ranks and the outstanding request are not yet tied to the harness's record of each group. A run of `node order` with a larger depth on the node with input stores passed 7 cycles in 92 s and left step 7 undecided after 1,401 s.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
-- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time, and it has never run. Its 64/8 testbench build now splits the model into small files (4.46 GB in Verilator and 2.2 GB per gcc job), but it was stopped unfinished.
+- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time, and it has never run. On the merge node with the input store (06b5fe1) its testbench build writes 3,379 C++ files, 3,015 of them (411 MB) for the one node class at LANES 8 and 83 MB for the testbench, and gcc takes about 10 s per file, so the build needs about seven CPU hours. It was stopped after 83 files. The 32-way build writes 712 files (94 MB) for its node class at LANES 4. Why the node class at 64/8 is more than four times that at 32/4 has not been traced.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
