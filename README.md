@@ -57,9 +57,9 @@ The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (F
 
 A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails.
 
-A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. A clean run of a5cd3e9, whose RTL, tests and make files are those of this landing, passed on all eight cores beside other runs in 37 min 14 s, with 138.2 core-minutes. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
+A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. A clean run of a7042c0 with an empty HOME passed on all eight cores beside other runs in 30 min 54 s (`make ci` 1,851 s), with 7,527 s of user and 362 s of system time, 131.5 core-minutes, and a largest resident process of 2.2 GB. Later commits add the check `rungen_cut_gapless` to the run generation testbench, which passed in `make test-rungen` at all three lane counts, and change documents only. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make test-random`, `make test-top-regress` and `make test-range` at 16/8/8 and 64/2/16 passed on a5cd3e9, beside the clean run above. The other parts of `make regress` ran on the RTL of commit 752d9bf, one or two at a time beside other runs, except `test-mtree-bound`, whose build was stopped unfinished, and `test-mtree-wide`, which was not started for lack of time. `test-units-all` passed with its one known failure (`rungen_l4_rate_rec16`) in 107 CPU minutes, and the range builds peaked at 6.48 GB (64/8/40), 1.91 GB (16/8/8) and 1.24 GB (64/2/16) now that they split the model into small functions and compile it after Verilator has exited. The one failure on 752d9bf, `random_lagoon` at the small build, was a drain leaf of run generation that kept the kill of the run it left for one cycle, which a5cd3e9 fixes. That fix changes only the kill register load of a drain leaf, and the runs on 752d9bf other than `test-random`, `test-top-regress` and those two range builds were not repeated after it.
+`make regress` ran on 06b5fe1, whose RTL is that of this landing without the run generation area change, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` RANGE_PLACEHOLDER. `test-units-all` ran on UNITS_PLACEHOLDER. `test-mtree-bound` has not run (see known issues). The run generation change was checked by `make test-rungen`, `test-top` at both builds and the mutant rows of run generation in the clean run of a7042c0.
 
 ## Results
 
@@ -71,9 +71,9 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.64 | `measure` |
 | The same with 40-byte keys, and with prefixes tied in groups of about four records | | 1.09 with 40-byte keys, 1.66 with ties in groups of four | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
-| Use case 3: the same with the second job still generating runs | at most 256 | 8,626 (3,442 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 201 mid-pass, 208 mid-gather | `measure` |
-| Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 54, 17, 43, 33 and 35 cycles | `test-top` (the first four), `test-top-regress` |
+| Use case 3: the same with the second job still generating runs | at most 256 | 8,637 (3,395 in a second case) | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 127 mid-pass, 124 mid-gather, and 153 mid-gather with two other jobs running (`uc4_abort_gather_busy`) | `measure` |
+| Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 48, 19, 55, 65 and 35 cycles, the last on 06b5fe1 | `test-top` (the first four), `test-top-regress` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
 | The same with 40-byte keys | | 0.875 | `test-mtree` |
@@ -81,11 +81,11 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
-| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13 | `test-random` |
-| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes) | `test-random` |
+| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on 06b5fe1 | `test-random` |
+| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on 06b5fe1 | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build; 16/8/8 and 64/2/16 on a5cd3e9, 64/8/40 on 752d9bf | `test-range` |
-| Line and branch coverage of the RTL | 90 % | default 97.1 % and 96.5 %, small 96.3 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.1 % and 96.7 %, 95 of 95 bins hit and WINDOW_FAULT excluded (752d9bf) | `coverage-default`, `coverage-small`, `coverage-regress` |
-| Mutants killed | 30 rows, at most two waived | 35 of 38 rows killed, M01 and M32 waived as equivalent by argument, and M45 survived (see known issues). The tree rows M19, M21, M33 and M34 and the rows M45 to M48 of the input store ran on this landing's RTL, the other rows on a5cd3e9. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
+| Line and branch coverage of the RTL | 90 % | default 97.2 % and 96.5 %, small 96.4 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.3 % and 96.6 %, 95 of 95 bins hit and WINDOW_FAULT excluded (06b5fe1) | `coverage-default`, `coverage-small`, `coverage-regress` |
+| Mutants killed | 30 rows, at most two waived | 35 of 38 rows killed, M01 and M32 waived as equivalent by argument, and M45 survived (see known issues). M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
@@ -107,13 +107,13 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Layout of the merge node with the input store at FAN_IN 32, LANES 2, MAX_KEY 40 | the same | not run. 19,670 cells, 5,919 flops and 28 clock gates in synthesis, WC setup +456.8 ps and hold -17.4 ps before placement (RTL of 06b5fe1) | `pnr-synth-rh_mtree_node`, `syn-unit-rh_mtree_node` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
-Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. With the input store of the merge node, the case list `top` has passed at the small build, and at the default build it has not yet run. The figures of `measure`, `coverage`, `test-random` and `test-range` were taken on the node with shifted stagings, and the tree rates of `test-mtree` on the input store.
+Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants` and `formal` come from the clean run of a7042c0 described above, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change.
 
 ## Known issues
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,626 and 3,442 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
+- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,637 and 3,395 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` meets 400 MHz before placement (`make syn-unit-synth-rh_fetch` on 6cf5d98, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop). Each leaf has since taken its own output stage (`rh_fetch_leaf_output`) and the RAM wrapper chooses macros by shape, and the unit has not been synthesized again, because its run takes about two hours.
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
