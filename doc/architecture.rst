@@ -496,7 +496,7 @@ The key store of the contexts is kept in flops rather than behind ``rh_ram_1r1w`
 
 The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The store of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
 
-The input store (``rh_mtree_window``) has 7 rows of ``lanes`` records, one record more than 2 x ``w`` + ``lanes`` - 1, and record r of the input sits in bank r mod ``lanes``. It replaces the staging of earlier versions, which shifted whole records in log2 steps on every append, step and request and held most of the node's logic. A block leaves the input FIFO into the tail row, lane i into bank i, and no record moves after that. A one-hot head pointer (row and lane) marks the first held record and a one-hot settle pointer the first unsettled one, always ``settled`` records after the head. Each pointer keeps, per bank, the row of the first record at or after it. The window is read through the head pointer: every bank reads its row, and window lane i takes bank head lane + i. A step advances the head by k, so the select loop ends in a rotate of the one-hot head lane and a carry into the head row, not in a shift of the records. The request handles are read, and the ranks of a reply written, through the settle pointer, at the bank's row and the two rows after it. A killed group moves both pointers to the tail and leaves the store as it is. ``count`` and ``settled`` keep every decision, so no pointer difference is ever formed. The rows of the store, the entries of the input FIFO (``rh_mtree_queue``) and the node's request register are written through ``rh_gated_reg`` (see Clock gates). The ranks are written record by record and keep their hold path. ``make syn-unit-synth-rh_mtree_node`` gives 48,884 cells for the node at the default against its target of 50,000.
+The input store (``rh_mtree_window``) has 7 rows of ``lanes`` records, one record more than 2 x ``w`` + ``lanes`` - 1, and record r of the input sits in bank r mod ``lanes``. It replaces the staging of earlier versions, which shifted whole records in log2 steps on every append, step and request and held most of the node's logic. A block leaves the input FIFO into the tail row, lane i into bank i, and no record moves after that. A one-hot head pointer (row and lane) marks the first held record and a one-hot settle pointer the first unsettled one, always ``settled`` records after the head. Each pointer keeps, per bank, the row of the first record at or after it. The window is read through the head pointer: every bank reads its row, and window lane i takes bank head lane + i. A step advances the head by k, so the select loop ends in a rotate of the one-hot head lane and a carry into the head row, not in a shift of the records. The request handles are read, and the ranks of a reply written, through the settle pointer, at the bank's row and the two rows after it. A killed group moves both pointers to the tail and leaves the store as it is. ``count`` and ``settled`` keep every decision, so no pointer difference is ever formed. The rows of the store, the entries of the input FIFO (``rh_fifo_gated``) and the node's request register are written through ``rh_gated_reg`` (see Clock gates). The ranks are written record by record and keep their hold path. ``make syn-unit-synth-rh_mtree_node`` gives 48,884 cells for the node at the default against its target of 50,000.
 
 Stream-buffer bound
 ~~~~~~~~~~~~~~~~~~~

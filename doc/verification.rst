@@ -833,4 +833,4 @@ A row whose line moves with a change to its file follows the line, and a row who
      - 84 s
      - 103 s
 
-M45 moves the check from ``Depth < 2`` to ``Depth <= 2``. Every queue in the tree has a depth of 5 to 7, where neither version elaborates the check, and at a depth of 2 the copy would not build, so no test can kill it. It is listed in ``dv/unit/known_issues.txt``. No eqy or mcy proof was run. The rows M19, M21, M33 and M34 of the tree were run again in the same way on the input store and were killed in 57 to 84 s each.
+M45 moved the check from ``Depth < 2`` to ``Depth <= 2``. Every queue in the tree has a depth of 5 to 7, where neither version elaborates the check, and at a depth of 2 the copy would not build, so no test could kill it. It left the table when the node's queue and the run generation queue, which were the same clock-gated FIFO, became one module, ``rh_fifo_gated``, because its line is gone. The rows M19, M21, M33 and M34 of the tree were run again in the same way on the input store and were killed in 57 to 84 s each.

@@ -27,7 +27,7 @@ FORMAL_SVA_SRC := \
   rtl/common/rh_gated_reg.sv \
   rtl/mtree/rh_mtree_select.sv \
   rtl/mtree/rh_mtree_network.sv \
-  rtl/mtree/rh_mtree_queue.sv \
+  rtl/common/rh_fifo_gated.sv \
   rtl/mtree/rh_mtree_window.sv \
   rtl/mtree/rh_mtree_node.sv \
   rtl/fetch/rh_fetch_sched.sv \

@@ -7,6 +7,7 @@ rtl/common/rh_skid.sv
 rtl/common/rh_rr_arb.sv
 rtl/common/rh_quiet_track.sv
 rtl/common/rh_gated_reg.sv
+rtl/common/rh_fifo_gated.sv
 rtl/common/rh_ram_1r1w.sv
 rtl/common/rh_ram_1p.sv
 rtl/common/rh_axi_guard.sv
@@ -38,7 +39,6 @@ rtl/rungen/rh_rungen_cut.sv
 rtl/rungen/rh_rungen_pack.sv
 rtl/rungen/rh_rungen_unpack.sv
 rtl/rungen/rh_rungen_bank.sv
-rtl/rungen/rh_rungen_queue.sv
 rtl/rungen/rh_rungen_store.sv
 rtl/rungen/rh_rungen_pair.sv
 rtl/rungen/rh_rungen_stage.sv
@@ -54,7 +54,6 @@ rtl/fetch/rh_fetch_row_select.sv
 rtl/fetch/rh_fetch.sv
 rtl/mtree/rh_mtree_select.sv
 rtl/mtree/rh_mtree_network.sv
-rtl/mtree/rh_mtree_queue.sv
 rtl/mtree/rh_mtree_window.sv
 rtl/mtree/rh_mtree_node.sv
 rtl/mtree/rh_mtree.sv

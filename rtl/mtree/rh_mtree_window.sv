@@ -157,7 +157,7 @@ module rh_mtree_window
   // input queue
   assign in_token = '{last: in_end_i, slot: in_slot_i, recs: in_recs_i};
 
-  rh_mtree_queue #(
+  rh_fifo_gated #(
       .T    (token_t),
       .Depth(Depth)
   ) u_queue (

@@ -6,6 +6,7 @@ rtl/common/rh_ram_1p.sv
 rtl/common/rh_rr_arb.sv
 rtl/common/rh_quiet_track.sv
 rtl/common/rh_gated_reg.sv
+rtl/common/rh_fifo_gated.sv
 rtl/rungen/rh_rungen_cmp_exch.sv
 rtl/rungen/rh_rungen_window.sv
 rtl/rungen/rh_rungen_node.sv
@@ -15,7 +16,6 @@ rtl/rungen/rh_rungen_cut.sv
 rtl/rungen/rh_rungen_pack.sv
 rtl/rungen/rh_rungen_unpack.sv
 rtl/rungen/rh_rungen_bank.sv
-rtl/rungen/rh_rungen_queue.sv
 rtl/rungen/rh_rungen_store.sv
 rtl/rungen/rh_rungen_pair.sv
 rtl/rungen/rh_rungen_stage.sv

@@ -163,7 +163,7 @@ module rh_rungen
   assign beat_in.slot  = key_slot_i;
   assign beat_in.last  = key_last_i;
 
-  rh_rungen_queue #(
+  rh_fifo_gated #(
       .T    (beat_t),
       .Depth(2)
   ) u_beat (

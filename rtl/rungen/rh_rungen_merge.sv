@@ -272,7 +272,7 @@ module rh_rungen_merge
     assign seq_in_item[way].marker = marker_push[way];
     assign seq_in_item[way].rec = half_read_rec[read_from_q];
 
-    rh_rungen_queue #(
+    rh_fifo_gated #(
         .T    (seq_item_t),
         .Depth(SeqDepth)
     ) u_seq (

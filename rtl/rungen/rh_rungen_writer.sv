@@ -255,7 +255,7 @@ module rh_rungen_writer
     end
   end
 
-  rh_rungen_queue #(
+  rh_fifo_gated #(
       .T    (burst_t),
       .Depth(DataDepth)
   ) u_burst (
@@ -295,7 +295,7 @@ module rh_rungen_writer
   assign token_in.len  = burst_head.len;
   assign token_in.send = req_send;
 
-  rh_rungen_queue #(
+  rh_fifo_gated #(
       .T    (token_t),
       .Depth(DataDepth)
   ) u_token (

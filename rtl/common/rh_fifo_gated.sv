@@ -1,4 +1,4 @@
-module rh_rungen_queue #(
+module rh_fifo_gated #(
     parameter type T = logic,
     parameter int unsigned Depth = 2
 ) (
@@ -22,7 +22,7 @@ module rh_rungen_queue #(
   localparam logic [PtrW-1:0] LastSlot = PtrW'(Depth - 1);
 
   if (Depth < 1) begin : gen_bad_depth
-    $error("rh_rungen_queue needs Depth >= 1");
+    $error("rh_fifo_gated needs Depth >= 1");
   end
 
   function automatic logic [PtrW-1:0] next_slot(logic [PtrW-1:0] slot);
@@ -93,21 +93,21 @@ module rh_rungen_queue #(
   // reset in the assertions reads as a synchronous use of an asynchronous net
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count_q != Full)
-  else $error("rh_rungen_queue: push when full");
+  else $error("rh_fifo_gated: push when full");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0)
-  else $error("rh_rungen_queue: pop when empty");
+  else $error("rh_fifo_gated: pop when empty");
 
   if (2 ** CountW - 1 > Depth) begin : gen_count_bound
     assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= Full)
-    else $error("rh_rungen_queue: count above depth");
+    else $error("rh_fifo_gated: count above depth");
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_data_o
   ))
-  else $error("rh_rungen_queue: output changed while stalled");
+  else $error("rh_fifo_gated: output changed while stalled");
   // verilator lint_on SYNCASYNCNET
 `endif
 

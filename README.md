@@ -85,7 +85,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on 06b5fe1 | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build; 16/8/8 and 64/2/16 on a5cd3e9, 64/8/40 on 752d9bf | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 97.2 % and 96.5 %, small 96.4 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.3 % and 96.6 %, 95 of 95 bins hit and WINDOW_FAULT excluded (06b5fe1) | `coverage-default`, `coverage-small`, `coverage-regress` |
-| Mutants killed | 30 rows, at most two waived | 35 of 38 rows killed, M01 and M32 waived as equivalent by argument, and M45 survived (see known issues). M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
+| Mutants killed | 30 rows, at most two waived | 35 of 37 rows killed, M01 and M32 waived as equivalent by argument. M45, which no test could kill, left the table with its line when the node queue became `rh_fifo_gated`. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
@@ -134,7 +134,6 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
 - Repeated code: `rh_ram_1p` and `rh_ram_1r1w` each carry their own copy of the macro choice (tile counts, macro bits and the pick within 1.25 times the array), about 75 lines, over their two macro tables.
-- Mutant M45 survives `make mutants`. It changes the elaboration check of `rh_mtree_queue` from `Depth < 2` to `Depth <= 2`, and every queue in the tree has a depth of 5 to 7, so no test can kill it. No eqy or mcy proof has been run, and `dv/mutants/draw.py` does not leave out elaboration checks.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - The merge node's clock gates (`rh_gated_reg`, 28 `ICGx1_ASAP7_75t_R` cells per node in `make syn-unit-synth-rh_mtree_node`) are enable flops in simulation and in the proofs. Only `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` (the node netlist in the two-way tree testbench) runs the gated rows, and `make gate-reset` and `make gate-top` have not run on a netlist with clock gates.
 - The rework of the tie path and the stream-buffer ports that is meant to bring `rh_tiebreak` and `rh_fetch` to their area targets is designed and reviewed (`doc/area_rework.rst`, review rows K1 to K9 in `doc/design_review.rst`) but not built, so the tests that those rows name for the engines, ports and banks do not exist yet. Only the merge node part is built. By its estimates, not by synthesis, `rh_tiebreak` (about 178,000 cells) meets its target only with clock-gate cells, and `rh_fetch` (about 695,000 cells against 350,000) still misses, because its leaf state and output stages are not reworked.
