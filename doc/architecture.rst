@@ -730,6 +730,6 @@ Clock gates
 
 ``rh_gated_reg`` is the only wrapper for clock gating. It is a register of a parameter type (``T``) with an enable (``enable_i``), data in and out and no reset. In the macro build it places the platform's integrated clock gate (``ICGx1_ASAP7_75t_R``) in front of plain flops. Everywhere else, in simulation, lint and the proofs, it is an enable flop, so no testbench or proof sees a gated clock.
 
-It is used for wide data that are written in one cycle and then held for many: the 7 rows of each input store, the entries of each node input FIFO (6 at the default) and the two halves of a node's request register, 28 gates per node at the default. A gated flop needs no hold path, so a stored bit costs about 1.75 cells instead of 3.78, and without the gates the node would come to about 65,000 cells by the estimate in ``doc/area_rework.rst``, over its target. The slot word registers of the reworked tie path are planned on the same wrapper. Control state is never placed behind it, because the wrapper has no reset.
+It is used for wide data that are written in one cycle and then held for many: the 7 rows of each input store, the entries of each node input FIFO (6 at the default) and the two halves of a node's request register, 28 gates per node at the default, and in run generation the cascade stores of stages 0 to 2, the windows, the group registers, the group assembly and the queues, 462 gates at the default. The FIFOs of both units are one module, ``rh_fifo_gated``, which writes each entry in place through its own gate. A gated flop needs no hold path, so a stored bit costs about 1.75 cells instead of 3.78, and without the gates the node would come to about 65,000 cells by the estimate in ``doc/area_rework.rst``, over its target. The slot word registers of the reworked tie path are planned on the same wrapper. Control state is never placed behind it, because the wrapper has no reset.
 
-The platform's dont-use list names the integrated gates, which keeps synthesis from choosing one on its own but leaves the instances of the wrapper in place, so the flow needs no setting for them. The gate-level cell models leave out cells described by a state table, as the integrated gate is, so no gate-level run has been made on a netlist with gates.
+The platform's dont-use list names the integrated gates, which keeps synthesis from choosing one on its own but leaves the instances of the wrapper in place, so the flow needs no setting for them. The gate-level cell models include the integrated gate from its state table, and the node netlist with its gates passes the two-way tree testbench (``make gate-unit-tb GATE_TB_UNIT=rh_mtree_node``).
