@@ -57,9 +57,9 @@ The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (F
 
 A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails.
 
-A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. A clean run of a7042c0 with an empty HOME passed on all eight cores beside other runs in 30 min 54 s (`make ci` 1,851 s), with 7,527 s of user and 362 s of system time, 131.5 core-minutes, and a largest resident process of 2.2 GB. Later commits add the check `rungen_cut_gapless` to the run generation testbench, which passed in `make test-rungen` at all three lane counts, and change documents only. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
+A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. A clean run of 0c6594d, whose RTL, tests and make files are those of this landing, passed with an empty HOME on all eight cores beside other runs in 32 min 4 s (`make ci` 1,922 s), with 8,754 s of user and 416 s of system time, 152.8 core-minutes, and a largest resident process of 2.2 GB. An earlier clean run of a7042c0, before the two FIFOs became one and before the check `rungen_cut_gapless`, gave the same figures in the table below and 131.5 core-minutes. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` ran on 06b5fe1, whose RTL is that of this landing without the run generation area change, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` RANGE_PLACEHOLDER. `test-units-all` ran on UNITS_PLACEHOLDER. `test-mtree-bound` has not run (see known issues). The run generation change was checked by `make test-rungen`, `test-top` at both builds and the mutant rows of run generation in the clean run of a7042c0.
+`make regress` ran on 06b5fe1, whose RTL is that of this landing without the run generation area change, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). `test-units-all` was started on 482ee52 and had not finished at this landing: the ten runs that had ended (host, multiplexer and sequencer testbenches) passed. It last passed whole, with its one known failure, on 752d9bf. `test-mtree-bound` has not run (see known issues). The run generation change was checked by `make test-rungen`, `test-top` at both builds and the mutant rows of run generation in the clean runs of a7042c0 and 0c6594d.
 
 ## Results
 
@@ -83,7 +83,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on 06b5fe1 | `test-random` |
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on 06b5fe1 | `test-random` |
-| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build; 16/8/8 and 64/2/16 on a5cd3e9, 64/8/40 on 752d9bf | `test-range` |
+| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build, on 06b5fe1 | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 97.2 % and 96.5 %, small 96.4 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.3 % and 96.6 %, 95 of 95 bins hit and WINDOW_FAULT excluded (06b5fe1) | `coverage-default`, `coverage-small`, `coverage-regress` |
 | Mutants killed | 30 rows, at most two waived | 35 of 37 rows killed, M01 and M32 waived as equivalent by argument. M45, which no test could kill, left the table with its line when the node queue became `rh_fifo_gated`. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
@@ -107,7 +107,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Layout of the merge node with the input store at FAN_IN 32, LANES 2, MAX_KEY 40 | the same | not run. 19,670 cells, 5,919 flops and 28 clock gates in synthesis, WC setup +456.8 ps and hold -17.4 ps before placement (RTL of 06b5fe1) | `pnr-synth-rh_mtree_node`, `syn-unit-rh_mtree_node` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
-Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants` and `formal` come from the clean run of a7042c0 described above, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change.
+Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants` and `formal` come from the clean run of 0c6594d described above, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change.
 
 ## Known issues
 
