@@ -59,7 +59,7 @@ A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passe
 
 A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. A clean run of 0c6594d, whose RTL, tests and make files are those of this landing, passed with an empty HOME on all eight cores beside other runs in 32 min 4 s (`make ci` 1,922 s), with 8,754 s of user and 416 s of system time, 152.8 core-minutes, and a largest resident process of 2.2 GB. An earlier clean run of a7042c0, before the two FIFOs became one and before the check `rungen_cut_gapless`, gave the same figures in the table below and 131.5 core-minutes. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` ran on 06b5fe1, whose RTL is that of this landing without the run generation area change, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). `test-units-all` was started on 482ee52 and had not finished at this landing: the ten runs that had ended (host, multiplexer and sequencer testbenches) passed. It last passed whole, with its one known failure, on 752d9bf. `test-mtree-bound` has not run (see known issues). The run generation change was checked by `make test-rungen`, `test-top` at both builds and the mutant rows of run generation in the clean runs of a7042c0 and 0c6594d.
+`make regress` ran on 06b5fe1, whose RTL is that of this landing without the run generation area change, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). `test-units-all` was started on 482ee52 and stopped unfinished before this landing, so as to free the machine for CI: the ten runs that had ended (host, multiplexer and sequencer testbenches) passed. It last passed whole, with its one known failure, on 752d9bf. `test-mtree-bound` has not run (see known issues). The run generation change was checked by `make test-rungen`, `test-top` at both builds and the mutant rows of run generation in the clean runs of a7042c0 and 0c6594d.
 
 ## Results
 
