@@ -358,7 +358,7 @@ module rh_mtree_node_harness
       assign window_slot   = u_node.gen_input[0].u_window.slot_q;
       assign window_long   = u_node.gen_input[0].u_window.long_key_q;
       for (genvar e = 0; e < Depth; e++) begin : gen_entry
-        assign queued_slot[e] = u_node.gen_input[0].u_window.u_queue.entry_q[e].slot;
+        assign queued_slot[e] = u_node.gen_input[0].u_window.u_queue.storage_q[e].slot;
         assign queued[e] = (e + Depth - 32'(u_node.gen_input[0].u_window.u_queue.read_ptr_q)) % Depth
             < 32'(u_node.gen_input[0].u_window.u_queue.count_q);
       end
@@ -376,7 +376,7 @@ module rh_mtree_node_harness
       assign window_slot   = u_node.gen_input[1].u_window.slot_q;
       assign window_long   = u_node.gen_input[1].u_window.long_key_q;
       for (genvar e = 0; e < Depth; e++) begin : gen_entry
-        assign queued_slot[e] = u_node.gen_input[1].u_window.u_queue.entry_q[e].slot;
+        assign queued_slot[e] = u_node.gen_input[1].u_window.u_queue.storage_q[e].slot;
         assign queued[e] = (e + Depth - 32'(u_node.gen_input[1].u_window.u_queue.read_ptr_q)) % Depth
             < 32'(u_node.gen_input[1].u_window.u_queue.count_q);
       end
