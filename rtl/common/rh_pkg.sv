@@ -366,6 +366,56 @@ package rh_pkg;
     logic [RhRowW-1:0] row;
   } rh_row_req_t;
 
+  // engine word ports and write granule ports
+  localparam int unsigned RhEngineWordPorts = 32;
+  localparam int unsigned RhLeafWordOutputs = 4;
+  localparam int unsigned RhLeafWordBanks = 8;
+  localparam int unsigned RhWordLatency = 2;
+  localparam int unsigned RhWordAddrW = $clog2(RhBufBytes / 8);
+  localparam int unsigned RhGranuleAddrW = $clog2(RhBufGranules);
+  localparam int unsigned RhWordOtherEntries = 2;
+  localparam int unsigned RhWordCreditW = $clog2(RhWordOtherEntries + 1);
+  localparam int unsigned RhTieContexts = 2 * RhEngines;
+  localparam int unsigned RhTieContextW = $clog2(RhTieContexts);
+  localparam int unsigned RhTieRegisters = 2;
+  localparam int unsigned RhTieRegisterW = $clog2(RhTieRegisters);
+
+  // slots of a context: one per item and four end slots
+  function automatic int unsigned rh_tie_slots(rh_cfg_t cfg);
+    return 6 * cfg.lanes + 4;
+  endfunction
+
+  localparam int unsigned RhTieSlotW = $clog2(6 * RhMaxLanes + 4);
+
+  typedef struct packed {
+    logic [RhTieContextW-1:0]  context_id;
+    logic [RhTieSlotW-1:0]     slot;
+    logic [RhTieRegisterW-1:0] word_reg;
+  } rh_word_tag_t;
+
+  typedef struct packed {
+    logic [RhRunW-1:0]      leaf;
+    logic [RhWordAddrW-1:0] addr;
+    logic                   root;
+    rh_word_tag_t           tag;
+  } rh_word_req_t;
+
+  typedef struct packed {
+    logic [63:0]  word;
+    rh_word_tag_t tag;
+  } rh_word_rsp_t;
+
+  // free entries of a port's request buffer, registered in rh_fetch
+  typedef struct packed {
+    logic                     root;
+    logic [RhWordCreditW-1:0] other;
+  } rh_word_credit_t;
+
+  typedef struct packed {
+    logic [RhRunW-1:0]         leaf;
+    logic [RhGranuleAddrW-1:0] granule;
+  } rh_granule_req_t;
+
   // entry release from rh_write, everything before seq_end in the bank
   typedef struct packed {
     logic [RhSlotW-1:0] slot;
