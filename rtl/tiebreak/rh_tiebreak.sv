@@ -2,11 +2,11 @@ module rh_tiebreak
   import rh_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
-    localparam int unsigned Lanes = Cfg.lanes,
+    parameter type word_req_t = rh_word_req_t,
+    parameter type word_rsp_t = rh_word_rsp_t,
     localparam int unsigned FanIn = Cfg.fan_in,
     localparam int unsigned Items = rh_tie_items(Cfg),
-    localparam int unsigned BeatBits = Cfg.lanes * 128,
-    localparam int unsigned RowPorts = RhEngines * RhEnginePorts
+    localparam int unsigned Ports = RhEngineWordPorts
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,10 +22,11 @@ module rh_tiebreak
 
     input logic [RhSlots-1:0][1:0] slot_rec_code_i,
 
-    output logic        [RowPorts-1:0]               row_req_valid_o,
-    output rh_row_req_t [RowPorts-1:0]               row_req_o,
-    input  logic        [RowPorts-1:0]               row_gnt_i,
-    input  logic        [RowPorts-1:0][BeatBits-1:0] row_data_i,
+    output logic            [Ports-1:0] word_req_valid_o,
+    output word_req_t       [Ports-1:0] word_req_o,
+    input  rh_word_credit_t [Ports-1:0] word_credit_i,
+    input  logic            [Ports-1:0] word_rsp_valid_i,
+    input  word_rsp_t       [Ports-1:0] word_rsp_i,
 
     input  logic               kill_valid_i,
     input  logic [RhSlotW-1:0] kill_slot_i,
@@ -34,28 +35,26 @@ module rh_tiebreak
 );
 
   localparam int unsigned Nodes = FanIn - 1;
-  localparam int unsigned NodeIdxW = $clog2(Nodes > 1 ? Nodes : 2);
-  localparam int unsigned Contexts = 2 * RhEngines;
-  localparam int unsigned ContextW = $clog2(Contexts);
-  localparam int unsigned Pairs = Items / 2;
-  localparam int unsigned GranuleW = Lanes > 1 ? $clog2(Lanes) : 1;
-  localparam int unsigned KeyWords = (Cfg.max_key + 7) / 8;
-  localparam int unsigned KeyBytes = 8 * KeyWords;
-  localparam int unsigned WordW = KeyWords > 1 ? $clog2(KeyWords) : 1;
-  localparam int unsigned Cands = Contexts * Pairs / RowPorts;
+  localparam int unsigned Window = rh_tie_window(Cfg);
+  localparam int unsigned Contexts = RhTieContexts;
+  localparam int unsigned ContextW = RhTieContextW;
+  localparam int unsigned Slots = rh_tie_slots(Cfg);
+  localparam int unsigned Ends = 4;
+  localparam int unsigned Cands = (Contexts * Slots + Ports - 1) / Ports;
+  localparam int unsigned LevelW = 3;
 
-  // every pair of a context has one fixed port, so each key byte has one source
-  function automatic int unsigned port_of(int unsigned owner, int unsigned pair);
-    return (pair + owner * Pairs) % RowPorts;
+  // slot i of context c reads on port (i + Slots x c) mod Ports
+  function automatic int unsigned port_of(int unsigned owner, int unsigned slot);
+    return (slot + owner * Slots) % Ports;
   endfunction
 
-  // candidates of a port in context order, then pair order
-  function automatic int unsigned cand_of(int unsigned owner, int unsigned pair);
+  // candidates of a port in context order, then slot order
+  function automatic int unsigned cand_of(int unsigned owner, int unsigned slot);
     int unsigned count;
     count = 0;
     for (int unsigned c = 0; c < Contexts; c++) begin
-      for (int unsigned j = 0; j < Pairs; j++) begin
-        if ((c < owner || (c == owner && j < pair)) && port_of(c, j) == port_of(owner, pair)) begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if ((c < owner || (c == owner && s < slot)) && port_of(c, s) == port_of(owner, slot)) begin
           count++;
         end
       end
@@ -63,172 +62,281 @@ module rh_tiebreak
     return count;
   endfunction
 
-  function automatic int unsigned pair_at(int unsigned port, int unsigned cand);
+  function automatic int unsigned slot_at(int unsigned port, int unsigned cand);
     for (int unsigned c = 0; c < Contexts; c++) begin
-      for (int unsigned j = 0; j < Pairs; j++) begin
-        if (port_of(c, j) == port && cand_of(c, j) == cand) begin
-          return c * Pairs + j;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (port_of(c, s) == port && cand_of(c, s) == cand) begin
+          return c * Slots + s;
         end
       end
     end
-    return 0;
+    return Contexts * Slots;
   endfunction
 
-  logic         [    Nodes-1:0]                                       node_live;
-  logic         [    Nodes-1:0]                                       node_gnt;
-  logic         [ NodeIdxW-1:0]                                       node_idx;
-  logic                                                               node_any;
-  logic                                                               context_free;
-  logic         [ ContextW-1:0]                                       free_context;
-  logic                                                               accept;
+  // candidate tables of one port, an absent candidate marked by the context count
+  typedef logic [Cands-1:0] cand_flags_t;
+  typedef logic [Cands-1:0][RhTieContextW-1:0] cand_context_t;
+  typedef logic [Cands-1:0][RhTieSlotW-1:0] cand_slot_t;
 
-  logic         [ Contexts-1:0]                                       context_busy;
-  logic         [ Contexts-1:0]                                       context_dead;
-  logic         [ Contexts-1:0]                                       context_loaded;
-  rh_tie_hdr_t  [ Contexts-1:0]                                       context_hdr;
-  rh_tie_item_t [ Contexts-1:0][  Items-1:0]                          context_items;
-  logic         [ Contexts-1:0][  Pairs-1:0]                          context_read_valid;
-  rh_row_req_t  [ Contexts-1:0][  Pairs-1:0]                          context_read;
-  logic         [ Contexts-1:0][  Pairs-1:0][ 1:0][GranuleW-1:0]      context_read_granule;
-  logic         [ Contexts-1:0][  Pairs-1:0]                          context_read_gnt;
-  logic         [ Contexts-1:0][  Pairs-1:0]                          context_arrive;
-  rh_row_req_t  [ Contexts-1:0][  Pairs-1:0]                          context_arrive_row;
-  logic         [ Contexts-1:0][  Pairs-1:0][ 1:0][KeyBytes-1:0][7:0] context_arrive_key;
-  logic         [ Contexts-1:0][  Items-1:0][63:0]                    context_word;
-  logic         [RhEngines-1:0][  WordW-1:0]                          word_index;
-  logic         [ Contexts-1:0]                                       context_release;
-
-  logic         [RhEngines-1:0]                                       engine_busy;
-  logic         [RhEngines-1:0][RhSlotW-1:0]                          engine_slot;
-
-  // a request of a slot being killed is never taken
-  // The kill is matched on every node before the arbiter, so no slot select of the granted node
-  // lies between valid and ready.
-  always_comb begin
-    for (int n = 0; n < Nodes; n++) begin
-      node_live[n] = tie_req_valid_i[n] && !(kill_valid_i && kill_slot_i == tie_req_hdr_i[n].slot);
+  function automatic cand_flags_t root_table(int unsigned port);
+    cand_flags_t entries;
+    entries = '0;
+    for (int unsigned k = 0; k < Cands; k++) begin
+      entries[k] = slot_at(port, k) < Slots;
     end
-  end
+    return entries;
+  endfunction
 
-  // node selection, higher levels first
-  rh_tiebreak_arb #(
-      .Nodes(Nodes)
-  ) u_arb (
-      .clk_i,
-      .rst_ni,
-      .req_i  (node_live),
-      .take_i (accept),
-      .gnt_o  (node_gnt),
-      .idx_o  (node_idx),
-      .valid_o(node_any)
-  );
+  function automatic cand_context_t context_table(int unsigned port);
+    cand_context_t entries;
+    entries = '0;
+    for (int unsigned k = 0; k < Cands; k++) begin
+      entries[k] = RhTieContextW'(slot_at(port, k) / Slots);
+    end
+    return entries;
+  endfunction
 
-  // a context of an idle engine first, else any free context
+  function automatic cand_slot_t slot_table(int unsigned port);
+    cand_slot_t entries;
+    entries = '0;
+    for (int unsigned k = 0; k < Cands; k++) begin
+      entries[k] = RhTieSlotW'(slot_at(port, k) % Slots);
+    end
+    return entries;
+  endfunction
+
+  function automatic cand_flags_t present_table(int unsigned port);
+    cand_flags_t entries;
+    entries = '0;
+    for (int unsigned k = 0; k < Cands; k++) begin
+      entries[k] = slot_at(port, k) < Contexts * Slots;
+    end
+    return entries;
+  endfunction
+
+  // context signals
+  logic         [Contexts-1:0]                                    context_busy;
+  logic         [Contexts-1:0]                                    context_dead;
+  rh_tie_hdr_t  [Contexts-1:0]                                    context_hdr;
+  rh_tie_item_t [Contexts-1:0][   Items-1:0]                      context_items;
+  logic         [Contexts-1:0][  LevelW-1:0]                      context_level;
+  logic         [Contexts-1:0][   Slots-1:0]                      slot_want;
+  logic         [Contexts-1:0][   Slots-1:0][        RhRunW-1:0]  slot_leaf;
+  logic         [Contexts-1:0][   Slots-1:0][   RhWordAddrW-1:0]  slot_addr;
+  logic         [Contexts-1:0][   Slots-1:0][RhTieRegisterW-1:0]  slot_reg;
+  logic         [Contexts-1:0][   Slots-1:0]                      slot_take;
+  logic         [Contexts-1:0][   Slots-1:0]                      slot_arrive;
+  logic         [Contexts-1:0][   Slots-1:0][RhTieRegisterW-1:0]  slot_arrive_reg;
+  logic         [Contexts-1:0][   Slots-1:0][              63:0]  slot_arrive_word;
+  logic         [Contexts-1:0]                                    context_ready;
+  logic         [Contexts-1:0]                                    context_first;
+  logic         [Contexts-1:0][   Items-1:0][              63:0]  context_operand;
+  logic         [Contexts-1:0][    Ends-1:0][              63:0]  context_end_word;
+  logic         [Contexts-1:0]                                    context_compare;
+  logic         [Contexts-1:0]                                    context_finish;
+  logic         [Contexts-1:0][  Window-1:0][        Window-1:0]  context_decided;
+  logic         [Contexts-1:0][  Window-1:0][        Window-1:0]  context_less;
+  logic         [Contexts-1:0]                                    context_tied;
+  logic         [Contexts-1:0]                                    context_accept;
+
+  logic         [RhEngines-1:0]                                   engine_low_half;
+  logic         [RhEngines-1:0]                                   engine_end_equal;
+  logic         [RhEngines-1:0][  Window-1:0][        Window-1:0] engine_differ;
+  logic         [RhEngines-1:0][  Window-1:0][        Window-1:0] engine_less;
+  logic         [RhEngines-1:0]                                   engine_busy;
+  logic         [RhEngines-1:0][   RhSlotW-1:0]                   engine_slot;
+
+  // root requests go to context 0 of engine 0, which takes no other
+  logic root_accept;
+
+  assign root_accept = tie_req_valid_i[0] && !context_busy[0] &&
+      !(kill_valid_i && kill_slot_i == tie_req_hdr_i[0].slot);
+  assign tie_req_ready_o[0] = root_accept;
+
+  // other nodes, higher levels first, into a context of an idle engine if there is one
+  logic                other_accept;
+  logic [ContextW-1:0] free_context;
+  logic                context_free;
+
   always_comb begin
     context_free = 1'b0;
     free_context = '0;
-    for (int c = Contexts - 1; c >= 0; c--) begin
+    for (int c = Contexts - 1; c >= 1; c--) begin
       if (!context_busy[c]) begin
         context_free = 1'b1;
         free_context = ContextW'(c);
       end
     end
-    for (int e = RhEngines - 1; e >= 0; e--) begin
-      if (!context_busy[2*e] && !context_busy[2*e+1]) begin
-        free_context = ContextW'(2 * e);
+    for (int c = Contexts - 1; c >= 1; c--) begin
+      if (!context_busy[c] && !context_busy[c^1]) begin
+        free_context = ContextW'(c);
       end
     end
   end
 
-  assign accept = node_any && context_free;
-  assign tie_req_ready_o = accept ? node_gnt : '0;
+  rh_tie_hdr_t               other_hdr;
+  rh_tie_item_t [Items-1:0] other_items;
 
-  // request contexts
+  if (Nodes > 1) begin : gen_others
+    localparam int unsigned Others = Nodes - 1;
+    localparam int unsigned IdxW = $clog2(Others > 1 ? Others : 2);
+    logic [Others-1:0] node_live;
+    logic [Others-1:0] node_gnt;
+    logic [  IdxW-1:0] node_idx;
+    logic              node_any;
+
+    // the kill is matched on every node before the arbiter, so no slot select of the granted
+    // node lies between valid and ready
+    always_comb begin
+      for (int n = 0; n < Others; n++) begin
+        node_live[n] = tie_req_valid_i[n+1] &&
+            !(kill_valid_i && kill_slot_i == tie_req_hdr_i[n+1].slot);
+      end
+    end
+
+    rh_tiebreak_arb #(
+        .Nodes(Others),
+        .First(2)
+    ) u_arb (
+        .clk_i,
+        .rst_ni,
+        .req_i  (node_live),
+        .take_i (other_accept),
+        .gnt_o  (node_gnt),
+        .idx_o  (node_idx),
+        .valid_o(node_any)
+    );
+
+    assign other_accept = node_any && context_free;
+    assign tie_req_ready_o[Nodes-1:1] = other_accept ? node_gnt : '0;
+    assign other_hdr = tie_req_hdr_i[32'(node_idx)+1];
+    assign other_items = tie_req_items_i[32'(node_idx)+1];
+  end else begin : gen_root_only
+    assign other_accept = 1'b0;
+    assign other_hdr    = '0;
+    assign other_items  = '0;
+  end
+
+  always_comb begin
+    context_accept    = '0;
+    context_accept[0] = root_accept;
+    if (other_accept) begin
+      context_accept[free_context] = 1'b1;
+    end
+  end
+
+  // request contexts, the root's with two word registers per slot
   for (genvar c = 0; c < Contexts; c++) begin : gen_context
     rh_tiebreak_context #(
-        .Cfg(Cfg)
+        .Cfg      (Cfg),
+        .Registers(c == 0 ? RhTieRegisters : 1)
     ) u_context (
         .clk_i,
         .rst_ni,
-        .accept_i      (accept && free_context == ContextW'(c)),
-        .hdr_i         (tie_req_hdr_i[node_idx]),
-        .items_i       (tie_req_items_i[node_idx]),
-        .kill_valid_i  (kill_valid_i),
-        .kill_slot_i   (kill_slot_i),
-        .busy_o        (context_busy[c]),
-        .dead_o        (context_dead[c]),
-        .loaded_o      (context_loaded[c]),
-        .hdr_o         (context_hdr[c]),
-        .items_o       (context_items[c]),
-        .read_valid_o  (context_read_valid[c]),
-        .read_o        (context_read[c]),
-        .read_granule_o(context_read_granule[c]),
-        .read_gnt_i    (context_read_gnt[c]),
-        .arrive_i      (context_arrive[c]),
-        .arrive_row_i  (context_arrive_row[c]),
-        .arrive_key_i  (context_arrive_key[c]),
-        .word_index_i  (word_index[c/2]),
-        .word_o        (context_word[c]),
-        .release_i     (context_release[c])
+        .accept_i          (context_accept[c]),
+        .hdr_i             (c == 0 ? tie_req_hdr_i[0] : other_hdr),
+        .items_i           (c == 0 ? tie_req_items_i[0] : other_items),
+        .kill_valid_i      (kill_valid_i),
+        .kill_slot_i       (kill_slot_i),
+        .busy_o            (context_busy[c]),
+        .dead_o            (context_dead[c]),
+        .hdr_o             (context_hdr[c]),
+        .items_o           (context_items[c]),
+        .level_o           (context_level[c]),
+        .slot_want_o       (slot_want[c]),
+        .slot_leaf_o       (slot_leaf[c]),
+        .slot_addr_o       (slot_addr[c]),
+        .slot_reg_o        (slot_reg[c]),
+        .slot_take_i       (slot_take[c]),
+        .slot_arrive_i     (slot_arrive[c]),
+        .slot_arrive_reg_i (slot_arrive_reg[c]),
+        .slot_arrive_word_i(slot_arrive_word[c]),
+        .ready_o           (context_ready[c]),
+        .first_o           (context_first[c]),
+        .operand_o         (context_operand[c]),
+        .end_word_o        (context_end_word[c]),
+        .compare_i         (context_compare[c]),
+        .low_half_i        (engine_low_half[c/2]),
+        .end_equal_i       (engine_end_equal[c/2]),
+        .differ_i          (engine_differ[c/2]),
+        .less_i            (engine_less[c/2]),
+        .finish_o          (context_finish[c]),
+        .decided_o         (context_decided[c]),
+        .less_o            (context_less[c]),
+        .tied_o            (context_tied[c])
     );
   end
 
-  // row ports, each with the pairs of every context that use it
-  logic        [RowPorts-1:0][Cands-1:0]                             cand_valid;
-  logic        [RowPorts-1:0][Cands-1:0][ RhNodeW-1:0]               cand_node;
-  rh_row_req_t [RowPorts-1:0][Cands-1:0]                             cand_row;
-  logic        [RowPorts-1:0][Cands-1:0][         1:0][GranuleW-1:0] cand_granule;
-  logic        [RowPorts-1:0][Cands-1:0]                             port_gnt;
-  logic        [RowPorts-1:0][Cands-1:0]                             port_arrive;
-  rh_row_req_t [RowPorts-1:0]                                        port_row;
-  logic        [RowPorts-1:0][      1:0][KeyBytes-1:0][         7:0] port_key;
+  // word ports, each with the slots of every context that read on it
+  logic [Ports-1:0][Cands-1:0]                     cand_want;
+  logic [Ports-1:0][Cands-1:0][        LevelW-1:0] cand_level;
+  logic [Ports-1:0][Cands-1:0][        RhRunW-1:0] cand_leaf;
+  logic [Ports-1:0][Cands-1:0][   RhWordAddrW-1:0] cand_addr;
+  logic [Ports-1:0][Cands-1:0][RhTieRegisterW-1:0] cand_reg;
+  logic [Ports-1:0][Cands-1:0]                     cand_take;
+  logic [Ports-1:0][Cands-1:0]                     cand_arrive;
+  logic [Ports-1:0][RhTieRegisterW-1:0]            port_arrive_reg;
+  logic [Ports-1:0][          63:0]                port_arrive_word;
 
-  for (genvar p = 0; p < RowPorts; p++) begin : gen_port
+  for (genvar p = 0; p < Ports; p++) begin : gen_port
     for (genvar k = 0; k < Cands; k++) begin : gen_cand
-      localparam int unsigned Owner = pair_at(p, k) / Pairs;
-      localparam int unsigned Pair = pair_at(p, k) % Pairs;
+      localparam int unsigned Flat = slot_at(p, k);
+      localparam int unsigned Owner = Flat / Slots;
+      localparam int unsigned Slot = Flat % Slots;
 
-      assign cand_valid[p][k]   = context_read_valid[Owner][Pair];
-      assign cand_node[p][k]    = context_hdr[Owner].node;
-      assign cand_row[p][k]     = context_read[Owner][Pair];
-      assign cand_granule[p][k] = context_read_granule[Owner][Pair];
+      if (Flat < Contexts * Slots) begin : gen_present
+        assign cand_want[p][k]  = slot_want[Owner][Slot];
+        assign cand_level[p][k] = context_level[Owner];
+        assign cand_leaf[p][k]  = slot_leaf[Owner][Slot];
+        assign cand_addr[p][k]  = slot_addr[Owner][Slot];
+        assign cand_reg[p][k]   = slot_reg[Owner][Slot];
+      end else begin : gen_absent
+        assign cand_want[p][k]  = 1'b0;
+        assign cand_level[p][k] = '0;
+        assign cand_leaf[p][k]  = '0;
+        assign cand_addr[p][k]  = '0;
+        assign cand_reg[p][k]   = '0;
+      end
     end
 
     rh_tiebreak_port #(
-        .Cfg  (Cfg),
-        .Cands(Cands)
+        .Cands      (Cands),
+        .word_req_t (word_req_t),
+        .word_rsp_t (word_rsp_t),
+        .CandRoot   (root_table(p)),
+        .CandContext(context_table(p)),
+        .CandSlot   (slot_table(p)),
+        .CandPresent(present_table(p))
     ) u_port (
         .clk_i,
         .rst_ni,
-        .cand_valid_i   (cand_valid[p]),
-        .cand_node_i    (cand_node[p]),
-        .cand_row_i     (cand_row[p]),
-        .cand_granule_i (cand_granule[p]),
-        .row_req_valid_o(row_req_valid_o[p]),
-        .row_req_o      (row_req_o[p]),
-        .row_gnt_i      (row_gnt_i[p]),
-        .row_data_i     (row_data_i[p]),
-        .gnt_o          (port_gnt[p]),
-        .arrive_o       (port_arrive[p]),
-        .arrive_row_o   (port_row[p]),
-        .arrive_key_o   (port_key[p])
+        .cand_want_i     (cand_want[p]),
+        .cand_level_i    (cand_level[p]),
+        .cand_leaf_i     (cand_leaf[p]),
+        .cand_addr_i     (cand_addr[p]),
+        .cand_reg_i      (cand_reg[p]),
+        .cand_take_o     (cand_take[p]),
+        .cand_arrive_o   (cand_arrive[p]),
+        .arrive_reg_o    (port_arrive_reg[p]),
+        .arrive_word_o   (port_arrive_word[p]),
+        .word_req_valid_o(word_req_valid_o[p]),
+        .word_req_o      (word_req_o[p]),
+        .word_credit_i   (word_credit_i[p]),
+        .word_rsp_valid_i(word_rsp_valid_i[p]),
+        .word_rsp_i      (word_rsp_i[p])
     );
   end
 
-  // grants and arrivals back to the pairs
+  // writes and returned words back to the slots
   for (genvar c = 0; c < Contexts; c++) begin : gen_route
-    for (genvar j = 0; j < Pairs; j++) begin : gen_pair
-      localparam int unsigned Port = port_of(c, j);
-      localparam int unsigned Cand = cand_of(c, j);
+    for (genvar s = 0; s < Slots; s++) begin : gen_slot
+      localparam int unsigned Port = port_of(c, s);
+      localparam int unsigned Cand = cand_of(c, s);
 
-      if (Cand >= Cands) begin : gen_bad_spread
-        $error("rh_tiebreak: the pairs do not spread evenly over the row ports");
-      end
-
-      assign context_read_gnt[c][j]   = port_gnt[Port][Cand];
-      assign context_arrive[c][j]     = port_arrive[Port][Cand];
-      assign context_arrive_row[c][j] = port_row[Port];
-      assign context_arrive_key[c][j] = port_key[Port];
+      assign slot_take[c][s]        = cand_take[Port][Cand];
+      assign slot_arrive[c][s]      = cand_arrive[Port][Cand];
+      assign slot_arrive_reg[c][s]  = port_arrive_reg[Port];
+      assign slot_arrive_word[c][s] = port_arrive_word[Port];
     end
   end
 
@@ -239,20 +347,30 @@ module rh_tiebreak
     ) u_engine (
         .clk_i,
         .rst_ni,
-        .context_loaded_i (context_loaded[2*e+:2]),
-        .context_dead_i   (context_dead[2*e+:2]),
-        .context_hdr_i    (context_hdr[2*e+:2]),
-        .context_items_i  (context_items[2*e+:2]),
-        .context_word_i   (context_word[2*e+:2]),
-        .word_index_o     (word_index[e]),
-        .context_release_o(context_release[2*e+:2]),
-        .kill_valid_i     (kill_valid_i),
-        .kill_slot_i      (kill_slot_i),
-        .rsp_valid_o      (tie_rsp_valid_o[e]),
-        .rsp_o            (tie_rsp_o[e]),
-        .rsp_rank_o       (tie_rsp_rank_o[e]),
-        .busy_o           (engine_busy[e]),
-        .busy_slot_o      (engine_slot[e])
+        .context_ready_i   (context_ready[2*e+:2]),
+        .context_first_i   (context_first[2*e+:2]),
+        .context_level_i   (context_level[2*e+:2]),
+        .context_operand_i (context_operand[2*e+:2]),
+        .context_end_word_i(context_end_word[2*e+:2]),
+        .context_compare_o (context_compare[2*e+:2]),
+        .low_half_o        (engine_low_half[e]),
+        .end_equal_o       (engine_end_equal[e]),
+        .differ_o          (engine_differ[e]),
+        .less_o            (engine_less[e]),
+        .context_finish_i  (context_finish[2*e+:2]),
+        .context_dead_i    (context_dead[2*e+:2]),
+        .context_hdr_i     (context_hdr[2*e+:2]),
+        .context_items_i   (context_items[2*e+:2]),
+        .context_decided_i (context_decided[2*e+:2]),
+        .context_less_i    (context_less[2*e+:2]),
+        .context_tied_i    (context_tied[2*e+:2]),
+        .kill_valid_i      (kill_valid_i),
+        .kill_slot_i       (kill_slot_i),
+        .rsp_valid_o       (tie_rsp_valid_o[e]),
+        .rsp_o             (tie_rsp_o[e]),
+        .rsp_rank_o        (tie_rsp_rank_o[e]),
+        .busy_o            (engine_busy[e]),
+        .busy_slot_o       (engine_slot[e])
     );
   end
 
@@ -294,12 +412,20 @@ module rh_tiebreak
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+  if (Slots * Contexts % Ports != 0) begin : gen_bad_spread
+    $error("rh_tiebreak: the slots do not spread evenly over the word ports");
+  end
+
   for (genvar n = 0; n < Nodes; n++) begin : gen_node_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       tie_req_valid_i[n] && !tie_req_ready_o[n] && !kill_valid_i |=> tie_req_valid_i[n] ||
         kill_valid_i)
     else $error("rh_tiebreak: node %0d withdrew a request", n + 1);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    root_accept |-> tie_req_hdr_i[0].node == RhNodeW'(1))
+  else $error("rh_tiebreak: root context given a request of another node");
 
   for (genvar e = 0; e < RhEngines; e++) begin : gen_reply_check
     for (genvar f = e + 1; f < RhEngines; f++) begin : gen_other

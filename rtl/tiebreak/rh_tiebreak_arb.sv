@@ -1,5 +1,6 @@
 module rh_tiebreak_arb #(
     parameter  int unsigned Nodes = 31,
+    parameter  int unsigned First = 1,
     localparam int unsigned IdxW  = $clog2(Nodes > 1 ? Nodes : 2)
 ) (
     input logic clk_i,
@@ -12,11 +13,11 @@ module rh_tiebreak_arb #(
     output logic             valid_o
 );
 
-  localparam int unsigned Levels = $clog2(Nodes + 1);
+  localparam int unsigned Levels = $clog2(Nodes + First);
 
   logic [Nodes-1:0] level_req;
 
-  // keep only the requests of the highest tree level; node j is heap j+1
+  // keep only the requests of the highest tree level; node j is heap j + First
   always_comb begin
     logic found;
     level_req = '0;
@@ -25,7 +26,7 @@ module rh_tiebreak_arb #(
       logic [Nodes-1:0] in_level;
       in_level = '0;
       for (int j = 0; j < Nodes; j++) begin
-        if (j + 1 >= (1 << l) && j + 1 < (2 << l)) begin
+        if (j + First >= (1 << l) && j + First < (2 << l)) begin
           in_level[j] = req_i[j];
         end
       end

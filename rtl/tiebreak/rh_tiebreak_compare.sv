@@ -1,8 +1,8 @@
 module rh_tiebreak_compare #(
     parameter int unsigned Width = 12
 ) (
-    input  logic [     63:0]       a_i,
-    input  logic [Width-1:0][63:0] b_i,
+    input  logic [     31:0]       a_i,
+    input  logic [Width-1:0][31:0] b_i,
     output logic [Width-1:0]       less_o,
     output logic [Width-1:0]       differ_o
 );

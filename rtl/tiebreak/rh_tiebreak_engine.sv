@@ -4,19 +4,30 @@ module rh_tiebreak_engine
     parameter rh_cfg_t Cfg = RhCfgDefault,
     localparam int unsigned Items = rh_tie_items(Cfg),
     localparam int unsigned Window = rh_tie_window(Cfg),
-    localparam int unsigned KeyWords = (Cfg.max_key + 7) / 8,
-    localparam int unsigned WordW = KeyWords > 1 ? $clog2(KeyWords) : 1
+    localparam int unsigned Ends = 4,
+    localparam int unsigned LevelW = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic         [      1:0]                  context_loaded_i,
-    input  logic         [      1:0]                  context_dead_i,
-    input  rh_tie_hdr_t  [      1:0]                  context_hdr_i,
-    input  rh_tie_item_t [      1:0][Items-1:0]       context_items_i,
-    input  logic         [      1:0][Items-1:0][63:0] context_word_i,
-    output logic         [WordW-1:0]                  word_index_o,
-    output logic         [      1:0]                  context_release_o,
+    input  logic         [1:0]                          context_ready_i,
+    input  logic         [1:0]                          context_first_i,
+    input  logic         [1:0][LevelW-1:0]              context_level_i,
+    input  logic         [1:0][ Items-1:0][       63:0] context_operand_i,
+    input  logic         [1:0][  Ends-1:0][       63:0] context_end_word_i,
+    output logic         [1:0]                          context_compare_o,
+    output logic                                        low_half_o,
+    output logic                                        end_equal_o,
+    output logic         [Window-1:0][Window-1:0]       differ_o,
+    output logic         [Window-1:0][Window-1:0]       less_o,
+
+    input logic         [1:0]                          context_finish_i,
+    input logic         [1:0]                          context_dead_i,
+    input rh_tie_hdr_t  [1:0]                          context_hdr_i,
+    input rh_tie_item_t [1:0][ Items-1:0]              context_items_i,
+    input logic         [1:0][Window-1:0][Window-1:0]  context_decided_i,
+    input logic         [1:0][Window-1:0][Window-1:0]  context_less_i,
+    input logic         [1:0]                          context_tied_i,
 
     input logic               kill_valid_i,
     input logic [RhSlotW-1:0] kill_slot_i,
@@ -30,141 +41,82 @@ module rh_tiebreak_engine
 
   localparam int unsigned CountW = $clog2(Window + 1);
 
-  logic                                  active_q;
-  logic                                  current_q;
-  logic        [       2:0]              word_q;
-  logic                                  finish_q;
-  logic                                  finish_context_q;
-  logic        [Window-1:0][ Window-1:0] decided_q;
-  logic        [Window-1:0][ Window-1:0] less_q;
-  logic                                  tied_q;
-
-  logic                                  start;
-  logic                                  start_context;
-  logic                                  last_word;
-  logic        [       2:0]              words;
-  logic                                  abort;
-
-  logic                                  rsp_valid_q;
-  rh_tie_rsp_t                           rsp_q;
-  logic        [ Items-1:0][RhRankW-1:0] rank_q;
-
-  // the array takes a loaded context once the last word of the one precedes is compared, the
-  // higher tree level first
-  logic        [       1:0]              candidate;
+  // the array passes to the other context only between words, the higher tree level first
+  logic low_due_q;
+  logic low_context_q;
+  logic start;
+  logic start_context;
+  logic compare_context;
 
   always_comb begin
-    candidate = context_loaded_i;
-    if (finish_q) begin
-      candidate[finish_context_q] = 1'b0;
+    start = !low_due_q && |context_ready_i;
+    if (&context_ready_i) begin
+      start_context = context_level_i[1] < context_level_i[0];
+    end else begin
+      start_context = context_ready_i[1];
     end
-    if (active_q) begin
-      candidate[current_q] = 1'b0;
-    end
-    start         = (!active_q || abort) && |candidate;
-    start_context = &candidate ? context_hdr_i[1].node < context_hdr_i[0].node : candidate[1];
   end
 
-  assign words     = 3'((context_hdr_i[current_q].key_len + 6'd7) >> 3);
-  assign last_word = active_q && !abort && word_q + 1'b1 == words;
-  assign abort     = active_q && context_dead_i[current_q];
-
-  // the context and word under compare; a start compares word 0 of the new context
-  logic                   compare_context;
-  logic                   continuing;
-  logic [      5:0]       compare_len;
-  logic [      7:0]       byte_mask;
-  logic [     63:0]       word_mask;
-  logic [Items-1:0][63:0] word;
-
-  assign continuing      = active_q && !abort;
-  assign compare_context = continuing ? current_q : start_context;
-  assign word_index_o    = continuing ? WordW'(word_q) : '0;
-  assign compare_len     = context_hdr_i[compare_context].key_len;
+  assign compare_context = low_due_q ? low_context_q : start_context;
+  assign low_half_o      = low_due_q;
 
   always_comb begin
-    for (int b = 0; b < 8; b++) begin
-      byte_mask[b] = {2'b00, (continuing ? word_q : 3'd0), 3'(b)} < {2'b00, compare_len};
-      word_mask[63-8*b-:8] = {8{byte_mask[b]}};
+    context_compare_o = '0;
+    if (low_due_q || start) begin
+      context_compare_o[compare_context] = 1'b1;
     end
+  end
+
+  // end prefixes, compared with the high half of word 1
+  logic [Ends-1:0][63:0] end_word;
+
+  assign end_word = context_end_word_i[start_context];
+  assign end_equal_o = end_word[0] == end_word[1] && end_word[1] == end_word[2] &&
+      end_word[2] == end_word[3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_due_q     <= 1'b0;
+      low_context_q <= 1'b0;
+    end else begin
+      low_due_q <= start && !(context_first_i[start_context] && !end_equal_o);
+      if (start) begin
+        low_context_q <= start_context;
+      end
+    end
+  end
+
+  // cross compares of one 32-bit half
+  logic [Items-1:0][31:0] half;
+
+  always_comb begin
     for (int i = 0; i < Items; i++) begin
-      word[i] = context_word_i[compare_context][i] & word_mask;
+      half[i] = low_due_q ? context_operand_i[compare_context][i][31:0] :
+          context_operand_i[compare_context][i][63:32];
     end
   end
-
-  // cross compares, one row of B words per A word
-  logic [Window-1:0][Window-1:0] word_less;
-  logic [Window-1:0][Window-1:0] word_differ;
-  logic                          word_tied;
 
   for (genvar i = 0; i < Window; i++) begin : gen_row
     rh_tiebreak_compare #(
         .Width(Window)
     ) u_compare (
-        .a_i     (word[i]),
-        .b_i     (word[Window+:Window]),
-        .less_o  (word_less[i]),
-        .differ_o(word_differ[i])
+        .a_i     (half[i]),
+        .b_i     (half[Window+:Window]),
+        .less_o  (less_o[i]),
+        .differ_o(differ_o[i])
     );
   end
 
-  always_comb begin
-    word_tied = 1'b0;
-    for (int i = 0; i < Window; i++) begin
-      for (int j = 0; j < Window; j++) begin
-        if (context_items_i[compare_context][i].valid &&
-            context_items_i[compare_context][Window+j].valid && !word_differ[i][j]) begin
-          word_tied = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      decided_q <= word_differ;
-      less_q    <= word_less;
-      tied_q    <= word_tied;
-    end else if (active_q) begin
-      for (int i = 0; i < Window; i++) begin
-        for (int j = 0; j < Window; j++) begin
-          if (!decided_q[i][j]) begin
-            decided_q[i][j] <= word_differ[i][j];
-            less_q[i][j]    <= word_less[i][j];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q         <= 1'b0;
-      current_q        <= 1'b0;
-      word_q           <= '0;
-      finish_q         <= 1'b0;
-      finish_context_q <= 1'b0;
-    end else begin
-      finish_q         <= last_word;
-      finish_context_q <= current_q;
-      if (start) begin
-        active_q  <= 1'b1;
-        current_q <= start_context;
-        word_q    <= 3'd1;
-      end else if (last_word || abort) begin
-        active_q <= 1'b0;
-      end else if (active_q) begin
-        word_q <= word_q + 1'b1;
-      end
-    end
-  end
-
   // co-ranks, positions and settled counts; a full key tie between runs goes to run id
+  logic                                   finish_ok;
+  logic                                   finish_context;
   // key length and record size are not needed once the words are compared
   // verilator lint_off UNUSEDSIGNAL
   rh_tie_hdr_t                            finish_hdr;
   // verilator lint_on UNUSEDSIGNAL
   rh_tie_item_t [ Items-1:0]              finish_items;
+  logic         [Window-1:0][ Window-1:0] decided;
+  logic         [Window-1:0][ Window-1:0] less;
   logic         [Window-1:0][ Window-1:0] precedes;
   logic         [Window-1:0][ CountW-1:0] co_a;
   logic         [Window-1:0][ CountW-1:0] co_b;
@@ -174,16 +126,18 @@ module rh_tiebreak_engine
   logic         [CountW-1:0]              last_b;
   rh_tie_rsp_t                            finish_rsp;
   logic         [ Items-1:0][RhRankW-1:0] finish_rank;
-  logic                                   finish_ok;
 
-  assign finish_hdr   = context_hdr_i[finish_context_q];
-  assign finish_items = context_items_i[finish_context_q];
-  assign finish_ok    = finish_q && !context_dead_i[finish_context_q];
+  assign finish_context = context_finish_i[1];
+  assign finish_ok      = |(context_finish_i & ~context_dead_i);
+  assign finish_hdr     = context_hdr_i[finish_context];
+  assign finish_items   = context_items_i[finish_context];
+  assign decided        = context_decided_i[finish_context];
+  assign less           = context_less_i[finish_context];
 
   always_comb begin
     for (int i = 0; i < Window; i++) begin
       for (int j = 0; j < Window; j++) begin
-        precedes[i][j] = decided_q[i][j] ? less_q[i][j] :
+        precedes[i][j] = decided[i][j] ? less[i][j] :
             finish_items[i].run < finish_items[Window+j].run;
       end
     end
@@ -216,7 +170,7 @@ module rh_tiebreak_engine
     finish_rsp.node = finish_hdr.node;
     finish_rsp.slot = finish_hdr.slot;
     finish_rsp.tag  = finish_hdr.tag;
-    finish_rsp.tied = tied_q;
+    finish_rsp.tied = context_tied_i[finish_context];
     if (finish_hdr.a_ended && finish_hdr.b_ended) begin
       finish_rsp.settled_a = RhRankW'(count_a);
       finish_rsp.settled_b = RhRankW'(count_b);
@@ -229,14 +183,11 @@ module rh_tiebreak_engine
     end
   end
 
-  always_comb begin
-    context_release_o = '0;
-    if (finish_q) begin
-      context_release_o[finish_context_q] = 1'b1;
-    end
-  end
+  // reply register, not driven in the cycle of a kill of its slot
+  logic                                   rsp_valid_q;
+  rh_tie_rsp_t                            rsp_q;
+  logic         [ Items-1:0][RhRankW-1:0] rank_q;
 
-  // reply register, not loaded or driven in the cycle of a kill of its slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
@@ -280,14 +231,12 @@ module rh_tiebreak_engine
       (32'(count_a) < 32'(count_b) ? 32'(count_a) : 32'(count_b)))
   else $error("rh_tiebreak_engine: fewer records settled than the shorter half");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> context_hdr_i[start_context].key_len > 6'd8)
-  else $error("rh_tiebreak_engine: request for a key of one word");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&context_finish_i))
+  else $error("rh_tiebreak_engine: both contexts finish in one cycle");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) continuing |-> context_loaded_i[current_q])
-  else $error("rh_tiebreak_engine: compare before every key is in");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) finish_q |-> !active_q || current_q != finish_context_q)
-  else $error("rh_tiebreak_engine: context compared again precedes its reply");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    low_due_q |-> !context_finish_i[low_context_q])
+  else $error("rh_tiebreak_engine: reply between the halves of a word");
   // verilator lint_on SYNCASYNCNET
 `endif
 

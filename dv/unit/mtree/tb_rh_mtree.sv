@@ -9,9 +9,9 @@ module tb_rh_mtree;
   localparam int unsigned Nodes = FanIn - 1;
   localparam int unsigned Window = rh_tie_window(Cfg);
   localparam int unsigned Items = rh_tie_items(Cfg);
-  localparam int unsigned BeatBits = Lanes * 128;
-  localparam int unsigned RowBytes = Lanes * 16;
-  localparam int unsigned RowPorts = RhEngines * RhEnginePorts;
+  localparam int unsigned Ports = RhEngineWordPorts;
+  localparam int unsigned Classes = RhLeafWordOutputs;
+  localparam int unsigned Banks = RhLeafWordBanks;
   localparam int unsigned Watchdog = 20000;
 
   typedef logic [RhKeyW-1:0] key_t;
@@ -68,10 +68,11 @@ module tb_rh_mtree;
   rh_tie_rsp_t  [RhEngines-1:0]                            model_rsp;
   logic         [RhEngines-1:0][   Items-1:0][RhRankW-1:0] model_rsp_rank;
 
-  logic         [ RowPorts-1:0]                            row_req_valid;
-  rh_row_req_t  [ RowPorts-1:0]                            row_req;
-  logic         [ RowPorts-1:0]                            row_gnt;
-  logic         [ RowPorts-1:0][BeatBits-1:0]              row_data;
+  logic            [Ports-1:0] word_req_valid;
+  rh_word_req_t    [Ports-1:0] word_req;
+  rh_word_credit_t [Ports-1:0] word_credit;
+  logic            [Ports-1:0] word_rsp_valid;
+  rh_word_rsp_t    [Ports-1:0] word_rsp;
 
   logic                                                    kill_valid;
   logic         [  RhSlotW-1:0]                            kill_slot;
@@ -122,10 +123,11 @@ module tb_rh_mtree;
       .tie_rsp_o      (rtl_rsp),
       .tie_rsp_rank_o (rtl_rsp_rank),
       .slot_rec_code_i(slot_rec_code),
-      .row_req_valid_o(row_req_valid),
-      .row_req_o      (row_req),
-      .row_gnt_i      (row_gnt),
-      .row_data_i     (row_data),
+      .word_req_valid_o(word_req_valid),
+      .word_req_o      (word_req),
+      .word_credit_i   (word_credit),
+      .word_rsp_valid_i(word_rsp_valid),
+      .word_rsp_i      (word_rsp),
       .kill_valid_i   (kill_valid),
       .kill_slot_i    (kill_slot),
       .quiet_valid_o  (tie_quiet_valid),
@@ -373,6 +375,10 @@ module tb_rh_mtree;
     start = (seq % 256) * 16;
     ident[leaf][seq] = id;
     rec_pushed[id] = 1;
+    for (int w = 0; w < bytes / 8; w++) begin
+      word_owner[leaf][(2 * (seq % 256) + w) % 512]  = id;
+      word_offset[leaf][(2 * (seq % 256) + w) % 512] = w;
+    end
     for (int b = 0; b < bytes; b++) begin
       logic [7:0] value;
       if (b < bytes - 8) value = rec_key[id][RhKeyW-1-8*b-:8];
@@ -646,46 +652,198 @@ module tb_rh_mtree;
     end
   end
 
-  // banked port: per sub-bank the lowest port wins, same-row requests share the grant
-  logic [RowPorts-1:0][RhRowLatency-1:0] data_valid_q;
-  logic [RowPorts-1:0][RhRowLatency-1:0][BeatBits-1:0] data_q;
+  // word ports of rh_fetch: per port one root entry and two ordered entries for other nodes, the
+  // credit of each registered, eight word banks per leaf and four leaf word outputs, one per port
+  // class; granted reads return their word two cycles after the grant
+  rh_word_req_t root_entry [Ports];
+  bit           root_held  [Ports];
+  rh_word_req_t other_entry[Ports] [$];
+  bit           rsp_pipe_valid[Ports];
+  rh_word_rsp_t rsp_pipe      [Ports];
+  bit           hold_grants;
+  int           buffered_reads;
+  longint       word_reads;
+  longint       word_refusals;
+  longint       word_grants;
+  int           word_owner [FanIn] [512];
+  int           word_offset[FanIn] [512];
 
-  always_comb begin
-    for (int p = 0; p < RowPorts; p++) begin
-      row_gnt[p] = 1'b0;
-      if (row_req_valid[p]) begin
-        bit won;
-        won = 1;
-        for (int o = 0; o < p; o++) begin
-          if (row_req_valid[o] && row_req[o].bank == row_req[p].bank &&
-              row_req[o].row[0] == row_req[p].row[0] && row_req[o].row != row_req[p].row) begin
-            won = 0;
+  function automatic int bank_of(int addr);
+    int granule;
+    int half;
+    int entry;
+    granule = addr / 2;
+    half = addr % 2;
+    entry = addr / 8;
+    return 2 * (granule % 4) + (half ^ (entry % 2));
+  endfunction
+
+  // the macro row of a word; at 8 lanes a row holds two bank entries
+  function automatic int row_of(int addr);
+    return Lanes == 8 ? addr / 16 : addr / 8;
+  endfunction
+
+  function automatic logic [63:0] word_at(int leaf, int addr);
+    logic [63:0] word;
+    for (int b = 0; b < 8; b++) word[63-8*b-:8] = image[leaf][(8 * addr + b) % RhBufBytes];
+    return word;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        root_held[p] = 0;
+        other_entry[p].delete();
+        rsp_pipe_valid[p] = 0;
+        word_credit[p] <= '{root: 1'b1, other: RhWordCreditW'(RhWordOtherEntries)};
+      end
+      word_rsp_valid <= '0;
+      buffered_reads = 0;
+    end else begin
+      bit           presented[Ports];
+      rh_word_req_t present  [Ports];
+      bit           granted  [Ports];
+      bit           write_held[FanIn][Banks];
+      int           write_row [FanIn][Banks];
+      bit           bank_taken[FanIn][Banks];
+      int           bank_row  [FanIn][Banks];
+
+      // words granted in the last cycle appear now
+      for (int p = 0; p < Ports; p++) begin
+        word_rsp_valid[p] <= rsp_pipe_valid[p];
+        word_rsp[p]       <= rsp_pipe[p];
+      end
+
+      // write granule reads hold bank pairs, the knob for refusals beyond bank conflicts
+      for (int leaf = 0; leaf < FanIn; leaf++) begin
+        for (int q = 0; q < Banks / 2; q++) begin
+          bit held;
+          int row;
+          held = $urandom_range(0, 99) < refuse_percent || hold_grants;
+          row = hold_grants ? -1 : $urandom_range(0, 63);
+          for (int h = 0; h < 2; h++) begin
+            write_held[leaf][2*q+h] = held;
+            write_row[leaf][2*q+h]  = row;
+            bank_taken[leaf][2*q+h] = 0;
+            bank_row[leaf][2*q+h]   = -1;
           end
         end
-        row_gnt[p] = won && !write_claim[p];
+      end
+
+      // each port presents its root entry, else its oldest other entry
+      for (int p = 0; p < Ports; p++) begin
+        granted[p] = 0;
+        presented[p] = root_held[p] || other_entry[p].size() > 0;
+        if (root_held[p]) present[p] = root_entry[p];
+        else if (other_entry[p].size() > 0) present[p] = other_entry[p][0];
+        if (presented[p]) word_reads++;
+      end
+
+      // leaf word outputs in order; an output whose pick needs a bank that a lower output took
+      // at another row is refused, and reads of one word share
+      for (int leaf = 0; leaf < FanIn; leaf++) begin
+        for (int o = 0; o < Classes; o++) begin
+          int pick;
+          int bank;
+          pick = -1;
+          for (int p = o; p < Ports; p += Classes) begin
+            if (presented[p] && int'(present[p].leaf) == leaf) begin
+              bank = bank_of(int'(present[p].addr));
+              if (!(write_held[leaf][bank] && write_row[leaf][bank] != row_of(int'(present[p].addr)))) begin
+                if (pick < 0 || (present[p].root && !present[pick].root)) pick = p;
+              end
+            end
+          end
+          if (pick >= 0) begin
+            bank = bank_of(int'(present[pick].addr));
+            if (!(bank_taken[leaf][bank] && bank_row[leaf][bank] != row_of(int'(present[pick].addr)))) begin
+              bank_taken[leaf][bank] = 1;
+              bank_row[leaf][bank] = row_of(int'(present[pick].addr));
+              for (int p = o; p < Ports; p += Classes) begin
+                if (presented[p] && int'(present[p].leaf) == leaf &&
+                    present[p].addr == present[pick].addr) begin
+                  granted[p] = 1;
+                end
+              end
+            end
+          end
+        end
+      end
+
+      // grants leave the buffer, their words go into the read pipe
+      for (int p = 0; p < Ports; p++) begin
+        rsp_pipe_valid[p] = granted[p];
+        if (granted[p]) begin
+          rsp_pipe[p].word = word_at(int'(present[p].leaf), int'(present[p].addr));
+          rsp_pipe[p].tag  = present[p].tag;
+          word_grants++;
+          buffered_reads--;
+          if (root_held[p]) root_held[p] = 0;
+          else void'(other_entry[p].pop_front());
+        end else if (presented[p]) begin
+          word_refusals++;
+        end
+      end
+
+      // reads written in this cycle, against the credit shown
+      for (int p = 0; p < Ports; p++) begin
+        if (word_req_valid[p]) begin
+          buffered_reads++;
+          note_word_read(p, word_req[p]);
+          if (word_req[p].root) begin
+            if (!word_credit[p].root) begin
+              $error("port %0d: root read written into a full root entry", p);
+              errors++;
+            end
+            root_held[p]  = 1;
+            root_entry[p] = word_req[p];
+          end else begin
+            if (word_credit[p].other == '0) begin
+              $error("port %0d: read written into a full buffer", p);
+              errors++;
+            end
+            other_entry[p].push_back(word_req[p]);
+          end
+        end
+        word_credit[p] <= '{
+            root: !root_held[p],
+            other: RhWordCreditW'(RhWordOtherEntries - other_entry[p].size())
+        };
       end
     end
   end
 
-  logic [RowPorts-1:0] write_claim;
-  always @(posedge clk) begin
-    for (int p = 0; p < RowPorts; p++) write_claim[p] <= $urandom_range(0, 99) < refuse_percent;
-  end
+  // root reads ahead dropped on unequal end prefixes, and slots of one context on one port
+  bit     root_read_ahead[int];
+  int     ahead_dropped;
+  int     shared_port_reads;
+  int     last_slot_on_port[Ports] [RhTieContexts];
+  longint last_cycle_on_port[Ports] [RhTieContexts];
 
-  always @(posedge clk) begin
-    for (int p = 0; p < RowPorts; p++) begin
-      data_valid_q[p][0] <= row_gnt[p];
-      for (int b = 0; b < RowBytes; b++) begin
-        data_q[p][0][8*b+:8] <= image[row_req[p].bank][(int'(row_req[p].row) * RowBytes + b) % RhBufBytes];
-      end
-      for (int d = 1; d < RhRowLatency; d++) begin
-        data_valid_q[p][d] <= data_valid_q[p][d-1];
-        data_q[p][d] <= data_q[p][d-1];
+  task automatic note_word_read(int port, rh_word_req_t req);
+    int id;
+    int offset;
+    int context_id;
+    id = word_owner[req.leaf][req.addr];
+    offset = word_offset[req.leaf][req.addr];
+    context_id = int'(req.tag.context_id);
+    if (req.root && id >= 0) begin
+      if (offset >= 2) root_read_ahead[id] = 1;
+      else if (offset == 0 && root_read_ahead.exists(id)) begin
+        ahead_dropped++;
+        root_read_ahead.delete(id);
       end
     end
-  end
-  for (genvar p = 0; p < RowPorts; p++) begin : gen_row_data
-    assign row_data[p] = data_q[p][RhRowLatency-1];
+    if (last_cycle_on_port[port][context_id] >= 0 && cycle - last_cycle_on_port[port][context_id] < 8 &&
+        last_slot_on_port[port][context_id] != int'(req.tag.slot)) begin
+      shared_port_reads++;
+    end
+    last_slot_on_port[port][context_id] = int'(req.tag.slot);
+    last_cycle_on_port[port][context_id] = cycle;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && tie_req_valid[0] && tie_req_ready[0]) root_read_ahead.delete();
   end
 
   // run one scenario and wait for every group at the root
@@ -991,7 +1149,16 @@ module tb_rh_mtree;
     check_pad_seen = 0;
     gap_percent = 20;
     stall_percent = 20;
-    refuse_percent = 15;
+    refuse_percent = 8;
+    hold_grants = 0;
+    word_reads = 0;
+    word_refusals = 0;
+    word_grants = 0;
+    ahead_dropped = 0;
+    shared_port_reads = 0;
+    foreach (last_cycle_on_port[p, c]) last_cycle_on_port[p][c] = -1;
+    foreach (word_owner[r, w]) word_owner[r][w] = -1;
+    void'($value$plusargs("refuse=%d", refuse_percent));
     kill_valid = 1'b0;
     kill_slot = '0;
     tie_requests = 0;
