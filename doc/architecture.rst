@@ -384,103 +384,106 @@ A and B never hold records of the same run, so a cross pair that ties on all key
 Engines
 ^^^^^^^
 
-``rh_tiebreak`` has four engines. Each engine has one compare array and two request contexts, so it accepts a request while its other context is reading or comparing. At most one request is accepted per cycle, from the highest tree level that asks, round robin inside a level. It goes to a context of an idle engine if there is one, otherwise to any free context. A request of a slot killed in the same cycle takes no part in the choice of the node and is not accepted. An array finishes the context it is comparing before it starts the other one, with the context of the higher level first.
+``rh_tiebreak`` has four engines. Each engine has one array of 32-bit cross compares and two request contexts, so eight contexts in all. Context 0 of engine 0 takes every request of the root and no other, because the root never has two requests outstanding. The other seven contexts take the requests of the other nodes, at most one per cycle, from the highest tree level that asks and round robin inside a level, into a context of an idle engine if there is one and otherwise into any free context. A root request can be accepted in the same cycle. A request of a slot killed in the same cycle takes no part in the choice and is not accepted.
 
-A context reads the rows that hold bytes 0 to ``key_len`` - 1 of each item (one or two rows per record). The 12 engine row ports (``RhEnginePorts`` = 3 per engine) are shared by all contexts. At the default a context has 12 pairs, one on each port. Items 2j and 2j + 1 of a context form a pair that always uses one port, the port (j + c x ``w``) mod 12 for context c, so every key byte has one source port and no crossbar is needed. When both items of a pair sit in the same row, one read serves both. Each port serves, every cycle, the pending read of the context whose node is at the highest level, and among equal nodes the lowest context number. Records start on 16-byte granules, so each port has two aligners that turn the arriving row by whole granules to the start of the pair's two records. Each item stores its key (5 words at ``max_key`` 40) in 16-byte chunks, and each chunk is written from the row that holds it. The store is not cleared between requests.
+A context has S = 2 x ``w`` + 4 slots, 28 at the default: one per item and four end slots, which read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0] in this order. Each slot has one 64-bit word register, which holds the word of the step in progress, and the root context has two per slot. The request register and the word registers are written through ``rh_gated_reg``.
 
-Once all keys of a context are in, the engine's array compares them word-serially, 8 bytes per cycle, most significant word first, over ceil(``key_len`` / 8) cycles. The engine reads the word by its index from the context's store and masks the bytes past ``key_len``, which can hold the trace index, the next record or an earlier request. The array holds ``w`` x ``w`` (144) cross comparators of 64 bits, a module of ``w`` comparators for each A item, with a decided and a less flag per pair. In the next cycle the co-rank of A[i] (the B items before it) is the count of zeros in row i of the less matrix, and likewise for B. A[i] is at position i plus its co-rank. The settled counts follow from the last items of both halves and the two ended flags. The reply is registered and goes to every node on the engine's reply port.
+A context compares word by word, most significant word first, and reads a word of an item only while the item is in a cross pair whose order is still open.
+
+#. The first step reads word 1 of every valid item and word 0 through the end slots. Its high half is compared in the same cycle as the four end words. When the end words are equal, every item has the same prefix, so the request is tied and the compare goes on with word 1.
+#. When the end words differ, the context clears its pair flags, drops the words read so far, and starts again from word 0 of every item. The request is then tied when some cross pair is still open after word 0.
+#. Every later step reads the next word of the items that are still open after the high half of the current word, so the reads of a step are written while the low half of the word before is compared. The last word masks the bytes past ``key_len``.
+#. The context replies once the last word is compared or no pair is open. Pairs still open then tie on every key byte and are ordered by run id.
+
+The array compares the high 32 bits of a word in one cycle and the low 32 bits in the next. It passes to the other context of its engine only between words, and when both are ready the context whose node is at the higher level goes first. Each cross pair keeps a decided and a less flag per context. In the cycle after the last low half the co-ranks, positions and settled counts are formed from the flags, and the reply register is loaded. The co-rank of A[i] is the count of B items before it, A[i] is at position i plus its co-rank, and the settled counts follow from the last items of both halves and the two ended flags.
+
+A word register takes a new read once the high half of the word it holds is compared, because a word returns at the earliest three cycles after its read is written. A context with one register per slot therefore takes five cycles per word step without conflicts: the write into the request buffer, the grant, the bank read, the word into the register and the high half. The root context reads ahead. Word n of a slot goes into register n mod 2, so the root writes the read of a slot's next word as soon as that register and the port's root entry are free, without waiting for the compare. A restart from word 0 and a new request mark the reads still outstanding as dropped, and their words are discarded when they return. A register with a read outstanding takes no new read, so a word never lands in a register that waits for another.
+
+Word ports
+^^^^^^^^^^
+
+Slot i of context c reads on word port (i + S x c) mod 32 (``RhEngineWordPorts``). At the default the 28 slots of a context use 28 different ports and each port serves 7 slots, one of each of seven contexts. At ``lanes`` 2 a port serves 4 slots and at ``lanes`` 8 it serves 13, and two slots of one context can then share a port and are read in turn. A returned word goes only to the slots of its own port, so the engine side has no crossbar.
+
+Each port writes at most one read per cycle into its request buffer in ``rh_fetch``. The buffer has one entry for the root and two ordered entries for the other nodes. The port writes the root context's read when the root entry is free, and otherwise the read of the slot whose node is at the highest level, then the lowest context and slot, when an ordered entry is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal, per port
+     - Type
+     - Direction
+     - Meaning
+   * - ``word_req_valid_o``, ``word_req_o``
+     - ``rh_word_req_t``
+     - out
+     - A read is written into the port's buffer in this cycle: ``leaf``, word address ``addr``, ``root`` (into the root entry) and ``tag``.
+   * - ``word_credit_i``
+     - ``rh_word_credit_t``
+     - in
+     - ``root``: the root entry is free. ``other``: the number of free ordered entries, 0 to 2. Registered in ``rh_fetch``, so an entry freed by a grant is seen in the next cycle.
+   * - ``word_rsp_valid_i``, ``word_rsp_i``
+     - ``rh_word_rsp_t``
+     - in
+     - The word and the tag of a read, two cycles after its grant.
+
+The tag (``rh_word_tag_t``) names the context (3 bits), the slot (6 bits) and the word register (1 bit). Word k of an item lies at word address 2 x g + k modulo 512, where g is the low 8 bits of the item's sequence. The engines take the request and response types as the type parameters ``word_req_t`` and ``word_rsp_t``.
+
+``rh_fetch`` must grant every read written into a buffer, the ordered entries of a port in order, at the earliest in the cycle after it is written, and return each word exactly once with its tag. A port carries at most one word per cycle. The engines never write a read without a free entry and keep no timer on a read, so they wait for refused reads without limit.
 
 Kill and changes of job
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-A kill marks the slot's contexts. Their granted reads still arrive and are dropped, they send no reply, and the context is freed once no read is in flight. A kill in the cycle in which a context's reply register would load blocks the load, and a reply register that is already loaded is not driven in the cycle of a kill of its slot. ``rh_quiet_track`` reports quiet for the slot once no context holds it. A node clears its settled counts, ranks and outstanding request when its group dies, and ignores replies while it has no request outstanding. A node applies a reply only when it has a request outstanding and the reply's slot and tag match it, so a reply of an older request can never land in a later group. Every request carries its own key length and record size, and never spans an end marker, so groups of different jobs and key lengths can be tied in the tree at the same time.
+A kill marks the slot's contexts. They write no further reads and start no further compares. Their reads that wait in a request buffer or are in flight still return and are dropped, they send no reply, and each context is freed once none of its reads is outstanding. A kill in the cycle in which a context would reply blocks the load of the reply register, and a reply register that is already loaded is not driven in the cycle of a kill of its slot. ``rh_quiet_track`` reports quiet for the slot once no context and no reply register holds it. A node clears its settled counts, ranks and outstanding request when its group dies, and ignores replies while it has no request outstanding. A node applies a reply only when it has a request outstanding and the reply's slot and tag match it, so a reply of an older request can never land in a later group. Every request carries its own key length and record size, and never spans an end marker, so groups of different jobs and key lengths can be tied in the tree at the same time.
 
-Row ports and rh_write
-^^^^^^^^^^^^^^^^^^^^^^
+Word ports and rh_write
+^^^^^^^^^^^^^^^^^^^^^^^
 
-``rh_write`` holds the lowest-numbered ports, so the engines never refuse it a bank. A write port can only lose to a lower write port on the same sub-bank with another row. Since the lowest pending write port is granted every cycle, a write port is refused for at most 2 x ``lanes`` - 1 consecutive cycles. An engine read refused by a bank is retried in the next cycle, and ``rh_write`` stops reading once the root FIFO is empty, so every engine read is granted.
+The engines read through the word ports above, and ``rh_write`` reads whole records through the row ports of ``rh_fetch`` (Banked row port). ``rh_fetch`` does not yet serve the word ports with word banks, so the top level does not connect the engines. The tree tests run the engines against a cycle model of the word ports, and the progress argument between the engines and ``rh_write`` on the word banks (Tie path, stream-buffer ports and merge node rework, Write progress) has no RTL to hold it yet.
 
 Budget at use case 2
 ^^^^^^^^^^^^^^^^^^^^
 
-The budget is worked at the default (``lanes`` 4, ``w`` 12, 24 items) with 24-byte keys (3 words), 32-byte records (two per 64-byte row), five levels, and a root rate of 1.25 records per cycle. With random suffixes each next record of the merge comes from A or B with equal chance, and a full request settles records until one input reaches its last item. The expected settled count is the sum over x = 0 to ``w`` - 1 of 2 C(``w`` - 1 + x, x) 2^-(``w`` + x) (``w`` + x), which is 20.1 for ``w`` = 12 (12.9 for ``w`` = 8, which does not close). A request is never smaller than ``w`` settled records when both inputs hold ``w`` unsettled records.
+With random suffixes each next record of the merge comes from A or B with equal chance, and a full request settles records until one input reaches its last item. The expected settled count is the sum over x = 0 to ``w`` - 1 of 2 C(``w`` - 1 + x, x) 2^-(``w`` + x) (``w`` + x), which is 20.1 for ``w`` = 12. A request is never smaller than ``w`` settled records when both inputs hold ``w`` unsettled records. The read budget of the word ports at use case 2 is worked from this count in Tie path, stream-buffer ports and merge node rework (Read budget at use case 2).
+
+The 8-way tree at ``lanes`` 4 measures the root rate against the word-port model of the tree testbench, with the leaves always full, the root never stalled, and 8 % of the bank pairs held by write reads in every cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Level
-     - Runs per input
-     - Requests per cycle
-     - Row reads per request
-     - Row reads per cycle
-   * - 0 (root)
-     - 16
-     - 0.062
-     - 23.6
-     - 1.47
-   * - 1
-     - 8
-     - 0.062
-     - 23.3
-     - 1.45
-   * - 2
-     - 4
-     - 0.062
-     - 22.5
-     - 1.40
-   * - 3
-     - 2
-     - 0.062
-     - 21.0
-     - 1.31
-   * - 4
-     - 1
-     - 0.062
-     - 18.0
-     - 1.12
-   * - total
-     -
-     - 0.31
-     -
-     - 6.8
+   * - Case
+     - Records per cycle at the root
+     - Target
+     - Make target
+   * - 8-byte keys
+     - RATE_SHORT
+     - 3.6
+     - ``test-mtree-rate-short``
+   * - 24-byte keys, every prefix tied
+     - RATE_TIED
+     - 1.0
+     - ``test-mtree-rate-tied``
+   * - 40-byte keys, every prefix tied
+     - RATE_LONG
+     - none
+     - ``test-mtree-rate-tied-long``
 
-Each level moves 1.25 records per cycle, so it sends 1.25 / 20.1 requests per cycle if its requests are full. Nodes below the root are held back by room above, so they hold ``lanes`` settled records most of the time and, by the request rule, wait for ``w`` unsettled records per input. Every request reads all 24 items, including the about 4 records that the previous request left unsettled, and a pair shares one read when its two records are adjacent in one run and in one row. The 6.8 reads per cycle load the 12 engine ports to 57 %. Requests that are not full raise the request rate and lower the reads per request, and the tied rate tests in ``make test-mtree`` and use case 2 in ``make measure`` measure the result. ``rh_write`` adds 1.25 reads per cycle on its own ports, and the 64 sub-banks see about 0.13 reads per cycle each.
+ROOT_TRIP
 
-The root round trip, with the root first on every port and an idle engine:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Step
-   * - 0
-     - Request valid at the root, accepted into a context.
-   * - 1, 2
-     - Row reads for the 12 pairs, at most two per port.
-   * - 3, 4
-     - Rows arrive and are aligned into the key store.
-   * - 5 to 7
-     - Word compares (prefix and two suffix words).
-   * - 8
-     - Co-ranks, positions and settled counts into the reply register.
-   * - 9
-     - Reply at the root, ranks applied.
-   * - 10
-     - Next request valid.
-
-So the root settles 20.1 records per 10-cycle round trip, 2.0 records per cycle. ``make measure`` gives 1.63 records per cycle for use case 2 over the whole final pass, including its start and end, and 1.09 with 40-byte keys. Two sub-bank conflicts among the root's reads, a write-port conflict or an engine whose array is busy each add a cycle, and at 12 cycles the root still gives 1.68 records per cycle against 1.25 needed. About three contexts are busy on average (0.31 requests per cycle for 10 cycles each) out of eight, and the arrays compare for 3 cycles per request. With 40-byte keys the compare takes 5 cycles and half of the 48-byte records span two rows, so the root round trip is 12 to 14 cycles.
-
-Comparators and storage at the default:
+Comparators and storage of the tie path at the default:
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Size
-   * - cross comparators
-     - 4 arrays x 144 pairs x 64 bits, with a 6-bit run id compare per pair
-   * - engine contexts
-     - 8 x 24 items x (40 key bytes, handle and read flags), about 65 kbit in flops
+   * - cross compares
+     - 4 arrays x 144 pairs x 32 bits, with a 6-bit run id compare per pair
+   * - word registers
+     - 8 contexts x 28 slots x 64 bits, and 28 x 64 bits for the second registers of the root context
+   * - pair flags
+     - 8 contexts x 144 pairs x 2 bits
+   * - request registers
+     - 8 x 404 bits
    * - reply registers
      - 4 x 167 bits
    * - request register per node
@@ -492,7 +495,7 @@ Comparators and storage at the default:
    * - all 31 nodes
      - about 280 kbit
 
-The key store of the contexts is kept in flops rather than behind ``rh_ram_1r1w``, because a context can take a row on each of the 12 ports in one cycle and its engine reads a word of all 24 items at once.
+The word registers are flops, because each is written by its own port and the array reads the word of every item of a context at once.
 
 The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The staging of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
 

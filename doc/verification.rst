@@ -342,7 +342,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - output byte-exact with strobes and burst rules, frees in run order, kills at eight points of a group with exactly one quiet each and no write outstanding at quiet, check details for corrupted streams
    * - ``test-mtree``
      - ``rh_mtree``, ``rh_tiebreak``
-     - a node and 8-way trees at LANES 2, 4 and 8 against a stable merge model, with a behavioral engine of random latency (2 to 12 and 2 to 60 cycles) and with ``rh_tiebreak``; every reply checked against positions and settled counts computed from the full keys; requests checked for a cross prefix tie or a tied previous reply, no gap in their items and ended flags only at an input's last record; duplicates across a buffer wrap, the review cases S1, T2 and T3, back-to-back groups of different key lengths with the root stalled 70 % of the time, kills of tied groups at three points and at each cycle of a root round trip, a second kill one cycle before, in and after each unit's quiet cycle; one run holding the smallest tied 48-byte keys at 64/8 against a modeled 4 KiB buffer (``test-mtree-bound``); root rates untied, tied with 24-byte and with 40-byte keys
+     - a node and 8-way trees at LANES 2, 4 and 8 against a stable merge model, with a behavioral engine of random latency (2 to 12 and 2 to 60 cycles) and with ``rh_tiebreak`` behind a cycle model of the ``rh_fetch`` word ports (one root and two ordered buffer entries per port with a registered credit, the bank map of the rework, four leaf word outputs per leaf granted root first and then by port number, one read per bank and cycle, words two cycles after the grant, and bank pairs held by write reads at random, 8 % a cycle unless ``+refuse`` sets it); the directed case ``word_port`` at LANES 4 and 8: the root round trip on free banks, the root's reads ahead dropped when its end prefixes differ, slots of one context sharing a port only at LANES 8, and a kill while the root's reads are held in the request buffers, with quiet only after every one of them has returned; every reply checked against positions and settled counts computed from the full keys; requests checked for a cross prefix tie or a tied previous reply, no gap in their items and ended flags only at an input's last record; duplicates across a buffer wrap, the review cases S1, T2 and T3, back-to-back groups of different key lengths with the root stalled 70 % of the time, kills of tied groups at three points and at each cycle of a root round trip, a second kill one cycle before, in and after each unit's quiet cycle; one run holding the smallest tied 48-byte keys at 64/8 against a modeled 4 KiB buffer (``test-mtree-bound``); root rates untied, tied with 24-byte and with 40-byte keys
    * - ``test-gather``
      - ``rh_gather``
      - trace lengths 240 to 65,536 at unaligned bases, reordered reads, errors, kills, reset, gather rate

@@ -115,39 +115,39 @@ module rh_tiebreak
   endfunction
 
   // context signals
-  logic         [Contexts-1:0]                                    context_busy;
-  logic         [Contexts-1:0]                                    context_dead;
-  rh_tie_hdr_t  [Contexts-1:0]                                    context_hdr;
-  rh_tie_item_t [Contexts-1:0][   Items-1:0]                      context_items;
-  logic         [Contexts-1:0][  LevelW-1:0]                      context_level;
-  logic         [Contexts-1:0][   Slots-1:0]                      slot_want;
-  logic         [Contexts-1:0][   Slots-1:0][        RhRunW-1:0]  slot_leaf;
-  logic         [Contexts-1:0][   Slots-1:0][   RhWordAddrW-1:0]  slot_addr;
-  logic         [Contexts-1:0][   Slots-1:0][RhTieRegisterW-1:0]  slot_reg;
-  logic         [Contexts-1:0][   Slots-1:0]                      slot_take;
-  logic         [Contexts-1:0][   Slots-1:0]                      slot_arrive;
-  logic         [Contexts-1:0][   Slots-1:0][RhTieRegisterW-1:0]  slot_arrive_reg;
-  logic         [Contexts-1:0][   Slots-1:0][              63:0]  slot_arrive_word;
-  logic         [Contexts-1:0]                                    context_ready;
-  logic         [Contexts-1:0]                                    context_first;
-  logic         [Contexts-1:0][   Items-1:0][              63:0]  context_operand;
-  logic         [Contexts-1:0][    Ends-1:0][              63:0]  context_end_word;
-  logic         [Contexts-1:0]                                    context_compare;
-  logic         [Contexts-1:0]                                    context_finish;
-  logic         [Contexts-1:0][  Window-1:0][        Window-1:0]  context_decided;
-  logic         [Contexts-1:0][  Window-1:0][        Window-1:0]  context_less;
-  logic         [Contexts-1:0]                                    context_tied;
-  logic         [Contexts-1:0]                                    context_accept;
+  logic         [ Contexts-1:0]                                  context_busy;
+  logic         [ Contexts-1:0]                                  context_dead;
+  rh_tie_hdr_t  [ Contexts-1:0]                                  context_hdr;
+  rh_tie_item_t [ Contexts-1:0][  Items-1:0]                     context_items;
+  logic         [ Contexts-1:0][ LevelW-1:0]                     context_level;
+  logic         [ Contexts-1:0][  Slots-1:0]                     slot_want;
+  logic         [ Contexts-1:0][  Slots-1:0][        RhRunW-1:0] slot_leaf;
+  logic         [ Contexts-1:0][  Slots-1:0][   RhWordAddrW-1:0] slot_addr;
+  logic         [ Contexts-1:0][  Slots-1:0][RhTieRegisterW-1:0] slot_reg;
+  logic         [ Contexts-1:0][  Slots-1:0]                     slot_take;
+  logic         [ Contexts-1:0][  Slots-1:0]                     slot_arrive;
+  logic         [ Contexts-1:0][  Slots-1:0][RhTieRegisterW-1:0] slot_arrive_reg;
+  logic         [ Contexts-1:0][  Slots-1:0][              63:0] slot_arrive_word;
+  logic         [ Contexts-1:0]                                  context_ready;
+  logic         [ Contexts-1:0]                                  context_first;
+  logic         [ Contexts-1:0][  Items-1:0][              63:0] context_operand;
+  logic         [ Contexts-1:0][   Ends-1:0][              63:0] context_end_word;
+  logic         [ Contexts-1:0]                                  context_compare;
+  logic         [ Contexts-1:0]                                  context_finish;
+  logic         [ Contexts-1:0][ Window-1:0][        Window-1:0] context_decided;
+  logic         [ Contexts-1:0][ Window-1:0][        Window-1:0] context_less;
+  logic         [ Contexts-1:0]                                  context_tied;
+  logic         [ Contexts-1:0]                                  context_accept;
 
-  logic         [RhEngines-1:0]                                   engine_low_half;
-  logic         [RhEngines-1:0]                                   engine_end_equal;
-  logic         [RhEngines-1:0][  Window-1:0][        Window-1:0] engine_differ;
-  logic         [RhEngines-1:0][  Window-1:0][        Window-1:0] engine_less;
-  logic         [RhEngines-1:0]                                   engine_busy;
-  logic         [RhEngines-1:0][   RhSlotW-1:0]                   engine_slot;
+  logic         [RhEngines-1:0]                                  engine_low_half;
+  logic         [RhEngines-1:0]                                  engine_end_equal;
+  logic         [RhEngines-1:0][ Window-1:0][        Window-1:0] engine_differ;
+  logic         [RhEngines-1:0][ Window-1:0][        Window-1:0] engine_less;
+  logic         [RhEngines-1:0]                                  engine_busy;
+  logic         [RhEngines-1:0][RhSlotW-1:0]                     engine_slot;
 
   // root requests go to context 0 of engine 0, which takes no other
-  logic root_accept;
+  logic                                                          root_accept;
 
   assign root_accept = tie_req_valid_i[0] && !context_busy[0] &&
       !(kill_valid_i && kill_slot_i == tie_req_hdr_i[0].slot);
@@ -174,7 +174,7 @@ module rh_tiebreak
     end
   end
 
-  rh_tie_hdr_t               other_hdr;
+  rh_tie_hdr_t              other_hdr;
   rh_tie_item_t [Items-1:0] other_items;
 
   if (Nodes > 1) begin : gen_others
@@ -268,15 +268,15 @@ module rh_tiebreak
   end
 
   // word ports, each with the slots of every context that read on it
-  logic [Ports-1:0][Cands-1:0]                     cand_want;
-  logic [Ports-1:0][Cands-1:0][        LevelW-1:0] cand_level;
-  logic [Ports-1:0][Cands-1:0][        RhRunW-1:0] cand_leaf;
-  logic [Ports-1:0][Cands-1:0][   RhWordAddrW-1:0] cand_addr;
-  logic [Ports-1:0][Cands-1:0][RhTieRegisterW-1:0] cand_reg;
-  logic [Ports-1:0][Cands-1:0]                     cand_take;
-  logic [Ports-1:0][Cands-1:0]                     cand_arrive;
-  logic [Ports-1:0][RhTieRegisterW-1:0]            port_arrive_reg;
-  logic [Ports-1:0][          63:0]                port_arrive_word;
+  logic [Ports-1:0][         Cands-1:0]                     cand_want;
+  logic [Ports-1:0][         Cands-1:0][        LevelW-1:0] cand_level;
+  logic [Ports-1:0][         Cands-1:0][        RhRunW-1:0] cand_leaf;
+  logic [Ports-1:0][         Cands-1:0][   RhWordAddrW-1:0] cand_addr;
+  logic [Ports-1:0][         Cands-1:0][RhTieRegisterW-1:0] cand_reg;
+  logic [Ports-1:0][         Cands-1:0]                     cand_take;
+  logic [Ports-1:0][         Cands-1:0]                     cand_arrive;
+  logic [Ports-1:0][RhTieRegisterW-1:0]                     port_arrive_reg;
+  logic [Ports-1:0][              63:0]                     port_arrive_word;
 
   for (genvar p = 0; p < Ports; p++) begin : gen_port
     for (genvar k = 0; k < Cands; k++) begin : gen_cand

@@ -20,73 +20,75 @@ module rh_tiebreak_context
     input logic               kill_valid_i,
     input logic [RhSlotW-1:0] kill_slot_i,
 
-    output logic                     busy_o,
-    output logic                     dead_o,
-    output rh_tie_hdr_t              hdr_o,
-    output rh_tie_item_t [Items-1:0] items_o,
+    output logic                      busy_o,
+    output logic                      dead_o,
+    output rh_tie_hdr_t               hdr_o,
+    output rh_tie_item_t [ Items-1:0] items_o,
     output logic         [LevelW-1:0] level_o,
 
-    output logic [Slots-1:0]                    slot_want_o,
-    output logic [Slots-1:0][     RhRunW-1:0]   slot_leaf_o,
-    output logic [Slots-1:0][RhWordAddrW-1:0]   slot_addr_o,
+    output logic [Slots-1:0]                     slot_want_o,
+    output logic [Slots-1:0][        RhRunW-1:0] slot_leaf_o,
+    output logic [Slots-1:0][   RhWordAddrW-1:0] slot_addr_o,
     output logic [Slots-1:0][RhTieRegisterW-1:0] slot_reg_o,
-    input  logic [Slots-1:0]                    slot_take_i,
-    input  logic [Slots-1:0]                    slot_arrive_i,
+    input  logic [Slots-1:0]                     slot_take_i,
+    input  logic [Slots-1:0]                     slot_arrive_i,
     input  logic [Slots-1:0][RhTieRegisterW-1:0] slot_arrive_reg_i,
-    input  logic [Slots-1:0][             63:0] slot_arrive_word_i,
+    input  logic [Slots-1:0][              63:0] slot_arrive_word_i,
 
-    output logic                                 ready_o,
-    output logic                                 first_o,
-    output logic [ Items-1:0][63:0]              operand_o,
-    output logic [  Ends-1:0][63:0]              end_word_o,
-    input  logic                                 compare_i,
-    input  logic                                 low_half_i,
-    input  logic                                 end_equal_i,
-    input  logic [Window-1:0][Window-1:0]        differ_i,
-    input  logic [Window-1:0][Window-1:0]        less_i,
-    output logic                                 finish_o,
-    output logic [Window-1:0][Window-1:0]        decided_o,
-    output logic [Window-1:0][Window-1:0]        less_o,
-    output logic                                 tied_o
+    output logic                          ready_o,
+    output logic                          first_o,
+    output logic [ Items-1:0][      63:0] operand_o,
+    output logic [  Ends-1:0][      63:0] end_word_o,
+    input  logic                          compare_i,
+    input  logic                          low_half_i,
+    input  logic                          end_equal_i,
+    input  logic [Window-1:0][Window-1:0] differ_i,
+    input  logic [Window-1:0][Window-1:0] less_i,
+    output logic                          finish_o,
+    output logic [Window-1:0][Window-1:0] decided_o,
+    output logic [Window-1:0][Window-1:0] less_o,
+    output logic                          tied_o
 );
 
   localparam int unsigned RegIdxW = Registers > 1 ? $clog2(Registers) : 1;
 
   // control state
-  logic                                       busy_q;
-  logic                                       killed_q;
-  logic         [LevelW-1:0]                  level_q;
-  logic         [ StepW-1:0]                  step_q;
-  logic                                       first_q;
-  logic                                       low_due_q;
-  logic                                       check_q;
-  logic                                       tied_q;
-  logic         [Window-1:0][     Window-1:0] decided_q;
-  logic         [Window-1:0][     Window-1:0] less_q;
-  logic         [ Items-1:0][      StepW-1:0] issue_q;
-  logic         [ Items-1:0][  Registers-1:0] item_busy_q;
-  logic         [ Items-1:0][  Registers-1:0] item_full_q;
-  logic         [ Items-1:0][  Registers-1:0] item_drop_q;
-  logic         [  Ends-1:0]                  end_pending_q;
-  logic         [  Ends-1:0]                  end_busy_q;
-  logic         [  Ends-1:0]                  end_full_q;
-  logic         [  Ends-1:0]                  end_drop_q;
+  logic                                           busy_q;
+  logic                                           killed_q;
+  logic         [LevelW-1:0]                      level_q;
+  logic         [ StepW-1:0]                      step_q;
+  logic                                           first_q;
+  logic                                           low_due_q;
+  logic                                           check_q;
+  logic                                           last_q;
+  logic                                           zero_q;
+  logic                                           tied_q;
+  logic         [Window-1:0][   Window-1:0]       decided_q;
+  logic         [Window-1:0][   Window-1:0]       less_q;
+  logic         [ Items-1:0][    StepW-1:0]       issue_q;
+  logic         [ Items-1:0][Registers-1:0]       item_busy_q;
+  logic         [ Items-1:0][Registers-1:0]       item_full_q;
+  logic         [ Items-1:0][Registers-1:0]       item_drop_q;
+  logic         [  Ends-1:0]                      end_pending_q;
+  logic         [  Ends-1:0]                      end_busy_q;
+  logic         [  Ends-1:0]                      end_full_q;
+  logic         [  Ends-1:0]                      end_drop_q;
 
-  rh_tie_hdr_t                                hdr_q;
-  rh_tie_item_t [ Items-1:0]                  items_q;
-  logic         [ Items-1:0][  Registers-1:0][63:0] item_word_q;
-  logic         [  Ends-1:0][           63:0] end_word_q;
+  rh_tie_hdr_t                                    hdr_q;
+  rh_tie_item_t [ Items-1:0]                      items_q;
+  logic         [ Items-1:0][Registers-1:0][63:0] item_word_q;
+  logic         [  Ends-1:0][         63:0]       end_word_q;
 
-  logic                                       kill_hit;
-  logic                                       active;
-  logic         [ StepW-1:0]                  last_word;
-  logic         [ Items-1:0]                  open_item;
-  logic                                       any_open;
-  logic                                       restart;
-  logic                                       high_half;
-  logic                                       low_half;
-  logic                                       finish;
-  logic                                       outstanding;
+  logic                                           kill_hit;
+  logic                                           active;
+  logic         [ StepW-1:0]                      last_word;
+  logic         [ Items-1:0]                      open_item;
+  logic                                           any_open;
+  logic                                           restart;
+  logic                                           high_half;
+  logic                                           low_half;
+  logic                                           finish;
+  logic                                           outstanding;
 
   assign kill_hit  = busy_q && kill_valid_i && kill_slot_i == hdr_q.slot;
   assign active    = busy_q && !killed_q && !kill_hit;
@@ -113,7 +115,7 @@ module rh_tiebreak_context
   );
 
   rh_gated_reg #(
-      .T(rh_tie_item_t [Items-1:0])
+      .T(rh_tie_item_t[Items-1:0])
   ) u_items (
       .clk_i,
       .enable_i(accept_i),
@@ -172,7 +174,7 @@ module rh_tiebreak_context
           !end_full_q[e];
       slot_leaf_o[Items+e] = end_item[e].run;
       slot_addr_o[Items+e] = {end_item[e].seq[RhGranuleAddrW-1:0], 1'b0};
-      slot_reg_o[Items+e]  = '0;
+      slot_reg_o[Items+e] = '0;
     end
   end
 
@@ -230,11 +232,11 @@ module rh_tiebreak_context
     end
   end
 
-  assign ready_o = active && !low_due_q && !check_q && words_in;
+  assign ready_o = active && !low_due_q && words_in && any_open && !(check_q && last_q);
   assign first_o = first_q;
 
   // after the low half: reply when the last word is done or no pair is open
-  assign finish = check_q && active && (step_q == last_word || !any_open);
+  assign finish  = check_q && active && (last_q || !any_open);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,6 +247,8 @@ module rh_tiebreak_context
       first_q       <= 1'b0;
       low_due_q     <= 1'b0;
       check_q       <= 1'b0;
+      last_q        <= 1'b0;
+      zero_q        <= 1'b0;
       tied_q        <= 1'b0;
       decided_q     <= '0;
       less_q        <= '0;
@@ -306,17 +310,20 @@ module rh_tiebreak_context
           item_full_q[s][reg_of(step_q)] <= 1'b0;
         end
       end
+      // the step moves on with the low half, so the next high half can follow at once
       if (low_half) begin
         low_due_q <= 1'b0;
         check_q   <= 1'b1;
+        last_q    <= step_q == last_word;
+        zero_q    <= step_q == '0;
+        if (step_q != last_word) begin
+          step_q <= step_q + 1'b1;
+        end
       end
       if (check_q) begin
         check_q <= 1'b0;
-        if (step_q == '0) begin
+        if (zero_q) begin
           tied_q <= any_open;
-        end
-        if (!finish) begin
-          step_q <= step_q + 1'b1;
         end
       end
 
@@ -362,6 +369,8 @@ module rh_tiebreak_context
         first_q       <= 1'b1;
         low_due_q     <= 1'b0;
         check_q       <= 1'b0;
+        last_q        <= 1'b0;
+        zero_q        <= 1'b0;
         tied_q        <= 1'b0;
         decided_q     <= '0;
         less_q        <= '0;
@@ -393,16 +402,16 @@ module rh_tiebreak_context
     return level;
   endfunction
 
-  assign outstanding   = |item_busy_q || |end_busy_q;
-  assign finish_o      = finish;
-  assign busy_o        = busy_q;
-  assign dead_o        = killed_q || kill_hit;
-  assign hdr_o         = hdr_q;
-  assign items_o       = items_q;
-  assign level_o       = level_q;
-  assign decided_o     = decided_q;
-  assign less_o        = less_q;
-  assign tied_o        = tied_q;
+  assign outstanding = |item_busy_q || |end_busy_q;
+  assign finish_o    = finish;
+  assign busy_o      = busy_q;
+  assign dead_o      = killed_q || kill_hit;
+  assign hdr_o       = hdr_q;
+  assign items_o     = items_q;
+  assign level_o     = level_q;
+  assign decided_o   = decided_q;
+  assign less_o      = less_q;
+  assign tied_o      = tied_q;
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET

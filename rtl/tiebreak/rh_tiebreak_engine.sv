@@ -10,24 +10,24 @@ module rh_tiebreak_engine
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic         [1:0]                          context_ready_i,
-    input  logic         [1:0]                          context_first_i,
-    input  logic         [1:0][LevelW-1:0]              context_level_i,
-    input  logic         [1:0][ Items-1:0][       63:0] context_operand_i,
-    input  logic         [1:0][  Ends-1:0][       63:0] context_end_word_i,
-    output logic         [1:0]                          context_compare_o,
-    output logic                                        low_half_o,
-    output logic                                        end_equal_o,
-    output logic         [Window-1:0][Window-1:0]       differ_o,
-    output logic         [Window-1:0][Window-1:0]       less_o,
+    input  logic [       1:0]                   context_ready_i,
+    input  logic [       1:0]                   context_first_i,
+    input  logic [       1:0][LevelW-1:0]       context_level_i,
+    input  logic [       1:0][ Items-1:0][63:0] context_operand_i,
+    input  logic [       1:0][  Ends-1:0][63:0] context_end_word_i,
+    output logic [       1:0]                   context_compare_o,
+    output logic                                low_half_o,
+    output logic                                end_equal_o,
+    output logic [Window-1:0][Window-1:0]       differ_o,
+    output logic [Window-1:0][Window-1:0]       less_o,
 
-    input logic         [1:0]                          context_finish_i,
-    input logic         [1:0]                          context_dead_i,
-    input rh_tie_hdr_t  [1:0]                          context_hdr_i,
-    input rh_tie_item_t [1:0][ Items-1:0]              context_items_i,
-    input logic         [1:0][Window-1:0][Window-1:0]  context_decided_i,
-    input logic         [1:0][Window-1:0][Window-1:0]  context_less_i,
-    input logic         [1:0]                          context_tied_i,
+    input logic         [1:0]                         context_finish_i,
+    input logic         [1:0]                         context_dead_i,
+    input rh_tie_hdr_t  [1:0]                         context_hdr_i,
+    input rh_tie_item_t [1:0][ Items-1:0]             context_items_i,
+    input logic         [1:0][Window-1:0][Window-1:0] context_decided_i,
+    input logic         [1:0][Window-1:0][Window-1:0] context_less_i,
+    input logic         [1:0]                         context_tied_i,
 
     input logic               kill_valid_i,
     input logic [RhSlotW-1:0] kill_slot_i,
@@ -184,9 +184,9 @@ module rh_tiebreak_engine
   end
 
   // reply register, not driven in the cycle of a kill of its slot
-  logic                                   rsp_valid_q;
-  rh_tie_rsp_t                            rsp_q;
-  logic         [ Items-1:0][RhRankW-1:0] rank_q;
+  logic                                 rsp_valid_q;
+  rh_tie_rsp_t                          rsp_q;
+  logic        [Items-1:0][RhRankW-1:0] rank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -13,15 +13,15 @@ module rh_tiebreak_port
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic [Cands-1:0]                     cand_want_i,
-    input  logic [Cands-1:0][        LevelW-1:0] cand_level_i,
-    input  logic [Cands-1:0][        RhRunW-1:0] cand_leaf_i,
-    input  logic [Cands-1:0][   RhWordAddrW-1:0] cand_addr_i,
-    input  logic [Cands-1:0][RhTieRegisterW-1:0] cand_reg_i,
-    output logic [Cands-1:0]                     cand_take_o,
-    output logic [Cands-1:0]                     cand_arrive_o,
-    output logic [RhTieRegisterW-1:0]            arrive_reg_o,
-    output logic [          63:0]                arrive_word_o,
+    input  logic [         Cands-1:0]                     cand_want_i,
+    input  logic [         Cands-1:0][        LevelW-1:0] cand_level_i,
+    input  logic [         Cands-1:0][        RhRunW-1:0] cand_leaf_i,
+    input  logic [         Cands-1:0][   RhWordAddrW-1:0] cand_addr_i,
+    input  logic [         Cands-1:0][RhTieRegisterW-1:0] cand_reg_i,
+    output logic [         Cands-1:0]                     cand_take_o,
+    output logic [         Cands-1:0]                     cand_arrive_o,
+    output logic [RhTieRegisterW-1:0]                     arrive_reg_o,
+    output logic [              63:0]                     arrive_word_o,
 
     output logic            word_req_valid_o,
     output word_req_t       word_req_o,
@@ -62,12 +62,12 @@ module rh_tiebreak_port
     word_req_o = '0;
     for (int k = 0; k < Cands; k++) begin
       if (pick[k]) begin
-        word_req_o.leaf             = word_req_o.leaf | cand_leaf_i[k];
-        word_req_o.addr             = word_req_o.addr | cand_addr_i[k];
-        word_req_o.root             = word_req_o.root | CandRoot[k];
-        word_req_o.tag.context_id   = word_req_o.tag.context_id | CandContext[k];
-        word_req_o.tag.slot         = word_req_o.tag.slot | CandSlot[k];
-        word_req_o.tag.word_reg     = word_req_o.tag.word_reg | cand_reg_i[k];
+        word_req_o.leaf           = word_req_o.leaf | cand_leaf_i[k];
+        word_req_o.addr           = word_req_o.addr | cand_addr_i[k];
+        word_req_o.root           = word_req_o.root | CandRoot[k];
+        word_req_o.tag.context_id = word_req_o.tag.context_id | CandContext[k];
+        word_req_o.tag.slot       = word_req_o.tag.slot | CandSlot[k];
+        word_req_o.tag.word_reg   = word_req_o.tag.word_reg | cand_reg_i[k];
       end
     end
   end
@@ -96,7 +96,9 @@ module rh_tiebreak_port
     word_req_valid_o |-> (word_req_o.root ? word_credit_i.root : word_credit_i.other != '0))
   else $error("rh_tiebreak_port: read written without a free buffer entry");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_rsp_valid_i |-> $onehot(cand_arrive_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_rsp_valid_i |-> $onehot(
+      cand_arrive_o
+  ))
   else $error("rh_tiebreak_port: word with a tag of no slot on this port");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

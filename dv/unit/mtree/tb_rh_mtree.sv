@@ -38,48 +38,48 @@ module tb_rh_mtree;
   always #1 clk = !clk;
 
   // dut signals
-  logic         [    FanIn-1:0]                            leaf_valid;
-  logic         [    FanIn-1:0]                            leaf_ready;
-  logic         [    FanIn-1:0]                            leaf_end;
-  logic         [    FanIn-1:0][ RhSlotW-1:0]              leaf_slot;
-  rh_tree_rec_t [    FanIn-1:0][   Lanes-1:0]              leaf_recs;
-  logic                                                    root_valid;
-  logic                                                    root_ready;
-  logic                                                    root_end;
-  logic         [  RhSlotW-1:0]                            root_slot;
-  rh_tree_rec_t [    Lanes-1:0]                            root_recs;
-  logic         [  RhSlots-1:0][         5:0]              slot_key_len;
-  logic         [  RhSlots-1:0][         1:0]              slot_rec_code;
+  logic            [    FanIn-1:0]                           leaf_valid;
+  logic            [    FanIn-1:0]                           leaf_ready;
+  logic            [    FanIn-1:0]                           leaf_end;
+  logic            [    FanIn-1:0][RhSlotW-1:0]              leaf_slot;
+  rh_tree_rec_t    [    FanIn-1:0][  Lanes-1:0]              leaf_recs;
+  logic                                                      root_valid;
+  logic                                                      root_ready;
+  logic                                                      root_end;
+  logic            [  RhSlotW-1:0]                           root_slot;
+  rh_tree_rec_t    [    Lanes-1:0]                           root_recs;
+  logic            [  RhSlots-1:0][        5:0]              slot_key_len;
+  logic            [  RhSlots-1:0][        1:0]              slot_rec_code;
 
-  logic         [    Nodes-1:0]                            tie_req_valid;
-  logic         [    Nodes-1:0]                            tie_req_ready;
-  rh_tie_hdr_t  [    Nodes-1:0]                            tie_req_hdr;
-  rh_tie_item_t [    Nodes-1:0][   Items-1:0]              tie_req_items;
-  logic         [RhEngines-1:0]                            tie_rsp_valid;
-  rh_tie_rsp_t  [RhEngines-1:0]                            tie_rsp;
-  logic         [RhEngines-1:0][   Items-1:0][RhRankW-1:0] tie_rsp_rank;
+  logic            [    Nodes-1:0]                           tie_req_valid;
+  logic            [    Nodes-1:0]                           tie_req_ready;
+  rh_tie_hdr_t     [    Nodes-1:0]                           tie_req_hdr;
+  rh_tie_item_t    [    Nodes-1:0][  Items-1:0]              tie_req_items;
+  logic            [RhEngines-1:0]                           tie_rsp_valid;
+  rh_tie_rsp_t     [RhEngines-1:0]                           tie_rsp;
+  logic            [RhEngines-1:0][  Items-1:0][RhRankW-1:0] tie_rsp_rank;
 
-  logic         [    Nodes-1:0]                            rtl_req_ready;
-  logic         [RhEngines-1:0]                            rtl_rsp_valid;
-  rh_tie_rsp_t  [RhEngines-1:0]                            rtl_rsp;
-  logic         [RhEngines-1:0][   Items-1:0][RhRankW-1:0] rtl_rsp_rank;
-  logic         [    Nodes-1:0]                            model_req_ready;
-  logic         [RhEngines-1:0]                            model_rsp_valid;
-  rh_tie_rsp_t  [RhEngines-1:0]                            model_rsp;
-  logic         [RhEngines-1:0][   Items-1:0][RhRankW-1:0] model_rsp_rank;
+  logic            [    Nodes-1:0]                           rtl_req_ready;
+  logic            [RhEngines-1:0]                           rtl_rsp_valid;
+  rh_tie_rsp_t     [RhEngines-1:0]                           rtl_rsp;
+  logic            [RhEngines-1:0][  Items-1:0][RhRankW-1:0] rtl_rsp_rank;
+  logic            [    Nodes-1:0]                           model_req_ready;
+  logic            [RhEngines-1:0]                           model_rsp_valid;
+  rh_tie_rsp_t     [RhEngines-1:0]                           model_rsp;
+  logic            [RhEngines-1:0][  Items-1:0][RhRankW-1:0] model_rsp_rank;
 
-  logic            [Ports-1:0] word_req_valid;
-  rh_word_req_t    [Ports-1:0] word_req;
-  rh_word_credit_t [Ports-1:0] word_credit;
-  logic            [Ports-1:0] word_rsp_valid;
-  rh_word_rsp_t    [Ports-1:0] word_rsp;
+  logic            [    Ports-1:0]                           word_req_valid;
+  rh_word_req_t    [    Ports-1:0]                           word_req;
+  rh_word_credit_t [    Ports-1:0]                           word_credit;
+  logic            [    Ports-1:0]                           word_rsp_valid;
+  rh_word_rsp_t    [    Ports-1:0]                           word_rsp;
 
-  logic                                                    kill_valid;
-  logic         [  RhSlotW-1:0]                            kill_slot;
-  logic                                                    tree_quiet_valid;
-  logic         [  RhSlotW-1:0]                            tree_quiet_slot;
-  logic                                                    tie_quiet_valid;
-  logic         [  RhSlotW-1:0]                            tie_quiet_slot;
+  logic                                                      kill_valid;
+  logic            [  RhSlotW-1:0]                           kill_slot;
+  logic                                                      tree_quiet_valid;
+  logic            [  RhSlotW-1:0]                           tree_quiet_slot;
+  logic                                                      tie_quiet_valid;
+  logic            [  RhSlotW-1:0]                           tie_quiet_slot;
 
   rh_mtree #(
       .Cfg(Cfg)
@@ -113,25 +113,25 @@ module tb_rh_mtree;
   rh_tiebreak #(
       .Cfg(Cfg)
   ) u_tiebreak (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .tie_req_valid_i(use_rtl_engine ? tie_req_valid : '0),
-      .tie_req_ready_o(rtl_req_ready),
-      .tie_req_hdr_i  (tie_req_hdr),
-      .tie_req_items_i(tie_req_items),
-      .tie_rsp_valid_o(rtl_rsp_valid),
-      .tie_rsp_o      (rtl_rsp),
-      .tie_rsp_rank_o (rtl_rsp_rank),
-      .slot_rec_code_i(slot_rec_code),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .tie_req_valid_i (use_rtl_engine ? tie_req_valid : '0),
+      .tie_req_ready_o (rtl_req_ready),
+      .tie_req_hdr_i   (tie_req_hdr),
+      .tie_req_items_i (tie_req_items),
+      .tie_rsp_valid_o (rtl_rsp_valid),
+      .tie_rsp_o       (rtl_rsp),
+      .tie_rsp_rank_o  (rtl_rsp_rank),
+      .slot_rec_code_i (slot_rec_code),
       .word_req_valid_o(word_req_valid),
       .word_req_o      (word_req),
       .word_credit_i   (word_credit),
       .word_rsp_valid_i(word_rsp_valid),
       .word_rsp_i      (word_rsp),
-      .kill_valid_i   (kill_valid),
-      .kill_slot_i    (kill_slot),
-      .quiet_valid_o  (tie_quiet_valid),
-      .quiet_slot_o   (tie_quiet_slot)
+      .kill_valid_i    (kill_valid),
+      .kill_slot_i     (kill_slot),
+      .quiet_valid_o   (tie_quiet_valid),
+      .quiet_slot_o    (tie_quiet_slot)
   );
 
   bit use_rtl_engine;
@@ -376,8 +376,8 @@ module tb_rh_mtree;
     ident[leaf][seq] = id;
     rec_pushed[id] = 1;
     for (int w = 0; w < bytes / 8; w++) begin
-      word_owner[leaf][(2 * (seq % 256) + w) % 512]  = id;
-      word_offset[leaf][(2 * (seq % 256) + w) % 512] = w;
+      word_owner[leaf][(2*(seq%256)+w)%512]  = id;
+      word_offset[leaf][(2*(seq%256)+w)%512] = w;
     end
     for (int b = 0; b < bytes; b++) begin
       logic [7:0] value;
@@ -655,18 +655,19 @@ module tb_rh_mtree;
   // word ports of rh_fetch: per port one root entry and two ordered entries for other nodes, the
   // credit of each registered, eight word banks per leaf and four leaf word outputs, one per port
   // class; granted reads return their word two cycles after the grant
-  rh_word_req_t root_entry [Ports];
-  bit           root_held  [Ports];
-  rh_word_req_t other_entry[Ports] [$];
-  bit           rsp_pipe_valid[Ports];
-  rh_word_rsp_t rsp_pipe      [Ports];
+  rh_word_req_t root_entry     [Ports];
+  bit           root_held      [Ports];
+  rh_word_req_t other_entry    [Ports] [  $];
+  bit           rsp_pipe_valid [Ports];
+  rh_word_rsp_t rsp_pipe       [Ports];
   bit           hold_grants;
+  bit           free_banks;
   int           buffered_reads;
   longint       word_reads;
   longint       word_refusals;
   longint       word_grants;
-  int           word_owner [FanIn] [512];
-  int           word_offset[FanIn] [512];
+  int           word_owner     [FanIn] [512];
+  int           word_offset    [FanIn] [512];
 
   function automatic int bank_of(int addr);
     int granule;
@@ -685,7 +686,7 @@ module tb_rh_mtree;
 
   function automatic logic [63:0] word_at(int leaf, int addr);
     logic [63:0] word;
-    for (int b = 0; b < 8; b++) word[63-8*b-:8] = image[leaf][(8 * addr + b) % RhBufBytes];
+    for (int b = 0; b < 8; b++) word[63-8*b-:8] = image[leaf][(8*addr+b)%RhBufBytes];
     return word;
   endfunction
 
@@ -700,13 +701,13 @@ module tb_rh_mtree;
       word_rsp_valid <= '0;
       buffered_reads = 0;
     end else begin
-      bit           presented[Ports];
-      rh_word_req_t present  [Ports];
-      bit           granted  [Ports];
-      bit           write_held[FanIn][Banks];
-      int           write_row [FanIn][Banks];
-      bit           bank_taken[FanIn][Banks];
-      int           bank_row  [FanIn][Banks];
+      bit           presented [Ports];
+      rh_word_req_t present   [Ports];
+      bit           granted   [Ports];
+      bit           write_held[FanIn] [Banks];
+      int           write_row [FanIn] [Banks];
+      bit           bank_taken[FanIn] [Banks];
+      int           bank_row  [FanIn] [Banks];
 
       // words granted in the last cycle appear now
       for (int p = 0; p < Ports; p++) begin
@@ -720,7 +721,7 @@ module tb_rh_mtree;
           bit held;
           int row;
           held = $urandom_range(0, 99) < refuse_percent || hold_grants;
-          row = hold_grants ? -1 : $urandom_range(0, 63);
+          row  = hold_grants ? -1 : $urandom_range(0, 63);
           for (int h = 0; h < 2; h++) begin
             write_held[leaf][2*q+h] = held;
             write_row[leaf][2*q+h]  = row;
@@ -732,7 +733,7 @@ module tb_rh_mtree;
 
       // each port presents its root entry, else its oldest other entry
       for (int p = 0; p < Ports; p++) begin
-        granted[p] = 0;
+        granted[p]   = 0;
         presented[p] = root_held[p] || other_entry[p].size() > 0;
         if (root_held[p]) present[p] = root_entry[p];
         else if (other_entry[p].size() > 0) present[p] = other_entry[p][0];
@@ -749,16 +750,20 @@ module tb_rh_mtree;
           for (int p = o; p < Ports; p += Classes) begin
             if (presented[p] && int'(present[p].leaf) == leaf) begin
               bank = bank_of(int'(present[p].addr));
-              if (!(write_held[leaf][bank] && write_row[leaf][bank] != row_of(int'(present[p].addr)))) begin
+              if (!(write_held[leaf][bank] && write_row[leaf][bank] != row_of(
+                      int'(present[p].addr)
+                  ))) begin
                 if (pick < 0 || (present[p].root && !present[pick].root)) pick = p;
               end
             end
           end
           if (pick >= 0) begin
             bank = bank_of(int'(present[pick].addr));
-            if (!(bank_taken[leaf][bank] && bank_row[leaf][bank] != row_of(int'(present[pick].addr)))) begin
+            if (!(bank_taken[leaf][bank] && bank_row[leaf][bank] != row_of(
+                    int'(present[pick].addr)
+                ))) begin
               bank_taken[leaf][bank] = 1;
-              bank_row[leaf][bank] = row_of(int'(present[pick].addr));
+              bank_row[leaf][bank]   = row_of(int'(present[pick].addr));
               for (int p = o; p < Ports; p += Classes) begin
                 if (presented[p] && int'(present[p].leaf) == leaf &&
                     present[p].addr == present[pick].addr) begin
@@ -768,6 +773,11 @@ module tb_rh_mtree;
             end
           end
         end
+      end
+
+      // free banks: every presented read is granted
+      if (free_banks && !hold_grants) begin
+        for (int p = 0; p < Ports; p++) granted[p] = presented[p];
       end
 
       // grants leave the buffer, their words go into the read pipe
@@ -814,11 +824,11 @@ module tb_rh_mtree;
   end
 
   // root reads ahead dropped on unequal end prefixes, and slots of one context on one port
-  bit     root_read_ahead[int];
+  bit     root_read_ahead   [int];
   int     ahead_dropped;
   int     shared_port_reads;
-  int     last_slot_on_port[Ports] [RhTieContexts];
-  longint last_cycle_on_port[Ports] [RhTieContexts];
+  int     last_slot_on_port [Ports][RhTieContexts];
+  longint last_cycle_on_port[Ports][RhTieContexts];
 
   task automatic note_word_read(int port, rh_word_req_t req);
     int id;
@@ -838,13 +848,89 @@ module tb_rh_mtree;
         last_slot_on_port[port][context_id] != int'(req.tag.slot)) begin
       shared_port_reads++;
     end
-    last_slot_on_port[port][context_id] = int'(req.tag.slot);
+    last_slot_on_port[port][context_id]  = int'(req.tag.slot);
     last_cycle_on_port[port][context_id] = cycle;
   endtask
 
   always @(posedge clk) begin
     if (rst_n && tie_req_valid[0] && tie_req_ready[0]) root_read_ahead.delete();
   end
+
+  // root round trip from acceptance to reply
+  longint root_accept_cycle;
+  int     root_trips;
+  int     root_trip_min;
+  int     root_trip_max;
+  longint root_trip_sum;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < RhEngines; e++) begin
+        if (tie_rsp_valid[e] && tie_rsp[e].node == RhNodeW'(1) && root_accept_cycle >= 0) begin
+          int trip;
+          trip = int'(cycle - root_accept_cycle);
+          root_trips++;
+          root_trip_sum += trip;
+          if (trip < root_trip_min) root_trip_min = trip;
+          if (trip > root_trip_max) root_trip_max = trip;
+          root_accept_cycle = -1;
+        end
+      end
+      if (tie_req_valid[0] && tie_req_ready[0]) root_accept_cycle = cycle;
+      if (kill_valid) root_accept_cycle = -1;
+    end
+  end
+
+  // kill a tied group while the grants are held, so that its reads wait in the request buffers;
+  // the tiebreak may report quiet only once none of them is buffered or in flight
+  bit checking_buffered_quiet;
+
+  always @(posedge clk) begin
+    if (rst_n && checking_buffered_quiet && tie_quiet_valid) begin
+      bit in_flight;
+      in_flight = buffered_reads > 0 || word_rsp_valid != '0;
+      for (int p = 0; p < Ports; p++) in_flight |= rsp_pipe_valid[p];
+      if (in_flight) begin
+        $error("tiebreak quiet with %0d reads of the killed slot buffered or in flight",
+               buffered_reads);
+        errors++;
+      end
+    end
+  end
+
+  task automatic kill_buffered();
+    int group_index;
+    set_slot(2, 40);
+    add_group(2, 40, FanIn, 60, 2);
+    group_index = groups.size() - 1;
+    while (!(check_group == group_index && check_pos >= 8 && tie_req_valid[0] &&
+             tie_req_ready[0])) begin
+      @(posedge clk);
+    end
+    @(posedge clk);
+    @(negedge clk);
+    hold_grants = 1;
+    repeat (3) @(negedge clk);
+    if (buffered_reads == 0) begin
+      $error("kill with reads buffered: no read buffered at the kill");
+      errors++;
+    end
+    $display("kill with %0d reads buffered", buffered_reads);
+    checking_buffered_quiet = 1;
+    fork
+      begin
+        repeat (40) @(negedge clk);
+        hold_grants = 0;
+      end
+    join_none
+    killed_quiet = 0;
+    kill_now(group_index);
+    checking_buffered_quiet = 0;
+    if (hold_grants) begin
+      $error("kill with reads buffered: quiet before the grants were released");
+      errors++;
+    end
+  endtask
 
   // run one scenario and wait for every group at the root
   task automatic drain(string name);
@@ -1159,6 +1245,13 @@ module tb_rh_mtree;
     foreach (last_cycle_on_port[p, c]) last_cycle_on_port[p][c] = -1;
     foreach (word_owner[r, w]) word_owner[r][w] = -1;
     void'($value$plusargs("refuse=%d", refuse_percent));
+    free_banks = $test$plusargs("free_banks");
+    root_accept_cycle = -1;
+    root_trips = 0;
+    root_trip_min = 1 << 30;
+    root_trip_max = 0;
+    root_trip_sum = 0;
+    checking_buffered_quiet = 0;
     kill_valid = 1'b0;
     kill_slot = '0;
     tie_requests = 0;
@@ -1320,6 +1413,53 @@ module tb_rh_mtree;
         end
         add_group_keys(0, 40, FanIn, keys);
         drain("buffer bound, one run holds the smallest tied keys");
+      end
+      "word_port": begin
+        // root round trip on free banks, 24-byte keys whose first suffix word ties
+        set_slot(0, 24);
+        add_group(0, 24, FanIn, 60, 2);
+        drain("root round trip, first suffix word tied");
+        if (root_trips == 0) begin
+          $error("root round trip: no root request answered");
+          errors++;
+        end else begin
+          $display(
+              "root round trip: %0d requests, %0d to %0d cycles from acceptance to reply, mean %0.2f",
+              root_trips, root_trip_min, root_trip_max, real'(root_trip_sum) / root_trips);
+          // on free banks only the other context of engine 0 can delay the root, by at most
+          // one cycle a word
+          if (free_banks && (root_trip_min != 10 || root_trip_max > 12)) begin
+            $error("root round trip on free banks: %0d to %0d cycles, 10 to 12 expected",
+                   root_trip_min, root_trip_max);
+            errors++;
+          end
+        end
+
+        // end prefixes differ at the root, so its reads ahead of word 2 are dropped
+        set_slot(1, 24);
+        add_group(1, 24, FanIn, 60, 3);
+        drain("root reads ahead dropped on unequal end prefixes");
+        $display("root reads ahead dropped: %0d items read again from word 0", ahead_dropped);
+        if (ahead_dropped == 0) begin
+          $error("no root request dropped its reads ahead");
+          errors++;
+        end
+
+        // slots of one context that share a port are read in turn at 8 lanes only
+        $display("reads on a port shared by two slots of one context: %0d", shared_port_reads);
+        if ((Lanes == 8) != (shared_port_reads > 0)) begin
+          $error("slots of one context shared a port in %0d reads at %0d lanes", shared_port_reads,
+                 Lanes);
+          errors++;
+        end
+
+        // a kill while the reads of the root are held in the request buffers
+        kill_buffered();
+        set_slot(3, 24);
+        add_group(3, 24, FanIn, 30, 2);
+        drain("kill with reads buffered, next group exact");
+        $display("word ports: %0d reads presented, %0d granted, %0d refused", word_reads,
+                 word_grants, word_refusals);
       end
       "rate_short": begin
         set_slot(0, 8);
