@@ -455,19 +455,19 @@ The 8-way tree at ``lanes`` 4 measures the root rate against the word-port model
      - Target
      - Make target
    * - 8-byte keys
-     - RATE_SHORT
+     - 3.999
      - 3.6
      - ``test-mtree-rate-short``
    * - 24-byte keys, every prefix tied
-     - RATE_TIED
+     - 1.013
      - 1.0
      - ``test-mtree-rate-tied``
    * - 40-byte keys, every prefix tied
-     - RATE_LONG
+     - 1.000
      - none
      - ``test-mtree-rate-tied-long``
 
-ROOT_TRIP
+With 24-byte keys whose first suffix word ties and every read granted in the cycle after it is written (``word_port`` with ``+free_banks``, ``make test-mtree``), the root's reply comes 10 cycles after its request is accepted, so its next request can be accepted in cycle 11. With the bank and output conflicts of the 8-way tree and the write reads of the model, the same case takes 13 to 19 cycles, 15.6 on average. In the 8-way tree each leaf holds about three of the root's items, so its reads meet more conflicts than the budget assumes for 32 leaves.
 
 Comparators and storage of the tie path at the default:
 

@@ -228,7 +228,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - Restate G3 with the new figures. The flop count is then measured against the area of ``make syn-unit-synth-rh_rungen``.
      - the area of ``make syn-unit-synth-rh_rungen`` when it has run on the changed design
 
-The rows K1 to K9 were worked on the rework before its RTL, with a bank model of the engine and write ports written for the review and run outside the project. Their covering tests are to be written with the RTL.
+The rows K1 to K9 were worked on the rework before its RTL, with a bank model of the engine and write ports written for the review and run outside the project. The engine side of K1 (the root reply in cycle 10 of its round trip on free banks, and a kill while the root's reads wait in the request buffers) and of K7 (two slots of one context on one port at ``lanes`` 8) is covered by the directed case ``word_port`` of ``make test-mtree``, against the testbench's model of the word ports. The other covering tests are to be written with the RTL of ``rh_fetch``, ``rh_write`` and the node.
 
 .. list-table::
    :header-rows: 1

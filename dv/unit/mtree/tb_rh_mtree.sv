@@ -899,13 +899,27 @@ module tb_rh_mtree;
   end
 
   task automatic kill_buffered();
-    int group_index;
+    int     group_index;
+    longint start;
+    key_t   keys        [$][$];
     set_slot(2, 40);
-    add_group(2, 40, FanIn, 60, 2);
+    for (int r = 0; r < FanIn; r++) begin
+      key_t run[$];
+      for (int j = 0; j < 40; j++) run.push_back(random_key(40, 2));
+      run.sort();
+      keys.push_back(run);
+    end
+    add_group_keys(2, 40, FanIn, keys);
     group_index = groups.size() - 1;
+    start = cycle;
     while (!(check_group == group_index && check_pos >= 8 && tie_req_valid[0] &&
              tie_req_ready[0])) begin
       @(posedge clk);
+      if (check_group > group_index || cycle - start > Watchdog) begin
+        $error("kill with reads buffered: no root request after the eighth record");
+        errors++;
+        $finish;
+      end
     end
     @(posedge clk);
     @(negedge clk);

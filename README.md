@@ -9,7 +9,7 @@ Rhine-MSE is a memory-to-memory merge-sort engine for the storage-side card of a
    headers ──► rh_extract ──keys──► rh_rungen ──runs──► scratch
    runs    ──► rh_fetch ──leaves──► rh_mtree ──root──► rh_write ──► index list
                   ▲  ▲                  │                 │  └────► rh_check
-                  │  └── rows ── rh_tiebreak ◄── ties ────┘
+                  │  └── words ─ rh_tiebreak ◄── ties ────┘
                   └──────────── rows, frees ──────────────┘
    traces  ──► rh_gather ──► trace output
                all requests ──► rh_axi_rd_mux / rh_axi_wr_mux (window guard) ──► AXI4 master
@@ -74,9 +74,10 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Use case 3: the same with the second job still generating runs | at most 256 | 8,626 (3,442 in a second case) | `measure` |
 | Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 201 mid-pass, 208 mid-gather | `measure` |
 | Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 54, 17, 43, 33 and 35 cycles | `test-top` (the first four), `test-top-regress` |
-| Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
-| Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
-| The same with 40-byte keys | | 0.875 | `test-mtree` |
+| Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.999 | `test-mtree` |
+| Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready, engines on the testbench's model of the word ports (710 records) | at least 1.0 | 1.013 | `test-mtree` |
+| The same with 40-byte keys | | 1.000 | `test-mtree` |
+| Root round trip of the tie engines, 24-byte keys whose first suffix word ties, every word read granted in the cycle after it is written | reply in cycle 10 | cycle 10 at 2/4 and 8/4, up to cycle 11 with the other context of engine 0 | `test-mtree` (`word_port +free_banks`) |
 | Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.994, 0.992 and 0.992; from the first key 0.870, 0.865 and 0.861 | `test-rungen` |
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
