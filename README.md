@@ -94,7 +94,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack | +419.4 ps setup, 95,488 cells, 12,162 flops | `syn-unit-synth-rh_mtree_node` |
 | Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +219.0 ps (1,107,467 cells, +821.3 ps flop to flop, on the RTL of 6cf5d98, before each leaf took its own output stage), met, and +678.5 ps (+1,088.4 ps flop to flop, on 752d9bf), met | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
 | `rh_rungen` at the default | 500,000 cells, 115,000 flops | 877,465 cells, 132,546 flops, 85 macros at 1.003 times the bits kept, on 752d9bf, missed (see known issues) | `syn-unit-synth-rh_rungen` |
-| `rh_tiebreak` at the default, 400 MHz, slow corner, before placement | no negative slack | +105.7 ps setup (+613.2 ps flop to flop), 638,414 cells, 67,827 flops | `syn-unit-synth-rh_tiebreak` |
+| `rh_tiebreak` at the default, 400 MHz, slow corner, before placement | no negative slack, 200,000 cells | +251.4 ps setup (+557.5 ps flop to flop), 214,789 cells, 23,466 flops, 264 clock gates, on e2ba1f0, over the cell target | `syn-unit-synth-rh_tiebreak` |
 | Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +307.2 ps (1,511,263 cells, 220,298 flops, 402 macros) on 752d9bf, met | `synth-small`, `sta-small` |
 | The whole block at the default, unit by unit with the top level's own logic | | 6,031,051 cells, 738,891 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack +105.7 ps (`rh_tiebreak`); `synth-default` itself not run, about 6 hours and 15 GB by the small build's figures | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
 | Synthesized small build (1,511,263 cells, 752d9bf) leaving reset from X in Icarus | every control output known | known from the second clock edge, 4.9 GB peak to compile and 1.4 GB to simulate | `gate-reset` |
@@ -133,8 +133,9 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Repeated code: `rh_mtree_window` writes its log2 record shift four times. One shared shift module for the window passed a 3,000,000-cycle differential simulation against the window and every proof, but grew the node from 95,488 to 134,996 cells (`make syn-unit-synth-rh_mtree_node`), because the hierarchy kept the zero records above LANES from folding away, so it is not in the tree. The input store planned for the node removes the shifts. `rh_ram_1p` and `rh_ram_1r1w` each carry their own copy of the macro choice (tile counts, macro bits and the pick within 1.25 times the array), about 75 lines, over their two macro tables.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - The merge node meets 400 MHz before placement (+419.4 ps, `make syn-unit-synth-rh_mtree_node`) but is 95,488 cells with 12,162 flops at the default (183,401 before its staging shifts moved whole records), so the 31 nodes of the tree come to about 3.0 million cells. The two input windows hold about 63 % of a node's cells by a generic Yosys count.
-- The rework of the tie path, the stream-buffer ports and the merge node that is meant to bring `rh_tiebreak`, `rh_fetch` and `rh_mtree_node` to their area targets is designed and reviewed (`doc/area_rework.rst`, review rows K1 to K9 in `doc/design_review.rst`) but not built, so the tests that those rows name do not exist yet. By its estimates, not by synthesis, `rh_tiebreak` (about 178,000 cells) and the node (about 47,000) meet their targets only with clock-gate cells, which the gate-level models do not yet cover, and `rh_fetch` (about 695,000 cells against 350,000) still misses, because its leaf state and output stages are not reworked.
-- `rh_tiebreak` meets 400 MHz before placement (+105.7 ps, `make syn-unit-synth-rh_tiebreak`) but is 638,414 cells with 67,827 flops at the default, far past the 40,000 cells that a unit layout can take here. Its eight contexts, which keep the key store of 24 items of 40 bytes each in flops, hold 371,613 of the cells and the cross compare arrays 131,280.
+- The rework of the tie path, the stream-buffer ports and the merge node (`doc/area_rework.rst`, review rows K1 to K9 in `doc/design_review.rst`) is built only on the engine side. `rh_tiebreak` reads 8-byte words through 32 word ports with request-buffer credit, but `rh_fetch` still serves rows and has no word banks, engine request buffers or granule ports, and `rh_write` still reads rows. The top level therefore does not connect the engines and does not build, so `make lint`, `make elab`, `make test-top` and `make measure` cannot run on this RTL, and use case 2 has no figure for it. The engines are tested only against the word-port model of the tree testbench. The progress argument between the engines and `rh_write` on the word banks has no RTL to hold it yet, and `write_first`, `write_bound`, `suffix_port_progress`, `granule_map` and `port_priority` do not exist yet.
+- The mutant rows M45 to M47 of the new `rh_tiebreak` have not been run. All three change the reset or load value of a context flag that acts only together with a flag that the same reset or load clears (`check_q` with `busy_q`, `last_q` with `check_q`, `killed_q` with `busy_q`), so by argument they are equivalent. Only one waiver is left, so they need eqy or mcy before they can be counted.
+- `rh_tiebreak` on word ports meets 400 MHz before placement (+251.4 ps, `make syn-unit-synth-rh_tiebreak` on e2ba1f0) but is 214,789 cells with 23,466 flops against its target of 200,000, after one attempt. The four engines take 28,735 cells each, 15,144 of them in the compare rows, and their operand selects, end-word compare, co-ranks and reply register come to about twice the estimate. Past the 40,000 cells that a unit layout can take here, it has no layout.
 
 ## Layout
 
