@@ -1440,11 +1440,13 @@ module tb_rh_mtree;
           $display(
               "root round trip: %0d requests, %0d to %0d cycles from acceptance to reply, mean %0.2f",
               root_trips, root_trip_min, root_trip_max, real'(root_trip_sum) / root_trips);
-          // on free banks only the other context of engine 0 can delay the root, by at most
-          // one cycle a word
-          if (free_banks && (root_trip_min != 10 || root_trip_max > 12)) begin
-            $error("root round trip on free banks: %0d to %0d cycles, 10 to 12 expected",
-                   root_trip_min, root_trip_max);
+          // On free banks only the other context of engine 0 can delay the root, by at most one
+          // cycle a word. At 8 lanes two root slots share 20 of the ports and a root entry takes
+          // one read every second cycle, so a full request replies in cycle 14 instead of 10.
+          if (free_banks && (Lanes == 8 ? root_trip_min > 14 || root_trip_max > 16 :
+                             root_trip_min != 10 || root_trip_max > 12)) begin
+            $error("root round trip on free banks: %0d to %0d cycles, %0d to %0d expected",
+                   root_trip_min, root_trip_max, Lanes == 8 ? 14 : 10, Lanes == 8 ? 16 : 12);
             errors++;
           end
         end
