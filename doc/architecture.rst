@@ -467,7 +467,7 @@ The 8-way tree at ``lanes`` 4 measures the root rate against the word-port model
      - none
      - ``test-mtree-rate-tied-long``
 
-With 24-byte keys whose first suffix word ties and every read granted in the cycle after it is written (``word_port`` with ``+free_banks``, ``make test-mtree``), the root's reply comes 10 cycles after its request is accepted, so its next request can be accepted in cycle 11. With the bank and output conflicts of the 8-way tree and the write reads of the model, the same case takes 13 to 19 cycles, 15.6 on average. In the 8-way tree each leaf holds about three of the root's items, so its reads meet more conflicts than the budget assumes for 32 leaves.
+With 24-byte keys whose first suffix word ties and every read granted in the cycle after it is written (``word_port`` with ``+free_banks``, ``make test-mtree``), the root's reply comes 10 cycles after its request is accepted, so its next request can be accepted in cycle 11. At ``lanes`` 8 two root slots share 20 of the ports, and a root entry takes one read every second cycle, so a full request replies in cycle 14. With the bank and output conflicts of the 8-way tree and the write reads of the model, the same case takes 13 to 19 cycles, 15.6 on average. In the 8-way tree each leaf holds about three of the root's items, so its reads meet more conflicts than the budget assumes for 32 leaves.
 
 Comparators and storage of the tie path at the default:
 
