@@ -77,7 +77,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.999 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready, engines on the testbench's model of the word ports (710 records) | at least 1.0 | 1.013 | `test-mtree` |
 | The same with 40-byte keys | | 1.000 | `test-mtree` |
-| Root round trip of the tie engines, 24-byte keys whose first suffix word ties, every word read granted in the cycle after it is written | reply in cycle 10 | cycle 10 at 2/4 and 8/4, up to cycle 11 with the other context of engine 0 | `test-mtree` (`word_port +free_banks`) |
+| Root round trip of the tie engines, 24-byte keys whose first suffix word ties, every word read granted in the cycle after it is written | reply in cycle 10, cycle 14 at LANES 8 | cycle 10 at 2/4, 8/2 and 8/4, up to cycle 11 with the other context of engine 0; cycle 14 at 8/8, where two root slots share a port | `test-mtree` (`word_port +free_banks`) |
 | Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.994, 0.992 and 0.992; from the first key 0.870, 0.865 and 0.861 | `test-rungen` |
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
