@@ -7,5 +7,6 @@ rtl/fetch/rh_fetch_decode.sv
 rtl/fetch/rh_fetch_bank.sv
 rtl/fetch/rh_fetch_leaf_output.sv
 rtl/fetch/rh_fetch_leaf.sv
-rtl/fetch/rh_fetch_row_select.sv
+rtl/fetch/rh_fetch_word_port.sv
+rtl/fetch/rh_fetch_granule_port.sv
 rtl/fetch/rh_fetch.sv

@@ -1,7 +1,10 @@
 module rh_fetch
   import rh_pkg::*;
 #(
-    parameter rh_cfg_t Cfg = RhCfgDefault
+    parameter rh_cfg_t Cfg = RhCfgDefault,
+    parameter type word_req_t = rh_word_req_t,
+    parameter type word_rsp_t = rh_word_rsp_t,
+    parameter type granule_req_t = rh_granule_req_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,10 +26,17 @@ module rh_fetch
     output logic         [Cfg.fan_in-1:0][  RhSlotW-1:0] leaf_slot_o,
     output rh_tree_rec_t [Cfg.fan_in-1:0][Cfg.lanes-1:0] leaf_recs_o,
 
-    input logic [2*Cfg.lanes+RhEngines*RhEnginePorts-1:0] row_req_valid_i,
-    input rh_row_req_t [2*Cfg.lanes+RhEngines*RhEnginePorts-1:0] row_req_i,
-    output logic [2*Cfg.lanes+RhEngines*RhEnginePorts-1:0] row_gnt_o,
-    output logic [2*Cfg.lanes+RhEngines*RhEnginePorts-1:0][Cfg.lanes*128-1:0] row_data_o,
+    input  logic            [RhEngineWordPorts-1:0] word_req_valid_i,
+    input  word_req_t       [RhEngineWordPorts-1:0] word_req_i,
+    output rh_word_credit_t [RhEngineWordPorts-1:0] word_credit_o,
+    output logic            [RhEngineWordPorts-1:0] word_rsp_valid_o,
+    output word_rsp_t       [RhEngineWordPorts-1:0] word_rsp_o,
+
+    input  logic         [Cfg.lanes-1:0]                    granule_req_valid_i,
+    input  granule_req_t [Cfg.lanes-1:0]                    granule_req_i,
+    output logic         [Cfg.lanes-1:0][RhWordCreditW-1:0] granule_credit_o,
+    output logic         [Cfg.lanes-1:0]                    granule_rsp_valid_o,
+    output logic         [Cfg.lanes-1:0][            127:0] granule_rsp_o,
 
     input logic     [Cfg.lanes-1:0] free_valid_i,
     input rh_free_t [Cfg.lanes-1:0] free_i,
@@ -42,7 +52,8 @@ module rh_fetch
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned FanIn = Cfg.fan_in;
-  localparam int unsigned NPorts = 2 * Lanes + RhEngines * RhEnginePorts;
+  localparam int unsigned Ports = RhEngineWordPorts;
+  localparam int unsigned Outputs = RhLeafWordOutputs;
   localparam int unsigned BeatBits = rh_beat_bits(Cfg);
   localparam int unsigned BeatLog2 = rh_beat_log2(Cfg);
   localparam int unsigned BeatAddrW = RhAddrW - BeatLog2;
@@ -236,27 +247,30 @@ module rh_fetch
   end
 
   // leaves
-  logic       [FanIn-1:0]                              leaf_elig;
-  logic       [FanIn-1:0]                              leaf_offer;
-  logic       [FanIn-1:0]                              leaf_urgent;
-  logic       [FanIn-1:0]                              leaf_starved;
-  logic       [FanIn-1:0][RhPrefixW-1:0]               leaf_key;
-  logic       [FanIn-1:0][   BurstW-1:0]               leaf_burst_beats;
-  logic       [FanIn-1:0][BeatAddrW-1:0]               leaf_burst_addr;
-  logic       [FanIn-1:0][  RhSlotW-1:0]               leaf_burst_slot;
-  logic       [FanIn-1:0][   GroupW-1:0]               leaf_burst_group;
-  logic       [FanIn-1:0]                              leaf_issue;
-  logic       [FanIn-1:0]                              leaf_done_valid;
-  logic       [FanIn-1:0][   GroupW-1:0]               leaf_done_group;
-  logic       [FanIn-1:0][   GroupW-1:0]               leaf_rx_group;
-  logic       [FanIn-1:0][   NPorts-1:0]               leaf_gnt;
-  logic       [FanIn-1:0][          1:0][BeatBits-1:0] leaf_row_data;
-  logic       [FanIn-1:0][  RhSlots-1:0]               leaf_holds;
+  logic       [   FanIn-1:0]                       leaf_elig;
+  logic       [   FanIn-1:0]                       leaf_offer;
+  logic       [   FanIn-1:0]                       leaf_urgent;
+  logic       [   FanIn-1:0]                       leaf_starved;
+  logic       [   FanIn-1:0][RhPrefixW-1:0]        leaf_key;
+  logic       [   FanIn-1:0][   BurstW-1:0]        leaf_burst_beats;
+  logic       [   FanIn-1:0][BeatAddrW-1:0]        leaf_burst_addr;
+  logic       [   FanIn-1:0][  RhSlotW-1:0]        leaf_burst_slot;
+  logic       [   FanIn-1:0][   GroupW-1:0]        leaf_burst_group;
+  logic       [   FanIn-1:0]                       leaf_issue;
+  logic       [   FanIn-1:0]                       leaf_done_valid;
+  logic       [   FanIn-1:0][   GroupW-1:0]        leaf_done_group;
+  logic       [   FanIn-1:0][   GroupW-1:0]        leaf_rx_group;
+  logic       [   FanIn-1:0][    Lanes-1:0]        leaf_granule_gnt;
+  logic       [   FanIn-1:0][    Ports-1:0]        leaf_word_gnt;
+  logic       [   FanIn-1:0][  Outputs-1:0][ 63:0] leaf_word;
+  logic       [   FanIn-1:0][    Lanes-1:0][127:0] leaf_granule;
+  logic       [   FanIn-1:0][  RhSlots-1:0]        leaf_holds;
 
-  // read response for the group counts, while every leaf registers its own beats
-  logic                                                r_valid_q;
-  rh_rd_rsp_t                                          r_rsp_q;
-  logic       [LeafW-1:0]                              r_leaf;
+  // read beat, registered once for all leaves because only one leaf takes it
+  logic                                            r_valid_q;
+  rh_rd_rsp_t                                      r_rsp_q;
+  logic       [BeatBits-1:0]                       r_data_q;
+  logic       [   LeafW-1:0]                       r_leaf;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,18 +284,95 @@ module rh_fetch
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (rd_rsp_valid_i) begin
+      r_data_q <= rd_data_i;
+    end
+  end
+
   assign r_leaf = r_rsp_q.tag[LeafW-1:0];
+
+  // engine word ports and write granule ports
+  logic         [Ports-1:0] word_present;
+  word_req_t    [Ports-1:0] word_present_req;
+  logic         [Ports-1:0] word_gnt;
+  logic         [Lanes-1:0] granule_present;
+  granule_req_t [Lanes-1:0] granule_present_req;
+  logic         [Lanes-1:0] granule_gnt;
+
+  always_comb begin
+    word_gnt    = '0;
+    granule_gnt = '0;
+    for (int unsigned i = 0; i < FanIn; i++) begin
+      word_gnt    = word_gnt | leaf_word_gnt[i];
+      granule_gnt = granule_gnt | leaf_granule_gnt[i];
+    end
+  end
+
+  for (genvar p = 0; p < Ports; p++) begin : gen_word_port
+    logic [FanIn-1:0][63:0] class_word;
+
+    for (genvar i = 0; i < FanIn; i++) begin : gen_class
+      assign class_word[i] = leaf_word[i][p%Outputs];
+    end
+
+    rh_fetch_word_port #(
+        .Leaves    (FanIn),
+        .word_req_t(word_req_t),
+        .word_rsp_t(word_rsp_t)
+    ) u_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_valid_i  (word_req_valid_i[p]),
+        .req_i        (word_req_i[p]),
+        .credit_o     (word_credit_o[p]),
+        .present_o    (word_present[p]),
+        .present_req_o(word_present_req[p]),
+        .gnt_i        (word_gnt[p]),
+        .leaf_word_i  (class_word),
+        .rsp_valid_o  (word_rsp_valid_o[p]),
+        .rsp_o        (word_rsp_o[p])
+    );
+  end
+
+  for (genvar n = 0; n < Lanes; n++) begin : gen_granule_port
+    logic [FanIn-1:0][127:0] port_granule;
+
+    for (genvar i = 0; i < FanIn; i++) begin : gen_leaf_granule
+      assign port_granule[i] = leaf_granule[i][n];
+    end
+
+    rh_fetch_granule_port #(
+        .Leaves       (FanIn),
+        .Lanes        (Lanes),
+        .granule_req_t(granule_req_t)
+    ) u_port (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .req_valid_i   (granule_req_valid_i[n]),
+        .req_i         (granule_req_i[n]),
+        .credit_o      (granule_credit_o[n]),
+        .present_o     (granule_present[n]),
+        .present_req_o (granule_present_req[n]),
+        .gnt_i         (granule_gnt[n]),
+        .leaf_granule_i(port_granule),
+        .rsp_valid_o   (granule_rsp_valid_o[n]),
+        .rsp_o         (granule_rsp_o[n])
+    );
+  end
 
   for (genvar i = 0; i < FanIn; i++) begin : gen_leaf
     rh_fetch_leaf #(
-        .Cfg        (Cfg),
-        .NPorts     (NPorts),
-        .GroupW     (GroupW),
-        .RunDepth   (RunDepth),
-        .desc_t     (desc_t),
-        .rq_rec_t   (rq_rec_t),
-        .rx_state_t (rx_state_t),
-        .rx_update_t(rx_update_t)
+        .Cfg          (Cfg),
+        .Ports        (Ports),
+        .word_req_t   (word_req_t),
+        .granule_req_t(granule_req_t),
+        .GroupW       (GroupW),
+        .RunDepth     (RunDepth),
+        .desc_t       (desc_t),
+        .rq_rec_t     (rq_rec_t),
+        .rx_state_t   (rx_state_t),
+        .rx_update_t  (rx_update_t)
     ) u_leaf (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -303,13 +394,17 @@ module rh_fetch
         .run_done_valid_o(leaf_done_valid[i]),
         .run_done_group_o(leaf_done_group[i]),
         .rx_group_o      (leaf_rx_group[i]),
-        .rsp_valid_i     (rd_rsp_valid_i && rd_rsp_i.tag[LeafW-1:0] == LeafW'(i)),
-        .rsp_last_i      (rd_rsp_i.last),
-        .rsp_data_i      (rd_data_i),
-        .row_req_valid_i (row_req_valid_i),
-        .row_req_i       (row_req_i),
-        .row_gnt_o       (leaf_gnt[i]),
-        .row_data_o      (leaf_row_data[i]),
+        .beat_valid_i    (r_valid_q && r_leaf == LeafW'(i)),
+        .beat_last_i     (r_rsp_q.last),
+        .beat_data_i     (r_data_q),
+        .granule_valid_i (granule_present),
+        .granule_req_i   (granule_present_req),
+        .granule_gnt_o   (leaf_granule_gnt[i]),
+        .word_valid_i    (word_present),
+        .word_req_i      (word_present_req),
+        .word_gnt_o      (leaf_word_gnt[i]),
+        .leaf_word_o     (leaf_word[i]),
+        .granule_data_o  (leaf_granule[i]),
         .free_valid_i    (free_valid_i),
         .free_i          (free_i),
         .leaf_valid_o    (leaf_valid_o[i]),
@@ -467,27 +562,6 @@ module rh_fetch
     if (head_entry.error) begin
       rpt_o.status = StatusBusError;
       rpt_o.detail = 24'({4'(UnitFetch), head_entry.resp});
-    end
-  end
-
-  // row port data, two cycles after the grant, one select per port
-  for (genvar p = 0; p < NPorts; p++) begin : gen_port
-    rh_fetch_row_select #(
-        .Leaves(FanIn),
-        .Width (BeatBits)
-    ) u_select (
-        .clk_i   (clk_i),
-        .leaf_i  (row_req_i[p].bank[LeafW-1:0]),
-        .parity_i(row_req_i[p].row[0]),
-        .rows_i  (leaf_row_data),
-        .row_o   (row_data_o[p])
-    );
-  end
-
-  always_comb begin
-    row_gnt_o = '0;
-    for (int unsigned i = 0; i < FanIn; i++) begin
-      row_gnt_o = row_gnt_o | leaf_gnt[i];
     end
   end
 

@@ -2,10 +2,13 @@ module rh_fetch_bank
   import rh_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
-    parameter int unsigned NPorts = 16,
+    parameter type word_req_t = rh_word_req_t,
+    parameter type granule_req_t = rh_granule_req_t,
+    parameter int unsigned Ports = RhEngineWordPorts,
     localparam int unsigned RowIdxW = $clog2(rh_buf_rows(Cfg))
 ) (
     input logic clk_i,
+    input logic rst_ni,
 
     input logic [RhRunW-1:0] leaf_idx_i,
 
@@ -13,77 +16,266 @@ module rh_fetch_bank
     input logic [      RowIdxW-1:0] write_row_i,
     input logic [Cfg.lanes*128-1:0] write_data_i,
 
-    input  logic        [NPorts-1:0]                    row_req_valid_i,
-    input  rh_row_req_t [NPorts-1:0]                    row_req_i,
-    output logic        [NPorts-1:0]                    row_gnt_o,
-    output logic        [       1:0][Cfg.lanes*128-1:0] row_data_o
+    input  logic         [Cfg.lanes-1:0] granule_valid_i,
+    input  granule_req_t [Cfg.lanes-1:0] granule_req_i,
+    output logic         [Cfg.lanes-1:0] granule_gnt_o,
+
+    input  logic      [Ports-1:0] word_valid_i,
+    input  word_req_t [Ports-1:0] word_req_i,
+    output logic      [Ports-1:0] word_gnt_o,
+
+    output logic [RhLeafWordOutputs-1:0][ 63:0] leaf_word_o,
+    output logic [        Cfg.lanes-1:0][127:0] granule_data_o
 );
 
-  localparam int unsigned BeatBits = rh_beat_bits(Cfg);
-  localparam int unsigned SubRows = rh_buf_rows(Cfg) / 2;
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned Banks = RhLeafWordBanks;
+  localparam int unsigned Pairs = Banks / 2;
+  localparam int unsigned Outputs = RhLeafWordOutputs;
+  localparam int unsigned ClassPorts = Ports / Outputs;
+  localparam int unsigned BankIdxW = $clog2(Banks);
+  localparam int unsigned PairIdxW = $clog2(Pairs);
+  // at 8 lanes a bank row holds entries e and e + 1
+  localparam int unsigned EntriesPerRow = Lanes == 8 ? 2 : 1;
+  localparam int unsigned BankWidth = 64 * EntriesPerRow;
+  localparam int unsigned BankDepth = 512 / Banks / EntriesPerRow;
+  localparam int unsigned BankRowW = $clog2(BankDepth);
+  localparam int unsigned WordsPerBeat = 2 * Lanes;
 
-  // per sub-bank the lowest requesting port wins, and every port on the same row shares it
-  logic [       1:0][ NPorts-1:0] sub_req;
-  logic [       1:0][ NPorts-1:0] sub_first;
-  logic [       1:0][ NPorts-1:0] sub_gnt;
-  logic [       1:0][RowIdxW-1:0] sub_row;
-  logic [       1:0]              sub_read;
+  // word w lies in entry w div 8 of bank 2 x (g mod 4) + (h xor (entry mod 2))
+  function automatic logic [BankIdxW-1:0] bank_of(logic [3:0] addr);
+    return {addr[2:1], addr[0] ^ addr[3]};
+  endfunction
 
-  // the grant compares port against port rather than against the winning row, which keeps the
-  // row select and its macro pins off the path from the request inputs to the grant outputs
-  logic [NPorts-1:0][ NPorts-1:0] same_row;
+  function automatic logic [BankRowW-1:0] row_of(logic [RhWordAddrW-1:0] addr);
+    return BankRowW'(addr >> (3 + $clog2(EntriesPerRow)));
+  endfunction
+
+  // beat writes
+  logic [Banks-1:0]                write_enable;
+  logic [Banks-1:0][ BankRowW-1:0] write_row;
+  logic [Banks-1:0][BankWidth-1:0] write_data;
 
   always_comb begin
-    for (int unsigned p = 0; p < NPorts; p++) begin
-      for (int unsigned r = 0; r < NPorts; r++) begin
-        same_row[p][r] = row_req_i[p].row[RowIdxW-1:1] == row_req_i[r].row[RowIdxW-1:1];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned q = 0; q < 2; q++) begin
-      for (int unsigned p = 0; p < NPorts; p++) begin
-        sub_req[q][p] = row_req_valid_i[p] && row_req_i[p].bank == leaf_idx_i
-                        && row_req_i[p].row[0] == q[0];
-      end
-      sub_row[q] = '0;
-      for (int unsigned p = 0; p < NPorts; p++) begin
-        sub_first[q][p] = sub_req[q][p] && (sub_req[q] & ((NPorts'(1) << p) - 1'b1)) == '0;
-        if (sub_first[q][p]) begin
-          sub_row[q] = sub_row[q] | row_req_i[p].row[RowIdxW-1:0];
+    for (int unsigned b = 0; b < Banks; b++) begin
+      write_enable[b] = 1'b0;
+      write_row[b]    = '0;
+      write_data[b]   = '0;
+      for (int unsigned x = 0; x < EntriesPerRow; x++) begin
+        for (int unsigned k = 0; k < WordsPerBeat; k++) begin
+          logic [RhWordAddrW-1:0] addr;
+          addr = RhWordAddrW'((32'(write_row_i) * WordsPerBeat) + k);
+          if (bank_of(addr[3:0]) == BankIdxW'(b) && (EntriesPerRow == 1 || 32'(addr[3]) == x)) begin
+            write_enable[b]         = write_i;
+            write_row[b]            = row_of(addr);
+            write_data[b][64*x+:64] = write_data_i[64*k+:64];
+          end
         end
       end
-      sub_read[q] = sub_req[q] != '0;
-      for (int unsigned p = 0; p < NPorts; p++) begin
-        sub_gnt[q][p] = sub_req[q][p] && (sub_first[q] & same_row[p]) != '0;
+    end
+  end
+
+  // write granule reads: the lowest port wins a pair, and ports on the same row share it
+  logic [Lanes-1:0]               granule_ask;
+  logic [Lanes-1:0][PairIdxW-1:0] granule_pair;
+  logic [Lanes-1:0][BankRowW-1:0] granule_row;
+  logic [Lanes-1:0]               granule_parity;
+  logic [Pairs-1:0]               pair_held;
+  logic [Pairs-1:0][BankRowW-1:0] pair_row;
+
+  always_comb begin
+    for (int unsigned n = 0; n < Lanes; n++) begin
+      logic [RhWordAddrW-1:0] addr;
+      addr              = {granule_req_i[n].granule, 1'b0};
+      granule_ask[n]    = granule_valid_i[n] && granule_req_i[n].leaf == leaf_idx_i;
+      granule_pair[n]   = granule_req_i[n].granule[PairIdxW-1:0];
+      granule_row[n]    = row_of(addr);
+      granule_parity[n] = addr[3];
+    end
+    pair_held = '0;
+    pair_row  = '0;
+    for (int n = Lanes - 1; n >= 0; n--) begin
+      if (granule_ask[n]) begin
+        pair_held[granule_pair[n]] = 1'b1;
+        pair_row[granule_pair[n]]  = granule_row[n];
+      end
+    end
+    for (int unsigned n = 0; n < Lanes; n++) begin
+      granule_gnt_o[n] = granule_ask[n] && pair_row[granule_pair[n]] == granule_row[n];
+    end
+  end
+
+  // engine word reads, one output per port class, the root first and then the lowest port
+  logic [  Ports-1:0]               word_ask;
+  logic [  Ports-1:0][BankIdxW-1:0] word_bank;
+  logic [  Ports-1:0][BankRowW-1:0] word_row;
+  logic [  Ports-1:0]               word_open;
+  logic [Outputs-1:0]               out_grant;
+  logic [Outputs-1:0][BankIdxW-1:0] out_bank;
+  logic [Outputs-1:0]               out_half;
+  logic [  Banks-1:0]               bank_taken;
+  logic [  Banks-1:0][BankRowW-1:0] bank_row;
+
+  always_comb begin
+    for (int unsigned p = 0; p < Ports; p++) begin
+      word_ask[p] = word_valid_i[p] && word_req_i[p].leaf == leaf_idx_i;
+      word_bank[p] = bank_of(word_req_i[p].addr[3:0]);
+      word_row[p] = row_of(word_req_i[p].addr);
+      word_open[p] = word_ask[p] && !(pair_held[word_bank[p][BankIdxW-1:1]]
+                     && pair_row[word_bank[p][BankIdxW-1:1]] != word_row[p]);
+    end
+
+    bank_taken = '0;
+    bank_row   = '0;
+    out_grant  = '0;
+    out_bank   = '0;
+    out_half   = '0;
+    word_gnt_o = '0;
+    for (int unsigned c = 0; c < Outputs; c++) begin
+      logic [ClassPorts-1:0] root_open;
+      logic [ClassPorts-1:0] any_open;
+      logic [ClassPorts-1:0] pick;
+      logic [RhWordAddrW-1:0] pick_addr;
+      logic [BankIdxW-1:0] pick_bank;
+      logic [BankRowW-1:0] pick_row;
+      for (int unsigned k = 0; k < ClassPorts; k++) begin
+        any_open[k]  = word_open[c+Outputs*k];
+        root_open[k] = any_open[k] && word_req_i[c+Outputs*k].root;
+      end
+      if (root_open != '0) begin
+        pick = root_open & ~(root_open - 1'b1);
+      end else begin
+        pick = any_open & ~(any_open - 1'b1);
+      end
+      pick_addr = '0;
+      for (int unsigned k = 0; k < ClassPorts; k++) begin
+        if (pick[k]) begin
+          pick_addr = pick_addr | word_req_i[c+Outputs*k].addr;
+        end
+      end
+      pick_bank = bank_of(pick_addr[3:0]);
+      pick_row  = row_of(pick_addr);
+      if (pick != '0 && !(bank_taken[pick_bank] && bank_row[pick_bank] != pick_row)) begin
+        out_grant[c]          = 1'b1;
+        out_bank[c]           = pick_bank;
+        out_half[c]           = EntriesPerRow == 2 ? pick_addr[3] : 1'b0;
+        bank_taken[pick_bank] = 1'b1;
+        bank_row[pick_bank]   = pick_row;
+        for (int unsigned k = 0; k < ClassPorts; k++) begin
+          word_gnt_o[c+Outputs*k] = any_open[k] && word_req_i[c+Outputs*k].addr == pick_addr;
+        end
       end
     end
   end
 
-  assign row_gnt_o = sub_gnt[0] | sub_gnt[1];
+  // banks
+  logic [Banks-1:0]                read_enable;
+  logic [Banks-1:0][ BankRowW-1:0] read_row;
+  logic [Banks-1:0][BankWidth-1:0] read_data;
 
-  for (genvar q = 0; q < 2; q++) begin : gen_bank
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      read_enable[b] = pair_held[b/2] || bank_taken[b];
+      read_row[b]    = pair_held[b/2] ? pair_row[b/2] : bank_row[b];
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : gen_bank
     rh_ram_1r1w #(
-        .Width(BeatBits),
-        .Depth(SubRows)
+        .Width(BankWidth),
+        .Depth(BankDepth)
     ) u_bank (
         .clk_i  (clk_i),
-        .we_i   (write_i && write_row_i[0] == q[0]),
-        .waddr_i(write_row_i[RowIdxW-1:1]),
-        .wdata_i(write_data_i),
-        .re_i   (sub_read[q]),
-        .raddr_i(sub_row[q][RowIdxW-1:1]),
-        .rdata_o(row_data_o[q])
+        .we_i   (write_enable[b]),
+        .waddr_i(write_row[b]),
+        .wdata_i(write_data[b]),
+        .re_i   (read_enable[b]),
+        .raddr_i(read_row[b]),
+        .rdata_o(read_data[b])
     );
   end
 
-`ifndef SYNTHESIS
-  for (genvar p = 0; p < NPorts; p++) begin : gen_check
-    assert property (@(posedge clk_i) row_gnt_o[p] |-> row_req_valid_i[p]
-                     && row_req_i[p].bank == leaf_idx_i)
-    else $error("rh_fetch_bank %0d: grant to port %0d without its request", leaf_idx_i, p);
+  // column picks, registered in the grant cycle
+  logic [Outputs-1:0][Banks-1:0] out_pick_q;
+  // the half pick serves 8 lanes only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Outputs-1:0]            out_half_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [  Lanes-1:0][Pairs-1:0] granule_pick_q;
+  logic [  Lanes-1:0]            granule_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_pick_q       <= '0;
+      out_half_q       <= '0;
+      granule_pick_q   <= '0;
+      granule_parity_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < Outputs; c++) begin
+        out_pick_q[c] <= out_grant[c] ? Banks'(1) << out_bank[c] : '0;
+        out_half_q[c] <= out_half[c];
+      end
+      for (int unsigned n = 0; n < Lanes; n++) begin
+        granule_pick_q[n]   <= granule_gnt_o[n] ? Pairs'(1) << granule_pair[n] : '0;
+        granule_parity_q[n] <= granule_parity[n];
+      end
+    end
   end
+
+  // leaf word outputs and granule halves
+  always_comb begin
+    for (int unsigned c = 0; c < Outputs; c++) begin
+      leaf_word_o[c] = '0;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        leaf_word_o[c] = leaf_word_o[c]
+                         | {64{out_pick_q[c][b]}} & read_data[b][64*(EntriesPerRow == 2 && out_half_q[c])+:64];
+      end
+    end
+    for (int unsigned n = 0; n < Lanes; n++) begin
+      granule_data_o[n] = '0;
+      for (int unsigned q = 0; q < Pairs; q++) begin
+        logic [63:0] even;
+        logic [63:0] odd;
+        even = read_data[2*q][64*(EntriesPerRow==2&&granule_parity_q[n])+:64];
+        odd = read_data[2*q+1][64*(EntriesPerRow==2&&granule_parity_q[n])+:64];
+        granule_data_o[n] = granule_data_o[n]
+                            | {128{granule_pick_q[n][q]}} & (granule_parity_q[n] ? {even, odd} : {odd, even});
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // reset in the assertions reads as a synchronous use of an asynchronous net
+  // verilator lint_off SYNCASYNCNET
+  for (genvar p = 0; p < Ports; p++) begin : gen_word_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) word_gnt_o[p] |-> word_ask[p])
+    else $error("rh_fetch_bank %0d: grant to port %0d without its read", leaf_idx_i, p);
+
+    // write_first
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_gnt_o[p] && pair_held[word_bank[p][BankIdxW-1:1]] |->
+      pair_row[word_bank[p][BankIdxW-1:1]] == word_row[p])
+    else $error("rh_fetch_bank %0d: port %0d granted against a write read", leaf_idx_i, p);
+  end
+
+  // no bank read twice in a cycle at different rows
+  for (genvar c = 0; c < Outputs; c++) begin : gen_bank_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_grant[c] |-> read_row[out_bank[c]] == bank_row[out_bank[c]])
+    else
+      $error(
+          "rh_fetch_bank %0d: output %0d reads bank %0d at a second row", leaf_idx_i, c, out_bank[c]
+      );
+  end
+
+  for (genvar n = 0; n < Lanes; n++) begin : gen_granule_check
+    // write_bound at 2 and 4 lanes, where four consecutive granules lie in four pairs
+    if (Lanes <= 4) begin : gen_bound
+      assert property (@(posedge clk_i) disable iff (!rst_ni) granule_ask[n] |-> granule_gnt_o[n])
+      else $error("rh_fetch_bank %0d: write read of port %0d refused", leaf_idx_i, n);
+    end
+  end
+  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -2,7 +2,9 @@ module rh_fetch_leaf
   import rh_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
-    parameter int unsigned NPorts = 16,
+    parameter int unsigned Ports = RhEngineWordPorts,
+    parameter type word_req_t = rh_word_req_t,
+    parameter type granule_req_t = rh_granule_req_t,
     parameter int unsigned GroupW = 2,
     parameter int unsigned RunDepth = 4,
     parameter type desc_t = logic,
@@ -37,17 +39,21 @@ module rh_fetch_leaf
     output logic                                                run_done_valid_o,
     output logic [                                  GroupW-1:0] run_done_group_o,
 
-    // read data, registered in every leaf
+    // read beats, registered once for all leaves
     output logic [       GroupW-1:0] rx_group_o,
-    input  logic                     rsp_valid_i,
-    input  logic                     rsp_last_i,
-    input  logic [Cfg.lanes*128-1:0] rsp_data_i,
+    input  logic                     beat_valid_i,
+    input  logic                     beat_last_i,
+    input  logic [Cfg.lanes*128-1:0] beat_data_i,
 
-    // banked row port
-    input  logic        [NPorts-1:0]                    row_req_valid_i,
-    input  rh_row_req_t [NPorts-1:0]                    row_req_i,
-    output logic        [NPorts-1:0]                    row_gnt_o,
-    output logic        [       1:0][Cfg.lanes*128-1:0] row_data_o,
+    // word banks
+    input  logic         [        Cfg.lanes-1:0]        granule_valid_i,
+    input  granule_req_t [        Cfg.lanes-1:0]        granule_req_i,
+    output logic         [        Cfg.lanes-1:0]        granule_gnt_o,
+    input  logic         [            Ports-1:0]        word_valid_i,
+    input  word_req_t    [            Ports-1:0]        word_req_i,
+    output logic         [            Ports-1:0]        word_gnt_o,
+    output logic         [RhLeafWordOutputs-1:0][ 63:0] leaf_word_o,
+    output logic         [        Cfg.lanes-1:0][127:0] granule_data_o,
 
     input logic     [Cfg.lanes-1:0] free_valid_i,
     input rh_free_t [Cfg.lanes-1:0] free_i,
@@ -63,7 +69,6 @@ module rh_fetch_leaf
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned BeatBytes = rh_beat_bytes(Cfg);
-  localparam int unsigned BeatBits = rh_beat_bits(Cfg);
   localparam int unsigned BeatLog2 = rh_beat_log2(Cfg);
   localparam int unsigned BeatAddrW = RhAddrW - BeatLog2;
   localparam int unsigned LaneLog2 = $clog2(Lanes);
@@ -110,29 +115,21 @@ module rh_fetch_leaf
     return count > RhCountW'(Lanes) ? 4'(Lanes + 1) : 4'(count);
   endfunction
 
-  // kill flags and read beats are registered in every leaf, so that no flop drives all leaves
-  logic [ RhSlots-1:0] killed_q;
-  logic                beat_valid_q;
-  logic                beat_last_q;
-  logic [BeatBits-1:0] beat_data_q;
+  // kill flags are registered in every leaf, so that no flop drives all leaves
+  logic [RhSlots-1:0] killed_q;
+  logic               beat_valid_q;
+  logic               beat_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      killed_q     <= '0;
-      beat_valid_q <= 1'b0;
-      beat_last_q  <= 1'b0;
+      killed_q <= '0;
     end else begin
-      killed_q     <= killing_i;
-      beat_valid_q <= rsp_valid_i;
-      beat_last_q  <= rsp_last_i;
+      killed_q <= killing_i;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rsp_valid_i) begin
-      beat_data_q <= rsp_data_i;
-    end
-  end
+  assign beat_valid_q = beat_valid_i;
+  assign beat_last_q  = beat_last_i;
 
   // descriptor queue, two entries
   desc_t [1:0] dq_q;
@@ -338,7 +335,7 @@ module rh_fetch_leaf
       .rx_state_t (rx_state_t),
       .rx_update_t(rx_update_t)
   ) u_decode (
-      .beat_i  (beat_data_q),
+      .beat_i  (beat_data_i),
       .state_i (rx_state),
       .update_o(update)
   );
@@ -599,20 +596,27 @@ module rh_fetch_leaf
     end
   end
 
-  // stream buffer and its row port
+  // stream buffer in word banks
   rh_fetch_bank #(
-      .Cfg   (Cfg),
-      .NPorts(NPorts)
+      .Cfg          (Cfg),
+      .word_req_t   (word_req_t),
+      .granule_req_t(granule_req_t),
+      .Ports        (Ports)
   ) u_bank (
       .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
       .leaf_idx_i     (leaf_idx_i),
       .write_i        (beat_valid_q),
       .write_row_i    (wr_row_q[RowIdxW-1:0]),
-      .write_data_i   (beat_data_q),
-      .row_req_valid_i(row_req_valid_i),
-      .row_req_i      (row_req_i),
-      .row_gnt_o      (row_gnt_o),
-      .row_data_o     (row_data_o)
+      .write_data_i   (beat_data_i),
+      .granule_valid_i(granule_valid_i),
+      .granule_req_i  (granule_req_i),
+      .granule_gnt_o  (granule_gnt_o),
+      .word_valid_i   (word_valid_i),
+      .word_req_i     (word_req_i),
+      .word_gnt_o     (word_gnt_o),
+      .leaf_word_o    (leaf_word_o),
+      .granule_data_o (granule_data_o)
   );
 
   // Slots held. A dead run stops holding its slot once it issues nothing more and its bursts are

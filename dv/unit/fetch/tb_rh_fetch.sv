@@ -7,7 +7,6 @@ module tb_rh_fetch;
   parameter int unsigned Seed = 1;
 
   localparam rh_cfg_t Cfg = '{fan_in: FanIn, lanes: Lanes, max_key: 40};
-  localparam int unsigned NPorts = 2 * Lanes + RhEngines * RhEnginePorts;
   localparam int unsigned BeatBytes = Lanes * 16;
   localparam int unsigned BeatBits = Lanes * 128;
   localparam int unsigned Rows = 4096 / BeatBytes;
@@ -22,6 +21,9 @@ module tb_rh_fetch;
   localparam int unsigned ScenarioBusError = 2;
   localparam int unsigned ScenarioKill = 3;
   localparam int unsigned ScenarioKillBehind = 4;
+  localparam int unsigned ScenarioGranuleMap = 5;
+  localparam int unsigned ScenarioPortPriority = 6;
+  localparam bit FullRate = Scenario == ScenarioGranuleMap || Scenario == ScenarioPortPriority;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -29,64 +31,76 @@ module tb_rh_fetch;
   always #1 clk_i = ~clk_i;
 
   // dut ports
-  logic                                       cmd_valid_i;
-  logic                                       cmd_ready_o;
-  rh_group_cmd_t                              cmd_i;
-  logic                                       rd_req_valid_o;
-  logic                                       rd_req_ready_i;
-  rh_mem_req_t                                rd_req_o;
-  logic                                       rd_rsp_valid_i;
-  rh_rd_rsp_t                                 rd_rsp_i;
-  logic          [BeatBits-1:0]               rd_data_i;
-  logic          [   FanIn-1:0]               leaf_valid_o;
-  logic          [   FanIn-1:0]               leaf_ready_i;
-  logic          [   FanIn-1:0]               leaf_end_o;
-  logic          [   FanIn-1:0][ RhSlotW-1:0] leaf_slot_o;
-  rh_tree_rec_t  [   FanIn-1:0][   Lanes-1:0] leaf_recs_o;
-  logic          [  NPorts-1:0]               row_req_valid_i;
-  rh_row_req_t   [  NPorts-1:0]               row_req_i;
-  logic          [  NPorts-1:0]               row_gnt_o;
-  logic          [  NPorts-1:0][BeatBits-1:0] row_data_o;
-  logic          [   Lanes-1:0]               free_valid_i;
-  rh_free_t      [   Lanes-1:0]               free_i;
-  logic                                       rpt_valid_o;
-  rh_report_t                                 rpt_o;
-  logic                                       kill_valid;
-  logic          [ RhSlotW-1:0]               kill_slot;
-  logic                                       quiet_valid;
-  logic          [ RhSlotW-1:0]               quiet_slot;
+  logic                                                       cmd_valid_i;
+  logic                                                       cmd_ready_o;
+  rh_group_cmd_t                                              cmd_i;
+  logic                                                       rd_req_valid_o;
+  logic                                                       rd_req_ready_i;
+  rh_mem_req_t                                                rd_req_o;
+  logic                                                       rd_rsp_valid_i;
+  rh_rd_rsp_t                                                 rd_rsp_i;
+  logic            [         BeatBits-1:0]                    rd_data_i;
+  logic            [            FanIn-1:0]                    leaf_valid_o;
+  logic            [            FanIn-1:0]                    leaf_ready_i;
+  logic            [            FanIn-1:0]                    leaf_end_o;
+  logic            [            FanIn-1:0][      RhSlotW-1:0] leaf_slot_o;
+  rh_tree_rec_t    [            FanIn-1:0][        Lanes-1:0] leaf_recs_o;
+  logic            [RhEngineWordPorts-1:0]                    word_req_valid_i;
+  rh_word_req_t    [RhEngineWordPorts-1:0]                    word_req_i;
+  rh_word_credit_t [RhEngineWordPorts-1:0]                    word_credit_o;
+  logic            [RhEngineWordPorts-1:0]                    word_rsp_valid_o;
+  rh_word_rsp_t    [RhEngineWordPorts-1:0]                    word_rsp_o;
+  logic            [            Lanes-1:0]                    granule_req_valid_i;
+  rh_granule_req_t [            Lanes-1:0]                    granule_req_i;
+  logic            [            Lanes-1:0][RhWordCreditW-1:0] granule_credit_o;
+  logic            [            Lanes-1:0]                    granule_rsp_valid_o;
+  logic            [            Lanes-1:0][            127:0] granule_rsp_o;
+  logic            [            Lanes-1:0]                    free_valid_i;
+  rh_free_t        [            Lanes-1:0]                    free_i;
+  logic                                                       rpt_valid_o;
+  rh_report_t                                                 rpt_o;
+  logic                                                       kill_valid;
+  logic            [          RhSlotW-1:0]                    kill_slot;
+  logic                                                       quiet_valid;
+  logic            [          RhSlotW-1:0]                    quiet_slot;
 
   rh_fetch #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cmd_valid_i    (cmd_valid_i),
-      .cmd_ready_o    (cmd_ready_o),
-      .cmd_i          (cmd_i),
-      .rd_req_valid_o (rd_req_valid_o),
-      .rd_req_ready_i (rd_req_ready_i),
-      .rd_req_o       (rd_req_o),
-      .rd_rsp_valid_i (rd_rsp_valid_i),
-      .rd_rsp_i       (rd_rsp_i),
-      .rd_data_i      (rd_data_i),
-      .leaf_valid_o   (leaf_valid_o),
-      .leaf_ready_i   (leaf_ready_i),
-      .leaf_end_o     (leaf_end_o),
-      .leaf_slot_o    (leaf_slot_o),
-      .leaf_recs_o    (leaf_recs_o),
-      .row_req_valid_i(row_req_valid_i),
-      .row_req_i      (row_req_i),
-      .row_gnt_o      (row_gnt_o),
-      .row_data_o     (row_data_o),
-      .free_valid_i   (free_valid_i),
-      .free_i         (free_i),
-      .rpt_valid_o    (rpt_valid_o),
-      .rpt_o          (rpt_o),
-      .kill_valid_i   (kill_valid),
-      .kill_slot_i    (kill_slot),
-      .quiet_valid_o  (quiet_valid),
-      .quiet_slot_o   (quiet_slot)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cmd_valid_i        (cmd_valid_i),
+      .cmd_ready_o        (cmd_ready_o),
+      .cmd_i              (cmd_i),
+      .rd_req_valid_o     (rd_req_valid_o),
+      .rd_req_ready_i     (rd_req_ready_i),
+      .rd_req_o           (rd_req_o),
+      .rd_rsp_valid_i     (rd_rsp_valid_i),
+      .rd_rsp_i           (rd_rsp_i),
+      .rd_data_i          (rd_data_i),
+      .leaf_valid_o       (leaf_valid_o),
+      .leaf_ready_i       (leaf_ready_i),
+      .leaf_end_o         (leaf_end_o),
+      .leaf_slot_o        (leaf_slot_o),
+      .leaf_recs_o        (leaf_recs_o),
+      .word_req_valid_i   (word_req_valid_i),
+      .word_req_i         (word_req_i),
+      .word_credit_o      (word_credit_o),
+      .word_rsp_valid_o   (word_rsp_valid_o),
+      .word_rsp_o         (word_rsp_o),
+      .granule_req_valid_i(granule_req_valid_i),
+      .granule_req_i      (granule_req_i),
+      .granule_credit_o   (granule_credit_o),
+      .granule_rsp_valid_o(granule_rsp_valid_o),
+      .granule_rsp_o      (granule_rsp_o),
+      .free_valid_i       (free_valid_i),
+      .free_i             (free_i),
+      .rpt_valid_o        (rpt_valid_o),
+      .rpt_o              (rpt_o),
+      .kill_valid_i       (kill_valid),
+      .kill_slot_i        (kill_slot),
+      .quiet_valid_o      (quiet_valid),
+      .quiet_slot_o       (quiet_slot)
   );
 
   // memory model
@@ -507,132 +521,471 @@ module tb_rh_fetch;
     end
   end
 
-  // writer: row reads of each record, checked against memory, then frees in run order
+  // word and granule port model: request buffers, bank map and grant order as specified
+  localparam int unsigned Ports = RhEngineWordPorts;
+  localparam int unsigned Classes = RhLeafWordOutputs;
+  localparam int unsigned Banks = RhLeafWordBanks;
+  localparam int unsigned OtherEntries = RhWordOtherEntries;
+  localparam int unsigned GranuleEntries = RhWordOtherEntries;
+
+  typedef struct {
+    rh_word_req_t    req;
+    bit              live;
+    int unsigned     group;
+    longint unsigned mem_addr;
+  } word_read_t;
+
   typedef struct {
     longint unsigned due;
-    int unsigned     port;
-    int unsigned     lane;
-    int unsigned     row;
-  } check_t;
+    rh_word_tag_t    tag;
+    bit              live;
+    int unsigned     group;
+    int unsigned     leaf;
+    int unsigned     seq;
+    longint unsigned mem_addr;
+  } word_expect_t;
 
-  rec_t                         batch                 [     $];
-  bit              [NPorts-1:0] batch_need;
-  bit              [NPorts-1:0] batch_got;
-  int unsigned                  batch_row             [NPorts];
-  check_t                       checks                [     $];
-  longint unsigned              row_reads_checked = 0;
-  longint unsigned              frees_sent = 0;
+  typedef struct {
+    rh_granule_req_t req;
+    int unsigned     rec;
+    int unsigned     part;
+  } granule_read_t;
+
+  typedef struct {
+    longint unsigned due;
+    int unsigned     rec;
+    int unsigned     part;
+  } granule_expect_t;
+
+  word_read_t      root_entry                [Ports];
+  bit              root_held                 [Ports];
+  word_read_t      other_entry               [Ports] [  $];
+  word_expect_t    word_expect               [Ports] [  $];
+  granule_read_t   granule_entry             [Lanes] [  $];
+  granule_expect_t granule_expect            [Lanes] [  $];
+  rh_word_credit_t model_credit              [Ports];
+  int unsigned     model_granule_credit      [Lanes];
+  // reads written but not answered, per leaf and granule position
+  int unsigned     reads_open                [FanIn] [256];
+  word_read_t      word_pending              [Ports];
+  bit              word_pending_valid        [Ports];
+  granule_read_t   granule_pending           [Lanes];
+  bit              granule_pending_valid     [Lanes];
+
+  longint unsigned word_reads_written = 0;
+  longint unsigned word_reads_checked = 0;
+  longint unsigned word_refusals = 0;
+  longint unsigned word_shared = 0;
+  longint unsigned word_killed_reads = 0;
+  longint unsigned granule_reads_checked = 0;
+  longint unsigned granule_refusals = 0;
+  longint unsigned root_refused = 0;
+  longint unsigned frees_sent = 0;
+  int unsigned     word_rate = 2;
+  int unsigned     word_tag_next = 0;
+
+  function automatic int unsigned bank_of(int unsigned word);
+    return 2 * ((word / 2) % 4) + ((word % 2) ^ ((word / 8) % 2));
+  endfunction
+
+  function automatic int unsigned row_of(int unsigned word);
+    return Lanes == 8 ? word / 16 : word / 8;
+  endfunction
+
+  // writer: a batch of one group's records, read granule by granule on the write ports
+  rec_t        batch          [$];
+  int unsigned batch_granules;
+  int unsigned batch_sent;
+  int unsigned batch_got;
+  int unsigned batch_part_rec [$];
+  int unsigned batch_part_idx [$];
+
+  // byte 0 most significant
+  // word reads of a group still waiting in the request buffers
+  function automatic int unsigned buffered_of(int unsigned group);
+    int unsigned count;
+    count = 0;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      if (root_held[p] && root_entry[p].group == group) count++;
+      foreach (other_entry[p][e]) if (other_entry[p][e].group == group) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic logic [63:0] mem_word(longint unsigned addr);
+    logic [63:0] word;
+    for (int unsigned b = 0; b < 8; b++) word[63-8*b-:8] = mem_byte(addr + b);
+    return word;
+  endfunction
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      row_req_valid_i <= '0;
-      free_valid_i    <= '0;
-      batch_need = '0;
-      batch_got  = '0;
+      word_req_valid_i    <= '0;
+      granule_req_valid_i <= '0;
+      free_valid_i        <= '0;
+      for (int unsigned p = 0; p < Ports; p++) begin
+        root_held[p] = 1'b0;
+        other_entry[p].delete();
+        word_expect[p].delete();
+        model_credit[p] = '{root: 1'b1, other: RhWordCreditW'(OtherEntries)};
+      end
+      for (int unsigned n = 0; n < Lanes; n++) begin
+        granule_entry[n].delete();
+        granule_expect[n].delete();
+        model_granule_credit[n] = GranuleEntries;
+      end
     end else begin
-      bit [NPorts-1:0] want_gnt;
-      want_gnt = '0;
+      bit            word_present[Ports];
+      word_read_t    word_head   [Ports];
+      bit            word_granted[Ports];
+      bit            gran_present[Lanes];
+      granule_read_t gran_head   [Lanes];
+      bit            gran_granted[Lanes];
+      bit            pair_held   [FanIn] [Banks/2];
+      int unsigned   pair_row    [FanIn] [Banks/2];
+      bit            bank_taken  [FanIn] [  Banks];
+      int unsigned   bank_row    [FanIn] [  Banks];
 
-      // grant model: lowest port per sub-bank, plus every port asking for the same row
-      for (int unsigned p = 0; p < NPorts; p++) begin
-        if (row_req_valid_i[p]) begin
-          int first;
-          first = -1;
-          for (int unsigned o = 0; o < NPorts; o++) begin
-            if (first < 0 && row_req_valid_i[o] && row_req_i[o].bank == row_req_i[p].bank
-                && row_req_i[o].row[0] == row_req_i[p].row[0]) begin
-              first = int'(o);
-            end
+      // responses and credit seen in this cycle
+      for (int unsigned p = 0; p < Ports; p++) begin
+        bit due;
+        due = word_expect[p].size() != 0 && word_expect[p][0].due == cycle;
+        if (word_expect[p].size() != 0 && word_expect[p][0].due < cycle)
+          fail($sformatf("port %0d: word of tag %h missing", p, word_expect[p][0].tag));
+        if (word_rsp_valid_o[p] != due) begin
+          fail($sformatf("port %0d: response valid %0d, expected %0d", p, word_rsp_valid_o[p], due
+               ));
+        end else if (due) begin
+          word_expect_t e;
+          e = word_expect[p].pop_front();
+          if (word_rsp_o[p].tag != e.tag)
+            fail($sformatf("port %0d: tag %h, expected %h", p, word_rsp_o[p].tag, e.tag));
+          if (e.live && !groups[e.group].killed) begin
+            logic [63:0] want;
+            want = mem_word(e.mem_addr);
+            if (word_rsp_o[p].word != want)
+              fail($sformatf(
+                   "port %0d leaf %0d: word %h, expected %h", p, e.leaf, word_rsp_o[p].word, want));
+            word_reads_checked++;
+          end else begin
+            word_killed_reads++;
           end
-          want_gnt[p] = row_req_i[first].row == row_req_i[p].row;
+          if (e.live) reads_open[e.leaf][e.seq]--;
         end
+        if (word_credit_o[p] != model_credit[p])
+          fail($sformatf(
+               "port %0d: credit %0d/%0d, expected %0d/%0d",
+               p,
+               word_credit_o[p].root,
+               word_credit_o[p].other,
+               model_credit[p].root,
+               model_credit[p].other
+               ));
       end
-      if (want_gnt != row_gnt_o) fail($sformatf("row grants %b, expected %b", row_gnt_o, want_gnt));
-
-      // data two cycles after the grant
-      for (int unsigned p = 0; p < 2 * Lanes; p++) begin
-        if (row_req_valid_i[p] && row_gnt_o[p] && batch_need[p] && !batch_got[p]) begin
-          batch_got[p] = 1'b1;
-          checks.push_back('{due: cycle + 2, port: p, lane: p / 2, row: batch_row[p]});
-        end
-      end
-      while (checks.size() != 0 && checks[0].due <= cycle) begin
-        check_t c;
-        rec_t r;
-        int unsigned gran;
-        c    = checks.pop_front();
-        r    = batch[c.lane];
-        gran = granules_of(groups[r.group].rec_bytes);
-        for (int unsigned j = 0; j < gran && !groups[r.group].killed; j++) begin
-          int unsigned buf_gran;
-          buf_gran = (int'(r.seq) + j) % 256;
-          if (buf_gran / Lanes == c.row) begin
+      for (int unsigned n = 0; n < Lanes; n++) begin
+        bit due;
+        due = granule_expect[n].size() != 0 && granule_expect[n][0].due == cycle;
+        if (granule_rsp_valid_o[n] != due) begin
+          fail($sformatf(
+               "write port %0d: granule valid %0d, expected %0d", n, granule_rsp_valid_o[n], due));
+        end else if (due) begin
+          granule_expect_t e;
+          rec_t r;
+          e = granule_expect[n].pop_front();
+          r = batch[e.rec];
+          if (!groups[r.group].killed) begin
             for (int unsigned b = 0; b < 16; b++) begin
-              if (row_data_o[c.port][8*(16*(buf_gran%Lanes)+b)+:8] != mem_byte(r.addr + 16 * j + b))
+              if (granule_rsp_o[n][8*b+:8] != mem_byte(r.addr + 16 * e.part + b))
                 fail($sformatf(
-                     "row data leaf %0d seq %0d granule %0d byte %0d: %h, expected %h",
+                     "write port %0d leaf %0d seq %0d granule %0d byte %0d: %h, expected %h",
+                     n,
                      r.leaf,
                      r.seq,
-                     j,
+                     e.part,
                      b,
-                     row_data_o[c.port][8*(16*(buf_gran%Lanes)+b)+:8],
+                     granule_rsp_o[n][8*b+:8],
                      mem_byte(
-                         r.addr + 16 * j + b
+                         r.addr + 16 * e.part + b
                      )
                      ));
             end
           end
+          granule_reads_checked++;
+          batch_got++;
         end
-        row_reads_checked++;
+        if (int'(granule_credit_o[n]) != model_granule_credit[n])
+          fail($sformatf(
+               "write port %0d: credit %0d, expected %0d",
+               n,
+               granule_credit_o[n],
+               model_granule_credit[n]
+               ));
       end
 
-      // frees once every row of the batch was read
-      free_valid_i <= '0;
-      if (batch.size() != 0 && (batch_need & ~batch_got) == '0 && checks.size() == 0) begin
-        for (int unsigned l = 0; l < batch.size(); l++) begin
-          free_valid_i[l] <= 1'b1;
-          free_i[l].slot <= groups[batch[l].group].cmd.slot;
-          free_i[l].bank <= RhRunW'(batch[l].leaf);
-          free_i[l].seq_end <= 9'(int'(batch[l].seq) + granules_of(
-              groups[batch[l].group].rec_bytes
-          ));
-          frees_sent++;
+      // reads presented in this cycle: the root entry, else the oldest other entry
+      for (int unsigned p = 0; p < Ports; p++) begin
+        word_granted[p] = 1'b0;
+        word_present[p] = root_held[p] || other_entry[p].size() != 0;
+        if (root_held[p]) word_head[p] = root_entry[p];
+        else if (other_entry[p].size() != 0) word_head[p] = other_entry[p][0];
+      end
+      for (int unsigned n = 0; n < Lanes; n++) begin
+        gran_granted[n] = 1'b0;
+        gran_present[n] = granule_entry[n].size() != 0 || granule_pending_valid[n];
+        if (granule_entry[n].size() != 0) gran_head[n] = granule_entry[n][0];
+        else gran_head[n] = granule_pending[n];
+      end
+
+      for (int unsigned leaf = 0; leaf < FanIn; leaf++) begin
+        for (int unsigned b = 0; b < Banks; b++) begin
+          bank_taken[leaf][b] = 1'b0;
+          bank_row[leaf][b]   = 0;
         end
-        batch.delete();
-        batch_need = '0;
-        batch_got  = '0;
-      end else if (batch.size() == 0 && write_queue.size() != 0 && $urandom_range(0, 3) != 0) begin
-        int unsigned take;
-        take = $urandom_range(1, Lanes);
-        for (int unsigned l = 0; l < Lanes; l++) begin
-          if (l < take && write_queue.size() != 0) begin
-            rec_t r;
-            int unsigned first_gran;
-            int unsigned last_gran;
-            r          = write_queue.pop_front();
-            first_gran = int'(r.seq) % 256;
-            last_gran  = (first_gran + granules_of(groups[r.group].rec_bytes) - 1) % 256;
-            batch.push_back(r);
-            batch_need[2*l] = 1'b1;
-            batch_row[2*l]  = first_gran / Lanes;
-            if (last_gran / Lanes != first_gran / Lanes) begin
-              batch_need[2*l+1] = 1'b1;
-              batch_row[2*l+1]  = last_gran / Lanes;
+        // write granule reads first, the lowest port per pair, ports on its row share
+        for (int unsigned q = 0; q < Banks / 2; q++) begin
+          pair_held[leaf][q] = 1'b0;
+          pair_row[leaf][q]  = 0;
+          for (int unsigned n = 0; n < Lanes; n++) begin
+            int unsigned g;
+            g = int'(gran_head[n].req.granule);
+            if (gran_present[n] && int'(gran_head[n].req.leaf) == leaf && g % 4 == q) begin
+              if (!pair_held[leaf][q]) begin
+                pair_held[leaf][q] = 1'b1;
+                pair_row[leaf][q]  = row_of(2 * g);
+              end
+              if (pair_row[leaf][q] == row_of(2 * g)) gran_granted[n] = 1'b1;
+            end
+          end
+        end
+        // then one engine read per leaf word output, the root first, then the lowest port
+        for (int unsigned c = 0; c < Classes; c++) begin
+          int pick;
+          pick = -1;
+          for (int unsigned p = c; p < Ports; p += Classes) begin
+            if (word_present[p] && int'(word_head[p].req.leaf) == leaf) begin
+              int unsigned w;
+              w = int'(word_head[p].req.addr);
+              if (!(pair_held[leaf][bank_of(
+                      w
+                  )/2] && pair_row[leaf][bank_of(
+                      w
+                  )/2] != row_of(
+                      w
+                  ))) begin
+                if (pick < 0 || word_head[p].req.root && !word_head[pick].req.root) pick = int'(p);
+              end
+            end
+          end
+          if (pick >= 0) begin
+            int unsigned w;
+            int unsigned b;
+            w = int'(word_head[pick].req.addr);
+            b = bank_of(w);
+            if (!(bank_taken[leaf][b] && bank_row[leaf][b] != row_of(w))) begin
+              int unsigned shared;
+              bank_taken[leaf][b] = 1'b1;
+              bank_row[leaf][b] = row_of(w);
+              shared = 0;
+              for (int unsigned p = c; p < Ports; p += Classes) begin
+                if (word_present[p] && int'(word_head[p].req.leaf) == leaf
+                    && int'(word_head[p].req.addr) == w) begin
+                  word_granted[p] = 1'b1;
+                  shared++;
+                end
+              end
+              if (shared > 1) word_shared++;
             end
           end
         end
       end
 
-      // requests for the next cycle; engine ports add random traffic
-      for (int unsigned p = 0; p < NPorts; p++) begin
-        if (p < 2 * Lanes) begin
-          row_req_valid_i[p] <= batch_need[p] && !batch_got[p] && $urandom_range(0, 3) != 0;
-          row_req_i[p].bank  <= batch_need[p] ? RhRunW'(batch[p/2].leaf) : '0;
-          row_req_i[p].row   <= RhRowW'(batch_row[p]);
-        end else begin
-          row_req_valid_i[p] <= $urandom_range(0, 3) == 0;
-          row_req_i[p].bank  <= RhRunW'($urandom_range(0, FanIn - 1));
-          row_req_i[p].row   <= RhRowW'($urandom_range(0, Rows - 1));
+      // grants leave the buffers, their data is due two cycles later
+      for (int unsigned p = 0; p < Ports; p++) begin
+        if (word_granted[p]) begin
+          word_read_t r;
+          r = word_head[p];
+          word_expect[p].push_back('{due: cycle + RhWordLatency, tag: r.req.tag, live: r.live,
+                                   group: r.group, leaf: int'(r.req.leaf),
+                                   seq: (int'(r.req.addr) / 2) % 256, mem_addr: r.mem_addr});
+          if (root_held[p]) root_held[p] = 1'b0;
+          else void'(other_entry[p].pop_front());
+        end else if (word_present[p]) begin
+          word_refusals++;
+          if (word_head[p].req.root) root_refused++;
+        end
+      end
+      for (int unsigned n = 0; n < Lanes; n++) begin
+        if (gran_granted[n]) begin
+          granule_expect[n].push_back('{due: cycle + 2, rec: gran_head[n].rec,
+                                      part: gran_head[n].part});
+          if (granule_entry[n].size() != 0) void'(granule_entry[n].pop_front());
+          else granule_pending_valid[n] = 1'b0;
+        end else if (gran_present[n]) begin
+          granule_refusals++;
+          if (Lanes <= 4) fail($sformatf("write port %0d: read refused at %0d lanes", n, Lanes));
+        end
+        if (granule_pending_valid[n]) begin
+          granule_entry[n].push_back(granule_pending[n]);
+          granule_pending_valid[n] = 1'b0;
+        end
+        if (granule_entry[n].size() > GranuleEntries)
+          fail($sformatf("write port %0d: buffer overrun", n));
+        model_granule_credit[n] = Lanes == 8 ? GranuleEntries - granule_entry[n].size() : GranuleEntries;
+      end
+
+      // reads written in this cycle
+      for (int unsigned p = 0; p < Ports; p++) begin
+        if (word_pending_valid[p]) begin
+          if (word_pending[p].req.root) begin
+            if (root_held[p]) fail($sformatf("port %0d: model wrote a full root entry", p));
+            root_held[p]  = 1'b1;
+            root_entry[p] = word_pending[p];
+          end else begin
+            other_entry[p].push_back(word_pending[p]);
+          end
+          word_pending_valid[p] = 1'b0;
+        end
+        model_credit[p] = '{
+            root: !root_held[p],
+            other: RhWordCreditW'(OtherEntries - other_entry[p].size())
+        };
+      end
+
+      // frees once every granule of the batch returned and no word read of it is open
+      free_valid_i <= '0;
+      if (batch.size() != 0 && batch_got == batch_granules) begin
+        bit open;
+        open = 1'b0;
+        foreach (batch[l]) begin
+          for (int unsigned j = 0; j < granules_of(groups[batch[l].group].rec_bytes); j++) begin
+            if (reads_open[batch[l].leaf][(int'(batch[l].seq)+j)%256] != 0) open = 1'b1;
+          end
+        end
+        if (!open) begin
+          for (int unsigned l = 0; l < batch.size(); l++) begin
+            if (!groups[batch[l].group].killed) begin
+              free_valid_i[l] <= 1'b1;
+              free_i[l].slot <= groups[batch[l].group].cmd.slot;
+              free_i[l].bank <= RhRunW'(batch[l].leaf);
+              free_i[l].seq_end <= 9'(int'(batch[l].seq) + granules_of(
+                  groups[batch[l].group].rec_bytes
+              ));
+              frees_sent++;
+            end
+          end
+          batch.delete();
+        end
+      end else if (batch.size() == 0 && write_queue.size() != 0 && (FullRate || $urandom_range(
+              0, 3
+          ) != 0)) begin
+        int unsigned take;
+        int unsigned group;
+        take = FullRate ? Lanes : $urandom_range(1, Lanes);
+        group = write_queue[0].group;
+        batch_granules = 0;
+        batch_sent = 0;
+        batch_got = 0;
+        batch_part_rec.delete();
+        batch_part_idx.delete();
+        for (int unsigned l = 0; l < take; l++) begin
+          if (write_queue.size() != 0 && write_queue[0].group == group) begin
+            rec_t r;
+            r = write_queue.pop_front();
+            for (int unsigned j = 0; j < granules_of(groups[r.group].rec_bytes); j++) begin
+              batch_part_rec.push_back(batch.size());
+              batch_part_idx.push_back(j);
+              batch_granules++;
+            end
+            batch.push_back(r);
+          end
+        end
+      end
+
+      // write granule reads of the next cycle, a whole row of ports at a time
+      granule_req_valid_i <= '0;
+      if (batch.size() != 0 && batch_sent < batch_granules && (FullRate || $urandom_range(
+              0, 3
+          ) != 0)) begin
+        bit room;
+        room = 1'b1;
+        for (int unsigned n = 0; n < Lanes; n++) if (model_granule_credit[n] == 0) room = 1'b0;
+        if (room) begin
+          for (int unsigned n = 0; n < Lanes && batch_sent < batch_granules; n++) begin
+            rec_t r;
+            granule_read_t g;
+            r = batch[batch_part_rec[batch_sent]];
+            g.rec = batch_part_rec[batch_sent];
+            g.part = batch_part_idx[batch_sent];
+            g.req.leaf = RhRunW'(r.leaf);
+            g.req.granule = RhGranuleAddrW'((int'(r.seq) + g.part) % 256);
+            granule_req_valid_i[n] <= 1'b1;
+            granule_req_i[n] <= g.req;
+            granule_pending[n] = g;
+            granule_pending_valid[n] = 1'b1;
+            batch_sent++;
+          end
+        end
+      end
+
+      // engine word reads of the next cycle, each at a word of a record held by the consumer
+      word_req_valid_i <= '0;
+      for (int unsigned p = 0; p < Ports; p++) begin
+        int unsigned leaf;
+        leaf = $urandom_range(0, FanIn - 1);
+        // every fourth run of the reads crowds one leaf, for bank conflicts
+        if ((cycle / 512) % 4 == 1) leaf = 0;
+        // before the kill, reads of the killed group crowd leaf 0 so that some are buffered
+        if (Scenario == ScenarioKill && !kill_done && merge_group == kill_group) leaf = 0;
+        if (Scenario == ScenarioGranuleMap) begin
+          // write reads alone
+        end else if (Scenario == ScenarioPortPriority) begin
+          // Every port reads the bank of a write read of this batch two entries away, so each read
+          // meets a write read of another row. Those words are not checked, since the entry may
+          // be free.
+          if (batch.size() != 0 && model_credit[p].other != 0) begin
+            word_read_t r;
+            rec_t       h;
+            h          = batch[p%batch.size()];
+            r.req.leaf = RhRunW'(h.leaf);
+            r.req.addr = RhWordAddrW'((2 * int'(h.seq) + p % 2 + 16 * (1 + p % 3)) % 512);
+            r.req.root = p % 8 == 0 && model_credit[p].root;
+            r.req.tag  = rh_word_tag_t'(word_tag_next);
+            r.live     = 1'b0;
+            r.group    = h.group;
+            r.mem_addr = 0;
+            if (!r.req.root || model_credit[p].root) begin
+              word_tag_next++;
+              word_req_valid_i[p] <= 1'b1;
+              word_req_i[p] <= r.req;
+              word_pending[p] = r;
+              word_pending_valid[p] = 1'b1;
+              word_reads_written++;
+            end
+          end
+        end else if (hold[leaf].size() != 0 && $urandom_range(0, 9) < word_rate) begin
+          bit root;
+          root = $urandom_range(0, 3) == 0;
+          if (root ? model_credit[p].root : model_credit[p].other != 0) begin
+            word_read_t  r;
+            rec_t        h;
+            int unsigned k;
+            h          = hold[leaf][$urandom_range(0, hold[leaf].size()-1)];
+            k          = $urandom_range(0, groups[h.group].rec_bytes / 8 - 1);
+            r.req.leaf = RhRunW'(leaf);
+            r.req.addr = RhWordAddrW'((2 * int'(h.seq) + k) % 512);
+            r.req.root = root;
+            r.req.tag  = rh_word_tag_t'(word_tag_next);
+            r.live     = 1'b1;
+            r.group    = h.group;
+            r.mem_addr = h.addr + 8 * k;
+            word_tag_next++;
+            reads_open[leaf][(int'(r.req.addr)/2)%256]++;
+            word_req_valid_i[p] <= 1'b1;
+            word_req_i[p] <= r.req;
+            word_pending[p] = r;
+            word_pending_valid[p] = 1'b1;
+            word_reads_written++;
+          end
         end
       end
     end
@@ -752,9 +1105,15 @@ module tb_rh_fetch;
     rd_rsp_i        = '0;
     rd_data_i       = '0;
     free_i          = '0;
-    row_req_i       = '0;
+    word_req_i      = '0;
+    granule_req_i   = '0;
+    for (int unsigned i = 0; i < FanIn; i++) begin
+      for (int unsigned g = 0; g < 256; g++) reads_open[i][g] = 0;
+    end
+    for (int unsigned p = 0; p < RhEngineWordPorts; p++) word_pending_valid[p] = 1'b0;
+    for (int unsigned n = 0; n < Lanes; n++) granule_pending_valid[n] = 1'b0;
 
-    base            = 64'h10_0000;
+    base = 64'h10_0000;
     if (Scenario == ScenarioOneSmallRun) begin
       // every record of leaf 0 sorts first, the other leaves hold full buffers meanwhile
       add_group(1, FanIn, 8, 200, 48, base, 1'b1);
@@ -770,6 +1129,15 @@ module tb_rh_fetch;
                   base + BeatBytes * $urandom_range(0, 4096 / BeatBytes - 1), 1'b0);
       end
       groups[4].after_quiet = 1'b1;
+    end else if (FullRate) begin
+      // one run and two runs of every record size, at random start granules
+      for (int unsigned g = 0; g < 6; g++) begin
+        int unsigned rec_bytes;
+        rec_bytes = 16 * (1 + g / 2);
+        add_group(g % RhSlots, 1 + g % 2, 6, $urandom_range(1, 64), rec_bytes,
+                  base + BeatBytes * $urandom_range(0, 4096 / BeatBytes - 1), 1'b0);
+        base += 64'h100_0000;
+      end
     end else begin
       for (int unsigned g = 0; g < 6; g++) begin
         int unsigned runs;
@@ -807,10 +1175,11 @@ module tb_rh_fetch;
       // kill scenario the group is second in the queue, some of its data is in a leaf, and the group
       // ahead is still being merged and has not reported.
       if (Scenario == ScenarioKill && !kill_done && cmd_next > kill_group && merge_group == kill_group
-          && records_merged > 40
-          || Scenario == ScenarioKillBehind && !kill_done && cmd_next > kill_group
-          && merge_group == 0 && reports == 0 && !rpt_valid_o && records_merged > 40
-          && group_beats_done[kill_group] != 0) begin
+          && records_merged > 40 && buffered_of(
+              kill_group
+          ) > 1 || Scenario == ScenarioKillBehind && !kill_done && cmd_next > kill_group &&
+              merge_group == 0 && reports == 0 && !rpt_valid_o && records_merged > 40 &&
+              group_beats_done[kill_group] != 0) begin
         reports_at_kill = reports;
         main_kill_valid <= 1'b1;
         main_kill_slot  <= groups[kill_group].cmd.slot;
@@ -849,7 +1218,23 @@ module tb_rh_fetch;
       end
       $fatal(1, "watchdog");
     end
+    // every word read left in a buffer is granted and answered once the write reads stop
+    begin
+      bit drained;
+      drained = 1'b0;
+      for (int unsigned c = 0; c < 200 && !drained; c++) begin
+        @(posedge clk_i);
+        drained = 1'b1;
+        for (int unsigned p = 0; p < Ports; p++) begin
+          if (root_held[p] || other_entry[p].size() != 0 || word_expect[p].size() != 0)
+            drained = 1'b0;
+        end
+      end
+      if (!drained) fail("word reads still buffered 200 cycles after the write reads stopped");
+    end
     repeat (20) @(posedge clk_i);
+    if (Scenario == ScenarioPortPriority && (word_refusals == 0 || granule_reads_checked == 0))
+      fail("port priority: no word read met a write read");
     if ((Scenario == ScenarioKill || Scenario == ScenarioKillBehind) && !kill_done)
       fail("the kill was never issued");
     if (Scenario == ScenarioKillBehind)
@@ -859,13 +1244,19 @@ module tb_rh_fetch;
       kill_sweep();
       kill_sweep_behind();
     end
+    if (Scenario == ScenarioKill && word_killed_reads == 0)
+      fail("no word read of the killed group was buffered at the kill");
+    if (Scenario != ScenarioGranuleMap && Scenario != ScenarioPortPriority
+        && (word_refusals == 0 || word_shared == 0))
+      fail("no refused or shared word read");
     if (Scenario == ScenarioRandom && prefetch_reads == 0)
       fail("no read of a later group before the merge reached it");
     if (errors != 0) $fatal(1, "FAIL tb_rh_fetch: %0d errors", errors);
     $display(
-        "PASS tb_rh_fetch fan_in %0d lanes %0d scenario %0d: %0d groups, %0d records, %0d row reads, max %0d bursts in flight, %0d prefetch reads",
-        FanIn, Lanes, Scenario, groups.size(), records_merged, row_reads_checked, max_in_flight,
-        prefetch_reads);
+        "PASS tb_rh_fetch fan_in %0d lanes %0d scenario %0d: %0d groups, %0d records, %0d granule reads, %0d word reads checked of %0d (%0d of killed runs), %0d refusals (%0d root), %0d shared, %0d write refusals, max %0d bursts in flight, %0d prefetch reads",
+        FanIn, Lanes, Scenario, groups.size(), records_merged, granule_reads_checked,
+        word_reads_checked, word_reads_written, word_killed_reads, word_refusals, root_refused,
+        word_shared, granule_refusals, max_in_flight, prefetch_reads);
     $finish;
   end
 
