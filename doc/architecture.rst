@@ -50,7 +50,7 @@ Units
    * - ``rh_rungen``
      - 16-record odd-even merge sort network, local merger over two 64 KiB halves, run writes.
    * - ``rh_fetch``
-     - Run reads, one 4 KiB stream buffer per leaf, the earliest-deadline-first refill scheduler, the banked row port.
+     - Run reads, one 4 KiB stream buffer per leaf, the earliest-deadline-first refill scheduler, the word banks with their engine word ports and write granule ports.
    * - ``rh_mtree``
      - ``fan_in`` - 1 merge nodes in heap order.
    * - ``rh_tiebreak``
@@ -311,10 +311,37 @@ A root block takes one of four block entries while its rows are read. Each 16-by
 
 The tree can still deliver blocks of a killed slot after that quiet, from behind an older group, so ``rh_write`` drops the slot's root blocks until a group command of the slot is next presented. ``rh_jobseq`` presents each group command to ``rh_fetch`` and ``rh_write`` in the same cycle, and after a kill the next command of the slot comes only once the aborted job has been completed, so no block of a later group reaches the root before its command is shown.
 
-Banked row port
-~~~~~~~~~~~~~~~
+Word banks and read ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each stream buffer is split by row parity into two sub-banks, each serving one row read per cycle. ``rh_write`` owns the lowest-numbered ports and always wins, so write progress never depends on the engines. Every port that asks for the same row in the same cycle is granted with the winner. Read data appears two cycles after the grant.
+Each leaf keeps its stream buffer in eight word banks. Word w of the buffer, with granule g = w div 2 and half h = w mod 2, lies in entry e = w div 8 of bank 2 x (g mod 4) + (h xor (e mod 2)). A granule therefore stays in one bank pair, four consecutive granules lie in four different pairs, and the same key word of consecutive records is spread over at least four banks. At ``lanes`` 2 and 4 a bank holds 64 entries of 64 bits. At ``lanes`` 8 a bank row holds entries e and e + 1, and two reads of one bank conflict or share by row. A read beat is registered once in ``rh_fetch``, with the leaf of its AXI ID, and written into the banks of that leaf in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Number
+     - Request
+     - Response, two cycles after the grant
+   * - engine word port
+     - ``RhEngineWordPorts`` (32)
+     - ``rh_word_req_t``: leaf, word address, root flag, tag
+     - ``rh_word_rsp_t``: the word with byte 0 in bits 63 to 56, and the tag
+   * - write granule port
+     - ``lanes``
+     - ``rh_granule_req_t``: leaf, granule
+     - 16 bytes, byte 0 in bits 7 to 0
+
+An engine port writes its reads into a request buffer with one entry for root reads and two entries, kept in order, for the reads of other nodes. ``word_credit_o`` shows the free entries of each kind from a register, so a read written in cycle t and an entry granted in cycle t are both counted in the credit of cycle t + 1. A port must not write a read for which the credit shows no free entry. In every cycle the buffer presents its root entry if it holds one, and otherwise its oldest other entry. A read is therefore granted at the earliest in the cycle after it is written, and the root entry takes a read every second cycle while the other entries keep a port at one read a cycle. ``rh_fetch`` does not see kills, so reads of a killed context that wait in a buffer are granted and answered like any other, and ``rh_tiebreak`` drops them by their tag.
+
+A write granule read at ``lanes`` 2 and 4 is presented straight from the port and is always granted in the cycle in which it is presented, because the reads of one cycle at one leaf are consecutive granules and lie in different pairs. ``granule_credit_o`` then stays at 2. At ``lanes`` 8 a refused write read waits in an ordered two-entry buffer, later reads of the port queue behind it, and ``rh_write`` must present a read only while ``granule_credit_o`` is not zero. The granules of a port return in the order of its reads.
+
+Each leaf grants its banks in this order in every cycle:
+
+#. Write granule reads. For each bank pair the lowest write port that asks for it wins, and every write port that asks for the same pair and row shares the read.
+#. Engine word reads. Leaf word output c serves the ports p with p mod 4 = c. Among the reads presented to this leaf whose bank is not held by a write read at another row, it picks a root read first and then the lowest port. If a lower output has taken that bank at another row, the output grants nothing in this cycle. Every port of the class that presents the same word address shares the grant.
+
+A refused read is presented again in the next cycle. The grant cycle registers the bank pick of each leaf output and the leaf pick of each port, so the read cycle holds the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port. Assertions in ``rh_fetch_bank`` check that no engine read is granted on a bank that a write read holds at another row (``write_first``), that no bank is read at two rows in one cycle, and that at ``lanes`` 2 and 4 every write read is granted when presented. At ``lanes`` 8 ``rh_fetch_granule_port`` checks that a write read waits fewer than 3 x ``lanes`` cycles (``write_bound``), and ``rh_fetch_word_port`` checks the credit against its buffer and that a refused read is presented again unchanged.
 
 Tie path
 ~~~~~~~~
@@ -562,8 +589,8 @@ Storage
      - 230 records and 160 words, about 11 KiB at ``max_key`` 40
      - registers
    * - stream buffers
-     - ``fan_in`` x 4 KiB in two sub-banks each
-     - one write, one read per sub-bank
+     - ``fan_in`` x 4 KiB in eight word banks each
+     - one write, one read per bank
    * - leaf record queues
      - ``fan_in`` x up to 256 prefixes
      - one write, one read
@@ -639,12 +666,12 @@ The arrays at the default build, and the choice of each, are listed below. Ratio
      - 1 x 13
      - 1.038
    * - ``rh_fetch``
-     - stream buffer sub-banks
-     - 64
-     - 512 x 32
-     - ``fakeregfile_32x46``
-     - 1 x 12
-     - 1.078
+     - stream buffer word banks
+     - 256
+     - 64 x 64
+     - ``fakeregfile_64x64``
+     - 1 x 1
+     - 1.000
    * - ``rh_fetch``
      - leaf record queues, per lane
      - 128
