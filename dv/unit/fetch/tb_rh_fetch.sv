@@ -1253,7 +1253,7 @@ module tb_rh_fetch;
       fail("no read of a later group before the merge reached it");
     if (errors != 0) $fatal(1, "FAIL tb_rh_fetch: %0d errors", errors);
     $display(
-        "PASS tb_rh_fetch fan_in %0d lanes %0d scenario %0d: %0d groups, %0d records, %0d granule reads, %0d word reads checked of %0d (%0d of killed runs), %0d refusals (%0d root), %0d shared, %0d write refusals, max %0d bursts in flight, %0d prefetch reads",
+        "PASS tb_rh_fetch fan_in %0d lanes %0d scenario %0d: %0d groups, %0d records, %0d granule reads, %0d word reads checked of %0d (%0d unchecked, of killed runs or free entries), %0d refusals (%0d root), %0d shared, %0d write refusals, max %0d bursts in flight, %0d prefetch reads",
         FanIn, Lanes, Scenario, groups.size(), records_merged, granule_reads_checked,
         word_reads_checked, word_reads_written, word_killed_reads, word_refusals, root_refused,
         word_shared, granule_refusals, max_in_flight, prefetch_reads);
