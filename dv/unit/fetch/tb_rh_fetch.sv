@@ -583,6 +583,7 @@ module tb_rh_fetch;
   longint unsigned frees_sent = 0;
   int unsigned     word_rate = 2;
   int unsigned     word_tag_next = 0;
+  bit              start_granules            [    4];
 
   function automatic int unsigned bank_of(int unsigned word);
     return 2 * ((word / 2) % 4) + ((word % 2) ^ ((word / 8) % 2));
@@ -880,7 +881,8 @@ module tb_rh_fetch;
           ) != 0)) begin
         int unsigned take;
         int unsigned group;
-        take = FullRate ? Lanes : $urandom_range(1, Lanes);
+        // one short batch in eight moves the start granule of the batches after it
+        take = FullRate && $urandom_range(0, 7) != 0 ? Lanes : $urandom_range(1, Lanes);
         group = write_queue[0].group;
         batch_granules = 0;
         batch_sent = 0;
@@ -918,6 +920,7 @@ module tb_rh_fetch;
             g.part = batch_part_idx[batch_sent];
             g.req.leaf = RhRunW'(r.leaf);
             g.req.granule = RhGranuleAddrW'((int'(r.seq) + g.part) % 256);
+            if (n == 0) start_granules[(int'(r.seq)+g.part)%4] = 1'b1;
             granule_req_valid_i[n] <= 1'b1;
             granule_req_i[n] <= g.req;
             granule_pending[n] = g;
@@ -1233,6 +1236,11 @@ module tb_rh_fetch;
       if (!drained) fail("word reads still buffered 200 cycles after the write reads stopped");
     end
     repeat (20) @(posedge clk_i);
+    if (Scenario == ScenarioGranuleMap) begin
+      foreach (start_granules[q])
+      if (!start_granules[q])
+        fail($sformatf("granule map: no cycle started at granule %0d mod 4", q));
+    end
     if (Scenario == ScenarioPortPriority && (word_refusals == 0 || granule_reads_checked == 0))
       fail("port priority: no word read met a write read");
     if ((Scenario == ScenarioKill || Scenario == ScenarioKillBehind) && !kill_done)
