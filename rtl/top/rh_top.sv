@@ -23,9 +23,7 @@ module rh_top
   localparam int unsigned BeatBytes = rh_beat_bytes(Cfg);
   localparam int unsigned Clients = 4;
   localparam int unsigned Units = 8;
-  localparam int unsigned WritePorts = 2 * Lanes;
-  localparam int unsigned EnginePorts = RhEngines * RhEnginePorts;
-  localparam int unsigned RowPorts = WritePorts + EnginePorts;
+  localparam int unsigned WordPorts = RhEngineWordPorts;
   localparam int unsigned TieItems = rh_tie_items(Cfg);
 
   // quiet report order
@@ -47,144 +45,152 @@ module rh_top
   );
 
   // read clients
-  logic               [  Clients-1:0]                             rd_req_valid;
-  logic               [  Clients-1:0]                             rd_req_ready;
-  rh_mem_req_t        [  Clients-1:0]                             rd_req;
-  logic               [  Clients-1:0]                             rd_rsp_valid;
-  rh_rd_rsp_t                                                     rd_rsp;
-  logic               [ BeatBits-1:0]                             rd_data;
+  logic               [  Clients-1:0]                                 rd_req_valid;
+  logic               [  Clients-1:0]                                 rd_req_ready;
+  rh_mem_req_t        [  Clients-1:0]                                 rd_req;
+  logic               [  Clients-1:0]                                 rd_rsp_valid;
+  rh_rd_rsp_t                                                         rd_rsp;
+  logic               [ BeatBits-1:0]                                 rd_data;
 
   // write clients
-  logic               [  Clients-1:0]                             wr_req_valid;
-  logic               [  Clients-1:0]                             wr_req_ready;
-  rh_mem_req_t        [  Clients-1:0]                             wr_req;
-  logic               [  Clients-1:0]                             wr_data_valid;
-  logic               [  Clients-1:0]                             wr_data_ready;
-  logic               [  Clients-1:0][ BeatBits-1:0]              wr_data;
-  logic               [  Clients-1:0][BeatBytes-1:0]              wr_strb;
-  logic               [  Clients-1:0]                             wr_data_last;
-  logic               [  Clients-1:0]                             wr_rsp_valid;
-  rh_wr_rsp_t                                                     wr_rsp;
+  logic               [  Clients-1:0]                                 wr_req_valid;
+  logic               [  Clients-1:0]                                 wr_req_ready;
+  rh_mem_req_t        [  Clients-1:0]                                 wr_req;
+  logic               [  Clients-1:0]                                 wr_data_valid;
+  logic               [  Clients-1:0]                                 wr_data_ready;
+  logic               [  Clients-1:0][     BeatBits-1:0]              wr_data;
+  logic               [  Clients-1:0][    BeatBytes-1:0]              wr_strb;
+  logic               [  Clients-1:0]                                 wr_data_last;
+  logic               [  Clients-1:0]                                 wr_rsp_valid;
+  rh_wr_rsp_t                                                         wr_rsp;
 
   // guard faults
-  logic               [          1:0]                             fault_valid;
-  logic               [          1:0][  RhSlotW-1:0]              fault_slot;
-  logic               [          1:0][          3:0]              fault_unit;
-  logic                                                           rd_idle;
-  logic                                                           wr_idle;
+  logic               [          1:0]                                 fault_valid;
+  logic               [          1:0][      RhSlotW-1:0]              fault_slot;
+  logic               [          1:0][              3:0]              fault_unit;
+  logic                                                               rd_idle;
+  logic                                                               wr_idle;
 
   // host and sequencer
-  logic                                                           desc_valid;
-  logic                                                           desc_ready;
-  rh_desc_t                                                       desc;
-  logic                                                           slot_free;
-  logic                                                           cpl_valid;
-  logic                                                           cpl_ready;
-  rh_cpl_t                                                        cpl;
-  logic                                                           abort_valid;
-  logic               [         31:0]                             abort_tag;
-  logic                                                           abort_miss;
-  rh_global_t                                                     global_settings;
-  logic               [  RhSlots-1:0]                             slots_busy;
-  rh_slot_windows_t   [  RhSlots-1:0]                             windows;
-  logic               [  RhSlots-1:0][          5:0]              slot_key_len;
-  logic               [  RhSlots-1:0][          1:0]              slot_rec_code;
-  logic               [          7:0]                             perf_records;
-  logic                                                           perf_wr_idle;
+  logic                                                               desc_valid;
+  logic                                                               desc_ready;
+  rh_desc_t                                                           desc;
+  logic                                                               slot_free;
+  logic                                                               cpl_valid;
+  logic                                                               cpl_ready;
+  rh_cpl_t                                                            cpl;
+  logic                                                               abort_valid;
+  logic               [         31:0]                                 abort_tag;
+  logic                                                               abort_miss;
+  rh_global_t                                                         global_settings;
+  logic               [  RhSlots-1:0]                                 slots_busy;
+  rh_slot_windows_t   [  RhSlots-1:0]                                 windows;
+  logic               [  RhSlots-1:0][              5:0]              slot_key_len;
+  logic               [  RhSlots-1:0][              1:0]              slot_rec_code;
+  logic               [          7:0]                                 perf_records;
+  logic                                                               perf_wr_idle;
 
   // unit commands
-  logic                                                           extract_cmd_valid;
-  logic                                                           extract_cmd_ready;
-  rh_extract_cmd_t                                                extract_cmd;
-  logic                                                           rungen_cmd_valid;
-  logic                                                           rungen_cmd_ready;
-  rh_rungen_cmd_t                                                 rungen_cmd;
-  logic                                                           fetch_cmd_valid;
-  logic                                                           fetch_cmd_ready;
-  rh_group_cmd_t                                                  fetch_cmd;
-  logic                                                           write_cmd_valid;
-  logic                                                           write_cmd_ready;
-  rh_group_cmd_t                                                  write_cmd;
-  logic                                                           check_cmd_valid;
-  logic                                                           check_cmd_ready;
-  rh_check_cmd_t                                                  check_cmd;
-  logic                                                           gather_cmd_valid;
-  logic                                                           gather_cmd_ready;
-  rh_gather_cmd_t                                                 gather_cmd;
+  logic                                                               extract_cmd_valid;
+  logic                                                               extract_cmd_ready;
+  rh_extract_cmd_t                                                    extract_cmd;
+  logic                                                               rungen_cmd_valid;
+  logic                                                               rungen_cmd_ready;
+  rh_rungen_cmd_t                                                     rungen_cmd;
+  logic                                                               fetch_cmd_valid;
+  logic                                                               fetch_cmd_ready;
+  rh_group_cmd_t                                                      fetch_cmd;
+  logic                                                               write_cmd_valid;
+  logic                                                               write_cmd_ready;
+  rh_group_cmd_t                                                      write_cmd;
+  logic                                                               check_cmd_valid;
+  logic                                                               check_cmd_ready;
+  rh_check_cmd_t                                                      check_cmd;
+  logic                                                               gather_cmd_valid;
+  logic                                                               gather_cmd_ready;
+  rh_gather_cmd_t                                                     gather_cmd;
 
   // unit reports
-  logic                                                           extract_rpt_valid;
-  rh_extract_report_t                                             extract_rpt;
-  logic                                                           rungen_rpt_valid;
-  rh_report_t                                                     rungen_rpt;
-  logic                                                           fetch_rpt_valid;
-  rh_report_t                                                     fetch_rpt;
-  logic                                                           write_rpt_valid;
-  rh_report_t                                                     write_rpt;
-  logic                                                           check_rpt_valid;
-  rh_extract_report_t                                             check_rpt;
-  logic                                                           gather_rpt_valid;
-  rh_report_t                                                     gather_rpt;
+  logic                                                               extract_rpt_valid;
+  rh_extract_report_t                                                 extract_rpt;
+  logic                                                               rungen_rpt_valid;
+  rh_report_t                                                         rungen_rpt;
+  logic                                                               fetch_rpt_valid;
+  rh_report_t                                                         fetch_rpt;
+  logic                                                               write_rpt_valid;
+  rh_report_t                                                         write_rpt;
+  logic                                                               check_rpt_valid;
+  rh_extract_report_t                                                 check_rpt;
+  logic                                                               gather_rpt_valid;
+  rh_report_t                                                         gather_rpt;
 
   // abort and drain
-  logic                                                           kill_valid;
-  logic               [  RhSlotW-1:0]                             kill_slot;
-  logic               [    Units-1:0]                             quiet_valid;
-  logic               [    Units-1:0][  RhSlotW-1:0]              quiet_slot;
+  logic                                                               kill_valid;
+  logic               [  RhSlotW-1:0]                                 kill_slot;
+  logic               [    Units-1:0]                                 quiet_valid;
+  logic               [    Units-1:0][      RhSlotW-1:0]              quiet_slot;
 
   // key stream
-  logic                                                           key_valid;
-  logic                                                           key_ready;
-  rh_key_rec_t        [    Lanes-1:0]                             key_recs;
-  logic               [    Lanes-1:0]                             key_mask;
-  logic               [  RhSlotW-1:0]                             key_slot;
-  logic                                                           key_last;
+  logic                                                               key_valid;
+  logic                                                               key_ready;
+  rh_key_rec_t        [    Lanes-1:0]                                 key_recs;
+  logic               [    Lanes-1:0]                                 key_mask;
+  logic               [  RhSlotW-1:0]                                 key_slot;
+  logic                                                               key_last;
 
   // leaves
-  logic               [    FanIn-1:0]                             leaf_valid;
-  logic               [    FanIn-1:0]                             leaf_ready;
-  logic               [    FanIn-1:0]                             leaf_end;
-  logic               [    FanIn-1:0][  RhSlotW-1:0]              leaf_slot;
-  rh_tree_rec_t       [    FanIn-1:0][    Lanes-1:0]              leaf_recs;
+  logic               [    FanIn-1:0]                                 leaf_valid;
+  logic               [    FanIn-1:0]                                 leaf_ready;
+  logic               [    FanIn-1:0]                                 leaf_end;
+  logic               [    FanIn-1:0][      RhSlotW-1:0]              leaf_slot;
+  rh_tree_rec_t       [    FanIn-1:0][        Lanes-1:0]              leaf_recs;
 
   // root
-  logic                                                           root_valid;
-  logic                                                           root_ready;
-  logic                                                           root_end;
-  logic               [  RhSlotW-1:0]                             root_slot;
-  rh_tree_rec_t       [    Lanes-1:0]                             root_recs;
+  logic                                                               root_valid;
+  logic                                                               root_ready;
+  logic                                                               root_end;
+  logic               [  RhSlotW-1:0]                                 root_slot;
+  rh_tree_rec_t       [    Lanes-1:0]                                 root_recs;
 
   // tie requests and replies
-  logic               [    Nodes-1:0]                             tie_req_valid;
-  logic               [    Nodes-1:0]                             tie_req_ready;
-  rh_tie_hdr_t        [    Nodes-1:0]                             tie_req_hdr;
-  rh_tie_item_t       [    Nodes-1:0][ TieItems-1:0]              tie_req_items;
-  logic               [RhEngines-1:0]                             tie_rsp_valid;
-  rh_tie_rsp_t        [RhEngines-1:0]                             tie_rsp;
-  logic               [RhEngines-1:0][ TieItems-1:0][RhRankW-1:0] tie_rsp_rank;
+  logic               [    Nodes-1:0]                                 tie_req_valid;
+  logic               [    Nodes-1:0]                                 tie_req_ready;
+  rh_tie_hdr_t        [    Nodes-1:0]                                 tie_req_hdr;
+  rh_tie_item_t       [    Nodes-1:0][     TieItems-1:0]              tie_req_items;
+  logic               [RhEngines-1:0]                                 tie_rsp_valid;
+  rh_tie_rsp_t        [RhEngines-1:0]                                 tie_rsp;
+  logic               [RhEngines-1:0][     TieItems-1:0][RhRankW-1:0] tie_rsp_rank;
 
-  // banked row port
-  logic               [ RowPorts-1:0]                             row_req_valid;
-  rh_row_req_t        [ RowPorts-1:0]                             row_req;
-  logic               [ RowPorts-1:0]                             row_gnt;
-  logic               [ RowPorts-1:0][ BeatBits-1:0]              row_data;
+  // engine word ports
+  logic               [WordPorts-1:0]                                 word_req_valid;
+  rh_word_req_t       [WordPorts-1:0]                                 word_req;
+  rh_word_credit_t    [WordPorts-1:0]                                 word_credit;
+  logic               [WordPorts-1:0]                                 word_rsp_valid;
+  rh_word_rsp_t       [WordPorts-1:0]                                 word_rsp;
+
+  // write granule ports
+  logic               [    Lanes-1:0]                                 granule_req_valid;
+  rh_granule_req_t    [    Lanes-1:0]                                 granule_req;
+  logic               [    Lanes-1:0][RhWordCreditW-1:0]              granule_credit;
+  logic               [    Lanes-1:0]                                 granule_rsp_valid;
+  logic               [    Lanes-1:0][            127:0]              granule_rsp;
 
   // entry release
-  logic               [    Lanes-1:0]                             free_valid;
-  rh_free_t           [    Lanes-1:0]                             free;
+  logic               [    Lanes-1:0]                                 free_valid;
+  rh_free_t           [    Lanes-1:0]                                 free;
 
   // joined records to the checker
-  logic                                                           chk_valid;
-  logic                                                           chk_ready;
-  logic               [  RhSlotW-1:0]                             chk_slot;
-  logic               [    Lanes-1:0]                             chk_mask;
-  rh_joined_t         [    Lanes-1:0]                             chk_recs;
-  logic                                                           chk_last;
+  logic                                                               chk_valid;
+  logic                                                               chk_ready;
+  logic               [  RhSlotW-1:0]                                 chk_slot;
+  logic               [    Lanes-1:0]                                 chk_mask;
+  rh_joined_t         [    Lanes-1:0]                                 chk_recs;
+  logic                                                               chk_last;
 
   // memory masters; each mux drives only its own channels of the request struct
-  axi_req_t                                                       rd_axi_req;
+  axi_req_t                                                           rd_axi_req;
   // verilator lint_off UNUSEDSIGNAL
-  axi_req_t                                                       wr_axi_req;
+  axi_req_t                                                           wr_axi_req;
   // verilator lint_on UNUSEDSIGNAL
 
   rh_host #(
@@ -352,34 +358,40 @@ module rh_top
   rh_fetch #(
       .Cfg(Cfg)
   ) u_fetch (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .cmd_valid_i    (fetch_cmd_valid),
-      .cmd_ready_o    (fetch_cmd_ready),
-      .cmd_i          (fetch_cmd),
-      .rd_req_valid_o (rd_req_valid[RdClientFetch]),
-      .rd_req_ready_i (rd_req_ready[RdClientFetch]),
-      .rd_req_o       (rd_req[RdClientFetch]),
-      .rd_rsp_valid_i (rd_rsp_valid[RdClientFetch]),
-      .rd_rsp_i       (rd_rsp),
-      .rd_data_i      (rd_data),
-      .leaf_valid_o   (leaf_valid),
-      .leaf_ready_i   (leaf_ready),
-      .leaf_end_o     (leaf_end),
-      .leaf_slot_o    (leaf_slot),
-      .leaf_recs_o    (leaf_recs),
-      .row_req_valid_i(row_req_valid),
-      .row_req_i      (row_req),
-      .row_gnt_o      (row_gnt),
-      .row_data_o     (row_data),
-      .free_valid_i   (free_valid),
-      .free_i         (free),
-      .rpt_valid_o    (fetch_rpt_valid),
-      .rpt_o          (fetch_rpt),
-      .kill_valid_i   (kill_valid),
-      .kill_slot_i    (kill_slot),
-      .quiet_valid_o  (quiet_valid[QuietFetch]),
-      .quiet_slot_o   (quiet_slot[QuietFetch])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cmd_valid_i        (fetch_cmd_valid),
+      .cmd_ready_o        (fetch_cmd_ready),
+      .cmd_i              (fetch_cmd),
+      .rd_req_valid_o     (rd_req_valid[RdClientFetch]),
+      .rd_req_ready_i     (rd_req_ready[RdClientFetch]),
+      .rd_req_o           (rd_req[RdClientFetch]),
+      .rd_rsp_valid_i     (rd_rsp_valid[RdClientFetch]),
+      .rd_rsp_i           (rd_rsp),
+      .rd_data_i          (rd_data),
+      .leaf_valid_o       (leaf_valid),
+      .leaf_ready_i       (leaf_ready),
+      .leaf_end_o         (leaf_end),
+      .leaf_slot_o        (leaf_slot),
+      .leaf_recs_o        (leaf_recs),
+      .word_req_valid_i   (word_req_valid),
+      .word_req_i         (word_req),
+      .word_credit_o      (word_credit),
+      .word_rsp_valid_o   (word_rsp_valid),
+      .word_rsp_o         (word_rsp),
+      .granule_req_valid_i(granule_req_valid),
+      .granule_req_i      (granule_req),
+      .granule_credit_o   (granule_credit),
+      .granule_rsp_valid_o(granule_rsp_valid),
+      .granule_rsp_o      (granule_rsp),
+      .free_valid_i       (free_valid),
+      .free_i             (free),
+      .rpt_valid_o        (fetch_rpt_valid),
+      .rpt_o              (fetch_rpt),
+      .kill_valid_i       (kill_valid),
+      .kill_slot_i        (kill_slot),
+      .quiet_valid_o      (quiet_valid[QuietFetch]),
+      .quiet_slot_o       (quiet_slot[QuietFetch])
   );
 
   rh_mtree #(
@@ -414,90 +426,70 @@ module rh_top
   rh_tiebreak #(
       .Cfg(Cfg)
   ) u_tiebreak (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .tie_req_valid_i(tie_req_valid),
-      .tie_req_ready_o(tie_req_ready),
-      .tie_req_hdr_i  (tie_req_hdr),
-      .tie_req_items_i(tie_req_items),
-      .tie_rsp_valid_o(tie_rsp_valid),
-      .tie_rsp_o      (tie_rsp),
-      .tie_rsp_rank_o (tie_rsp_rank),
-      .slot_rec_code_i(slot_rec_code),
-      .row_req_valid_o(row_req_valid[RowPorts-1:WritePorts]),
-      .row_req_o      (row_req[RowPorts-1:WritePorts]),
-      .row_gnt_i      (row_gnt[RowPorts-1:WritePorts]),
-      .row_data_i     (row_data[RowPorts-1:WritePorts]),
-      .kill_valid_i   (kill_valid),
-      .kill_slot_i    (kill_slot),
-      .quiet_valid_o  (quiet_valid[QuietTiebreak]),
-      .quiet_slot_o   (quiet_slot[QuietTiebreak])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .tie_req_valid_i (tie_req_valid),
+      .tie_req_ready_o (tie_req_ready),
+      .tie_req_hdr_i   (tie_req_hdr),
+      .tie_req_items_i (tie_req_items),
+      .tie_rsp_valid_o (tie_rsp_valid),
+      .tie_rsp_o       (tie_rsp),
+      .tie_rsp_rank_o  (tie_rsp_rank),
+      .slot_rec_code_i (slot_rec_code),
+      .word_req_valid_o(word_req_valid),
+      .word_req_o      (word_req),
+      .word_credit_i   (word_credit),
+      .word_rsp_valid_i(word_rsp_valid),
+      .word_rsp_i      (word_rsp),
+      .kill_valid_i    (kill_valid),
+      .kill_slot_i     (kill_slot),
+      .quiet_valid_o   (quiet_valid[QuietTiebreak]),
+      .quiet_slot_o    (quiet_slot[QuietTiebreak])
   );
-
-`ifndef SYNTHESIS
-  // rh_write holds the lowest row ports, so only a lower write port can refuse it, and the lowest
-  // pending write port is granted every cycle
-  for (genvar p = 0; p < WritePorts; p++) begin : gen_write_refusal
-    int unsigned refused_q;
-
-    always_ff @(posedge clk_i or negedge rst_n) begin
-      if (!rst_n) begin
-        refused_q <= 0;
-      end else if (row_req_valid[p] && !row_gnt[p]) begin
-        refused_q <= refused_q + 1;
-      end else begin
-        refused_q <= 0;
-      end
-    end
-
-    a_write_row_refusal_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_n) refused_q < WritePorts)
-    else $error("rh_top: write row port %0d refused for %0d cycles", p, refused_q);
-  end
-`endif
 
   rh_write #(
       .Cfg(Cfg)
   ) u_write (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .cmd_valid_i    (write_cmd_valid),
-      .cmd_ready_o    (write_cmd_ready),
-      .cmd_i          (write_cmd),
-      .root_valid_i   (root_valid),
-      .root_ready_o   (root_ready),
-      .root_end_i     (root_end),
-      .root_slot_i    (root_slot),
-      .root_recs_i    (root_recs),
-      .row_req_valid_o(row_req_valid[WritePorts-1:0]),
-      .row_req_o      (row_req[WritePorts-1:0]),
-      .row_gnt_i      (row_gnt[WritePorts-1:0]),
-      .row_data_i     (row_data[WritePorts-1:0]),
-      .free_valid_o   (free_valid),
-      .free_o         (free),
-      .wr_req_valid_o (wr_req_valid[WrClientWrite]),
-      .wr_req_ready_i (wr_req_ready[WrClientWrite]),
-      .wr_req_o       (wr_req[WrClientWrite]),
-      .wr_data_valid_o(wr_data_valid[WrClientWrite]),
-      .wr_data_ready_i(wr_data_ready[WrClientWrite]),
-      .wr_data_o      (wr_data[WrClientWrite]),
-      .wr_strb_o      (wr_strb[WrClientWrite]),
-      .wr_data_last_o (wr_data_last[WrClientWrite]),
-      .wr_rsp_valid_i (wr_rsp_valid[WrClientWrite]),
-      .wr_rsp_i       (wr_rsp),
-      .chk_valid_o    (chk_valid),
-      .chk_ready_i    (chk_ready),
-      .chk_slot_o     (chk_slot),
-      .chk_mask_o     (chk_mask),
-      .chk_recs_o     (chk_recs),
-      .chk_last_o     (chk_last),
-      .rpt_valid_o    (write_rpt_valid),
-      .rpt_o          (write_rpt),
-      .perf_records_o (perf_records),
-      .kill_valid_i   (kill_valid),
-      .kill_slot_i    (kill_slot),
-      .quiet_valid_o  (quiet_valid[QuietWrite]),
-      .quiet_slot_o   (quiet_slot[QuietWrite])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cmd_valid_i        (write_cmd_valid),
+      .cmd_ready_o        (write_cmd_ready),
+      .cmd_i              (write_cmd),
+      .root_valid_i       (root_valid),
+      .root_ready_o       (root_ready),
+      .root_end_i         (root_end),
+      .root_slot_i        (root_slot),
+      .root_recs_i        (root_recs),
+      .granule_req_valid_o(granule_req_valid),
+      .granule_req_o      (granule_req),
+      .granule_credit_i   (granule_credit),
+      .granule_rsp_valid_i(granule_rsp_valid),
+      .granule_rsp_i      (granule_rsp),
+      .free_valid_o       (free_valid),
+      .free_o             (free),
+      .wr_req_valid_o     (wr_req_valid[WrClientWrite]),
+      .wr_req_ready_i     (wr_req_ready[WrClientWrite]),
+      .wr_req_o           (wr_req[WrClientWrite]),
+      .wr_data_valid_o    (wr_data_valid[WrClientWrite]),
+      .wr_data_ready_i    (wr_data_ready[WrClientWrite]),
+      .wr_data_o          (wr_data[WrClientWrite]),
+      .wr_strb_o          (wr_strb[WrClientWrite]),
+      .wr_data_last_o     (wr_data_last[WrClientWrite]),
+      .wr_rsp_valid_i     (wr_rsp_valid[WrClientWrite]),
+      .wr_rsp_i           (wr_rsp),
+      .chk_valid_o        (chk_valid),
+      .chk_ready_i        (chk_ready),
+      .chk_slot_o         (chk_slot),
+      .chk_mask_o         (chk_mask),
+      .chk_recs_o         (chk_recs),
+      .chk_last_o         (chk_last),
+      .rpt_valid_o        (write_rpt_valid),
+      .rpt_o              (write_rpt),
+      .perf_records_o     (perf_records),
+      .kill_valid_i       (kill_valid),
+      .kill_slot_i        (kill_slot),
+      .quiet_valid_o      (quiet_valid[QuietWrite]),
+      .quiet_slot_o       (quiet_slot[QuietWrite])
   );
 
   rh_check #(
