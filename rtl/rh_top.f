@@ -65,6 +65,7 @@ rtl/tiebreak/rh_tiebreak_engine.sv
 rtl/tiebreak/rh_tiebreak_port.sv
 rtl/tiebreak/rh_tiebreak.sv
 rtl/write/rh_write_pack.sv
+rtl/write/rh_write_read.sv
 rtl/write/rh_write.sv
 rtl/check/rh_check.sv
 rtl/gather/rh_gather_index.sv

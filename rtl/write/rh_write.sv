@@ -1,7 +1,8 @@
 module rh_write
   import rh_pkg::*;
 #(
-    parameter rh_cfg_t Cfg = RhCfgDefault
+    parameter rh_cfg_t Cfg = RhCfgDefault,
+    parameter type granule_req_t = rh_granule_req_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,10 +17,11 @@ module rh_write
     input  logic         [  RhSlotW-1:0] root_slot_i,
     input  rh_tree_rec_t [Cfg.lanes-1:0] root_recs_i,
 
-    output logic        [2*Cfg.lanes-1:0]                    row_req_valid_o,
-    output rh_row_req_t [2*Cfg.lanes-1:0]                    row_req_o,
-    input  logic        [2*Cfg.lanes-1:0]                    row_gnt_i,
-    input  logic        [2*Cfg.lanes-1:0][Cfg.lanes*128-1:0] row_data_i,
+    output logic         [Cfg.lanes-1:0]                    granule_req_valid_o,
+    output granule_req_t [Cfg.lanes-1:0]                    granule_req_o,
+    input  logic         [Cfg.lanes-1:0][RhWordCreditW-1:0] granule_credit_i,
+    input  logic         [Cfg.lanes-1:0]                    granule_rsp_valid_i,
+    input  logic         [Cfg.lanes-1:0][            127:0] granule_rsp_i,
 
     output logic     [Cfg.lanes-1:0] free_valid_o,
     output rh_free_t [Cfg.lanes-1:0] free_o,
@@ -53,11 +55,11 @@ module rh_write
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
-  localparam int unsigned Ports = 2 * Lanes;
   localparam int unsigned GranuleBits = 8 * RhGranuleBytes;
   localparam int unsigned LaneLog2 = $clog2(Lanes);
   localparam int unsigned GranIdxW = RhSeqW - 1;
-  localparam int unsigned RecBits = 3 * GranuleBits;
+  localparam int unsigned RecSteps = 3;
+  localparam int unsigned RecBits = RecSteps * GranuleBits;
   localparam int unsigned Words = 4 * Lanes;
   localparam int unsigned WordCountW = $clog2(Words + 1);
   localparam int unsigned Groups = 4;
@@ -136,7 +138,6 @@ module rh_write
   block_t d1_q;
   block_t d2_q;
   block_t jn_q;
-  logic [Ports-1:0] rq_got_q;
   logic [BlockW-1:0] next_id_q;
 
   logic rq_done;
@@ -146,6 +147,9 @@ module rh_write
   logic jn_done;
   logic root_take;
   logic root_drop;
+  logic read_take_ready;
+  logic rq_more;
+  logic rq_killed;
 
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
@@ -171,45 +175,20 @@ module rh_write
     end
   end
 
-  // root intake
+  // The first read step of a block is loaded as the block is taken, so a block of one step moves
+  // on in every cycle.
   assign root_drop = root_valid_i && dropping_q[root_slot_i];
   assign root_take    = root_valid_i && !root_drop && cur_valid && !cur_entry.killed
-                        && (!rq_q.valid || rq_adv);
+                        && (!rq_q.valid || rq_adv) && read_take_ready;
   assign root_ready_o = root_take || root_drop;
 
-  // row requests of the block in the request stage
-  logic [Lanes-1:0][GranIdxW-1:0] rq_first_gran;
-  logic [Lanes-1:0][GranIdxW-1:0] rq_last_gran;
-  logic [Lanes-1:0]               rq_two_rows;
-  logic [Ports-1:0]               rq_need;
-  logic [      1:0]               rq_granules;
-  logic                           rq_killed;
-
-  assign rq_granules = granules_of(group_q[rq_q.group].cmd.rec_code);
-  assign rq_killed   = group_killed[rq_q.group];
-
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      rq_first_gran[l] = rq_q.recs[l].seq[GranIdxW-1:0];
-      rq_last_gran[l] = rq_first_gran[l] + GranIdxW'(rq_granules) - 1'b1;
-      rq_two_rows[l]   = rq_first_gran[l][GranIdxW-1:LaneLog2] != rq_last_gran[l][GranIdxW-1:LaneLog2];
-      rq_need[2*l] = rq_q.valid && !rq_q.end_marker && !rq_q.recs[l].pad;
-      rq_need[2*l+1] = rq_need[2*l] && rq_two_rows[l];
-      row_req_valid_o[2*l] = rq_need[2*l] && !rq_got_q[2*l] && !rq_killed;
-      row_req_valid_o[2*l+1] = rq_need[2*l+1] && !rq_got_q[2*l+1] && !rq_killed;
-      row_req_o[2*l].bank = rq_q.recs[l].run;
-      row_req_o[2*l].row = RhRowW'(rq_first_gran[l][GranIdxW-1:LaneLog2]);
-      row_req_o[2*l+1].bank = rq_q.recs[l].run;
-      row_req_o[2*l+1].row = RhRowW'(rq_last_gran[l][GranIdxW-1:LaneLog2]);
-    end
-  end
-
-  assign rq_done = rq_q.valid && (rq_killed || (rq_need & ~(rq_got_q | row_gnt_i)) == '0);
+  assign rq_killed = group_killed[rq_q.group];
+  assign rq_done = rq_q.valid && (rq_killed || !rq_more);
 
   // stage moves
-  assign d2_adv  = d2_q.valid && (!jn_q.valid || jn_done);
-  assign d1_adv  = d1_q.valid && (!d2_q.valid || d2_adv);
-  assign rq_adv  = rq_done && (!d1_q.valid || d1_adv);
+  assign d2_adv = d2_q.valid && (!jn_q.valid || jn_done);
+  assign d1_adv = d1_q.valid && (!d2_q.valid || d2_adv);
+  assign rq_adv = rq_done && (!d1_q.valid || d1_adv);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,7 +196,6 @@ module rh_write
       d1_q      <= '0;
       d2_q      <= '0;
       jn_q      <= '0;
-      rq_got_q  <= '0;
       next_id_q <= '0;
     end else begin
       if (jn_done) begin
@@ -235,9 +213,6 @@ module rh_write
         d1_q       <= rq_q;
         rq_q.valid <= 1'b0;
       end
-      if (rq_q.valid && !rq_adv) begin
-        rq_got_q <= rq_got_q | row_gnt_i;
-      end
       if (root_take) begin
         rq_q.valid      <= 1'b1;
         rq_q.end_marker <= root_end_i;
@@ -245,123 +220,104 @@ module rh_write
         rq_q.group      <= cur_group;
         rq_q.id         <= next_id_q;
         rq_q.recs       <= root_recs_i;
-        rq_got_q        <= '0;
         next_id_q       <= next_id_q + 1'b1;
       end
     end
   end
 
-  // row data arrives two cycles after the grant
-  logic [RhRowLatency-1:0][ Ports-1:0]               gnt_pipe_q;
-  logic [RhRowLatency-1:0][BlockW-1:0]               id_pipe_q;
-  logic [      Blocks-1:0][ Lanes-1:0][LaneLog2-1:0] offset_q;
-  logic [      Blocks-1:0][ Lanes-1:0][ RecBits-1:0] rec_q;
+  // granule reads into the block entries
+  logic [  Blocks-1:0]                               entry_busy;
+  logic [  Blocks-1:0][RhSlotW-1:0]                  entry_slot;
+  logic [RecSteps-1:0][  Lanes-1:0][GranuleBits-1:0] jn_granules;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gnt_pipe_q <= '0;
-      id_pipe_q  <= '0;
-    end else begin
-      gnt_pipe_q[0] <= rq_q.valid ? row_gnt_i & row_req_valid_o : '0;
-      id_pipe_q[0]  <= rq_q.id;
-      for (int unsigned d = 1; d < RhRowLatency; d++) begin
-        gnt_pipe_q[d] <= gnt_pipe_q[d-1];
-        id_pipe_q[d]  <= id_pipe_q[d-1];
-      end
-    end
-  end
-
-  // Record granule g of a lane sits at granule offset + g of its first row, or past the row's
-  // end in the second row. Each granule is written once from its own row, so nothing is cleared
-  // and the granules a record does not use keep stale bytes that no output reads.
-  localparam int unsigned RecGranules = RecBits / GranuleBits;
-
-  logic [BlockW-1:0] arrive_id;
-  logic [ Ports-1:0] arrive_gnt;
-
-  assign arrive_id  = id_pipe_q[RhRowLatency-1];
-  assign arrive_gnt = gnt_pipe_q[RhRowLatency-1];
-
-  logic [Lanes-1:0][RecGranules-1:0][GranuleBits-1:0] arrive_gran;
-  logic [Lanes-1:0][RecGranules-1:0]                  arrive_write;
-
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      for (int unsigned g = 0; g < RecGranules; g++) begin
-        arrive_gran[l][g]  = '0;
-        arrive_write[l][g] = 1'b0;
-        for (int unsigned o = 0; o < Lanes; o++) begin
-          if (32'(offset_q[arrive_id][l]) == o) begin
-            if (o + g < Lanes) begin
-              arrive_gran[l][g]  = row_data_i[2*l][GranuleBits*(o+g)+:GranuleBits];
-              arrive_write[l][g] = arrive_gnt[2*l];
-            end else begin
-              arrive_gran[l][g]  = row_data_i[2*l+1][GranuleBits*(o+g-Lanes)+:GranuleBits];
-              arrive_write[l][g] = arrive_gnt[2*l+1];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (root_take) begin
-      for (int unsigned l = 0; l < Lanes; l++) begin
-        offset_q[next_id_q][l] <= root_recs_i[l].seq[LaneLog2-1:0];
-      end
-    end
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      for (int unsigned g = 0; g < RecGranules; g++) begin
-        if (arrive_write[l][g]) begin
-          rec_q[arrive_id][l][GranuleBits*g+:GranuleBits] <= arrive_gran[l][g];
-        end
-      end
-    end
-  end
+  rh_write_read #(
+      .Cfg          (Cfg),
+      .granule_req_t(granule_req_t),
+      .Blocks       (Blocks)
+  ) u_read (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .take_i             (root_take),
+      .take_ready_o       (read_take_ready),
+      .take_recs_i        (root_recs_i),
+      .take_end_i         (root_end_i),
+      .take_code_i        (cur_entry.cmd.rec_code),
+      .take_id_i          (next_id_q),
+      .take_slot_i        (root_slot_i),
+      .rq_live_i          (rq_q.valid && !rq_killed),
+      .rq_recs_i          (rq_q.recs),
+      .rq_code_i          (group_q[rq_q.group].cmd.rec_code),
+      .rq_id_i            (rq_q.id),
+      .rq_more_o          (rq_more),
+      .granule_req_valid_o(granule_req_valid_o),
+      .granule_req_o      (granule_req_o),
+      .granule_credit_i   (granule_credit_i),
+      .granule_rsp_valid_i(granule_rsp_valid_i),
+      .granule_rsp_i      (granule_rsp_i),
+      .busy_o             (entry_busy),
+      .entry_slot_o       (entry_slot),
+      .join_id_i          (jn_q.id),
+      .join_granules_o    (jn_granules)
+  );
 
   // join stage
   logic                                          jn_killed;
+  logic                                          jn_arrived;
   logic                                          jn_final;
-  logic       [                1:0]              jn_granules;
+  logic       [                1:0]              jn_granule_count;
   logic       [          Lanes-1:0]              jn_real;
+  logic       [          Lanes-1:0]              jn_packed;
   logic       [$clog2(Lanes+1)-1:0]              jn_count;
   logic       [          StepW-1:0]              jn_step_q;
   logic       [          StepW-1:0]              jn_last_step;
   logic       [          Lanes-1:0][RecBits-1:0] jn_rec;
   rh_joined_t [          Lanes-1:0]              jn_joined;
 
-  assign jn_entry    = group_q[jn_q.group];
-  assign jn_killed   = group_killed[jn_q.group];
-  assign jn_final    = jn_entry.cmd.final_pass;
-  assign jn_granules = granules_of(jn_entry.cmd.rec_code);
-  assign jn_rec      = rec_q[jn_q.id];
-
-  // real records in lane order, packed to the front
-  logic [Lanes-1:0][LaneLog2-1:0] jn_order;
+  assign jn_entry         = group_q[jn_q.group];
+  assign jn_killed        = group_killed[jn_q.group];
+  assign jn_arrived       = !entry_busy[jn_q.id];
+  assign jn_final         = jn_entry.cmd.final_pass;
+  assign jn_granule_count = granules_of(jn_entry.cmd.rec_code);
 
   always_comb begin
     jn_count = '0;
-    jn_order = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
       jn_real[l] = !jn_q.end_marker && !jn_q.recs[l].pad;
-      if (jn_real[l]) begin
-        jn_order[jn_count[LaneLog2-1:0]] = LaneLog2'(l);
-      end
-      jn_count = jn_count + jn_real[l];
+      jn_count   = jn_count + jn_real[l];
+    end
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      jn_packed[l] = 32'(l) < 32'(jn_count);
     end
   end
 
-  // key bytes below key_len, then the little-endian index after the key field; pads stay zero
+  // Real record i of the block, in lane order, holds granules i x r to i x r + r - 1 of the entry,
+  // so the records come out packed into the low lanes. Granules a record does not use keep stale
+  // bytes that no output reads.
+  logic [RecSteps*Lanes-1:0][GranuleBits-1:0] jn_flat;
+
+  assign jn_flat = jn_granules;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      case (jn_entry.cmd.rec_code)
+        2'd1: jn_rec[i] = {jn_flat[3*i+2], jn_flat[2*i+1], jn_flat[2*i]};
+        2'd2: jn_rec[i] = {jn_flat[3*i+2], jn_flat[3*i+1], jn_flat[3*i]};
+        default: jn_rec[i] = {jn_flat[3*i+2], jn_flat[2*i+1], jn_flat[i]};
+      endcase
+    end
+  end
+
+  // key bytes below key_len, then the little-endian index after the key field; lanes past the
+  // real records stay zero
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       jn_joined[l] = '0;
       for (int unsigned b = 0; b < RhKeyBytes; b++) begin
-        if (jn_real[l] && b < 32'(jn_entry.cmd.key_len)) begin
+        if (jn_packed[l] && b < 32'(jn_entry.cmd.key_len)) begin
           jn_joined[l].key[RhKeyW-1-8*b-:8] = jn_rec[l][8*b+:8];
         end
       end
-      if (jn_real[l]) begin
+      if (jn_packed[l]) begin
         case (jn_entry.cmd.rec_code)
           2'd1: jn_joined[l].index = jn_rec[l][8*24+:32];
           2'd2: jn_joined[l].index = jn_rec[l][8*40+:32];
@@ -371,37 +327,14 @@ module rh_write
     end
   end
 
-  // granule j of a step is granule step * lanes + j of the records in order; the record and its
-  // granule come from a table over the step and the record size, then one select takes the data
-  logic [Lanes-1:0]               step_used;
-  logic [Lanes-1:0][LaneLog2-1:0] step_lane;
-  logic [Lanes-1:0][         1:0] step_gran;
-
-  always_comb begin
-    for (int unsigned j = 0; j < Lanes; j++) begin
-      step_used[j] = 1'b0;
-      step_lane[j] = '0;
-      step_gran[j] = '0;
-      for (int unsigned r = 1; r <= 3; r++) begin
-        for (int unsigned k = 0; k < 3; k++) begin
-          if (32'(jn_granules) == r && 32'(jn_step_q) == k && (k * Lanes + j) / r < Lanes) begin
-            step_used[j] = 1'b1;
-            step_lane[j] = jn_order[(k*Lanes+j)/r];
-            step_gran[j] = 2'((k * Lanes + j) % r);
-          end
-        end
-      end
-    end
-  end
-
-  // words of one step; real records sit in the low lanes of a root block
+  // words of one step, an intermediate step k taking row k of the entry
   logic [     Words-1:0][31:0] step_words;
   logic [WordCountW-1:0]       step_count;
   logic [    GranIdxW:0]       total_granules;
   logic [    GranIdxW:0]       done_granules;
 
   always_comb begin
-    total_granules = (GranIdxW + 1)'(jn_count) * (GranIdxW + 1)'(jn_granules);
+    total_granules = (GranIdxW + 1)'(jn_count) * (GranIdxW + 1)'(jn_granule_count);
     done_granules  = (GranIdxW + 1)'(jn_step_q) << LaneLog2;
     jn_last_step   = '0;
     if (!jn_final && total_granules > (GranIdxW + 1)'(Lanes)) begin
@@ -411,13 +344,13 @@ module rh_write
     step_count = '0;
     if (jn_final) begin
       for (int unsigned l = 0; l < Lanes; l++) begin
-        step_words[l] = jn_joined[jn_order[l]].index;
+        step_words[l] = jn_joined[l].index;
       end
       step_count = WordCountW'(jn_count);
     end else begin
-      for (int unsigned j = 0; j < Lanes; j++) begin
-        if (step_used[j]) begin
-          step_words[4*j+:4] = jn_rec[step_lane[j]][GranuleBits*32'(step_gran[j])+:GranuleBits];
+      for (int unsigned k = 0; k < RecSteps; k++) begin
+        if (32'(jn_step_q) == k) begin
+          step_words = jn_granules[k];
         end
       end
       if (total_granules - done_granules >= (GranIdxW + 1)'(Lanes)) begin
@@ -434,17 +367,19 @@ module rh_write
   logic jn_live;
 
   // The check port reads the join stage itself. A final-pass block is offered to rh_check before
-  // or with its step, and an offer already made stays up through a kill of its slot.
+  // or with its step, and an offer already made stays up through a kill of its slot. Nothing of a
+  // block leaves, and a killed block does not give up its entry, before its last granule is in.
   logic chk_fire;
   logic chk_done_q;
   logic chk_waiting_q;
 
   assign jn_live = jn_q.valid && !jn_killed;
-  assign chk_valid_o = jn_q.valid && jn_final && !chk_done_q && (!jn_killed || chk_waiting_q);
+  assign chk_valid_o = jn_q.valid && jn_arrived && jn_final && !chk_done_q
+                       && (!jn_killed || chk_waiting_q);
   assign chk_fire = chk_valid_o && chk_ready_i;
-  assign step_valid = jn_live && (!jn_final || chk_done_q || chk_fire);
+  assign step_valid = jn_live && jn_arrived && (!jn_final || chk_done_q || chk_fire);
   assign step_fire = step_valid && step_ready;
-  assign jn_done     = jn_q.valid && (jn_killed ? !chk_waiting_q || chk_ready_i
+  assign jn_done     = jn_q.valid && jn_arrived && (jn_killed ? !chk_waiting_q || chk_ready_i
                                                 : step_fire && jn_step_q == jn_last_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -478,12 +413,12 @@ module rh_write
       free_valid_o[l]   = first_fire && jn_real[l];
       free_o[l].slot    = jn_q.slot;
       free_o[l].bank    = jn_q.recs[l].run;
-      free_o[l].seq_end = jn_q.recs[l].seq + RhSeqW'(jn_granules);
+      free_o[l].seq_end = jn_q.recs[l].seq + RhSeqW'(jn_granule_count);
     end
   end
 
   assign chk_slot_o     = jn_q.slot;
-  assign chk_mask_o     = jn_real;
+  assign chk_mask_o     = jn_packed;
   assign chk_recs_o     = jn_joined;
   assign chk_last_o     = jn_q.end_marker;
   assign perf_records_o = first_fire && jn_final ? 8'(jn_count) : '0;
@@ -614,8 +549,8 @@ module rh_write
     end
   end
 
-  // kill and quiet; a killed group holds its slot only for its own bursts granted or presented
-  // and its open burst, wherever it sits in the queue
+  // kill and quiet; a killed group holds its slot only for its own bursts granted or presented,
+  // its open burst and the granule reads of its blocks, wherever it sits in the queue
   logic [ Groups-1:0] group_holds;
   logic [RhSlots-1:0] slot_held;
   logic [RhSlots-1:0] slot_held_q;
@@ -627,6 +562,11 @@ module rh_write
           (!group_q[g].killed || group_q[g].sent != '0 || pack_holds[g]);
       if (group_holds[g]) begin
         slot_held[group_q[g].cmd.slot] = 1'b1;
+      end
+    end
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      if (entry_busy[b]) begin
+        slot_held[entry_slot[b]] = 1'b1;
       end
     end
     if (chk_valid_o) begin
@@ -684,8 +624,12 @@ module rh_write
   assert property (@(posedge clk_i) disable iff (!rst_ni) jn_done |-> !(chk_valid_o && !chk_ready_i))
   else $error("rh_write: join stage left with a check entry offered");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (row_gnt_i & ~row_req_valid_o) == '0)
-  else $error("rh_write: grant without request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jn_q.valid && (step_fire || chk_valid_o || jn_done) |-> !entry_busy[jn_q.id])
+  else $error("rh_write: block joined with granule reads outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_o != '0 |-> jn_arrived)
+  else $error("rh_write: entries freed before the block's granules arrived");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) jn_q.valid |-> group_valid(jn_q.group))
   else $error("rh_write: block of a retired group");
@@ -694,8 +638,8 @@ module rh_write
     root_take |-> root_slot_i == cur_entry.cmd.slot)
   else $error("rh_write: root block taken for a group of another slot");
 
-  // a slot reported quiet has no burst outstanding or presented, no live group or block and no
-  // check entry
+  // a slot reported quiet has no burst outstanding or presented, no live group or block, no
+  // check entry and no granule read in flight
   logic quiet_clean;
 
   always_comb begin
@@ -709,6 +653,9 @@ module rh_write
         quiet_clean = 1'b0;
       end
     end
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      if (entry_busy[b] && entry_slot[b] == quiet_slot_o) quiet_clean = 1'b0;
+    end
     if (rq_q.valid && !rq_killed && rq_q.slot == quiet_slot_o) quiet_clean = 1'b0;
     if (d1_q.valid && !group_killed[d1_q.group] && d1_q.slot == quiet_slot_o) quiet_clean = 1'b0;
     if (d2_q.valid && !group_killed[d2_q.group] && d2_q.slot == quiet_slot_o) quiet_clean = 1'b0;
@@ -716,7 +663,7 @@ module rh_write
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_valid_o |-> quiet_clean)
-  else $error("rh_write: quiet while the slot still holds a burst, a group or a block");
+  else $error("rh_write: quiet while the slot still holds a burst, a group, a block or a read");
 
   for (genvar g = 0; g < Groups; g++) begin : gen_group_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) group_q[g].sent <= group_q[g].bursts)

@@ -6,12 +6,14 @@ module tb_rh_write;
 
   localparam rh_cfg_t Cfg = '{fan_in: 8, lanes: Lanes, max_key: 40};
   localparam int unsigned Banks = 8;
-  localparam int unsigned Ports = 2 * Lanes;
   localparam int unsigned BeatBytes = Lanes * 16;
   localparam int unsigned BeatBits = Lanes * 128;
   localparam int unsigned MaxBeats = 1024 / BeatBytes;
   localparam int unsigned Groups = 10;
   localparam int unsigned KillTrials = 8;
+  localparam int unsigned InFlightTrials = 2;
+  localparam int unsigned RateTrials = 6;
+  localparam int unsigned LateTrials = 1;
   localparam int unsigned BehindTrials = 9;
   localparam int unsigned BehindQuietBound = 2;
   localparam int unsigned WatchdogCycles = 300000;
@@ -21,91 +23,93 @@ module tb_rh_write;
 
   always #1 clk_i = ~clk_i;
 
-  logic                                             cmd_valid_i;
-  logic                                             cmd_ready_o;
-  rh_group_cmd_t                                    cmd_i;
-  logic                                             root_valid_i;
-  logic                                             root_ready_o;
-  logic                                             root_end_i;
-  logic               [  RhSlotW-1:0]               root_slot_i;
-  rh_tree_rec_t       [    Lanes-1:0]               root_recs_i;
-  logic               [    Ports-1:0]               row_req_valid_o;
-  rh_row_req_t        [    Ports-1:0]               row_req_o;
-  logic               [    Ports-1:0]               row_gnt_i;
-  logic               [    Ports-1:0][BeatBits-1:0] row_data_i;
-  logic               [    Lanes-1:0]               free_valid_o;
-  rh_free_t           [    Lanes-1:0]               free_o;
-  logic                                             wr_req_valid_o;
-  logic                                             wr_req_ready_i;
-  rh_mem_req_t                                      wr_req_o;
-  logic                                             wr_data_valid_o;
-  logic                                             wr_data_ready_i;
-  logic               [ BeatBits-1:0]               wr_data_o;
-  logic               [BeatBytes-1:0]               wr_strb_o;
-  logic                                             wr_data_last_o;
-  logic                                             wr_rsp_valid_i;
-  rh_wr_rsp_t                                       wr_rsp_i;
-  logic                                             chk_valid;
-  logic                                             chk_ready;
-  logic               [  RhSlotW-1:0]               chk_slot;
-  logic               [    Lanes-1:0]               chk_mask;
-  rh_joined_t         [    Lanes-1:0]               chk_recs;
-  logic                                             chk_last;
-  logic                                             rpt_valid_o;
-  rh_report_t                                       rpt_o;
-  logic               [          7:0]               perf_records_o;
-  logic                                             check_cmd_valid;
-  logic                                             check_cmd_ready;
-  rh_check_cmd_t                                    check_cmd;
-  logic                                             check_rpt_valid;
-  rh_extract_report_t                               check_rpt;
-  logic                                             kill_valid;
-  logic               [  RhSlotW-1:0]               kill_slot;
-  logic                                             quiet_valid;
-  logic               [  RhSlotW-1:0]               quiet_slot;
+  logic                                                  cmd_valid_i;
+  logic                                                  cmd_ready_o;
+  rh_group_cmd_t                                         cmd_i;
+  logic                                                  root_valid_i;
+  logic                                                  root_ready_o;
+  logic                                                  root_end_i;
+  logic               [  RhSlotW-1:0]                    root_slot_i;
+  rh_tree_rec_t       [    Lanes-1:0]                    root_recs_i;
+  logic               [    Lanes-1:0]                    granule_req_valid_o;
+  rh_granule_req_t    [    Lanes-1:0]                    granule_req_o;
+  logic               [    Lanes-1:0][RhWordCreditW-1:0] granule_credit_i;
+  logic               [    Lanes-1:0]                    granule_rsp_valid_i;
+  logic               [    Lanes-1:0][            127:0] granule_rsp_i;
+  logic               [    Lanes-1:0]                    free_valid_o;
+  rh_free_t           [    Lanes-1:0]                    free_o;
+  logic                                                  wr_req_valid_o;
+  logic                                                  wr_req_ready_i;
+  rh_mem_req_t                                           wr_req_o;
+  logic                                                  wr_data_valid_o;
+  logic                                                  wr_data_ready_i;
+  logic               [ BeatBits-1:0]                    wr_data_o;
+  logic               [BeatBytes-1:0]                    wr_strb_o;
+  logic                                                  wr_data_last_o;
+  logic                                                  wr_rsp_valid_i;
+  rh_wr_rsp_t                                            wr_rsp_i;
+  logic                                                  chk_valid;
+  logic                                                  chk_ready;
+  logic               [  RhSlotW-1:0]                    chk_slot;
+  logic               [    Lanes-1:0]                    chk_mask;
+  rh_joined_t         [    Lanes-1:0]                    chk_recs;
+  logic                                                  chk_last;
+  logic                                                  rpt_valid_o;
+  rh_report_t                                            rpt_o;
+  logic               [          7:0]                    perf_records_o;
+  logic                                                  check_cmd_valid;
+  logic                                                  check_cmd_ready;
+  rh_check_cmd_t                                         check_cmd;
+  logic                                                  check_rpt_valid;
+  rh_extract_report_t                                    check_rpt;
+  logic                                                  kill_valid;
+  logic               [  RhSlotW-1:0]                    kill_slot;
+  logic                                                  quiet_valid;
+  logic               [  RhSlotW-1:0]                    quiet_slot;
 
   rh_write #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cmd_valid_i    (cmd_valid_i),
-      .cmd_ready_o    (cmd_ready_o),
-      .cmd_i          (cmd_i),
-      .root_valid_i   (root_valid_i),
-      .root_ready_o   (root_ready_o),
-      .root_end_i     (root_end_i),
-      .root_slot_i    (root_slot_i),
-      .root_recs_i    (root_recs_i),
-      .row_req_valid_o(row_req_valid_o),
-      .row_req_o      (row_req_o),
-      .row_gnt_i      (row_gnt_i),
-      .row_data_i     (row_data_i),
-      .free_valid_o   (free_valid_o),
-      .free_o         (free_o),
-      .wr_req_valid_o (wr_req_valid_o),
-      .wr_req_ready_i (wr_req_ready_i),
-      .wr_req_o       (wr_req_o),
-      .wr_data_valid_o(wr_data_valid_o),
-      .wr_data_ready_i(wr_data_ready_i),
-      .wr_data_o      (wr_data_o),
-      .wr_strb_o      (wr_strb_o),
-      .wr_data_last_o (wr_data_last_o),
-      .wr_rsp_valid_i (wr_rsp_valid_i),
-      .wr_rsp_i       (wr_rsp_i),
-      .chk_valid_o    (chk_valid),
-      .chk_ready_i    (chk_ready),
-      .chk_slot_o     (chk_slot),
-      .chk_mask_o     (chk_mask),
-      .chk_recs_o     (chk_recs),
-      .chk_last_o     (chk_last),
-      .rpt_valid_o    (rpt_valid_o),
-      .rpt_o          (rpt_o),
-      .perf_records_o (perf_records_o),
-      .kill_valid_i   (kill_valid),
-      .kill_slot_i    (kill_slot),
-      .quiet_valid_o  (quiet_valid),
-      .quiet_slot_o   (quiet_slot)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cmd_valid_i        (cmd_valid_i),
+      .cmd_ready_o        (cmd_ready_o),
+      .cmd_i              (cmd_i),
+      .root_valid_i       (root_valid_i),
+      .root_ready_o       (root_ready_o),
+      .root_end_i         (root_end_i),
+      .root_slot_i        (root_slot_i),
+      .root_recs_i        (root_recs_i),
+      .granule_req_valid_o(granule_req_valid_o),
+      .granule_req_o      (granule_req_o),
+      .granule_credit_i   (granule_credit_i),
+      .granule_rsp_valid_i(granule_rsp_valid_i),
+      .granule_rsp_i      (granule_rsp_i),
+      .free_valid_o       (free_valid_o),
+      .free_o             (free_o),
+      .wr_req_valid_o     (wr_req_valid_o),
+      .wr_req_ready_i     (wr_req_ready_i),
+      .wr_req_o           (wr_req_o),
+      .wr_data_valid_o    (wr_data_valid_o),
+      .wr_data_ready_i    (wr_data_ready_i),
+      .wr_data_o          (wr_data_o),
+      .wr_strb_o          (wr_strb_o),
+      .wr_data_last_o     (wr_data_last_o),
+      .wr_rsp_valid_i     (wr_rsp_valid_i),
+      .wr_rsp_i           (wr_rsp_i),
+      .chk_valid_o        (chk_valid),
+      .chk_ready_i        (chk_ready),
+      .chk_slot_o         (chk_slot),
+      .chk_mask_o         (chk_mask),
+      .chk_recs_o         (chk_recs),
+      .chk_last_o         (chk_last),
+      .rpt_valid_o        (rpt_valid_o),
+      .rpt_o              (rpt_o),
+      .perf_records_o     (perf_records_o),
+      .kill_valid_i       (kill_valid),
+      .kill_slot_i        (kill_slot),
+      .quiet_valid_o      (quiet_valid),
+      .quiet_slot_o       (quiet_slot)
   );
 
   rh_check #(
@@ -159,8 +163,10 @@ module tb_rh_write;
   group_t groups[$];
   bit group_killed[int];
   longint unsigned loaded_at[logic [31:0]];
-  int unsigned group_pending[Groups + 2 * KillTrials + 2 * BehindTrials];
-  int unsigned group_requests[Groups + 2 * KillTrials + 2 * BehindTrials];
+  localparam int unsigned AllGroups = Groups + RateTrials + LateTrials + 2 * KillTrials
+                                       + 2 * InFlightTrials + 2 * BehindTrials;
+  int unsigned group_pending[AllGroups];
+  int unsigned group_requests[AllGroups];
   int b_group[$];
   int b_tag[$];
   int unsigned responses_overtaken = 0;
@@ -180,7 +186,8 @@ module tb_rh_write;
   endfunction
 
   task automatic add_group(int unsigned slot, bit final_pass, int unsigned rec_bytes,
-                           longint unsigned dst, int unsigned max_count = 60);
+                           longint unsigned dst, int unsigned max_count = 60,
+                           int unsigned min_count = 1);
     group_t      g;
     rec_t        runs      [Banks][$];
     int unsigned key_len;
@@ -197,7 +204,7 @@ module tb_rh_write;
     g.rec_bytes = rec_bytes;
     for (int unsigned b = 0; b < runs_used; b++) begin
       int unsigned count;
-      count = b == 1 || max_count == 0 ? 0 : $urandom_range(1, max_count);
+      count = b == 1 || max_count == 0 ? 0 : $urandom_range(min_count, max_count);
       for (int unsigned k = 0; k < count; k++) begin
         rec_t r;
         r.bank  = b;
@@ -259,6 +266,8 @@ module tb_rh_write;
           for (int unsigned j = 0; j < gran; j++) begin
             for (int unsigned i = 0; i < 16; i++)
             buffer[b][(bank_write[b]+j)%256][i] = r.bytes[16*j+i];
+            owner[b][(bank_write[b]+j)%256] = int'(r.index);
+            owner_part[b][(bank_write[b]+j)%256] = j;
           end
           loaded_at[r.index] = bank_write[b];
           bank_write[b] += gran;
@@ -270,6 +279,7 @@ module tb_rh_write;
 
 
   // root blocks; as at the top level, a group's blocks follow the first cycle its command is shown
+  bit          rate_mode = 1'b0;
   int unsigned cmd_shown = 0;
   int unsigned root_group = 0;
   int unsigned root_pos = 0;
@@ -294,7 +304,7 @@ module tb_rh_write;
           root_pos = 0;
         end
         root_valid_i <= 1'b0;
-        if (root_group < cmd_shown && $urandom_range(0, 4) != 0) begin
+        if (root_group < cmd_shown && (rate_mode || $urandom_range(0, 4) != 0)) begin
           group_t g;
           bit     ready;
           g     = groups[root_group];
@@ -310,7 +320,7 @@ module tb_rh_write;
             int unsigned    want;
             int unsigned    n;
             // most blocks are full; some carry pads between real records
-            want      = $urandom_range(0, 3) == 0 ? $urandom_range(1, Lanes) : Lanes;
+            want      = !rate_mode && $urandom_range(0, 3) == 0 ? $urandom_range(1, Lanes) : Lanes;
             real_lane = '1;
             if (want < Lanes) begin
               real_lane = '0;
@@ -359,45 +369,152 @@ module tb_rh_write;
     end
   end
 
-  // banked port: the lowest port per sub-bank wins and every port on that row shares it
-  always_comb begin
-    row_gnt_i = '0;
-    for (int unsigned p = 0; p < Ports; p++) begin
-      if (row_req_valid_o[p]) begin
-        int first;
-        first = -1;
-        for (int unsigned o = 0; o < Ports; o++) begin
-          if (first < 0 && row_req_valid_o[o] && row_req_o[o].bank == row_req_o[p].bank
-              && row_req_o[o].row[0] == row_req_o[p].row[0])
-            first = int'(o);
-        end
-        row_gnt_i[p] = row_req_o[first].row == row_req_o[p].row;
-      end
-    end
-  end
+  // Granule ports as rh_fetch_granule_port serves them: reads answered in order two cycles after
+  // the grant, every read granted when presented at 2 and 4 lanes, and at 8 lanes an ordered
+  // two-entry buffer behind a registered credit, with grants refused at random but never for
+  // write_bound cycles in a row.
+  localparam int unsigned PortEntries = RhWordOtherEntries;
+  localparam int unsigned GrantBound = 3 * Lanes;
 
-  logic [Ports-1:0][BeatBits-1:0] row_pipe;
-  longint unsigned row_reads = 0;
+  typedef struct {
+    int unsigned bank;
+    int unsigned granule;
+  } read_t;
+
+  typedef struct {
+    bit           valid;
+    logic [127:0] data;
+    int           record;
+    int unsigned  part;
+  } answer_t;
+
+  read_t           port_buffer                           [  Lanes]          [  $];
+  answer_t         port_pipe                             [  Lanes];
+  answer_t         port_answer                           [  Lanes];
+  int unsigned     port_refused                          [  Lanes];
+  longint unsigned hold_until                            [  Lanes];
+  int unsigned     grant_percent = Lanes == 8 ? 60 : 100;
+  longint unsigned granule_reads = 0;
+  longint unsigned credit_short_cycles = 0;
+  longint unsigned credit_zero_cycles = 0;
+  longint unsigned refusals = 0;
+
+  // owner of every loaded buffer granule, granules of each record answered, reads in flight
+  int              owner                                 [  Banks]          [256];
+  int unsigned     owner_part                            [  Banks]          [256];
+  int unsigned     answered                              [logic     [31:0]];
+  int unsigned     inflight                              [RhSlots];
+  longint unsigned last_answer                           [RhSlots];
+
+  // read rate of one group, from the cycles in which its reads are presented
+  int              rate_group = -1;
+  longint unsigned rate_cycles                           [      $];
+
+  function automatic int unsigned slot_of_record(int record);
+    return int'(groups[record/100000].cmd.slot);
+  endfunction
 
   always @(posedge clk_i) begin
-    for (int unsigned p = 0; p < Ports; p++) begin
-      if (row_req_valid_o[p] && row_gnt_i[p]) begin
-        int unsigned bank;
-        int unsigned row;
-        bank = int'(row_req_o[p].bank);
-        row  = int'(row_req_o[p].row);
-        if (bank >= Banks || row >= 256 / Lanes)
-          fail($sformatf("row read %0d/%0d out of range", bank, row));
-        for (int unsigned g = 0; g < Lanes; g++) begin
-          for (int unsigned i = 0; i < 16; i++)
-          row_pipe[p][8*(16*g+i)+:8] <= buffer[bank%Banks][(row*Lanes+g)%256][i];
+    if (!rst_ni) begin
+      granule_credit_i    <= '0;
+      granule_rsp_valid_i <= '0;
+      granule_rsp_i       <= '0;
+      foreach (port_pipe[j]) port_pipe[j].valid <= 1'b0;
+      foreach (port_answer[j]) port_answer[j].valid = 1'b0;
+    end else begin
+      // reads presented in this cycle are in flight in it
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        if (granule_req_valid_o[j]) begin
+          int unsigned b;
+          int unsigned g;
+          b = int'(granule_req_o[j].leaf);
+          g = int'(granule_req_o[j].granule);
+          if (granule_credit_i[j] == '0)
+            fail($sformatf("port %0d: read presented with no credit", j));
+          if (b >= Banks) begin
+            fail($sformatf("port %0d: read of leaf %0d", j, b));
+          end else if (((g + 256 - bank_free[b] % 256) % 256) >= bank_write[b] - bank_free[b]
+                       || owner[b][g] < 0) begin
+            fail($sformatf("port %0d: read of granule %0d of bank %0d outside its records", j, g, b
+                 ));
+          end else begin
+            inflight[slot_of_record(owner[b][g])]++;
+            if (owner[b][g] / 100000 == rate_group) rate_cycles.push_back(cycle);
+          end
+          granule_reads++;
         end
-        row_reads++;
-      end else begin
-        row_pipe[p] <= {Lanes{128'hdead_beef_dead_beef_dead_beef_dead_beef}};
+        if (Lanes == 8 && granule_credit_i[j] != RhWordCreditW'(PortEntries)) credit_short_cycles++;
+        if (Lanes == 8 && granule_credit_i[j] == '0) credit_zero_cycles++;
+      end
+
+      // a slot is quiet only once none of its reads is in flight
+      if (quiet_valid && inflight[quiet_slot] != 0)
+        fail($sformatf(
+             "quiet of slot %0d with %0d granule reads in flight", quiet_slot, inflight[quiet_slot]
+             ));
+
+      // granules answered in this cycle
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        if (port_answer[j].valid && port_answer[j].record >= 0) begin
+          int unsigned slot;
+          slot = slot_of_record(port_answer[j].record);
+          inflight[slot]--;
+          last_answer[slot] = cycle;
+          answered[port_answer[j].record] |= 1 << port_answer[j].part;
+        end
+      end
+
+      // grants, buffer and credit
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        bit    buffered;
+        bit    presented;
+        bit    grant;
+        read_t head;
+        buffered  = port_buffer[j].size() != 0;
+        presented = buffered || granule_req_valid_o[j];
+        if (buffered) begin
+          head = port_buffer[j][0];
+        end else begin
+          head.bank    = int'(granule_req_o[j].leaf);
+          head.granule = int'(granule_req_o[j].granule);
+        end
+        grant = presented;
+        if (Lanes == 8 && presented && port_refused[j] + 2 < GrantBound) begin
+          grant = cycle >= hold_until[j] && (rate_mode || $urandom_range(0, 99) < grant_percent);
+        end
+        if (grant) begin
+          answer_t a;
+          a.valid  = 1'b1;
+          a.record = -1;
+          a.part   = 0;
+          a.data   = {8{16'hdead}};
+          if (head.bank < Banks) begin
+            for (int unsigned i = 0; i < 16; i++)
+            a.data[8*i+:8] = buffer[head.bank][head.granule%256][i];
+            a.record = owner[head.bank][head.granule%256];
+            a.part   = owner_part[head.bank][head.granule%256];
+          end
+          port_pipe[j] <= a;
+          port_refused[j] = 0;
+          if (buffered) void'(port_buffer[j].pop_front());
+        end else begin
+          port_pipe[j].valid <= 1'b0;
+          if (presented) begin
+            port_refused[j]++;
+            refusals++;
+          end
+        end
+        if (granule_req_valid_o[j] && (buffered || !grant)) begin
+          port_buffer[j].push_back('{bank: int'(granule_req_o[j].leaf),
+                                   granule: int'(granule_req_o[j].granule)});
+          if (port_buffer[j].size() > PortEntries) fail($sformatf("port %0d: buffer overrun", j));
+        end
+        granule_credit_i[j] <= RhWordCreditW'(PortEntries - port_buffer[j].size());
+        port_answer[j] = port_pipe[j];
+        granule_rsp_valid_i[j] <= port_pipe[j].valid;
+        granule_rsp_i[j]       <= port_pipe[j].valid ? port_pipe[j].data : {8{16'hbeef}};
       end
     end
-    row_data_i <= row_pipe;
   end
 
   // frees in run order, after the record was read
@@ -439,6 +556,9 @@ module tb_rh_write;
           end else begin
             r    = free_expect[b].pop_front();
             gran = groups[r.index/100000].rec_bytes / 16;
+            if (!answered.exists(r.index) || answered[r.index] != (1 << gran) - 1)
+              fail($sformatf(
+                   "record %0d freed before all %0d of its granules were answered", r.index, gran));
             if (free_o[l].seq_end != RhSeqW'(loaded_at[r.index] + gran))
               fail($sformatf(
                    "free bank %0d seq_end %0d, expected %0d",
@@ -526,7 +646,8 @@ module tb_rh_write;
           aw_queue[0].sent++;
           if (b.sent + 1 == b.beats) begin
             void'(aw_queue.pop_front());
-            b_due.push_back(cycle + longint'($urandom_range(1, 200)));
+            b_due.push_back(cycle + longint'(rate_mode ? $urandom_range(1, 20) : $urandom_range(
+                            1, 200)));
           end
         end
       end
@@ -549,8 +670,8 @@ module tb_rh_write;
           break;
         end
       end
-      wr_req_ready_i  <= $urandom_range(0, 3) != 0;
-      wr_data_ready_i <= $urandom_range(0, 4) != 0;
+      wr_req_ready_i  <= rate_mode || $urandom_range(0, 3) != 0;
+      wr_data_ready_i <= rate_mode || $urandom_range(0, 4) != 0;
     end
   end
 
@@ -699,37 +820,76 @@ module tb_rh_write;
     request_waiting <= rst_ni && wr_req_valid_o && !wr_req_ready_i;
   end
 
-  task automatic kill_trial(int unsigned slot, int unsigned delay, longint unsigned dst);
+  // With in_flight set the kill lands in a cycle in which the group presents granule reads, and at
+  // 8 lanes every port then holds its grants for 16 cycles, so the reads stay in flight well past
+  // the quiet that the kill alone would give.
+  task automatic kill_trial(int unsigned slot, int unsigned delay, longint unsigned dst,
+                            bit in_flight = 1'b0);
     int unsigned     index;
     int unsigned     quiets_before;
     longint unsigned start;
     index = groups.size();
-    add_group(slot, 1'b0, 16 * $urandom_range(1, 3), dst);
+    add_group(slot, 1'b0, in_flight ? 48 : 16 * $urandom_range(1, 3), dst, 60, in_flight ? 30 : 1);
     start = cycle;
     while (cmd_next <= index && cycle < start + 10000) @(posedge clk_i);
-    repeat (delay) @(posedge clk_i);
     quiets_before = quiets;
-    main_kill_valid <= 1'b1;
-    main_kill_slot  <= RhSlotW'(slot);
-    @(posedge clk_i);
-    kill_cycle = cycle;
-    killed_index = int'(index);
-    group_killed[index] = 1'b1;
-    main_kill_valid <= 1'b0;
-    start = cycle;
-    while (quiets == quiets_before && cycle < start + 20000) @(posedge clk_i);
-    if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", slot));
-    if (reports > index)
+    if (in_flight) begin
+      bit              seen;
+      longint unsigned kill_at;
+      int unsigned     reads_at_kill;
+      seen = 1'b0;
+      while (!seen && cycle < start + 20000) begin
+        @(negedge clk_i);
+        for (int unsigned j = 0; j < Lanes; j++) begin
+          if (granule_req_valid_o[j] && granule_req_o[j].leaf < Banks
+              && owner[granule_req_o[j].leaf][granule_req_o[j].granule] / 100000 == int'(index))
+            seen = 1'b1;
+        end
+      end
+      if (!seen) fail("kill with reads in flight: the group presented no read");
+      if (Lanes == 8) foreach (hold_until[j]) hold_until[j] = cycle + 16;
+      main_kill_valid = 1'b1;
+      main_kill_slot  = RhSlotW'(slot);
+      kill_at         = cycle;
+      @(negedge clk_i);
+      main_kill_valid     = 1'b0;
+      reads_at_kill       = inflight[slot];
+      kill_cycle          = cycle;
+      killed_index        = int'(index);
+      group_killed[index] = 1'b1;
+      if (reads_at_kill == 0) fail("kill with reads in flight: no read in flight at the kill");
+      start = cycle;
+      while (quiets == quiets_before && cycle < start + 20000) @(posedge clk_i);
+      if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", slot));
+      if (last_answer[slot] < kill_at)
+        fail("kill with reads in flight: no granule answered after the kill");
       $display(
-          "kill of slot %0d %0d cycles after its command: reported before the kill", slot, delay
-      );
-    else
-      $display(
-          "kill of slot %0d %0d cycles after its command: dropped, quiet after %0d cycles",
-          slot,
-          delay,
-          cycle - start
-      );
+          "kill with %0d granule reads in flight: last granule %0d cycles after the kill, quiet after %0d",
+          reads_at_kill, last_answer[slot] - kill_at, cycle - kill_at);
+    end else begin
+      repeat (delay) @(posedge clk_i);
+      main_kill_valid <= 1'b1;
+      main_kill_slot  <= RhSlotW'(slot);
+      @(posedge clk_i);
+      kill_cycle = cycle;
+      killed_index = int'(index);
+      group_killed[index] = 1'b1;
+      main_kill_valid <= 1'b0;
+      start = cycle;
+      while (quiets == quiets_before && cycle < start + 20000) @(posedge clk_i);
+      if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", slot));
+      if (reports > index)
+        $display(
+            "kill of slot %0d %0d cycles after its command: reported before the kill", slot, delay
+        );
+      else
+        $display(
+            "kill of slot %0d %0d cycles after its command: dropped, quiet after %0d cycles",
+            slot,
+            delay,
+            cycle - start
+        );
+    end
     // the group is done either way, reported before the kill or dropped
     if (reports == index) reports++;
     for (int unsigned b = 0; b < Banks; b++) begin
@@ -923,6 +1083,77 @@ module tb_rh_write;
     end
   endtask
 
+  // Read rate in steady state: a group of full blocks with the write channel always ready, over the
+  // middle 90 % of its granule reads. The table figures hold at 4 lanes.
+  localparam real RateTable[3] = '{4.00, 2.00, 1.33};
+  localparam real RateMargin = 0.95;
+
+  task automatic rate_trial(bit final_pass, int unsigned rec_bytes, longint unsigned dst);
+    int unsigned     index;
+    int unsigned     gran;
+    int unsigned     low;
+    int unsigned     high;
+    int unsigned     reads;
+    longint unsigned start;
+    real             rate;
+    index = groups.size();
+    add_group(index % RhSlots, final_pass, rec_bytes, dst, 300, 150);
+    if (final_pass) finals++;
+    rate_cycles.delete();
+    rate_group = int'(index);
+    rate_mode  = 1'b1;
+    start      = cycle;
+    while ((reports <= index || check_reports < finals) && cycle < start + 50000) @(posedge clk_i);
+    rate_mode  = 1'b0;
+    rate_group = -1;
+    if (reports <= index || check_reports < finals) begin
+      fail($sformatf("rate group %0d never reported", index));
+      return;
+    end
+    gran  = rec_bytes / 16;
+    low   = rate_cycles.size() / 20;
+    high  = rate_cycles.size() - 1 - low;
+    reads = 0;
+    foreach (rate_cycles[k])
+      if (rate_cycles[k] >= rate_cycles[low] && rate_cycles[k] < rate_cycles[high]) reads++;
+    rate = real'(reads) / real'(gran) / real'(rate_cycles[high] - rate_cycles[low]);
+    $display(
+        "MEASURE write_read_rate_rec%0d_%0s %0.2f records per cycle at %0d lanes (%0d records)",
+        rec_bytes, final_pass ? "final" : "intermediate", rate, Lanes, groups[index].recs.size());
+    if (Lanes == 4 && rate < RateMargin * RateTable[gran-1])
+      fail($sformatf(
+           "read rate of %0d-byte records %0.2f below %0.2f less 5 %%",
+           rec_bytes,
+           rate,
+           RateTable[gran-1]
+           ));
+  endtask
+
+  // Late granules at 8 lanes: once a group's first reads are out, the last port grants nothing for
+  // 16 cycles while the others run on, and later every port holds for 12 cycles. Its blocks must
+  // wait for the held granules, and the credit of the held ports must reach zero.
+  task automatic late_trial(longint unsigned dst);
+    int unsigned     index;
+    longint unsigned start;
+    longint unsigned zero_before;
+    index = groups.size();
+    add_group(index % RhSlots, 1'b0, 48, dst, 60, 30);
+    rate_cycles.delete();
+    rate_group  = int'(index);
+    zero_before = credit_zero_cycles;
+    start       = cycle;
+    while (rate_cycles.size() == 0 && cycle < start + 20000) @(posedge clk_i);
+    hold_until[Lanes-1] = cycle + 16;
+    repeat (40) @(posedge clk_i);
+    foreach (hold_until[j]) hold_until[j] = cycle + 12;
+    while (reports <= index && cycle < start + 20000) @(posedge clk_i);
+    rate_group = -1;
+    if (reports <= index) fail("late granules: the group never reported");
+    if (credit_zero_cycles == zero_before) fail("late granules: no port credit reached zero");
+    $display("late granules: %0d port cycles at zero credit, group of %0d records exact",
+             credit_zero_cycles - zero_before, groups[index].recs.size());
+  endtask
+
   bit finished = 1'b0;
 
   initial begin
@@ -931,7 +1162,12 @@ module tb_rh_write;
     for (int unsigned b = 0; b < Banks; b++) begin
       bank_write[b] = 0;
       bank_free[b]  = 0;
+      for (int unsigned g = 0; g < 256; g++) owner[b][g] = -1;
     end
+    foreach (hold_until[j]) hold_until[j] = 0;
+    foreach (port_refused[j]) port_refused[j] = 0;
+    foreach (inflight[s]) inflight[s] = 0;
+    foreach (last_answer[s]) last_answer[s] = 0;
     root_end_i      = 1'b0;
     root_slot_i     = '0;
     main_kill_valid = 1'b0;
@@ -969,14 +1205,28 @@ module tb_rh_write;
           groups.size(),
           root_group
       );
+    foreach (RateTable[k]) begin
+      rate_trial(1'b0, 16 * (k + 1), dst);
+      dst += 64'h10_0000;
+      rate_trial(1'b1, 16 * (k + 1), dst);
+      dst += 64'h10_0000;
+    end
+    if (Lanes == 8) begin
+      late_trial(dst);
+      dst += 64'h10_0000;
+    end
     begin
       int unsigned delays[KillTrials] = '{0, 1, 3, 10, 40, 100, 200, 400};
       foreach (delays[k]) begin
         kill_trial(k % RhSlots, delays[k], dst);
         dst += 64'h20_0000;
       end
-      if (quiets != KillTrials)
-        fail($sformatf("%0d quiet pulses for %0d kills", quiets, KillTrials));
+      for (int unsigned k = 0; k < InFlightTrials; k++) begin
+        kill_trial(k % RhSlots, 0, dst, 1'b1);
+        dst += 64'h20_0000;
+      end
+      if (quiets != KillTrials + InFlightTrials)
+        fail($sformatf("%0d quiet pulses for %0d kills", quiets, KillTrials + InFlightTrials));
     end
     behind_trial(1'b0, 1'b0, 0, SweepSlot, 1'b0, dst);
     dst += 64'h20_0000;
@@ -1007,8 +1257,8 @@ module tb_rh_write;
     if (responses_overtaken == 0) fail("no write response overtook an older one");
     if (errors != 0) $fatal(1, "FAIL tb_rh_write: %0d errors", errors);
     $display(
-        "PASS tb_rh_write lanes %0d: %0d groups, %0d frees, %0d row reads, max %0d bursts outstanding, %0d responses out of order",
-        Lanes, groups.size(), frees, row_reads, max_outstanding, responses_overtaken);
+        "PASS tb_rh_write lanes %0d: %0d groups, %0d frees, %0d granule reads, %0d refused, max %0d bursts outstanding, %0d responses out of order",
+        Lanes, groups.size(), frees, granule_reads, refusals, max_outstanding, responses_overtaken);
     $finish;
   end
 
