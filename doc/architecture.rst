@@ -303,11 +303,75 @@ Each merge node keeps a window of the next ``lanes`` records of each input. Its 
 
 When the key is longer than 8 bytes and prefixes tie, the node settles its order through ``rh_tiebreak`` as described under Tie path below.
 
-``rh_write`` reads the whole record of each real root record through the banked port, joins it, frees its buffer entries in run order with slot and sequence, and packs records (intermediate pass) or 4-byte indexes (final pass) into bursts. It raises AWVALID only with the whole burst buffered, keeps up to 16 bursts outstanding, and opens each group with a short burst.
+``rh_write`` reads the whole record of each real root record through the write granule ports of ``rh_fetch``, joins it, frees its buffer entries in run order with slot and sequence, and packs records (intermediate pass) or 4-byte indexes (final pass) into bursts. It raises AWVALID only with the whole burst buffered, keeps up to 16 bursts outstanding, and opens each group with a short burst.
 
-A root block takes one of four block entries while its rows are read. Each 16-byte granule of a record is written into the entry once, from whichever of its two rows holds it, so the entry is never cleared. The join stage reads its block's entry, and in a final pass it also drives the check port to ``rh_check`` directly. The block is offered to ``rh_check`` before or with its write step, and the step waits until the offer is taken, so the ready of the check port reaches the ready of the root port in the same cycle.
+A root block passes through a request stage, two wait stages and the join stage, and holds one of four block entries from the cycle it is taken until it leaves the join stage. The join stage reads its block's entry, and in a final pass it also drives the check port to ``rh_check`` directly. The block is offered to ``rh_check`` before or with its write step, and the step waits until the offer is taken, so the ready of the check port reaches the ready of the root port in the same cycle.
 
-``rh_write`` keeps up to four group commands in a queue in command order and retires them in that order. A kill marks every queued group of the slot, wherever it sits in the queue. From the next cycle a killed group takes no root block, reads no row, frees nothing and writes no step. Its open burst is closed, and its queued bursts are skipped when they reach the head of the address queue, with their beats discarded. A request that was already presented stays up until it is taken and its burst is completed. A killed group holds its slot only while one of its bursts is granted and not yet answered, while its request is presented or its burst is open, and while its block in the join stage has offered a check entry that ``rh_check`` has not taken. Its queue entry stays until it reaches the head, so the order of the live groups does not change, but the entry holds nothing and does not wait for the groups ahead of it. The held flags are registered, and a killed group that holds nothing is reported quiet two cycles after the kill.
+Granule reads
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``granule_req_valid_o``
+     - out
+     - ``lanes``
+     - A read is presented on the port.
+   * - ``granule_req_o``
+     - out
+     - ``lanes`` x ``granule_req_t`` (``rh_granule_req_t``)
+     - The leaf, which is the record's run, and the granule of its stream buffer.
+   * - ``granule_credit_i``
+     - in
+     - ``lanes`` x ``RhWordCreditW``
+     - Free request-buffer entries of the port in ``rh_fetch``, from a register and exact for the current cycle.
+   * - ``granule_rsp_valid_i``
+     - in
+     - ``lanes``
+     - A granule is answered, in the order of the port's reads.
+   * - ``granule_rsp_i``
+     - in
+     - ``lanes`` x 128
+     - The granule, byte 0 in bits 7 to 0.
+
+The granules of a block are numbered in record order over its real records, and the granules of one record in order, so granule n belongs to real record n div r and is its granule n mod r, for records of r granules (1, 2 or 3 for ``rec_code`` 0, 1 and 2). The first granule of a record is its ``seq``, and the later ones follow modulo the buffer. Granule n is read on port n mod ``lanes`` in read step n div ``lanes``. A constant table gives the record and granule of every n for the three record sizes, so no divide is formed on signals. Both passes read every granule of the record, because ``rh_check`` compares full keys. A block of c real records therefore takes ceil(c x r / ``lanes``) read steps, and a block of pads or an end marker takes none.
+
+The reads of a step are loaded into a request register and presented from it. A read is presented only while the port's credit is not zero, and the next step is loaded only in a cycle in which every read of the register is presented. The first step of a block is loaded in the cycle in which the block is taken from the root, and the later steps from the request stage. A block leaves the request stage once its last step is loaded, and the next block is taken in that cycle, so a block takes one cycle per read step.
+
+Each port keeps the tags of its reads in flight (block entry and read step) in a four-entry queue, which covers the two request-buffer entries of the port and the two cycles from the grant to the granule. An arriving granule is written into its entry at row step and column port, so each port writes only its own column and the entry is never cleared. Granules a record does not use keep stale bytes that no output reads. Each block entry counts its reads from their load to the arrival of their granule, and the join stage waits until its entry counts none, so no step, free or check entry of a block leaves before its last granule has arrived. At ``lanes`` 2 and 4 every read is granted when presented, and the last read of a block arrives before the block reaches the join stage, so the wait costs no cycle. At ``lanes`` 8 a read can wait in the port's buffer, and the join then waits for it. A block entry is taken again only after its block has left the join stage, and an assertion checks that it has no read outstanding then.
+
+In the join stage real record i of the block holds granules i x r to i x r + r - 1 of its entry. An intermediate pass writes row k of the entry in its step k. The final pass and the check port take the records packed into the low lanes, so ``chk_mask_o`` marks lanes 0 to c - 1 and lane i carries real record i. Frees keep the lanes of the root block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Granules
+     - Read rate at ``lanes`` 4, intermediate pass
+     - Read rate at ``lanes`` 4, final pass
+   * - 16 bytes
+     - 1
+     - 4.00
+     - 4.00
+   * - 32 bytes
+     - 2
+     - 2.00
+     - 2.00
+   * - 48 bytes
+     - 3
+     - 1.33
+     - 1.33
+
+The rates are records read per cycle, measured by ``fetch-run-write_l4`` (``make test-write``) over the middle 90 % of the granule reads of a group of full root blocks, with the write channel always ready. The intermediate pass then writes 64 bytes a cycle, the width of the bus.
+
+Group queue and kills
+~~~~~~~~~~~~~~~~~~~~~
+
+``rh_write`` keeps up to four group commands in a queue in command order and retires them in that order. A kill marks every queued group of the slot, wherever it sits in the queue. From the next cycle a killed group takes no root block, loads no read step, frees nothing and writes no step. Reads already loaded into the request register are still presented, and the granules of a killed block's reads still arrive and are written into its entry, which the block gives up only once none of its reads is outstanding. Its open burst is closed, and its queued bursts are skipped when they reach the head of the address queue, with their beats discarded. A request that was already presented stays up until it is taken and its burst is completed. A killed group holds its slot only while one of its bursts is granted and not yet answered, while its request is presented or its burst is open, while its block in the join stage has offered a check entry that ``rh_check`` has not taken, and while a block entry of the slot has granule reads outstanding. Its queue entry stays until it reaches the head, so the order of the live groups does not change, but the entry holds nothing and does not wait for the groups ahead of it. The held flags are registered, and a killed group that holds nothing is reported quiet two cycles after the kill.
 
 The tree can still deliver blocks of a killed slot after that quiet, from behind an older group, so ``rh_write`` drops the slot's root blocks until a group command of the slot is next presented. ``rh_jobseq`` presents each group command to ``rh_fetch`` and ``rh_write`` in the same cycle, and after a kill the next command of the slot comes only once the aborted job has been completed, so no block of a later group reaches the root before its command is shown.
 
@@ -465,7 +529,7 @@ A kill marks the slot's contexts. They write no further reads and start no furth
 Word ports and rh_write
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-The engines read through the word ports above, and ``rh_write`` reads whole records through the row ports of ``rh_fetch`` (Banked row port). ``rh_fetch`` does not yet serve the word ports with word banks, so the top level does not connect the engines. The tree tests run the engines against a cycle model of the word ports, and the progress argument between the engines and ``rh_write`` on the word banks (Tie path, stream-buffer ports and merge node rework, Write progress) has no RTL to hold it yet.
+The engines read through the word ports above, and ``rh_write`` reads whole records through the write granule ports (Granule reads). ``rh_fetch`` does not yet serve the word ports with word banks, so the top level does not connect the engines. The tree tests run the engines against a cycle model of the word ports, and the progress argument between the engines and ``rh_write`` on the word banks (Tie path, stream-buffer ports and merge node rework, Write progress) has no RTL to hold it yet.
 
 Budget at use case 2
 ^^^^^^^^^^^^^^^^^^^^

@@ -339,7 +339,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, bus error, kill, scheduler choices against a model; engine word and write granule reads against a port model of the request buffers, bank map and grant order, with every grant, credit, tag and latency and every word and granule of a live record checked, bank conflicts on one leaf, a kill with reads of the killed run buffered; write reads at full rate with no refusal at LANES 2 and 4 (``granule_map``); all 32 engine ports on the banks of the write reads at other rows, every write read granted when presented and every engine read answered once the write reads stop (``port_priority``)
    * - ``test-write``
      - ``rh_write``, ``rh_check``
-     - output byte-exact with strobes and burst rules, frees in run order, kills at eight points of a group with exactly one quiet each and no write outstanding at quiet, check details for corrupted streams
+     - output byte-exact with strobes and burst rules; the granule ports served from a model of the stream buffers with the order, credit and latency of ``rh_fetch_granule_port`` (at LANES 8 a two-entry buffer per port, 40 % of grants refused at random up to the port's wait bound, credits down to 0), every read checked against its credit and the live records of its leaf; frees in run order and only once every granule of the record has been answered; kills at eight points of a group with exactly one quiet each and no write outstanding at quiet; kills in a cycle in which the group presents granule reads, with every port holding its grants for 16 cycles at LANES 8, and quiet only after every read of the slot is answered; at LANES 8 late granules, one port and later every port holding its grants for 16 and 12 cycles while a group of 48-byte records is read; the read rate of each record size in both passes over a group of full blocks, which must reach the table value of the architecture manual (Granule reads) less 5 % at LANES 4; check details for corrupted streams
    * - ``test-mtree``
      - ``rh_mtree``, ``rh_tiebreak``
      - a node and 8-way trees at LANES 2, 4 and 8 against a stable merge model, with a behavioral engine of random latency (2 to 12 and 2 to 60 cycles) and with ``rh_tiebreak`` behind a cycle model of the ``rh_fetch`` word ports (one root and two ordered buffer entries per port with a registered credit, the bank map of the rework, four leaf word outputs per leaf granted root first and then by port number, one read per bank and cycle, words two cycles after the grant, and bank pairs held by write reads at random, 8 % a cycle unless ``+refuse`` sets it); the directed case ``word_port`` at LANES 4 and 8: the root round trip on free banks, the root's reads ahead dropped when its end prefixes differ, slots of one context sharing a port only at LANES 8, and a kill while the root's reads are held in the request buffers, with quiet only after every one of them has returned; every reply checked against positions and settled counts computed from the full keys; requests checked for a cross prefix tie or a tied previous reply, no gap in their items and ended flags only at an input's last record; duplicates across a buffer wrap, the review cases S1, T2 and T3, back-to-back groups of different key lengths with the root stalled 70 % of the time, kills of tied groups at three points and at each cycle of a root round trip, a second kill one cycle before, in and after each unit's quiet cycle; one run holding the smallest tied 48-byte keys at 64/8 against a modeled 4 KiB buffer (``test-mtree-bound``); root rates untied, tied with 24-byte and with 40-byte keys
