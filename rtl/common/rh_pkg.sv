@@ -25,12 +25,9 @@ package rh_pkg;
   localparam int unsigned RhBufBytes = 4096;
   localparam int unsigned RhBufGranules = RhBufBytes / RhGranuleBytes;
   localparam int unsigned RhSeqW = $clog2(RhBufGranules) + 1;
-  localparam int unsigned RhRowW = 7;
-  localparam int unsigned RhRowLatency = 2;
   localparam int unsigned RhRdBursts = 32;
   localparam int unsigned RhWrBursts = 16;
   localparam int unsigned RhEngines = 4;
-  localparam int unsigned RhEnginePorts = 3;
   localparam int unsigned RhWindows = 5;
   localparam int unsigned RhTagW = 6;
   localparam int unsigned RhClientW = 2;
@@ -359,12 +356,6 @@ package rh_pkg;
     logic [7:0] status;
     logic [23:0] detail;
   } rh_extract_report_t;
-
-  // banked stream-buffer port
-  typedef struct packed {
-    logic [RhRunW-1:0] bank;
-    logic [RhRowW-1:0] row;
-  } rh_row_req_t;
 
   // engine word ports and write granule ports
   localparam int unsigned RhEngineWordPorts = 32;
