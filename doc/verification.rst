@@ -834,3 +834,39 @@ A row whose line moves with a change to its file follows the line, and a row who
      - 103 s
 
 M45 moved the check from ``Depth < 2`` to ``Depth <= 2``. Every queue in the tree has a depth of 5 to 7, where neither version elaborates the check, and at a depth of 2 the copy would not build, so no test could kill it. It left the table when the node's queue and the run generation queue, which were the same clock-gated FIFO, became one module, ``rh_fifo_gated``, because its line is gone. The rows M19, M21, M33 and M34 of the tree were run again in the same way on the input store and were killed in 57 to 84 s each.
+
+When the engines moved to word ports and ``rh_fetch`` and ``rh_write`` to word banks, word ports and granule ports, M32 (``rh_tiebreak_engine.sv``), M37 (``rh_tiebreak_context.sv``), M41 (``rh_tiebreak_port.sv``) and M42 (``rh_fetch_row_select.sv``) left the table with their lines, and M16, M17 and M24 followed theirs. A draw over ``rh_tiebreak_context.sv`` added M49 to M51 against ``test-mtree-f8l4``. A draw over the word port, bank, leaf output and granule port files of ``rh_fetch`` added M52 to M54 against ``fetch_f16_l4_random``, and one over ``rh_write_read.sv`` added M55 and M56 against ``write_l8``. The last five ran through ``dv/mutants/run.sh``, side by side on a loaded machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Result
+     - Wall time
+     - CPU time
+   * - M52
+     - root credit of an engine word port
+     - killed, credit assertion of the word port
+     - 437 s
+     - 110 s
+   * - M53
+     - reset of a leaf word output
+     - killed, stage tag assertion of the leaf output
+     - 436 s
+     - 108 s
+   * - M54
+     - bank address of a beat word
+     - killed, wrong word on an engine port
+     - 436 s
+     - 109 s
+   * - M55
+     - source row of a granule in a read step
+     - killed, record freed before its granules arrived
+     - 148 s
+     - 42 s
+   * - M56
+     - granule count of a record size
+     - killed, record freed before its granules arrived
+     - 197 s
+     - 45 s
