@@ -135,7 +135,7 @@ The request protocol of the architecture manual (Tie path, Node side and Request
 ``rh_write`` and ``rh_check``
 -----------------------------
 
-``rh_write`` reads the granules of a root block in record order, granule n of the block on write port n mod ``lanes``, so a block takes one cycle per ``lanes`` granules. The reads of a block start once every read of the block before it is granted, and the four block entries let them start while that block is still being joined. A final pass reads every granule that holds key or index bytes, because ``rh_check`` compares full keys. That is every granule of the record.
+``rh_write`` reads the granules of a root block in record order, granule n of the block on write port n mod ``lanes``, so a block takes one cycle per ``lanes`` granules. The reads of a block start once every read of the block before it has been presented, and the four block entries let them start while that block is still being joined. A final pass reads every granule that holds key or index bytes, because ``rh_check`` compares full keys. That is every granule of the record.
 
 .. list-table::
    :header-rows: 1
