@@ -422,7 +422,9 @@ A context compares word by word, most significant word first, and reads a word o
 #. Every later step reads the next word of the items that are still open after the high half of the current word, so the reads of a step are written while the low half of the word before is compared. The last word masks the bytes past ``key_len``.
 #. The context replies once the last word is compared or no pair is open. Pairs still open then tie on every key byte and are ordered by run id.
 
-The array compares the high 32 bits of a word in one cycle and the low 32 bits in the next. It passes to the other context of its engine only between words, and when both are ready the context whose node is at the higher level goes first. Each cross pair keeps a decided and a less flag per context. In the cycle after the last low half the co-ranks, positions and settled counts are formed from the flags, and the reply register is loaded. The co-rank of A[i] is the count of B items before it, A[i] is at position i plus its co-rank, and the settled counts follow from the last items of both halves and the two ended flags.
+The run order of every cross pair is formed once for each accepted request, by one array of 6-bit run id compares for the root and one for the other seven contexts, and loaded into the pair's less flag. A word compare overwrites the flag only when it decides the pair, so a pair that ties on every word still holds its run order at the reply, and the engines need no run id compare of their own. The restart from word 0 leaves the flags as loaded, because it follows the first compare of the request.
+
+The array compares the high 32 bits of a word in one cycle and the low 32 bits in the next. It passes to the other context of its engine only between words, and when both are ready the context whose node is at the higher level goes first. Each cross pair keeps a decided and a less flag per context. The words leave the context unmasked. The engine selects each 32-bit operand by an AND-OR over the context, the word register and the half, and the byte enables of that select carry the mask of the last word, so neither the mask nor the register select is repeated in every context. In the cycle after the last low half the co-ranks, positions and settled counts are formed from the flags, and the reply register is loaded. The co-rank of A[i] is the count of B items before it, A[i] is at position i plus its co-rank, and the settled counts follow from the last items of both halves and the two ended flags.
 
 A word register takes a new read once the high half of the word it holds is compared, because a word returns at the earliest three cycles after its read is written. A context with one register per slot therefore takes five cycles per word step without conflicts: the write into the request buffer, the grant, the bank read, the word into the register and the high half. The root context reads ahead. Word n of a slot goes into register n mod 2, so the root writes the read of a slot's next word as soon as that register and the port's root entry are free, without waiting for the compare. A restart from word 0 and a new request mark the reads still outstanding as dropped, and their words are discarded when they return. A register with a read outstanding takes no new read, so a word never lands in a register that waits for another.
 
@@ -431,7 +433,7 @@ Word ports
 
 Slot i of context c reads on word port (i + S x c) mod 32 (``RhEngineWordPorts``). At the default the 28 slots of a context use 28 different ports and each port serves 7 slots, one of each of seven contexts. At ``lanes`` 2 a port serves 4 slots and at ``lanes`` 8 it serves 13, and two slots of one context can then share a port and are read in turn. A returned word goes only to the slots of its own port, so the engine side has no crossbar.
 
-Each port writes at most one read per cycle into its request buffer in ``rh_fetch``. The buffer has one entry for the root and two ordered entries for the other nodes. The port writes the root context's read when the root entry is free, and otherwise the read of the slot whose node is at the highest level, then the lowest context and slot, when an ordered entry is free.
+Each port writes at most one read per cycle into its request buffer in ``rh_fetch``. The buffer has one entry for the root and two ordered entries for the other nodes. The port writes the root context's read when the root entry is free, and otherwise the read of the slot whose node is at the highest level, then the lowest context and slot, when an ordered entry is free. The order of the eight contexts by level and number is formed once for all ports. A slot offers its granule and word index, and the port adds them only for the read that it writes.
 
 .. list-table::
    :header-rows: 1
@@ -504,7 +506,9 @@ Comparators and storage of the tie path at the default:
    * - Item
      - Size
    * - cross compares
-     - 4 arrays x 144 pairs x 32 bits, with a 6-bit run id compare per pair
+     - 4 arrays x 144 pairs x 32 bits
+   * - run id compares at request intake
+     - 2 arrays x 144 pairs x 6 bits
    * - word registers
      - 8 contexts x 28 slots x 64 bits, and 28 x 64 bits for the second registers of the root context
    * - pair flags
@@ -512,7 +516,7 @@ Comparators and storage of the tie path at the default:
    * - request registers
      - 8 x 404 bits
    * - reply registers
-     - 4 x 167 bits
+     - 4 x 143 bits (positions of 5 bits)
    * - request register per node
      - 24 items x 16 bits and the header, about 0.4 kbit
    * - node input FIFOs

@@ -42,6 +42,7 @@ module rh_tiebreak
   localparam int unsigned Ends = 4;
   localparam int unsigned Cands = (Contexts * Slots + Ports - 1) / Ports;
   localparam int unsigned LevelW = 3;
+  localparam int unsigned StepW = 3;
 
   // slot i of context c reads on port (i + Slots x c) mod Ports
   function automatic int unsigned port_of(int unsigned owner, int unsigned slot);
@@ -115,39 +116,40 @@ module rh_tiebreak
   endfunction
 
   // context signals
-  logic         [ Contexts-1:0]                                  context_busy;
-  logic         [ Contexts-1:0]                                  context_dead;
-  rh_tie_hdr_t  [ Contexts-1:0]                                  context_hdr;
-  rh_tie_item_t [ Contexts-1:0][  Items-1:0]                     context_items;
-  logic         [ Contexts-1:0][ LevelW-1:0]                     context_level;
-  logic         [ Contexts-1:0][  Slots-1:0]                     slot_want;
-  logic         [ Contexts-1:0][  Slots-1:0][        RhRunW-1:0] slot_leaf;
-  logic         [ Contexts-1:0][  Slots-1:0][   RhWordAddrW-1:0] slot_addr;
-  logic         [ Contexts-1:0][  Slots-1:0][RhTieRegisterW-1:0] slot_reg;
-  logic         [ Contexts-1:0][  Slots-1:0]                     slot_take;
-  logic         [ Contexts-1:0][  Slots-1:0]                     slot_arrive;
-  logic         [ Contexts-1:0][  Slots-1:0][RhTieRegisterW-1:0] slot_arrive_reg;
-  logic         [ Contexts-1:0][  Slots-1:0][              63:0] slot_arrive_word;
-  logic         [ Contexts-1:0]                                  context_ready;
-  logic         [ Contexts-1:0]                                  context_first;
-  logic         [ Contexts-1:0][  Items-1:0][              63:0] context_operand;
-  logic         [ Contexts-1:0][   Ends-1:0][              63:0] context_end_word;
-  logic         [ Contexts-1:0]                                  context_compare;
-  logic         [ Contexts-1:0]                                  context_finish;
-  logic         [ Contexts-1:0][ Window-1:0][        Window-1:0] context_decided;
-  logic         [ Contexts-1:0][ Window-1:0][        Window-1:0] context_less;
-  logic         [ Contexts-1:0]                                  context_tied;
-  logic         [ Contexts-1:0]                                  context_accept;
+  logic        [ Contexts-1:0]                                               context_busy;
+  logic        [ Contexts-1:0]                                               context_dead;
+  rh_tie_hdr_t [ Contexts-1:0]                                               context_hdr;
+  logic        [ Contexts-1:0][         Items-1:0]                           context_valid;
+  logic        [ Contexts-1:0][        LevelW-1:0]                           context_level;
+  logic        [ Contexts-1:0][         Slots-1:0]                           slot_want;
+  logic        [ Contexts-1:0][         Slots-1:0][        RhRunW-1:0]       slot_leaf;
+  logic        [ Contexts-1:0][         Slots-1:0][RhGranuleAddrW-1:0]       slot_granule;
+  logic        [ Contexts-1:0][         Slots-1:0][         StepW-1:0]       slot_word;
+  logic        [ Contexts-1:0][         Slots-1:0][RhTieRegisterW-1:0]       slot_reg;
+  logic        [ Contexts-1:0][         Slots-1:0]                           slot_take;
+  logic        [ Contexts-1:0][         Slots-1:0]                           slot_arrive;
+  logic        [ Contexts-1:0][         Slots-1:0][RhTieRegisterW-1:0]       slot_arrive_reg;
+  logic        [ Contexts-1:0][         Slots-1:0][              63:0]       slot_arrive_word;
+  logic        [ Contexts-1:0]                                               context_ready;
+  logic        [ Contexts-1:0]                                               context_first;
+  logic        [ Contexts-1:0][RhTieRegisters-1:0][         Items-1:0][63:0] context_word;
+  logic        [ Contexts-1:0][RhTieRegisters-1:0][               7:0]       context_byte_enable;
+  logic        [ Contexts-1:0][          Ends-1:0][              63:0]       context_end_word;
+  logic        [ Contexts-1:0]                                               context_compare;
+  logic        [ Contexts-1:0]                                               context_finish;
+  logic        [ Contexts-1:0][        Window-1:0][        Window-1:0]       context_less;
+  logic        [ Contexts-1:0]                                               context_tied;
+  logic        [ Contexts-1:0]                                               context_accept;
 
-  logic         [RhEngines-1:0]                                  engine_low_half;
-  logic         [RhEngines-1:0]                                  engine_end_equal;
-  logic         [RhEngines-1:0][ Window-1:0][        Window-1:0] engine_differ;
-  logic         [RhEngines-1:0][ Window-1:0][        Window-1:0] engine_less;
-  logic         [RhEngines-1:0]                                  engine_busy;
-  logic         [RhEngines-1:0][RhSlotW-1:0]                     engine_slot;
+  logic        [RhEngines-1:0]                                               engine_low_half;
+  logic        [RhEngines-1:0]                                               engine_end_equal;
+  logic        [RhEngines-1:0][        Window-1:0][        Window-1:0]       engine_differ;
+  logic        [RhEngines-1:0][        Window-1:0][        Window-1:0]       engine_less;
+  logic        [RhEngines-1:0]                                               engine_busy;
+  logic        [RhEngines-1:0][       RhSlotW-1:0]                           engine_slot;
 
   // root requests go to context 0 of engine 0, which takes no other
-  logic                                                          root_accept;
+  logic                                                                      root_accept;
 
   assign root_accept = tie_req_valid_i[0] && !context_busy[0] &&
       !(kill_valid_i && kill_slot_i == tie_req_hdr_i[0].slot);
@@ -179,10 +181,8 @@ module rh_tiebreak
 
   if (Nodes > 1) begin : gen_others
     localparam int unsigned Others = Nodes - 1;
-    localparam int unsigned IdxW = $clog2(Others > 1 ? Others : 2);
     logic [Others-1:0] node_live;
     logic [Others-1:0] node_gnt;
-    logic [  IdxW-1:0] node_idx;
     logic              node_any;
 
     // the kill is matched on every node before the arbiter, so no slot select of the granted
@@ -194,6 +194,7 @@ module rh_tiebreak
       end
     end
 
+    // verilator lint_off PINCONNECTEMPTY
     rh_tiebreak_arb #(
         .Nodes(Others),
         .First(2)
@@ -203,14 +204,24 @@ module rh_tiebreak
         .req_i  (node_live),
         .take_i (other_accept),
         .gnt_o  (node_gnt),
-        .idx_o  (node_idx),
+        .idx_o  (),
         .valid_o(node_any)
     );
+    // verilator lint_on PINCONNECTEMPTY
 
     assign other_accept = node_any && context_free;
     assign tie_req_ready_o[Nodes-1:1] = other_accept ? node_gnt : '0;
-    assign other_hdr = tie_req_hdr_i[32'(node_idx)+1];
-    assign other_items = tie_req_items_i[32'(node_idx)+1];
+
+    // the granted request by AND-OR over the one-hot grant
+    always_comb begin
+      other_hdr   = '0;
+      other_items = '0;
+      for (int n = 0; n < Others; n++) begin
+        other_hdr = other_hdr | (tie_req_hdr_i[n+1] & {$bits(rh_tie_hdr_t) {node_gnt[n]}});
+        other_items = other_items |
+            (tie_req_items_i[n+1] & {$bits(rh_tie_item_t[Items-1:0]) {node_gnt[n]}});
+      end
+    end
   end else begin : gen_root_only
     assign other_accept = 1'b0;
     assign other_hdr    = '0;
@@ -225,27 +236,51 @@ module rh_tiebreak
     end
   end
 
+  // Run order of every cross pair, loaded with the request. A pair that ties on every key word
+  // keeps it, so the engines need no run compare of their own.
+  function automatic logic [Window-1:0][Window-1:0] run_order(rh_tie_item_t [Items-1:0] items);
+    logic [Window-1:0][Window-1:0] less;
+    for (int i = 0; i < Window; i++) begin
+      for (int j = 0; j < Window; j++) begin
+        less[i][j] = items[i].run < items[Window+j].run;
+      end
+    end
+    return less;
+  endfunction
+
+  logic [Window-1:0][Window-1:0] root_run_less;
+  logic [Window-1:0][Window-1:0] other_run_less;
+
+  assign root_run_less  = run_order(tie_req_items_i[0]);
+  assign other_run_less = run_order(other_items);
+
   // request contexts, the root's with two word registers per slot
   for (genvar c = 0; c < Contexts; c++) begin : gen_context
+    localparam int unsigned Registers = c == 0 ? RhTieRegisters : 1;
+    logic [Registers-1:0][Items-1:0][63:0] word;
+    logic [Registers-1:0][      7:0]       byte_enable;
+
     rh_tiebreak_context #(
         .Cfg      (Cfg),
-        .Registers(c == 0 ? RhTieRegisters : 1)
+        .Registers(Registers)
     ) u_context (
         .clk_i,
         .rst_ni,
         .accept_i          (context_accept[c]),
         .hdr_i             (c == 0 ? tie_req_hdr_i[0] : other_hdr),
         .items_i           (c == 0 ? tie_req_items_i[0] : other_items),
+        .run_less_i        (c == 0 ? root_run_less : other_run_less),
         .kill_valid_i      (kill_valid_i),
         .kill_slot_i       (kill_slot_i),
         .busy_o            (context_busy[c]),
         .dead_o            (context_dead[c]),
         .hdr_o             (context_hdr[c]),
-        .items_o           (context_items[c]),
+        .item_valid_o      (context_valid[c]),
         .level_o           (context_level[c]),
         .slot_want_o       (slot_want[c]),
         .slot_leaf_o       (slot_leaf[c]),
-        .slot_addr_o       (slot_addr[c]),
+        .slot_granule_o    (slot_granule[c]),
+        .slot_word_o       (slot_word[c]),
         .slot_reg_o        (slot_reg[c]),
         .slot_take_i       (slot_take[c]),
         .slot_arrive_i     (slot_arrive[c]),
@@ -253,7 +288,8 @@ module rh_tiebreak
         .slot_arrive_word_i(slot_arrive_word[c]),
         .ready_o           (context_ready[c]),
         .first_o           (context_first[c]),
-        .operand_o         (context_operand[c]),
+        .word_o            (word),
+        .byte_enable_o     (byte_enable),
         .end_word_o        (context_end_word[c]),
         .compare_i         (context_compare[c]),
         .low_half_i        (engine_low_half[c/2]),
@@ -261,17 +297,33 @@ module rh_tiebreak
         .differ_i          (engine_differ[c/2]),
         .less_i            (engine_less[c/2]),
         .finish_o          (context_finish[c]),
-        .decided_o         (context_decided[c]),
         .less_o            (context_less[c]),
         .tied_o            (context_tied[c])
     );
+
+    // an engine reads the second register of its first context only
+    assign context_word[c]        = $bits(context_word[c])'(word);
+    assign context_byte_enable[c] = $bits(context_byte_enable[c])'(byte_enable);
+  end
+
+  // read order of the contexts, once for every port: the higher tree level first, then the
+  // lower context
+  logic [Contexts-1:0][Contexts-1:0] context_before;
+
+  always_comb begin
+    for (int a = 0; a < Contexts; a++) begin
+      for (int b = 0; b < Contexts; b++) begin
+        context_before[a][b] = context_level[a] < context_level[b] ||
+            (a < b && context_level[a] == context_level[b]);
+      end
+    end
   end
 
   // word ports, each with the slots of every context that read on it
   logic [Ports-1:0][         Cands-1:0]                     cand_want;
-  logic [Ports-1:0][         Cands-1:0][        LevelW-1:0] cand_level;
   logic [Ports-1:0][         Cands-1:0][        RhRunW-1:0] cand_leaf;
-  logic [Ports-1:0][         Cands-1:0][   RhWordAddrW-1:0] cand_addr;
+  logic [Ports-1:0][         Cands-1:0][RhGranuleAddrW-1:0] cand_granule;
+  logic [Ports-1:0][         Cands-1:0][         StepW-1:0] cand_word;
   logic [Ports-1:0][         Cands-1:0][RhTieRegisterW-1:0] cand_reg;
   logic [Ports-1:0][         Cands-1:0]                     cand_take;
   logic [Ports-1:0][         Cands-1:0]                     cand_arrive;
@@ -285,17 +337,17 @@ module rh_tiebreak
       localparam int unsigned Slot = Flat % Slots;
 
       if (Flat < Contexts * Slots) begin : gen_present
-        assign cand_want[p][k]  = slot_want[Owner][Slot];
-        assign cand_level[p][k] = context_level[Owner];
-        assign cand_leaf[p][k]  = slot_leaf[Owner][Slot];
-        assign cand_addr[p][k]  = slot_addr[Owner][Slot];
-        assign cand_reg[p][k]   = slot_reg[Owner][Slot];
+        assign cand_want[p][k] = slot_want[Owner][Slot];
+        assign cand_leaf[p][k] = slot_leaf[Owner][Slot];
+        assign cand_granule[p][k] = slot_granule[Owner][Slot];
+        assign cand_word[p][k] = slot_word[Owner][Slot];
+        assign cand_reg[p][k] = slot_reg[Owner][Slot];
       end else begin : gen_absent
-        assign cand_want[p][k]  = 1'b0;
-        assign cand_level[p][k] = '0;
-        assign cand_leaf[p][k]  = '0;
-        assign cand_addr[p][k]  = '0;
-        assign cand_reg[p][k]   = '0;
+        assign cand_want[p][k] = 1'b0;
+        assign cand_leaf[p][k] = '0;
+        assign cand_granule[p][k] = '0;
+        assign cand_word[p][k] = '0;
+        assign cand_reg[p][k] = '0;
       end
     end
 
@@ -311,9 +363,10 @@ module rh_tiebreak
         .clk_i,
         .rst_ni,
         .cand_want_i     (cand_want[p]),
-        .cand_level_i    (cand_level[p]),
+        .context_before_i(context_before),
         .cand_leaf_i     (cand_leaf[p]),
-        .cand_addr_i     (cand_addr[p]),
+        .cand_granule_i  (cand_granule[p]),
+        .cand_word_i     (cand_word[p]),
         .cand_reg_i      (cand_reg[p]),
         .cand_take_o     (cand_take[p]),
         .cand_arrive_o   (cand_arrive[p]),
@@ -340,37 +393,49 @@ module rh_tiebreak
     end
   end
 
-  // compare engines, each with two contexts
+  // compare engines, each with two contexts; the ranks leave them at the width of a position
+  localparam int unsigned PositionW = $clog2(2 * Window);
+  logic [RhEngines-1:0][Items-1:0][PositionW-1:0] engine_rank;
+
+  always_comb begin
+    for (int e = 0; e < RhEngines; e++) begin
+      for (int i = 0; i < Items; i++) begin
+        tie_rsp_rank_o[e][i] = RhRankW'(engine_rank[e][i]);
+      end
+    end
+  end
+
   for (genvar e = 0; e < RhEngines; e++) begin : gen_engine
     rh_tiebreak_engine #(
-        .Cfg(Cfg)
+        .Cfg           (Cfg),
+        .FirstRegisters(e == 0 ? RhTieRegisters : 1)
     ) u_engine (
         .clk_i,
         .rst_ni,
-        .context_ready_i   (context_ready[2*e+:2]),
-        .context_first_i   (context_first[2*e+:2]),
-        .context_level_i   (context_level[2*e+:2]),
-        .context_operand_i (context_operand[2*e+:2]),
-        .context_end_word_i(context_end_word[2*e+:2]),
-        .context_compare_o (context_compare[2*e+:2]),
-        .low_half_o        (engine_low_half[e]),
-        .end_equal_o       (engine_end_equal[e]),
-        .differ_o          (engine_differ[e]),
-        .less_o            (engine_less[e]),
-        .context_finish_i  (context_finish[2*e+:2]),
-        .context_dead_i    (context_dead[2*e+:2]),
-        .context_hdr_i     (context_hdr[2*e+:2]),
-        .context_items_i   (context_items[2*e+:2]),
-        .context_decided_i (context_decided[2*e+:2]),
-        .context_less_i    (context_less[2*e+:2]),
-        .context_tied_i    (context_tied[2*e+:2]),
-        .kill_valid_i      (kill_valid_i),
-        .kill_slot_i       (kill_slot_i),
-        .rsp_valid_o       (tie_rsp_valid_o[e]),
-        .rsp_o             (tie_rsp_o[e]),
-        .rsp_rank_o        (tie_rsp_rank_o[e]),
-        .busy_o            (engine_busy[e]),
-        .busy_slot_o       (engine_slot[e])
+        .context_ready_i      (context_ready[2*e+:2]),
+        .context_first_i      (context_first[2*e+:2]),
+        .context_level_i      (context_level[2*e+:2]),
+        .context_word_i       (context_word[2*e+:2]),
+        .context_byte_enable_i(context_byte_enable[2*e+:2]),
+        .context_end_word_i   (context_end_word[2*e+:2]),
+        .context_compare_o    (context_compare[2*e+:2]),
+        .low_half_o           (engine_low_half[e]),
+        .end_equal_o          (engine_end_equal[e]),
+        .differ_o             (engine_differ[e]),
+        .less_o               (engine_less[e]),
+        .context_finish_i     (context_finish[2*e+:2]),
+        .context_dead_i       (context_dead[2*e+:2]),
+        .context_hdr_i        (context_hdr[2*e+:2]),
+        .context_valid_i      (context_valid[2*e+:2]),
+        .context_less_i       (context_less[2*e+:2]),
+        .context_tied_i       (context_tied[2*e+:2]),
+        .kill_valid_i         (kill_valid_i),
+        .kill_slot_i          (kill_slot_i),
+        .rsp_valid_o          (tie_rsp_valid_o[e]),
+        .rsp_o                (tie_rsp_o[e]),
+        .rsp_rank_o           (engine_rank[e]),
+        .busy_o               (engine_busy[e]),
+        .busy_slot_o          (engine_slot[e])
     );
   end
 

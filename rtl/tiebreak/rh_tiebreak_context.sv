@@ -13,41 +13,43 @@ module rh_tiebreak_context
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     accept_i,
-    input rh_tie_hdr_t              hdr_i,
-    input rh_tie_item_t [Items-1:0] items_i,
+    input logic                                  accept_i,
+    input rh_tie_hdr_t                           hdr_i,
+    input rh_tie_item_t [ Items-1:0]             items_i,
+    input logic         [Window-1:0][Window-1:0] run_less_i,
 
     input logic               kill_valid_i,
     input logic [RhSlotW-1:0] kill_slot_i,
 
-    output logic                      busy_o,
-    output logic                      dead_o,
-    output rh_tie_hdr_t               hdr_o,
-    output rh_tie_item_t [ Items-1:0] items_o,
-    output logic         [LevelW-1:0] level_o,
+    output logic                     busy_o,
+    output logic                     dead_o,
+    output rh_tie_hdr_t              hdr_o,
+    output logic        [ Items-1:0] item_valid_o,
+    output logic        [LevelW-1:0] level_o,
 
     output logic [Slots-1:0]                     slot_want_o,
     output logic [Slots-1:0][        RhRunW-1:0] slot_leaf_o,
-    output logic [Slots-1:0][   RhWordAddrW-1:0] slot_addr_o,
+    output logic [Slots-1:0][RhGranuleAddrW-1:0] slot_granule_o,
+    output logic [Slots-1:0][         StepW-1:0] slot_word_o,
     output logic [Slots-1:0][RhTieRegisterW-1:0] slot_reg_o,
     input  logic [Slots-1:0]                     slot_take_i,
     input  logic [Slots-1:0]                     slot_arrive_i,
     input  logic [Slots-1:0][RhTieRegisterW-1:0] slot_arrive_reg_i,
     input  logic [Slots-1:0][              63:0] slot_arrive_word_i,
 
-    output logic                          ready_o,
-    output logic                          first_o,
-    output logic [ Items-1:0][      63:0] operand_o,
-    output logic [  Ends-1:0][      63:0] end_word_o,
-    input  logic                          compare_i,
-    input  logic                          low_half_i,
-    input  logic                          end_equal_i,
-    input  logic [Window-1:0][Window-1:0] differ_i,
-    input  logic [Window-1:0][Window-1:0] less_i,
-    output logic                          finish_o,
-    output logic [Window-1:0][Window-1:0] decided_o,
-    output logic [Window-1:0][Window-1:0] less_o,
-    output logic                          tied_o
+    output logic                                   ready_o,
+    output logic                                   first_o,
+    output logic [Registers-1:0][ Items-1:0][63:0] word_o,
+    output logic [Registers-1:0][       7:0]       byte_enable_o,
+    output logic [     Ends-1:0][      63:0]       end_word_o,
+    input  logic                                   compare_i,
+    input  logic                                   low_half_i,
+    input  logic                                   end_equal_i,
+    input  logic [   Window-1:0][Window-1:0]       differ_i,
+    input  logic [   Window-1:0][Window-1:0]       less_i,
+    output logic                                   finish_o,
+    output logic [   Window-1:0][Window-1:0]       less_o,
+    output logic                                   tied_o
 );
 
   localparam int unsigned RegIdxW = Registers > 1 ? $clog2(Registers) : 1;
@@ -143,16 +145,23 @@ module rh_tiebreak_context
   // handles of the end slots: A[NA - 1], A[0], B[NB - 1], B[0]
   rh_tie_item_t [Ends-1:0] end_item;
 
+  // the last valid item of each half by AND-OR, item 0 when no later item is valid
   always_comb begin
-    end_item[0] = items_q[0];
-    end_item[2] = items_q[Window];
-    for (int i = 1; i < Window; i++) begin
-      if (items_q[i].valid) begin
-        end_item[0] = items_q[i];
+    logic later_a;
+    logic later_b;
+    end_item[0] = '0;
+    end_item[2] = '0;
+    later_a     = 1'b0;
+    later_b     = 1'b0;
+    for (int i = Window - 1; i >= 0; i--) begin
+      if ((items_q[i].valid || i == 0) && !later_a) begin
+        end_item[0] = end_item[0] | items_q[i];
       end
-      if (items_q[Window+i].valid) begin
-        end_item[2] = items_q[Window+i];
+      if ((items_q[Window+i].valid || i == 0) && !later_b) begin
+        end_item[2] = end_item[2] | items_q[Window+i];
       end
+      later_a = later_a || items_q[i].valid;
+      later_b = later_b || items_q[Window+i].valid;
     end
     end_item[1] = items_q[0];
     end_item[3] = items_q[Window];
@@ -166,14 +175,16 @@ module rh_tiebreak_context
       slot_want_o[s] = active && open_item[s] && issue_q[s] <= last_word &&
           !item_busy_q[s][target] && !item_full_q[s][target];
       slot_leaf_o[s] = items_q[s].run;
-      slot_addr_o[s] = {items_q[s].seq[RhGranuleAddrW-1:0], 1'b0} + RhWordAddrW'(issue_q[s]);
+      slot_granule_o[s] = items_q[s].seq[RhGranuleAddrW-1:0];
+      slot_word_o[s] = issue_q[s];
       slot_reg_o[s] = RhTieRegisterW'(target);
     end
     for (int e = 0; e < Ends; e++) begin
       slot_want_o[Items+e] = active && first_q && end_pending_q[e] && !end_busy_q[e] &&
           !end_full_q[e];
       slot_leaf_o[Items+e] = end_item[e].run;
-      slot_addr_o[Items+e] = {end_item[e].seq[RhGranuleAddrW-1:0], 1'b0};
+      slot_granule_o[Items+e] = end_item[e].seq[RhGranuleAddrW-1:0];
+      slot_word_o[Items+e] = '0;
       slot_reg_o[Items+e] = '0;
     end
   end
@@ -203,15 +214,17 @@ module rh_tiebreak_context
     );
   end
 
-  // operands of the word in progress, bytes past key_len masked
-  logic [63:0] mask;
-
+  // The engine applies the byte mask of the last word and the register of the step in its operand
+  // select, so that the words leave the context unmasked and no context repeats the select.
   always_comb begin
+    byte_enable_o = '0;
     for (int b = 0; b < 8; b++) begin
-      mask[63-8*b-:8] = {8{{1'b0, step_q, 3'(b)} < {1'b0, hdr_q.key_len}}};
+      byte_enable_o[reg_of(step_q)][7-b] = {1'b0, step_q, 3'(b)} < {1'b0, hdr_q.key_len};
     end
-    for (int s = 0; s < Items; s++) begin
-      operand_o[s] = item_word_q[s][reg_of(step_q)] & mask;
+    for (int r = 0; r < Registers; r++) begin
+      for (int s = 0; s < Items; s++) begin
+        word_o[r][s] = item_word_q[s][r];
+      end
     end
   end
 
@@ -289,13 +302,15 @@ module rh_tiebreak_context
         end
       end
 
-      // compare steps
+      // compare steps; a pair that stays tied keeps the run order loaded with the request
       if (high_half || low_half) begin
         for (int i = 0; i < Window; i++) begin
           for (int j = 0; j < Window; j++) begin
             if (!decided_q[i][j]) begin
               decided_q[i][j] <= differ_i[i][j];
-              less_q[i][j]    <= less_i[i][j];
+              if (differ_i[i][j] && !restart) begin
+                less_q[i][j] <= less_i[i][j];
+              end
             end
           end
         end
@@ -331,7 +346,6 @@ module rh_tiebreak_context
       // A read written in this cycle is dropped too, since its word is of the old step.
       if (restart) begin
         decided_q   <= '0;
-        less_q      <= '0;
         step_q      <= '0;
         low_due_q   <= 1'b0;
         tied_q      <= 1'b0;
@@ -373,7 +387,7 @@ module rh_tiebreak_context
         zero_q        <= 1'b0;
         tied_q        <= 1'b0;
         decided_q     <= '0;
-        less_q        <= '0;
+        less_q        <= run_less_i;
         issue_q       <= {Items{StepW'(1)}};
         item_full_q   <= '0;
         end_pending_q <= '1;
@@ -407,11 +421,15 @@ module rh_tiebreak_context
   assign busy_o      = busy_q;
   assign dead_o      = killed_q || kill_hit;
   assign hdr_o       = hdr_q;
-  assign items_o     = items_q;
-  assign level_o     = level_q;
-  assign decided_o   = decided_q;
-  assign less_o      = less_q;
-  assign tied_o      = tied_q;
+  always_comb begin
+    for (int s = 0; s < Items; s++) begin
+      item_valid_o[s] = items_q[s].valid;
+    end
+  end
+
+  assign level_o = level_q;
+  assign less_o  = less_q;
+  assign tied_o  = tied_q;
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET

@@ -2,41 +2,44 @@ module rh_tiebreak_engine
   import rh_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
+    parameter int unsigned FirstRegisters = 1,
     localparam int unsigned Items = rh_tie_items(Cfg),
     localparam int unsigned Window = rh_tie_window(Cfg),
     localparam int unsigned Ends = 4,
-    localparam int unsigned LevelW = 3
+    localparam int unsigned LevelW = 3,
+    // a position in the merged order of a request is below 2 x Window
+    localparam int unsigned PositionW = $clog2(2 * Window)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic [       1:0]                   context_ready_i,
-    input  logic [       1:0]                   context_first_i,
-    input  logic [       1:0][LevelW-1:0]       context_level_i,
-    input  logic [       1:0][ Items-1:0][63:0] context_operand_i,
-    input  logic [       1:0][  Ends-1:0][63:0] context_end_word_i,
-    output logic [       1:0]                   context_compare_o,
-    output logic                                low_half_o,
-    output logic                                end_equal_o,
-    output logic [Window-1:0][Window-1:0]       differ_o,
-    output logic [Window-1:0][Window-1:0]       less_o,
+    input  logic [       1:0]                                      context_ready_i,
+    input  logic [       1:0]                                      context_first_i,
+    input  logic [       1:0][        LevelW-1:0]                  context_level_i,
+    input  logic [       1:0][RhTieRegisters-1:0][Items-1:0][63:0] context_word_i,
+    input  logic [       1:0][RhTieRegisters-1:0][      7:0]       context_byte_enable_i,
+    input  logic [       1:0][          Ends-1:0][     63:0]       context_end_word_i,
+    output logic [       1:0]                                      context_compare_o,
+    output logic                                                   low_half_o,
+    output logic                                                   end_equal_o,
+    output logic [Window-1:0][        Window-1:0]                  differ_o,
+    output logic [Window-1:0][        Window-1:0]                  less_o,
 
-    input logic         [1:0]                         context_finish_i,
-    input logic         [1:0]                         context_dead_i,
-    input rh_tie_hdr_t  [1:0]                         context_hdr_i,
-    input rh_tie_item_t [1:0][ Items-1:0]             context_items_i,
-    input logic         [1:0][Window-1:0][Window-1:0] context_decided_i,
-    input logic         [1:0][Window-1:0][Window-1:0] context_less_i,
-    input logic         [1:0]                         context_tied_i,
+    input logic        [1:0]                         context_finish_i,
+    input logic        [1:0]                         context_dead_i,
+    input rh_tie_hdr_t [1:0]                         context_hdr_i,
+    input logic        [1:0][ Items-1:0]             context_valid_i,
+    input logic        [1:0][Window-1:0][Window-1:0] context_less_i,
+    input logic        [1:0]                         context_tied_i,
 
     input logic               kill_valid_i,
     input logic [RhSlotW-1:0] kill_slot_i,
 
-    output logic                                   rsp_valid_o,
-    output rh_tie_rsp_t                            rsp_o,
-    output logic        [  Items-1:0][RhRankW-1:0] rsp_rank_o,
-    output logic                                   busy_o,
-    output logic        [RhSlotW-1:0]              busy_slot_o
+    output logic                                     rsp_valid_o,
+    output rh_tie_rsp_t                              rsp_o,
+    output logic        [  Items-1:0][PositionW-1:0] rsp_rank_o,
+    output logic                                     busy_o,
+    output logic        [RhSlotW-1:0]                busy_slot_o
 );
 
   localparam int unsigned CountW = $clog2(Window + 1);
@@ -86,13 +89,37 @@ module rh_tiebreak_engine
     end
   end
 
-  // cross compares of one 32-bit half
+  // One AND-OR per operand bit picks context, register and half, and the byte enables mask the
+  // bytes past key_len. A context with one register leaves its second register unconnected.
+  logic [1:0][RhTieRegisters-1:0][7:0] high_enable;
+  logic [1:0][RhTieRegisters-1:0][3:0] low_enable;
   logic [Items-1:0][31:0] half;
 
   always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      for (int r = 0; r < RhTieRegisters; r++) begin
+        high_enable[c][r] = '0;
+        low_enable[c][r]  = '0;
+        if (r < (c == 0 ? FirstRegisters : 1)) begin
+          high_enable[c][r] = {8{!low_due_q && start_context == 1'(c)}} & context_byte_enable_i[c][r];
+          low_enable[c][r] = {4{low_due_q && low_context_q == 1'(c)}} &
+              context_byte_enable_i[c][r][3:0];
+        end
+      end
+    end
     for (int i = 0; i < Items; i++) begin
-      half[i] = low_due_q ? context_operand_i[compare_context][i][31:0] :
-          context_operand_i[compare_context][i][63:32];
+      half[i] = '0;
+      for (int c = 0; c < 2; c++) begin
+        for (int r = 0; r < RhTieRegisters; r++) begin
+          if (r < (c == 0 ? FirstRegisters : 1)) begin
+            for (int b = 0; b < 4; b++) begin
+              half[i][8*b+:8] = half[i][8*b+:8] |
+                  (context_word_i[c][r][i][32+8*b+:8] & {8{high_enable[c][r][4+b]}}) |
+                  (context_word_i[c][r][i][8*b+:8] & {8{low_enable[c][r][b]}});
+            end
+          end
+        end
+      end
     end
   end
 
@@ -107,45 +134,37 @@ module rh_tiebreak_engine
     );
   end
 
-  // co-ranks, positions and settled counts; a full key tie between runs goes to run id
-  logic                                   finish_ok;
-  logic                                   finish_context;
+  // co-ranks, positions and settled counts; the less flag of a pair tied on every word holds its
+  // run order
+  logic                                    finish_ok;
+  logic                                    finish_context;
   // key length and record size are not needed once the words are compared
   // verilator lint_off UNUSEDSIGNAL
-  rh_tie_hdr_t                            finish_hdr;
+  rh_tie_hdr_t                             finish_hdr;
   // verilator lint_on UNUSEDSIGNAL
-  rh_tie_item_t [ Items-1:0]              finish_items;
-  logic         [Window-1:0][ Window-1:0] decided;
-  logic         [Window-1:0][ Window-1:0] less;
-  logic         [Window-1:0][ Window-1:0] precedes;
-  logic         [Window-1:0][ CountW-1:0] co_a;
-  logic         [Window-1:0][ CountW-1:0] co_b;
-  logic         [CountW-1:0]              count_a;
-  logic         [CountW-1:0]              count_b;
-  logic         [CountW-1:0]              last_a;
-  logic         [CountW-1:0]              last_b;
-  rh_tie_rsp_t                            finish_rsp;
-  logic         [ Items-1:0][RhRankW-1:0] finish_rank;
+  logic        [ Items-1:0]                finish_valid;
+  logic        [Window-1:0][   Window-1:0] precedes;
+  logic        [Window-1:0][   CountW-1:0] co_a;
+  logic        [Window-1:0][   CountW-1:0] co_b;
+  logic        [CountW-1:0]                count_a;
+  logic        [CountW-1:0]                count_b;
+  logic        [CountW-1:0]                last_a;
+  logic        [CountW-1:0]                last_b;
+  rh_tie_rsp_t                             finish_rsp;
+  logic        [ Items-1:0][PositionW-1:0] finish_rank;
 
   assign finish_context = context_finish_i[1];
   assign finish_ok      = |(context_finish_i & ~context_dead_i);
   assign finish_hdr     = context_hdr_i[finish_context];
-  assign finish_items   = context_items_i[finish_context];
-  assign decided        = context_decided_i[finish_context];
-  assign less           = context_less_i[finish_context];
+  assign finish_valid   = context_valid_i[finish_context];
+  assign precedes       = context_less_i[finish_context];
 
   always_comb begin
-    for (int i = 0; i < Window; i++) begin
-      for (int j = 0; j < Window; j++) begin
-        precedes[i][j] = decided[i][j] ? less[i][j] :
-            finish_items[i].run < finish_items[Window+j].run;
-      end
-    end
     count_a = '0;
     count_b = '0;
     for (int i = 0; i < Window; i++) begin
-      count_a = count_a + CountW'(finish_items[i].valid);
-      count_b = count_b + CountW'(finish_items[Window+i].valid);
+      count_a = count_a + CountW'(finish_valid[i]);
+      count_b = count_b + CountW'(finish_valid[Window+i]);
     end
     last_a = count_a - 1'b1;
     last_b = count_b - 1'b1;
@@ -153,17 +172,17 @@ module rh_tiebreak_engine
       co_a[i] = '0;
       co_b[i] = '0;
       for (int j = 0; j < Window; j++) begin
-        co_a[i] = co_a[i] + CountW'(finish_items[Window+j].valid && !precedes[i][j]);
-        co_b[i] = co_b[i] + CountW'(finish_items[j].valid && precedes[j][i]);
+        co_a[i] = co_a[i] + CountW'(finish_valid[Window+j] && !precedes[i][j]);
+        co_b[i] = co_b[i] + CountW'(finish_valid[j] && precedes[j][i]);
       end
     end
     finish_rank = '0;
     for (int i = 0; i < Window; i++) begin
-      if (finish_items[i].valid) begin
-        finish_rank[i] = RhRankW'(i) + RhRankW'(co_a[i]);
+      if (finish_valid[i]) begin
+        finish_rank[i] = PositionW'(i) + PositionW'(co_a[i]);
       end
-      if (finish_items[Window+i].valid) begin
-        finish_rank[Window+i] = RhRankW'(i) + RhRankW'(co_b[i]);
+      if (finish_valid[Window+i]) begin
+        finish_rank[Window+i] = PositionW'(i) + PositionW'(co_b[i]);
       end
     end
     finish_rsp      = '0;
@@ -184,9 +203,9 @@ module rh_tiebreak_engine
   end
 
   // reply register, not driven in the cycle of a kill of its slot
-  logic                                 rsp_valid_q;
-  rh_tie_rsp_t                          rsp_q;
-  logic        [Items-1:0][RhRankW-1:0] rank_q;
+  logic                                   rsp_valid_q;
+  rh_tie_rsp_t                            rsp_q;
+  logic        [Items-1:0][PositionW-1:0] rank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,12 +215,23 @@ module rh_tiebreak_engine
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (finish_ok) begin
-      rsp_q  <= finish_rsp;
-      rank_q <= finish_rank;
-    end
-  end
+  rh_gated_reg #(
+      .T(rh_tie_rsp_t)
+  ) u_rsp (
+      .clk_i,
+      .enable_i(finish_ok),
+      .data_i  (finish_rsp),
+      .data_o  (rsp_q)
+  );
+
+  rh_gated_reg #(
+      .T(logic [Items-1:0][PositionW-1:0])
+  ) u_rank (
+      .clk_i,
+      .enable_i(finish_ok),
+      .data_i  (finish_rank),
+      .data_o  (rank_q)
+  );
 
   assign rsp_valid_o = rsp_valid_q && !(kill_valid_i && kill_slot_i == rsp_q.slot);
   assign rsp_o       = rsp_q;
@@ -218,7 +248,7 @@ module rh_tiebreak_engine
     ordered = 1'b1;
     for (int i = 0; i < Window; i++) begin
       for (int j = 0; j + 1 < Window; j++) begin
-        if (finish_items[i].valid && finish_items[Window+j+1].valid && precedes[i][j] &&
+        if (finish_valid[i] && finish_valid[Window+j+1] && precedes[i][j] &&
             !precedes[i][j+1]) begin
           ordered = 1'b0;
         end

@@ -8,15 +8,16 @@ module rh_tiebreak_port
     parameter logic [Cands-1:0][RhTieContextW-1:0] CandContext = '0,
     parameter logic [Cands-1:0][RhTieSlotW-1:0] CandSlot = '0,
     parameter logic [Cands-1:0] CandPresent = '1,
-    localparam int unsigned LevelW = 3
+    localparam int unsigned StepW = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
 
+    input  logic [ RhTieContexts-1:0][ RhTieContexts-1:0] context_before_i,
     input  logic [         Cands-1:0]                     cand_want_i,
-    input  logic [         Cands-1:0][        LevelW-1:0] cand_level_i,
     input  logic [         Cands-1:0][        RhRunW-1:0] cand_leaf_i,
-    input  logic [         Cands-1:0][   RhWordAddrW-1:0] cand_addr_i,
+    input  logic [         Cands-1:0][RhGranuleAddrW-1:0] cand_granule_i,
+    input  logic [         Cands-1:0][         StepW-1:0] cand_word_i,
     input  logic [         Cands-1:0][RhTieRegisterW-1:0] cand_reg_i,
     output logic [         Cands-1:0]                     cand_take_o,
     output logic [         Cands-1:0]                     cand_arrive_o,
@@ -34,6 +35,20 @@ module rh_tiebreak_port
   logic [Cands-1:0] root_want;
   logic [Cands-1:0] other_want;
   logic [Cands-1:0] pick;
+  logic [Cands-1:0][Cands-1:0] ahead;
+
+  // candidate l goes before k; two slots of one context go in slot order
+  always_comb begin
+    for (int k = 0; k < Cands; k++) begin
+      for (int l = 0; l < Cands; l++) begin
+        if (CandContext[l] == CandContext[k]) begin
+          ahead[l][k] = l < k;
+        end else begin
+          ahead[l][k] = context_before_i[CandContext[l]][CandContext[k]];
+        end
+      end
+    end
+  end
 
   assign root_want  = cand_want_i & CandRoot & {Cands{word_credit_i.root}};
   assign other_want = cand_want_i & ~CandRoot & {Cands{word_credit_i.other != '0}};
@@ -49,8 +64,7 @@ module rh_tiebreak_port
       if (other_want[k] && root_want == '0) begin
         pick[k] = 1'b1;
         for (int l = 0; l < Cands; l++) begin
-          if (other_want[l] && (cand_level_i[l] < cand_level_i[k] ||
-              (l < k && cand_level_i[l] == cand_level_i[k]))) begin
+          if (other_want[l] && ahead[l][k]) begin
             pick[k] = 1'b0;
           end
         end
@@ -58,18 +72,26 @@ module rh_tiebreak_port
     end
   end
 
+  // the word index is added to the granule of the picked read only, once per port
+  logic [RhGranuleAddrW-1:0] granule;
+  logic [         StepW-1:0] word;
+
   always_comb begin
     word_req_o = '0;
+    granule    = '0;
+    word       = '0;
     for (int k = 0; k < Cands; k++) begin
       if (pick[k]) begin
+        granule                   = granule | cand_granule_i[k];
+        word                      = word | cand_word_i[k];
         word_req_o.leaf           = word_req_o.leaf | cand_leaf_i[k];
-        word_req_o.addr           = word_req_o.addr | cand_addr_i[k];
         word_req_o.root           = word_req_o.root | CandRoot[k];
         word_req_o.tag.context_id = word_req_o.tag.context_id | CandContext[k];
         word_req_o.tag.slot       = word_req_o.tag.slot | CandSlot[k];
         word_req_o.tag.word_reg   = word_req_o.tag.word_reg | cand_reg_i[k];
       end
     end
+    word_req_o.addr = {granule, 1'b0} + RhWordAddrW'(word);
   end
 
   assign word_req_valid_o = |pick;
