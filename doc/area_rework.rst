@@ -512,6 +512,8 @@ None of the new figures is a synthesis result.
 
 The estimate is about 178,000 cells against the target of 200,000, 11 % under it. The split of the 228 cells of a pair between the compare and its flags is not measured. A generic count of a 64-bit less-than and equality (337 cells) scaled by 0.376 gives only 127 cells for the compare, and then a 32-bit pair takes 63 + 101 = 164 cells, the arrays 94,464, and the unit about 198,000 cells, 1 % under the target. The 638,414 cells of today came mostly from keeping 40 key bytes per item in flops (371,613) and from 64-bit arrays (131,280). If the clock-gate cell cannot be used, the slot and request registers take 3.78 cells a bit, and the unit grows by about 39,300 cells, to about 217,000 or, with the larger pair, about 238,000, over the target.
 
+As built, several parts sit elsewhere than the table assumes, so that they are not repeated in every context or slot. The words leave each context unmasked. Each engine selects its 24 operands of 32 bits by one AND-OR over the context, the word register and the half, and the byte enables of that select carry the mask of the last word, so the masking is done in four engines instead of eight contexts, and the register select of the root context needs no multiplexer of its own. The run order of every cross pair is formed at the request intake, by one array of run id compares for the root and one for the other seven contexts, and is loaded into the pair's less flag, which a word compare overwrites only when it decides the pair. The engines read the flags as they are and have no run id compare. Each slot offers its granule and word index, and a word port adds them only for the read that it writes, which takes 32 address adds instead of 224. The read order of the contexts by level is formed once for all ports, a request of another node is taken by an AND-OR over the one-hot grant, and the reply register holds positions of 5 bits behind a clock gate. Synthesis and layout (Units) gives the measured figures.
+
 ``rh_fetch``
 ~~~~~~~~~~~~
 
