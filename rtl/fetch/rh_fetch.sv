@@ -62,7 +62,7 @@ module rh_fetch
   localparam int unsigned Rows = rh_buf_rows(Cfg);
   localparam int unsigned RowPtrW = $clog2(Rows) + 1;
   localparam int unsigned RunDepth = 4;
-  localparam int unsigned RqPtrW = $clog2(Rows + RunDepth) + 1;
+  localparam int unsigned RqPtrW = $clog2(Rows) + 1;
   localparam int unsigned MaxBeats = RhMaxBurstBytes / (Lanes * 16);
   localparam int unsigned BurstW = $clog2(MaxBeats + 1);
   localparam int unsigned BytesW = RhCountW + 6;

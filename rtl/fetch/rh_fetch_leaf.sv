@@ -75,7 +75,9 @@ module rh_fetch_leaf
   localparam int unsigned Rows = rh_buf_rows(Cfg);
   localparam int unsigned RowIdxW = $clog2(Rows);
   localparam int unsigned RowPtrW = RowIdxW + 1;
-  localparam int unsigned RqRows = Rows + RunDepth;
+  // Every queue row starts with a record whose first beat is still in the stream buffer, and no two
+  // rows start in one beat, so the queue needs no more rows than the buffer.
+  localparam int unsigned RqRows = Rows;
   localparam int unsigned RqIdxW = $clog2(RqRows);
   localparam int unsigned RqPtrW = RqIdxW + 1;
   localparam int unsigned MaxBeats = RhMaxBurstBytes / BeatBytes;
@@ -369,7 +371,6 @@ module rh_fetch_leaf
   // record queue and output stage
   rh_fetch_leaf_output #(
       .Cfg     (Cfg),
-      .RunDepth(RunDepth),
       .rq_rec_t(rq_rec_t)
   ) u_output (
       .clk_i         (clk_i),
@@ -678,15 +679,18 @@ module rh_fetch_leaf
     else $error("rh_fetch_leaf %0d: run %0d holds its slot again", leaf_idx_i, e);
   end
 
-  // the record queue never overruns unread rows
-  function automatic int unsigned rq_used(logic [RqPtrW-1:0] wr, logic [RqPtrW-1:0] rd);
+  // the record queue never overruns unread rows, a row being filled counted as used
+  function automatic int unsigned rq_used(logic [RqPtrW-1:0] wr, logic [RqPtrW-1:0] rd,
+                                          logic [LaneLog2-1:0] lane);
     int unsigned rows;
-    rows = 32'(wr[RqIdxW-1:0]) - 32'(rd[RqIdxW-1:0]);
+    rows = 32'(wr[RqIdxW-1:0]) - 32'(rd[RqIdxW-1:0]) + 32'(lane != '0);
     if (wr[RqIdxW] != rd[RqIdxW]) rows = rows + RqRows;
     return rows;
   endfunction
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_used(rq_row_q, rq_rd) < RqRows)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_used(
+      rq_row_q, rq_rd, rq_lane_q
+  ) <= RqRows)
   else $error("rh_fetch_leaf %0d: record queue overrun", leaf_idx_i);
   // verilator lint_on SYNCASYNCNET
 `endif

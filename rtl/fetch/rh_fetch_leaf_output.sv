@@ -2,9 +2,8 @@ module rh_fetch_leaf_output
   import rh_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
-    parameter int unsigned RunDepth = 4,
     parameter type rq_rec_t = logic,
-    localparam int unsigned RqRows = rh_buf_rows(Cfg) + RunDepth,
+    localparam int unsigned RqRows = rh_buf_rows(Cfg),
     localparam int unsigned RqIdxW = $clog2(RqRows),
     localparam int unsigned RqPtrW = RqIdxW + 1,
     localparam int unsigned LaneLog2 = $clog2(Cfg.lanes)

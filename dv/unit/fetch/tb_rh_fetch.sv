@@ -25,6 +25,15 @@ module tb_rh_fetch;
   localparam int unsigned ScenarioPortPriority = 6;
   localparam bit FullRate = Scenario == ScenarioGranuleMap || Scenario == ScenarioPortPriority;
 
+  // Record queue fill, after the small run. The last leaf gets empty runs in three groups, and it is
+  // held back while their end markers fill its output stage, so that no row leaves its record queue.
+  // The fourth group gives it a run of 16-byte records as long as its stream buffer.
+  localparam bit QueueFill = Scenario == ScenarioOneSmallRun;
+  localparam int unsigned FillFirst = 1;
+  localparam int unsigned FillGroup = FillFirst + 3;
+  localparam int unsigned FillLeaf = FanIn - 1;
+  localparam int unsigned FillCycles = 100000;
+
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
 
@@ -284,6 +293,12 @@ module tb_rh_fetch;
   int unsigned     errors = 0;
   int unsigned     error_burst_group = 1;
   bit              error_done = 1'b0;
+  int unsigned     fill_beats = 0;
+  bit              fill_hold = 1'b0;
+  bit              fill_reached = 1'b0;
+  bit              fill_released = 1'b0;
+  longint unsigned fill_start = 0;
+  longint unsigned fill_full_at = 0;
 
   task automatic fail(string msg);
     $display("FAIL %0t: %s", $time, msg);
@@ -380,6 +395,7 @@ module tb_rh_fetch;
           for (int unsigned j = 0; j < BeatBytes; j++) begin
             data[8*j+:8] = mem_byte(b.addr + longint'(b.sent) * BeatBytes + j);
           end
+          if (t == FillLeaf && b.group == FillGroup) fill_beats++;
           rd_rsp_valid_i <= 1'b1;
           rd_rsp_i.tag   <= RhTagW'(t);
           rd_rsp_i.resp  <= b.error ? AxiRespSlverr : AxiRespOkay;
@@ -514,9 +530,23 @@ module tb_rh_fetch;
         if (all_done) merge_group++;
       end
 
+      // the fill leaf is held from its first empty run until its queue has been full a while
+      if (QueueFill && !fill_hold && !fill_released && leaf_group[FillLeaf] >= FillFirst) begin
+        fill_hold  = 1'b1;
+        fill_start = cycle;
+      end
+      if (fill_hold && !fill_reached && fill_beats == Rows) begin
+        fill_reached = 1'b1;
+        fill_full_at = cycle;
+      end
+      if (fill_hold && (fill_reached && cycle > fill_full_at + 64 || cycle > fill_start + FillCycles)) begin
+        fill_hold     = 1'b0;
+        fill_released = 1'b1;
+      end
+
       for (int unsigned i = 0; i < FanIn; i++) begin
         leaf_ready_i[i] <= leaf_group[i] == merge_group && hold[i].size() + Lanes <= HoldCap
-                           && $urandom_range(0, 7) != 0;
+                           && $urandom_range(0, 7) != 0 && !(fill_hold && i == FillLeaf);
       end
     end
   end
@@ -1120,6 +1150,11 @@ module tb_rh_fetch;
     if (Scenario == ScenarioOneSmallRun) begin
       // every record of leaf 0 sorts first, the other leaves hold full buffers meanwhile
       add_group(1, FanIn, 8, 200, 48, base, 1'b1);
+      for (int unsigned g = FillFirst; g <= FillGroup; g++) begin
+        base += 64'h100_0000;
+        if (g < FillGroup) add_group((g + 1) % RhSlots, FanIn - 1, 4, 16, 16, base, 1'b0);
+        else add_group((g + 1) % RhSlots, FanIn, 8, 256, 16, base, 1'b0);
+      end
     end else if (Scenario == ScenarioKillBehind) begin
       // Runs of twice a buffer ahead of the killed group, whose last leaf has a short run, so that
       // leaf loads the killed group behind its end marker while the others still stream. The last
@@ -1245,6 +1280,21 @@ module tb_rh_fetch;
       fail("port priority: no word read met a write read");
     if ((Scenario == ScenarioKill || Scenario == ScenarioKillBehind) && !kill_done)
       fail("the kill was never issued");
+    if (QueueFill && !fill_reached)
+      fail($sformatf(
+           "record queue fill: leaf %0d got %0d of %0d beats of its run while held",
+           FillLeaf,
+           fill_beats,
+           Rows
+           ));
+    if (QueueFill)
+      $display(
+          "record queue fill: leaf %0d held back for %0d cycles, its %0d beats in after %0d",
+          FillLeaf,
+          fill_full_at + 65 - fill_start,
+          Rows,
+          fill_full_at - fill_start
+      );
     if (Scenario == ScenarioKillBehind)
       $display("kill behind: quiet %0d cycles after the kill", quiet_cycle - kill_cycle);
     if (Scenario == ScenarioKill) kill_sweep();
