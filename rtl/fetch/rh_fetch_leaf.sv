@@ -75,8 +75,6 @@ module rh_fetch_leaf
   localparam int unsigned Rows = rh_buf_rows(Cfg);
   localparam int unsigned RowIdxW = $clog2(Rows);
   localparam int unsigned RowPtrW = RowIdxW + 1;
-  // Every queue row starts with a record whose first beat is still in the stream buffer, and no two
-  // rows start in one beat, so the queue needs no more rows than the buffer.
   localparam int unsigned RqRows = Rows;
   localparam int unsigned RqIdxW = $clog2(RqRows);
   localparam int unsigned RqPtrW = RqIdxW + 1;
@@ -679,7 +677,9 @@ module rh_fetch_leaf
     else $error("rh_fetch_leaf %0d: run %0d holds its slot again", leaf_idx_i, e);
   end
 
-  // the record queue never overruns unread rows, a row being filled counted as used
+  // The record queue never overruns unread rows, a row being filled counted as used. It has as many
+  // rows as the buffer, because every row starts with a record whose first beat is still in the
+  // buffer and no two rows start in one beat.
   function automatic int unsigned rq_used(logic [RqPtrW-1:0] wr, logic [RqPtrW-1:0] rd,
                                           logic [LaneLog2-1:0] lane);
     int unsigned rows;
