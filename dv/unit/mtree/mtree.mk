@@ -9,9 +9,15 @@ MTREE_SRC := $(shell cat $(REPO)/rtl/mtree/rh_mtree.f $(REPO)/rtl/tiebreak/rh_ti
   awk '!seen[$$0]++' | sed 's|^|$(REPO)/|')
 MTREE_KNOWN := $(REPO)/dv/unit/known_issues.txt
 
+# Verilator writes the code of each node once per instance, because the copies differ in their
+# temporaries and never merge, so every unrolled loop and every wide operation it spells out word
+# by word is repeated once per node. Loops of more than 100 statements therefore stay loops and
+# wide operations stay library calls, which cuts the C++ of a LANES 8 node to about a quarter.
+MTREE_SIZE_FLAGS := -fno-expand --unroll-stmts 100
+
 # random initial state, so nothing may rely on power-up values
 MTREE_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(MTREE_SIZE_FLAGS)
 
 # fan-in and lane count of each build; the 32-way build compiles for about an hour here, so it is
 # left out of test-mtree and the 32-way tree runs in the top-level tests instead
