@@ -19,8 +19,8 @@ MTREE_SIZE_FLAGS := -fno-expand --unroll-stmts 100
 MTREE_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(MTREE_SIZE_FLAGS)
 
-# fan-in and lane count of each build; the 32-way build compiles for about an hour here, so it is
-# left out of test-mtree and the 32-way tree runs in the top-level tests instead
+# fan-in and lane count of each build; the 32-way and 64-way builds have targets of their own
+# outside test-mtree, and the 32-way tree also runs in the top-level tests
 MTREE_CONFIGS := f2l4 f8l2 f8l4 f8l8
 MTREE_CONFIGS_ALL := $(MTREE_CONFIGS) f32l4 f64l8
 f2l4_PARAMS := -GFanIn=2 -GLanes=4
@@ -108,8 +108,8 @@ $(eval $(call MTREE_RATE_RULE,short,,$(MTREE_RATE_SHORT)))
 $(eval $(call MTREE_RATE_RULE,tied,+rtl_engine,$(MTREE_RATE_TIED)))
 
 # every prefix tied, 48-byte records and one run holding the smallest keys at 64/8, against the
-# 4 KiB stream buffer that the leaf driver models; like the 32-way build it is left out of
-# test-mtree for its build time
+# 4 KiB stream buffer that the leaf driver models; the case simulates for about 25 minutes, so it
+# is left out of test-mtree
 .PHONY: test-mtree-bound
 test-mtree-bound: $(MTREE_BUILD)/f64l8/tb_rh_mtree
 	@log=$(MTREE_BUILD)/f64l8/buffer_bound.log; \
