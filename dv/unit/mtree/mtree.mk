@@ -9,12 +9,18 @@ MTREE_SRC := $(shell cat $(REPO)/rtl/mtree/rh_mtree.f $(REPO)/rtl/tiebreak/rh_ti
   awk '!seen[$$0]++' | sed 's|^|$(REPO)/|')
 MTREE_KNOWN := $(REPO)/dv/unit/known_issues.txt
 
+# Verilator writes the code of each node once per instance, because the copies differ in their
+# temporaries and never merge, so every unrolled loop and every wide operation it spells out word
+# by word is repeated once per node. Loops of more than 100 statements therefore stay loops and
+# wide operations stay library calls, which cuts the C++ of a LANES 8 node to about a quarter.
+MTREE_SIZE_FLAGS := -fno-expand --unroll-stmts 100
+
 # random initial state, so nothing may rely on power-up values
 MTREE_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(MTREE_SIZE_FLAGS)
 
-# fan-in and lane count of each build; the 32-way build compiles for about an hour here, so it is
-# left out of test-mtree and the 32-way tree runs in the top-level tests instead
+# fan-in and lane count of each build; the 32-way and 64-way builds have targets of their own
+# outside test-mtree, and the 32-way tree also runs in the top-level tests
 MTREE_CONFIGS := f2l4 f8l2 f8l4 f8l8
 MTREE_CONFIGS_ALL := $(MTREE_CONFIGS) f32l4 f64l8
 f2l4_PARAMS := -GFanIn=2 -GLanes=4
@@ -102,8 +108,8 @@ $(eval $(call MTREE_RATE_RULE,short,,$(MTREE_RATE_SHORT)))
 $(eval $(call MTREE_RATE_RULE,tied,+rtl_engine,$(MTREE_RATE_TIED)))
 
 # every prefix tied, 48-byte records and one run holding the smallest keys at 64/8, against the
-# 4 KiB stream buffer that the leaf driver models; like the 32-way build it is left out of
-# test-mtree for its build time
+# 4 KiB stream buffer that the leaf driver models; the case simulates for about 25 minutes, so it
+# is left out of test-mtree
 .PHONY: test-mtree-bound
 test-mtree-bound: $(MTREE_BUILD)/f64l8/tb_rh_mtree
 	@log=$(MTREE_BUILD)/f64l8/buffer_bound.log; \
