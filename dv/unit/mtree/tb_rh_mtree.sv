@@ -1416,6 +1416,7 @@ module tb_rh_mtree;
           key_t run[$];
           int count;
           count = r == 0 ? 400 : 40;
+          run.delete();
           for (int j = 0; j < count; j++) begin
             key_t key;
             key = random_key(40, 2);
