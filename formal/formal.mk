@@ -33,6 +33,7 @@ FORMAL_SVA_SRC := \
   rtl/fetch/rh_fetch_sched.sv \
   formal/node/rh_mtree_node_props.sv \
   formal/refill/rh_fetch_issue_model.sv \
+  formal/refill/rh_fetch_sched_books.sv \
   formal/refill/rh_fetch_sched_props.sv \
   formal/sva/tb_rh_formal_props.sv
 

@@ -19,93 +19,44 @@ module rh_fetch_sched_props #(
   localparam int unsigned WaitW = $clog2(Bound + 2);
   localparam int unsigned CycleW = $clog2(CycleBound + 2);
 
-  // eligibility as the pick sees it, Latency cycles late. A sample taken in the cycle of an issue
-  // or in the next one predates the leaf's update.
-  logic               take_q;
-  logic [Latency-1:0] any_elig_q;
-  logic [Latency-1:0] stale_q;
+  logic                          elig_seen;
+  logic                          stale;
+  logic                          steady;
+  logic [Leaves-1:0][ WaitW-1:0] wait_count;
+  logic [Leaves-1:0][CycleW-1:0] cycles;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      take_q     <= 1'b0;
-      any_elig_q <= '0;
-      stale_q    <= '0;
-    end else begin
-      take_q     <= take_i;
-      any_elig_q <= {any_elig_q[Latency-2:0], |elig_i};
-      stale_q    <= {stale_q[Latency-2:0], take_i || take_q};
-    end
-  end
-
-  // steady while the bus has taken every issue and no leaf has lost its eligibility outside the two
-  // cycles after its own issue, in which the leaf applies it
-  logic [Leaves-1:0] elig_q;
-  logic [Leaves-1:0] taken_q;
-  logic [Leaves-1:0] taken_before_q;
-  logic [Leaves-1:0] taken;
-  logic [Leaves-1:0] withdrawn;
-  logic              steady_q;
-
-  for (genvar l = 0; l < Leaves; l++) begin : gen_taken
-    assign taken[l] = take_i && take_idx_i == IdxW'(l);
-    assign withdrawn[l] = elig_q[l] && !elig_i[l] && !taken_q[l] && !taken_before_q[l];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      elig_q         <= '0;
-      taken_q        <= '0;
-      taken_before_q <= '0;
-      steady_q       <= 1'b1;
-    end else begin
-      elig_q         <= elig_i;
-      taken_q        <= taken;
-      taken_before_q <= taken_q;
-      if (!bus_ready_i || withdrawn != '0) begin
-        steady_q <= 1'b0;
-      end
-    end
-  end
-
-  // decisions taken by other leaves, and cycles, while a starved leaf waits
-  logic [Leaves-1:0]             waiting;
-  logic [Leaves-1:0][ WaitW-1:0] wait_q;
-  logic [Leaves-1:0][CycleW-1:0] cycles_q;
-
-  for (genvar l = 0; l < Leaves; l++) begin : gen_leaf
-    assign waiting[l] = elig_i[l] && urgent_i[l];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wait_q[l]   <= '0;
-        cycles_q[l] <= '0;
-      end else if (!waiting[l] || taken[l]) begin
-        wait_q[l]   <= '0;
-        cycles_q[l] <= '0;
-      end else begin
-        if (take_i && wait_q[l] != '1) begin
-          wait_q[l] <= wait_q[l] + 1'b1;
-        end
-        if (cycles_q[l] != '1) begin
-          cycles_q[l] <= cycles_q[l] + 1'b1;
-        end
-      end
-    end
-  end
+  rh_fetch_sched_books #(
+      .Leaves    (Leaves),
+      .Bound     (Bound),
+      .CycleBound(CycleBound)
+  ) u_books (
+      .clk_i,
+      .rst_ni,
+      .elig_i     (elig_i),
+      .urgent_i   (urgent_i),
+      .take_i     (take_i),
+      .take_idx_i (take_idx_i),
+      .bus_ready_i(bus_ready_i),
+      .elig_seen_o(elig_seen),
+      .stale_o    (stale),
+      .steady_o   (steady),
+      .wait_o     (wait_count),
+      .cycles_o   (cycles)
+  );
 
   // verilator lint_off SYNCASYNCNET
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_i == any_elig_q[Latency-1])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_i == elig_seen)
   else $error("rh_fetch_sched_props: pick valid not %0d cycles after eligibility", Latency);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> !stale_q[Latency-1])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> !stale)
   else $error("rh_fetch_sched_props: take of a pick made before the last issue was applied");
 
   for (genvar l = 0; l < Leaves; l++) begin : gen_bound
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[l] < WaitW'(Bound))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_count[l] < WaitW'(Bound))
     else $error("rh_fetch_sched_props: starved leaf %0d passed over %0d times", l, Bound);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      steady_q |-> cycles_q[l] < CycleW'(CycleBound))
+      steady |-> cycles[l] < CycleW'(CycleBound))
     else $error("rh_fetch_sched_props: starved leaf %0d waited %0d cycles", l, CycleBound);
   end
   // verilator lint_on SYNCASYNCNET

@@ -437,7 +437,7 @@ module tb_rh_formal_props
           "tb_rh_formal_props: too little traffic (%0d groups, %0d records, %0d tie replies, %0d and %0d decisions)",
           groups_out, records_out, tie_replies, decisions, steady_decisions);
     end
-    if (!u_steady_props.steady_q) begin
+    if (!u_steady_props.steady) begin
       $fatal(1, "tb_rh_formal_props: the steady scheduler's leaves or bus were not steady");
     end
     $display(
@@ -457,8 +457,8 @@ module tb_rh_formal_props
       if (take) decisions <= decisions + 1;
       if (steady_take) steady_decisions <= steady_decisions + 1;
       for (int l = 0; l < Leaves; l++) begin
-        if (32'(u_steady_props.cycles_q[l]) > steady_longest) begin
-          steady_longest <= 32'(u_steady_props.cycles_q[l]);
+        if (32'(u_steady_props.cycles[l]) > steady_longest) begin
+          steady_longest <= 32'(u_steady_props.cycles[l]);
         end
       end
     end
