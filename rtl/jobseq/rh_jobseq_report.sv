@@ -109,7 +109,39 @@ module rh_jobseq_report
   assign check_valid_o   = check_valid_q;
   assign check_o         = check_q;
 
-  // errors from reports and window faults
+  // report errors, in rising precedence
+  localparam int unsigned Reports = 6;
+
+  typedef struct packed {
+    logic               raised;
+    logic [RhSlotW-1:0] slot;
+    logic [7:0]         status;
+    logic [23:0]        detail;
+  } unit_error_t;
+
+  function automatic unit_error_t unit_error(logic valid, logic [RhSlotW-1:0] slot,
+                                             logic [7:0] status, logic [23:0] detail);
+    return '{raised: valid && status != StatusOk, slot: slot, status: status, detail: detail};
+  endfunction
+
+  unit_error_t [Reports-1:0] errors;
+
+  // a failed check is a result, not an error
+  assign errors[0] = unit_error(
+      check_valid_q && check_q.status != StatusCheckError,
+      check_q.slot,
+      check_q.status,
+      check_q.detail
+  );
+  assign errors[1] = unit_error(gather_valid_q, gather_q.slot, gather_q.status, gather_q.detail);
+  assign errors[2] = unit_error(write_valid_q, write_q.slot, write_q.status, write_q.detail);
+  assign errors[3] = unit_error(fetch_valid_q, fetch_q.slot, fetch_q.status, fetch_q.detail);
+  assign errors[4] = unit_error(rungen_valid_q, rungen_q.slot, rungen_q.status, rungen_q.detail);
+  assign errors[5] = unit_error(
+      extract_valid_q, extract_q.slot, extract_q.status, extract_q.detail
+  );
+
+  // errors by slot, a window fault above every report
   always_comb begin
     for (int unsigned s = 0; s < RhSlots; s++) begin
       logic [RhSlotW-1:0] slot;
@@ -119,36 +151,12 @@ module rh_jobseq_report
       error_detail_o[s] = '0;
       fault_hit_o[s] = 1'b0;
       fault_detail_o[s] = '0;
-      if (check_valid_q && check_q.slot == slot && check_q.status != StatusOk
-          && check_q.status != StatusCheckError) begin
-        error_hit_o[s] = 1'b1;
-        error_status_o[s] = check_q.status;
-        error_detail_o[s] = check_q.detail;
-      end
-      if (gather_valid_q && gather_q.slot == slot && gather_q.status != StatusOk) begin
-        error_hit_o[s] = 1'b1;
-        error_status_o[s] = gather_q.status;
-        error_detail_o[s] = gather_q.detail;
-      end
-      if (write_valid_q && write_q.slot == slot && write_q.status != StatusOk) begin
-        error_hit_o[s] = 1'b1;
-        error_status_o[s] = write_q.status;
-        error_detail_o[s] = write_q.detail;
-      end
-      if (fetch_valid_q && fetch_q.slot == slot && fetch_q.status != StatusOk) begin
-        error_hit_o[s] = 1'b1;
-        error_status_o[s] = fetch_q.status;
-        error_detail_o[s] = fetch_q.detail;
-      end
-      if (rungen_valid_q && rungen_q.slot == slot && rungen_q.status != StatusOk) begin
-        error_hit_o[s] = 1'b1;
-        error_status_o[s] = rungen_q.status;
-        error_detail_o[s] = rungen_q.detail;
-      end
-      if (extract_valid_q && extract_q.slot == slot && extract_q.status != StatusOk) begin
-        error_hit_o[s] = 1'b1;
-        error_status_o[s] = extract_q.status;
-        error_detail_o[s] = extract_q.detail;
+      for (int unsigned r = 0; r < Reports; r++) begin
+        if (errors[r].raised && errors[r].slot == slot) begin
+          error_hit_o[s] = 1'b1;
+          error_status_o[s] = errors[r].status;
+          error_detail_o[s] = errors[r].detail;
+        end
       end
       for (int f = Faults - 1; f >= 0; f--) begin
         if (fault_valid_q[f] && fault_slot_q[f] == slot) begin
