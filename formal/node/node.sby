@@ -24,12 +24,12 @@ induct: depth 8
 smtbmc yices
 
 [script]
-order: read_slang -D NODE_ORDER rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
-induct: read_slang -D NODE_ORDER -D NODE_SELECT -D NODE_COUNT -D NODE_INDUCT rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
-select: read_slang -D NODE_SELECT rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
-count: read_slang -D NODE_COUNT rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
+order: read_slang -D NODE_ORDER rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
+induct: read_slang -D NODE_ORDER -D NODE_SELECT -D NODE_COUNT -D NODE_INDUCT rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
+select: read_slang -D NODE_SELECT rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
+count: read_slang -D NODE_COUNT rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
 network: read_slang rh_pkg.sv rh_mtree_network.sv rh_mtree_network_harness.sv --top rh_mtree_network_harness
-cover: read_slang -D NODE_COVER rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
+cover: read_slang -D NODE_COVER rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_tie_model.sv rh_mtree_node_harness.sv --top rh_mtree_node_harness
 network: prep -top rh_mtree_network_harness
 order: prep -top rh_mtree_node_harness
 select: prep -top rh_mtree_node_harness
@@ -44,6 +44,7 @@ opt -fast
 ../../rtl/common/rh_gated_reg.sv
 ../../rtl/mtree/rh_mtree_select.sv
 ../../rtl/mtree/rh_mtree_network.sv
+../../rtl/common/rh_fifo.sv
 ../../rtl/common/rh_fifo_gated.sv
 ../../rtl/mtree/rh_mtree_window.sv
 ../../rtl/mtree/rh_mtree_node.sv

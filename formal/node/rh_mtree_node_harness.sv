@@ -358,9 +358,9 @@ module rh_mtree_node_harness
       assign window_slot   = u_node.gen_input[0].u_window.slot_q;
       assign window_long   = u_node.gen_input[0].u_window.long_key_q;
       for (genvar e = 0; e < Depth; e++) begin : gen_entry
-        assign queued_slot[e] = u_node.gen_input[0].u_window.u_queue.storage_q[e].slot;
-        assign queued[e] = (e + Depth - 32'(u_node.gen_input[0].u_window.u_queue.read_ptr_q)) % Depth
-            < 32'(u_node.gen_input[0].u_window.u_queue.count_q);
+        assign queued_slot[e] = u_node.gen_input[0].u_window.u_queue.u_fifo.gen_gated.storage_q[e].slot;
+        assign queued[e] = (e + Depth - 32'(u_node.gen_input[0].u_window.u_queue.u_fifo.read_ptr_q)) % Depth
+            < 32'(u_node.gen_input[0].u_window.u_queue.u_fifo.count_q);
       end
     end else begin : gen_b
       assign head_row      = u_node.gen_input[1].u_window.head_q.row;
@@ -376,9 +376,9 @@ module rh_mtree_node_harness
       assign window_slot   = u_node.gen_input[1].u_window.slot_q;
       assign window_long   = u_node.gen_input[1].u_window.long_key_q;
       for (genvar e = 0; e < Depth; e++) begin : gen_entry
-        assign queued_slot[e] = u_node.gen_input[1].u_window.u_queue.storage_q[e].slot;
-        assign queued[e] = (e + Depth - 32'(u_node.gen_input[1].u_window.u_queue.read_ptr_q)) % Depth
-            < 32'(u_node.gen_input[1].u_window.u_queue.count_q);
+        assign queued_slot[e] = u_node.gen_input[1].u_window.u_queue.u_fifo.gen_gated.storage_q[e].slot;
+        assign queued[e] = (e + Depth - 32'(u_node.gen_input[1].u_window.u_queue.u_fifo.read_ptr_q)) % Depth
+            < 32'(u_node.gen_input[1].u_window.u_queue.u_fifo.count_q);
       end
     end
 

@@ -15,9 +15,9 @@ cover: depth 12
 smtbmc yices
 
 [script]
-order: read_slang -D NODE_ORDER_ONLY rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_node_untied_harness.sv --top rh_mtree_node_untied_harness
-count: read_slang -D NODE_COUNT_ONLY rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_node_untied_harness.sv --top rh_mtree_node_untied_harness
-cover: read_slang rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_node_untied_harness.sv --top rh_mtree_node_untied_harness
+order: read_slang -D NODE_ORDER_ONLY rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_node_untied_harness.sv --top rh_mtree_node_untied_harness
+count: read_slang -D NODE_COUNT_ONLY rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_node_untied_harness.sv --top rh_mtree_node_untied_harness
+cover: read_slang rh_pkg.sv rh_gated_reg.sv rh_mtree_select.sv rh_mtree_network.sv rh_fifo.sv rh_fifo_gated.sv rh_mtree_window.sv rh_mtree_node.sv rh_mtree_node_untied_harness.sv --top rh_mtree_node_untied_harness
 prep -top rh_mtree_node_untied_harness
 memory_map
 opt -fast
@@ -27,6 +27,7 @@ opt -fast
 ../../rtl/common/rh_gated_reg.sv
 ../../rtl/mtree/rh_mtree_select.sv
 ../../rtl/mtree/rh_mtree_network.sv
+../../rtl/common/rh_fifo.sv
 ../../rtl/common/rh_fifo_gated.sv
 ../../rtl/mtree/rh_mtree_window.sv
 ../../rtl/mtree/rh_mtree_node.sv

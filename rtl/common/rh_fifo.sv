@@ -1,6 +1,7 @@
 module rh_fifo #(
     parameter type T = logic,
-    parameter int unsigned Depth = 2
+    parameter int unsigned Depth = 2,
+    parameter bit GatedEntries = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,7 +31,6 @@ module rh_fifo #(
     return slot + 1'b1;
   endfunction
 
-  T                  storage_q   [Depth];
   logic [  PtrW-1:0] write_ptr_q;
   logic [  PtrW-1:0] read_ptr_q;
   logic [CountW-1:0] count_q;
@@ -45,7 +45,6 @@ module rh_fifo #(
 
   assign in_ready_o  = ready_q;
   assign out_valid_o = count_q != '0;
-  assign out_data_o  = storage_q[read_ptr_q];
   assign count_o     = count_q;
 
   // occupancy
@@ -78,10 +77,32 @@ module rh_fifo #(
   end
 
   // storage
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      storage_q[write_ptr_q] <= in_data_i;
+  if (GatedEntries) begin : gen_gated
+    T [Depth-1:0] storage_q;
+
+    // entries written in place through a clock gate each, so a held entry needs no mux
+    for (genvar slot = 0; slot < Depth; slot++) begin : gen_entry
+      rh_gated_reg #(
+          .T(T)
+      ) u_entry (
+          .clk_i   (clk_i),
+          .enable_i(push && write_ptr_q == PtrW'(slot)),
+          .data_i  (in_data_i),
+          .data_o  (storage_q[slot])
+      );
     end
+
+    assign out_data_o = storage_q[read_ptr_q];
+  end else begin : gen_flops
+    T storage_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        storage_q[write_ptr_q] <= in_data_i;
+      end
+    end
+
+    assign out_data_o = storage_q[read_ptr_q];
   end
 
 `ifndef SYNTHESIS

@@ -421,11 +421,11 @@ module tb_rh_rungen;
       probe_kill_valid <= 1'b0;
       if (probe_queued_job >= 0 && !job_killed[probe_queued_job] &&
           slot_job[jobs[probe_queued_job].slot] == probe_queued_job &&
-          u_dut.u_beat.count_q == 2'd2 &&
-          u_dut.u_beat.storage_q[!u_dut.u_beat.read_ptr_q].last &&
-          u_dut.u_beat.storage_q[!u_dut.u_beat.read_ptr_q].slot ==
+          u_dut.u_beat.u_fifo.count_q == 2'd2 &&
+          u_dut.u_beat.u_fifo.gen_gated.storage_q[!u_dut.u_beat.u_fifo.read_ptr_q].last &&
+          u_dut.u_beat.u_fifo.gen_gated.storage_q[!u_dut.u_beat.u_fifo.read_ptr_q].slot ==
               RhSlotW'(jobs[probe_queued_job].slot) &&
-          u_dut.u_beat.storage_q[u_dut.u_beat.read_ptr_q].slot ==
+          u_dut.u_beat.u_fifo.gen_gated.storage_q[u_dut.u_beat.u_fifo.read_ptr_q].slot ==
               RhSlotW'(jobs[probe_queued_job].slot)) begin
         probe_kill_valid <= 1'b1;
         probe_kill_slot  <= RhSlotW'(jobs[probe_queued_job].slot);
