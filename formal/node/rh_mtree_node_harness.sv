@@ -299,6 +299,7 @@ module rh_mtree_node_harness
   localparam int unsigned Staging = 2 * rh_tie_window(Cfg) + Lanes - 1;
   localparam int unsigned Rows = (Staging + 1) / Lanes;
 
+  // restated, as the window's own place sits in its assertion section, which proof reads leave out
   function automatic int unsigned place(logic [Rows-1:0] row, logic [Lanes-1:0] lane);
     int unsigned result;
     result = 0;
@@ -344,42 +345,23 @@ module rh_mtree_node_harness
     logic [  Depth-1:0][RhSlotW-1:0] queued_slot;
     logic [  Depth-1:0]              queued;
 
-    if (x == 0) begin : gen_a
-      assign head_row      = u_node.gen_input[0].u_window.head_q.row;
-      assign head_lane     = u_node.gen_input[0].u_window.head_q.lane;
-      assign head_select   = u_node.gen_input[0].u_window.head_q.select;
-      assign settle_row    = u_node.gen_input[0].u_window.settle_q.row;
-      assign settle_lane   = u_node.gen_input[0].u_window.settle_q.lane;
-      assign settle_select = u_node.gen_input[0].u_window.settle_q.select;
-      assign tail_row      = u_node.gen_input[0].u_window.tail_q;
-      assign count         = 5'(u_node.gen_input[0].u_window.count_q);
-      assign settled       = 5'(u_node.gen_input[0].u_window.settled_q);
-      assign started       = u_node.gen_input[0].u_window.started_o;
-      assign window_slot   = u_node.gen_input[0].u_window.slot_q;
-      assign window_long   = u_node.gen_input[0].u_window.long_key_q;
-      for (genvar e = 0; e < Depth; e++) begin : gen_entry
-        assign queued_slot[e] = u_node.gen_input[0].u_window.u_queue.u_fifo.gen_gated.storage_q[e].slot;
-        assign queued[e] = (e + Depth - 32'(u_node.gen_input[0].u_window.u_queue.u_fifo.read_ptr_q)) % Depth
-            < 32'(u_node.gen_input[0].u_window.u_queue.u_fifo.count_q);
-      end
-    end else begin : gen_b
-      assign head_row      = u_node.gen_input[1].u_window.head_q.row;
-      assign head_lane     = u_node.gen_input[1].u_window.head_q.lane;
-      assign head_select   = u_node.gen_input[1].u_window.head_q.select;
-      assign settle_row    = u_node.gen_input[1].u_window.settle_q.row;
-      assign settle_lane   = u_node.gen_input[1].u_window.settle_q.lane;
-      assign settle_select = u_node.gen_input[1].u_window.settle_q.select;
-      assign tail_row      = u_node.gen_input[1].u_window.tail_q;
-      assign count         = 5'(u_node.gen_input[1].u_window.count_q);
-      assign settled       = 5'(u_node.gen_input[1].u_window.settled_q);
-      assign started       = u_node.gen_input[1].u_window.started_o;
-      assign window_slot   = u_node.gen_input[1].u_window.slot_q;
-      assign window_long   = u_node.gen_input[1].u_window.long_key_q;
-      for (genvar e = 0; e < Depth; e++) begin : gen_entry
-        assign queued_slot[e] = u_node.gen_input[1].u_window.u_queue.u_fifo.gen_gated.storage_q[e].slot;
-        assign queued[e] = (e + Depth - 32'(u_node.gen_input[1].u_window.u_queue.u_fifo.read_ptr_q)) % Depth
-            < 32'(u_node.gen_input[1].u_window.u_queue.u_fifo.count_q);
-      end
+    assign head_row      = u_node.gen_input[x].u_window.head_q.row;
+    assign head_lane     = u_node.gen_input[x].u_window.head_q.lane;
+    assign head_select   = u_node.gen_input[x].u_window.head_q.select;
+    assign settle_row    = u_node.gen_input[x].u_window.settle_q.row;
+    assign settle_lane   = u_node.gen_input[x].u_window.settle_q.lane;
+    assign settle_select = u_node.gen_input[x].u_window.settle_q.select;
+    assign tail_row      = u_node.gen_input[x].u_window.tail_q;
+    assign count         = 5'(u_node.gen_input[x].u_window.count_q);
+    assign settled       = 5'(u_node.gen_input[x].u_window.settled_q);
+    assign started       = u_node.gen_input[x].u_window.started_o;
+    assign window_slot   = u_node.gen_input[x].u_window.slot_q;
+    assign window_long   = u_node.gen_input[x].u_window.long_key_q;
+
+    for (genvar e = 0; e < Depth; e++) begin : gen_entry
+      assign queued_slot[e] = u_node.gen_input[x].u_window.u_queue.u_fifo.gen_gated.storage_q[e].slot;
+      assign queued[e] = (e + Depth - 32'(u_node.gen_input[x].u_window.u_queue.u_fifo.read_ptr_q))
+          % Depth < 32'(u_node.gen_input[x].u_window.u_queue.u_fifo.count_q);
     end
 
     always_comb begin
