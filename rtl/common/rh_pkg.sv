@@ -462,4 +462,121 @@ package rh_pkg;
     return index ^ (index << 11);
   endfunction
 
+  // macro shape chosen by a ram wrapper, all zero for an array kept in flops
+  typedef struct packed {
+    logic        macro;
+    int unsigned choice;
+    int unsigned depth;
+    int unsigned width;
+    int unsigned depth_tiles;
+    int unsigned width_tiles;
+  } rh_ram_plan_t;
+
+  // The choice is made only in the macro build, so that the elaboration-time functions add no
+  // lines to the coverage of simulation builds.
+`ifdef RH_ASAP7_MACROS
+  // platform one-port rams and register files, by index
+  localparam int unsigned RhRamMacros = 15;
+  localparam int unsigned RhRegfileMacros = 3;
+
+  function automatic int unsigned rh_macro_depth(logic register_file, int unsigned index);
+    if (register_file) begin
+      case (index)
+        0: return 128;
+        1: return 64;
+        default: return 32;
+      endcase
+    end
+    case (index)
+      0: return 64;
+      1: return 256;
+      2: return 256;
+      3: return 256;
+      4: return 128;
+      5: return 256;
+      6: return 256;
+      7: return 2048;
+      8: return 512;
+      9: return 32;
+      10: return 64;
+      11: return 64;
+      12: return 64;
+      13: return 64;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned rh_macro_width(logic register_file, int unsigned index);
+    if (register_file) begin
+      case (index)
+        0: return 64;
+        1: return 64;
+        default: return 46;
+      endcase
+    end
+    case (index)
+      0: return 256;
+      1: return 256;
+      2: return 128;
+      3: return 64;
+      4: return 64;
+      5: return 32;
+      6: return 34;
+      7: return 39;
+      8: return 8;
+      9: return 46;
+      10: return 28;
+      11: return 25;
+      12: return 22;
+      13: return 21;
+      default: return 20;
+    endcase
+  endfunction
+
+  function automatic int unsigned rh_ram_tiles(int unsigned size, int unsigned macro_size);
+    return (size + macro_size - 1) / macro_size;
+  endfunction
+
+  // Fewest macro bits within 1.25 times the array, then fewest macros. An array past the flow's
+  // 4,096-bit limit for flop memories takes the fewest macro bits even past 1.25, because synthesis
+  // would refuse it in flops.
+  function automatic rh_ram_plan_t rh_ram_plan(logic register_file, int unsigned depth,
+                                               int unsigned width);
+    rh_ram_plan_t    plan;
+    int unsigned     macros;
+    int unsigned     depth_tiles;
+    int unsigned     width_tiles;
+    longint unsigned array_bits;
+    longint unsigned best_bits;
+    longint unsigned best_count;
+    longint unsigned bits;
+    longint unsigned count;
+    plan       = '0;
+    macros     = register_file ? RhRegfileMacros : RhRamMacros;
+    array_bits = 64'(depth) * 64'(width);
+    best_bits  = 0;
+    best_count = 0;
+    for (int unsigned index = 0; index < macros; index++) begin
+      depth_tiles = rh_ram_tiles(depth, rh_macro_depth(register_file, index));
+      width_tiles = rh_ram_tiles(width, rh_macro_width(register_file, index));
+      count = 64'(depth_tiles) * 64'(width_tiles);
+      bits = count * 64'(rh_macro_depth(register_file, index)) *
+          64'(rh_macro_width(register_file, index));
+      if (64'(4) * bits <= 64'(5) * array_bits || array_bits > 64'(4096)) begin
+        if (!plan.macro || bits < best_bits || (bits == best_bits && count < best_count)) begin
+          plan.macro       = 1'b1;
+          plan.choice      = index;
+          plan.depth       = rh_macro_depth(register_file, index);
+          plan.width       = rh_macro_width(register_file, index);
+          plan.depth_tiles = depth_tiles;
+          plan.width_tiles = width_tiles;
+          best_bits        = bits;
+          best_count       = count;
+        end
+      end
+    end
+    return plan;
+  endfunction
+`endif
+
 endpackage

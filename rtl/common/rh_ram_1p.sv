@@ -14,105 +14,18 @@ module rh_ram_1p #(
     $error("rh_ram_1p needs Depth >= 2");
   end
 
-  // platform one-port rams
-  localparam int unsigned Macros = 15;
-
-  // The choice is made only in the macro build, so that the elaboration-time functions add no
-  // lines to the coverage of simulation builds.
 `ifdef RH_ASAP7_MACROS
-  function automatic int unsigned macro_depth(int unsigned index);
-    case (index)
-      0: return 64;
-      1: return 256;
-      2: return 256;
-      3: return 256;
-      4: return 128;
-      5: return 256;
-      6: return 256;
-      7: return 2048;
-      8: return 512;
-      9: return 32;
-      10: return 64;
-      11: return 64;
-      12: return 64;
-      13: return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned index);
-    case (index)
-      0: return 256;
-      1: return 256;
-      2: return 128;
-      3: return 64;
-      4: return 64;
-      5: return 32;
-      6: return 34;
-      7: return 39;
-      8: return 8;
-      9: return 46;
-      10: return 28;
-      11: return 25;
-      12: return 22;
-      13: return 21;
-      default: return 20;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles(int unsigned size, int unsigned macro_size);
-    return (size + macro_size - 1) / macro_size;
-  endfunction
-
-  function automatic longint unsigned macro_count(int unsigned index);
-    return 64'(tiles(Depth, macro_depth(index))) * 64'(tiles(Width, macro_width(index)));
-  endfunction
-
-  function automatic longint unsigned macro_bits(int unsigned index);
-    return macro_count(index) * 64'(macro_depth(index)) * 64'(macro_width(index));
-  endfunction
-
-  // Fewest macro bits within 1.25 times the array, then fewest macros. An array past the flow's
-  // 4,096-bit limit for flop memories takes the fewest macro bits even past 1.25, because synthesis
-  // would refuse it in flops.
-  function automatic int unsigned pick_macro();
-    int unsigned     best;
-    longint unsigned best_bits;
-    longint unsigned best_count;
-    longint unsigned bits;
-    longint unsigned count;
-    best       = Macros;
-    best_bits  = 0;
-    best_count = 0;
-    for (int unsigned index = 0; index < Macros; index++) begin
-      count = macro_count(index);
-      bits  = macro_bits(index);
-      if (64'(4) * bits <= 64'(5) * 64'(Depth) * 64'(Width) || 64'(Depth) * 64'(Width) > 64'(4096)) begin
-        if (best == Macros || bits < best_bits || (bits == best_bits && count < best_count)) begin
-          best       = index;
-          best_bits  = bits;
-          best_count = count;
-        end
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Choice = pick_macro();
-
-  localparam bit UseMacro = Choice < Macros;
-  localparam int unsigned MacroDepth = UseMacro ? macro_depth(Choice) : 0;
-  localparam int unsigned MacroWidth = UseMacro ? macro_width(Choice) : 0;
-  localparam int unsigned DepthTiles = UseMacro ? tiles(Depth, macro_depth(Choice)) : 0;
-  localparam int unsigned WidthTiles = UseMacro ? tiles(Width, macro_width(Choice)) : 0;
+  localparam rh_pkg::rh_ram_plan_t Plan = rh_pkg::rh_ram_plan(1'b0, Depth, Width);
 `else
-  localparam int unsigned Choice = Macros;
-  localparam bit UseMacro = 1'b0;
-  localparam int unsigned MacroDepth = 0;
-  localparam int unsigned MacroWidth = 0;
-  localparam int unsigned DepthTiles = 0;
-  localparam int unsigned WidthTiles = 0;
+  localparam rh_pkg::rh_ram_plan_t Plan = '0;
 `endif
+
+  localparam bit UseMacro = Plan.macro;
+  localparam int unsigned Choice = Plan.choice;
+  localparam int unsigned MacroDepth = Plan.depth;
+  localparam int unsigned MacroWidth = Plan.width;
+  localparam int unsigned DepthTiles = Plan.depth_tiles;
+  localparam int unsigned WidthTiles = Plan.width_tiles;
 
   if (UseMacro) begin : gen_macro
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);

@@ -16,7 +16,7 @@ COMMON_TESTS := tb_rh_fifo tb_rh_skid tb_rh_rr_arb tb_rh_ram
 tb_rh_fifo_RTL := rh_pkg.sv rh_ram_1r1w.sv rh_fifo.sv rh_fifo_ram.sv
 tb_rh_skid_RTL := rh_pkg.sv rh_skid.sv
 tb_rh_rr_arb_RTL := rh_pkg.sv rh_rr_arb.sv
-tb_rh_ram_RTL := rh_ram_1r1w.sv rh_ram_1p.sv
+tb_rh_ram_RTL := rh_pkg.sv rh_ram_1r1w.sv rh_ram_1p.sv
 
 # the wrappers on the macro models, as synthesis builds them
 tb_rh_ram_FLAGS := +define+RH_ASAP7_MACROS
