@@ -127,6 +127,15 @@ def field_values(rng, spec, count, size, run_len):
         span = top // (runs + 1)
         reach = int(span * (1 + overlap))
         return [(i // run_len) * span + int(rng.integers(0, reach)) for i in range(count)]
+    if kind.startswith("run_groups:"):
+        # every run holds the same number of records of each group, so after run generation
+        # group j fills the same positions of every run
+        group = int(kind.split(":")[1])
+        out = []
+        for start in range(0, count, run_len):
+            members = np.arange(min(run_len, count - start)) // group
+            out.extend(int(value) for value in rng.permutation(members))
+        return [value % top for value in out]
     if kind.startswith("smallest_first:"):
         # the first traces hold the smallest values of the job, in order
         first = int(kind.split(":")[1])
@@ -480,6 +489,8 @@ class CaseBuilder:
         intent = per_cfg(spec.get("intent"), self.cfg_name)
         if intent is not None and status != int(intent):
             raise ValueError(f"job {uid} validates to {status:#x}, the case means {int(intent):#x}")
+        if "run_groups" in spec and status == model.OK:
+            self.check_run_groups(uid, desc, headers, global_reg, int(spec["run_groups"]))
         windows = model.job_windows(desc, cfg) if status == model.OK else []
         self.jobs[uid] = {
             "uid": uid, "tag": desc.tag, "ring": RINGS[spec.get("ring", "normal")],
@@ -493,6 +504,24 @@ class CaseBuilder:
         self.arrays[f"headers_{uid}"] = headers
         if traces is not None:
             self.arrays[f"traces_{uid}"] = traces
+
+    def check_run_groups(self, uid, desc, headers, global_reg, group):
+        """Runs that start on stream-buffer boundaries and hold group j at positions
+        group x j to group x j + group - 1, tied in every key word but the last."""
+        result = model.run_job(desc, headers, self.cfg, global_reg)
+        plan = result.plan
+        if plan.passes != 1 or plan.run_len * plan.rec_bytes % 4096:
+            raise ValueError(f"job {uid} needs one pass over runs of whole 4 KiB buffers")
+        records = result.scratch[0]
+        position = np.arange(desc.count) % plan.run_len
+        prefix = records[:, :8].astype(np.uint64) @ (np.uint64(1) << np.arange(56, -8, -8, dtype=np.uint64))
+        if not np.array_equal(prefix, (position // group).astype(np.uint64)):
+            raise ValueError(f"job {uid} runs do not hold group j at the same positions")
+        tied = 8 * ((result.keys.shape[1] - 1) // 8)
+        for start in range(0, desc.count, group):
+            block = records[start:start + group, :tied]
+            if (block != block[0]).any():
+                raise ValueError(f"job {uid} group at record {start} differs before its last word")
 
     # script steps
 
