@@ -164,6 +164,10 @@ Test plan
      - Random multi-job cases at the small configuration, described below.
    * - ``fetch_error_beside_three_pass``
      - A batch drawn by an earlier version of the random case generator, kept at the small configuration with its memory settings: GLOBAL 0x400 (run cap 16, output check off), a DECERR on a run generation write, an SLVERR on a region 0 read by fetch, and two exact jobs, one of them in three passes.
+   * - ``tied_write_backpressure``
+     - A job of 3,000 records with 24-byte keys whose 8-byte prefix is the same for every record, in runs of 128, and a job of 1,200 records with 16-byte keys of the same kind, in runs of 64. The memory holds AWREADY and WREADY low in 70 % of the cycles, withholds write responses in 60 % and stalls AR and R in 10 %.
+   * - ``suffix_port_progress``
+     - Default configuration only. One job of 8,192 records in 32 runs of 256 48-byte records, whose 40-byte keys tie through word 3 in groups of 128 and differ in word 4. Every run holds four records of each group, so group j lies at positions 4j to 4j + 3 of every run, and every run starts at the start of its 4 KiB stream buffer. By the bank map the four records fill entries 3j to 3j + 2 of all eight banks of a leaf, and the words 1 to 4 that the engines read of a record lie in the three bank pairs from which ``rh_write`` reads that record's granules. The engines' reads of one group therefore meet the write reads of the group before it on the same pairs at other entries. AWREADY and WREADY are low in 70 % of the cycles at random until the index list's second write burst, then for 1,400 of every 2,000 cycles in three periods, and then released. Reads are not stalled. The release must come before the index list's 25th write burst, the output and the runs must be exact, no assertion may fire, and the case must end within its watchdog of 250,000 cycles. Generation fails unless the model's runs hold every group at its positions with the first four key words equal.
 
 Long cases
 ~~~~~~~~~~
