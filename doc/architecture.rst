@@ -21,9 +21,9 @@ Block diagram
              +------------+      +-----------+                                |
    runs      +----------+ leaves +----------+ root +----------+ index list    |
    --------->| rh_fetch |------->| rh_mtree |----->| rh_write |-----------+   |
-             |  buffers |<-rows--+----------+      |          |           |   |
-             |          |<-------rows/frees---------|          |--> rh_check|  |
-             +----------+  rows  +-------------+    +----------+           |   |
+             |  buffers |        +----------+      |          |           |   |
+             |          |<----granules, frees-------|          |--> rh_check|  |
+             +----------+ words  +-------------+    +----------+           |   |
                   ^------------->| rh_tiebreak |<-- tie requests          |   |
                                  +-------------+                          v   v
    traces    +-----------+                                         +-----------------+
@@ -133,7 +133,7 @@ Groups of a killed slot and end tokens leave the queue head without a handshake.
      - Held in
    * - read data buffer, 128 beats with their tags
      - 66,432
-     - register-file macros (nine 128 x 64)
+     - register-file macros (48 ``fakeregfile_32x46``)
    * - burst queue, 128 entries
      - 768
      - flops
@@ -150,7 +150,7 @@ Groups of a killed slot and end tokens leave the queue head without a handshake.
      - 4,224
      - flops
 
-At the default, ``make syn-unit-synth-rh_extract`` gives 178,536 cells, 13,973 flops and the nine macros, with +609.9 ps of setup slack at 400 MHz at the slow corner before placement. The span assembler takes 78,711 cells, the four key selects about 12,000 each, the output queue 21,432 and the read data buffer's output stage 7,883. The unit's target is 150,000 cells.
+At the default, ``make syn-unit-synth-rh_extract`` gives 182,626 cells, 13,975 flops and the 48 macros on 752d9bf, with +294.8 ps of setup slack at 400 MHz at the slow corner before placement. The span assembler takes 78,711 cells and each of the four key selects about 12,100. The unit's target is 150,000 cells.
 
 Run generation
 --------------
@@ -293,7 +293,7 @@ Write backpressure stops the drain, then the fill once both halves hold runs, th
 Merge phase
 -----------
 
-``rh_fetch`` gives each run of a group one leaf, one stream buffer and one AXI ID. As soon as a leaf has issued the last burst of its current run it may start the same leaf's run of the next group, behind an end marker. Records are decoded as their beats arrive: the prefix goes into the leaf's record queue and the whole record stays in the stream buffer. Each leaf registers its own copy of every read beat and decodes it, and its record queue is written from a register stage, so a row of prefixes can be read one cycle after it is complete. The leaf emits blocks of ``lanes`` records and closes a run that is not a multiple of ``lanes`` with pad records, as in the padded frames scheme ("Padded Frames: A Novel Algorithm for Stable Scheduling in Load-Balanced Switches", IEEE/ACM Transactions on Networking, 2008, Section IV). Only the idea of closing a short frame with flagged filler is taken from it.
+``rh_fetch`` gives each run of a group one leaf, one stream buffer and one AXI ID. As soon as a leaf has issued the last burst of its current run it may start the same leaf's run of the next group, behind an end marker. Records are decoded as their beats arrive: the prefix goes into the leaf's record queue and the whole record stays in the stream buffer. A read beat is registered once for all leaves, because only one leaf takes a beat in any cycle. The leaf that owns its AXI ID decodes it from that register and writes it into its word banks, and its record queue is written from a register stage, so a row of prefixes can be read one cycle after it is complete. The leaf emits blocks of ``lanes`` records and closes a run that is not a multiple of ``lanes`` with pad records, as in the padded frames scheme ("Padded Frames: A Novel Algorithm for Stable Scheduling in Load-Balanced Switches", IEEE/ACM Transactions on Networking, 2008, Section IV). Only the idea of closing a short frame with flagged filler is taken from it.
 
 The refill scheduler picks, among leaves with data left and room for a burst, the one whose last received record has the smallest prefix. The tree consumes keys in ascending order, so this prefix forecasts when the buffer will drain, and the rule is earliest deadline first ("An Efficient Packet Scheduling Algorithm With Deadline Guarantees for Input-Queued Switches", IEEE/ACM Transactions on Networking, 2007, Section I, where EDF is the baseline). Only the earliest-deadline-first rule is taken from it. A leaf that has received nothing for its run goes first, and ties rotate round robin. Each leaf registers its offer of a burst, and ``rh_fetch`` issues the picked leaf's offer and then waits for the scheduler pipeline and one more cycle, in which the leaf applies the issue, so the next pick already sees it.
 
@@ -477,7 +477,7 @@ Engines
 
 ``rh_tiebreak`` has four engines. Each engine has one array of 32-bit cross compares and two request contexts, so eight contexts in all. Context 0 of engine 0 takes every request of the root and no other, because the root never has two requests outstanding. The other seven contexts take the requests of the other nodes, at most one per cycle, from the highest tree level that asks and round robin inside a level, into a context of an idle engine if there is one and otherwise into any free context. A root request can be accepted in the same cycle. A request of a slot killed in the same cycle takes no part in the choice and is not accepted.
 
-A context has S = 2 x ``w`` + 4 slots, 28 at the default: one per item and four end slots, which read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0] in this order. Each slot has one 64-bit word register, which holds the word of the step in progress, and the root context has two per slot. The request register and the word registers are written through ``rh_gated_reg``.
+A context has S = 2 x ``w`` + 4 slots, 28 at the default: one per item and four end slots, which read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0] in this order. Each slot has one 64-bit word register, which holds the word of the step in progress, and the root context has two per item slot. The request register and the word registers are written through ``rh_gated_reg``.
 
 A context compares word by word, most significant word first, and reads a word of an item only while the item is in a cross pair whose order is still open.
 
@@ -528,10 +528,10 @@ Kill and changes of job
 
 A kill marks the slot's contexts. They write no further reads and start no further compares. Their reads that wait in a request buffer or are in flight still return and are dropped, they send no reply, and each context is freed once none of its reads is outstanding. A kill in the cycle in which a context would reply blocks the load of the reply register, and a reply register that is already loaded is not driven in the cycle of a kill of its slot. ``rh_quiet_track`` reports quiet for the slot once no context and no reply register holds it. A node clears its settled counts, ranks and outstanding request when its group dies, and ignores replies while it has no request outstanding. A node applies a reply only when it has a request outstanding and the reply's slot and tag match it, so a reply of an older request can never land in a later group. Every request carries its own key length and record size, and never spans an end marker, so groups of different jobs and key lengths can be tied in the tree at the same time.
 
-Word ports and rh_write
-^^^^^^^^^^^^^^^^^^^^^^^
+Write progress
+^^^^^^^^^^^^^^
 
-The engines read through the word ports above, and ``rh_write`` reads whole records through the write granule ports (Granule reads). ``rh_fetch`` does not yet serve the word ports with word banks, so the top level does not connect the engines. The tree tests run the engines against a cycle model of the word ports, and the progress argument between the engines and ``rh_write`` on the word banks (Tie path, stream-buffer ports and merge node rework, Write progress) has no RTL to hold it yet.
+The engines read through the word ports and ``rh_write`` through the write granule ports of the same banks, and the top level connects both to ``rh_fetch``. Write reads never wait for the engines, because every leaf grants them first (Word banks and read ports). At ``lanes`` 2 and 4 each is therefore granted when presented, and at ``lanes`` 8 within ``write_bound``. The engines make progress as well. A refused engine read stays in its request buffer, write reads stop once the root FIFO is empty, and the reads that can pass a refused one belong to requests in flight, which end because no new request comes once the tree above the waiting node stalls. Tie path, stream-buffer ports and merge node rework (Write progress) works the argument in full. The case ``suffix_port_progress`` (``make test-top``, default build) puts the engines' word reads and the write reads on the same bank pairs under write backpressure, and it must end with exact output within its cycle watchdog.
 
 Budget at use case 2
 ^^^^^^^^^^^^^^^^^^^^
@@ -574,7 +574,7 @@ Comparators and storage of the tie path at the default:
    * - run id compares at request intake
      - 2 arrays x 144 pairs x 6 bits
    * - word registers
-     - 8 contexts x 28 slots x 64 bits, and 28 x 64 bits for the second registers of the root context
+     - 8 contexts x 28 slots x 64 bits, and 24 x 64 bits for the second registers of the root context
    * - pair flags
      - 8 contexts x 144 pairs x 2 bits
    * - request registers
@@ -663,7 +663,7 @@ Storage
      - ``fan_in`` x 4 KiB in eight word banks each
      - one write, one read per bank
    * - leaf record queues
-     - ``fan_in`` x up to 256 prefixes
+     - ``fan_in`` x ``lanes`` queues of 64 x 73 bits (a prefix and a sequence), 598,016 bits
      - one write, one read
    * - gather reorder buffer
      - 32 x 1 KiB
@@ -671,7 +671,7 @@ Storage
 
 Every array sits behind ``rh_ram_1r1w`` (one write port and one read port) or ``rh_ram_1p`` (one port that either reads or writes). Read data are registered and appear in the cycle after the read. In the flop arrays and the macro models they are then held until the next read, and a write through ``rh_ram_1p`` leaves them unchanged. A read of ``rh_ram_1r1w`` at the address written in the same cycle returns the old word. The cascade banks of run generation below 4,096 bits are the exception: they are rows of flops behind clock gates in ``rh_rungen_bank``, with the same registered read, and the stage never reads a granule in the cycle it is written.
 
-Simulation builds keep every array in flops. With ``RH_ASAP7_MACROS`` defined, as synthesis defines it, each wrapper chooses one macro type at elaboration and tiles the array with it in depth and width. ``rh_ram_1r1w`` chooses among the platform's register files (``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and ``rh_ram_1p`` among its fifteen one-port RAMs (the ``fakeram7_*`` and ``fakeram_*`` macros, which have no write mask). Of the macros whose tiling holds at most 1.25 times the array's bits, the one with the fewest macro bits is taken, and of equals the one with the fewest macros. An array that no macro fits within that rule stays in flops if it holds at most 4,096 bits, the largest flop memory that the flow accepts (``SYNTH_MEMORY_MAX_BITS``). A larger one takes the macro with the fewest bits all the same, because synthesis would refuse it in flops. The upper address bits select the depth tile, and a tile index registered with the read selects its read data. The width tiles of a depth tile share its address and enables, and the spare bits of the last width tile are written as zeros and never read.
+Simulation builds keep every array in flops. With ``RH_ASAP7_MACROS`` defined, as synthesis defines it, both wrappers take one macro type and its tiling in depth and width from one function, ``rh_pkg::rh_ram_plan``, at elaboration. For ``rh_ram_1r1w`` it chooses among the platform's register files (``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and for ``rh_ram_1p`` among its fifteen one-port RAMs (the ``fakeram7_*`` and ``fakeram_*`` macros, which have no write mask). Of the macros whose tiling holds at most 1.25 times the array's bits, the one with the fewest macro bits is taken, and of equals the one with the fewest macros. An array that no macro fits within that rule stays in flops if it holds at most 4,096 bits, the largest flop memory that the flow accepts (``SYNTH_MEMORY_MAX_BITS``). A larger one takes the macro with the fewest bits all the same, because synthesis would refuse it in flops. The upper address bits select the depth tile, and a tile index registered with the read selects its read data. The width tiles of a depth tile share its address and enables, and the spare bits of the last width tile are written as zeros and never read.
 
 The Liberty views of the macros do not say what the read data do between reads, so that hold is an assumption of the models in ``syn/models``, and a unit that must keep read data past the next cycle should register them. ``make test-common`` builds both wrappers with the models at 30 shapes, checks each pick against the expected macro and tiling, and compares every read with a reference array over random traffic.
 
@@ -746,10 +746,10 @@ The arrays at the default build, and the choice of each, are listed below. Ratio
    * - ``rh_fetch``
      - leaf record queues, per lane
      - 128
-     - 73 x 68
-     - flops
-     -
-     -
+     - 73 x 64
+     - ``fakeregfile_32x46``
+     - 2 x 2
+     - 1.260
    * - ``rh_write``
      - beat buffer
      - 1
@@ -804,10 +804,10 @@ Per unit at the default build:
      - 28,672
    * - ``rh_fetch``
      - 768
-     - 1,130,496
-     - 1,048,576
-     - 1.078
-     - 635,392
+     - 1,802,240
+     - 1,646,592
+     - 1.095
+     - 0
    * - ``rh_write``
      - 12
      - 17,664
@@ -821,13 +821,13 @@ Per unit at the default build:
      - 1.008
      - 0
 
-The other units hold no array behind the wrappers. The leaf record queues of ``rh_fetch`` (73 x 68 bits per lane at the default, 4,964 bits) fit no register file within the rule, and they are past 4,096 bits, so each takes ``fakeregfile_32x46`` at 3 x 2 tiles, 1.78 times its bits. Over the unit that adds 128 queues of 8,832 macro bits for 635,392 stored bits, and ``rh_fetch`` comes to 2,260,992 macro bits for 1,683,968 stored, 1.34 times, over the rule until the queues are reshaped (for example all lanes in one word of 64 rows, which 14 macros of ``fakeregfile_32x46`` hold at 1.10 times). The table above gives the unit without the queues.
+The other units hold no array behind the wrappers. A leaf record queue has as many rows as the stream buffer, because every queue row starts with a record whose first beat is still in the buffer. Its 73 x 64 bits per lane at the default (4,672 bits) fit no register file within the rule and are past 4,096 bits, so each takes ``fakeregfile_32x46`` at 2 x 2 tiles, 1.26 times its bits. With the queues ``rh_fetch`` holds 1,802,240 macro bits for 1,646,592 kept, 1.09 times, as ``make syn-unit-synth-rh_fetch`` confirms on 2c39ec7.
 
 Clock gates
 ~~~~~~~~~~~
 
 ``rh_gated_reg`` is the only wrapper for clock gating. It is a register of a parameter type (``T``) with an enable (``enable_i``), data in and out and no reset. In the macro build it places the platform's integrated clock gate (``ICGx1_ASAP7_75t_R``) in front of plain flops. Everywhere else, in simulation, lint and the proofs, it is an enable flop, so no testbench or proof sees a gated clock.
 
-It is used for wide data that are written in one cycle and then held for many: the 7 rows of each input store, the entries of each node input FIFO (6 at the default) and the two halves of a node's request register, 28 gates per node at the default, and in run generation the cascade stores of stages 0 to 2, the windows, the group registers, the group assembly and the queues, 462 gates at the default. The FIFOs of both units are one module, ``rh_fifo_gated``, which writes each entry in place through its own gate. A gated flop needs no hold path, so a stored bit costs about 1.75 cells instead of 3.78, and without the gates the node would come to about 65,000 cells by the estimate in ``doc/area_rework.rst``, over its target. The slot word registers of the reworked tie path are planned on the same wrapper. Control state is never placed behind it, because the wrapper has no reset.
+It is used for wide data that are written in one cycle and then held for many: the 7 rows of each input store, the entries of each node input FIFO (6 at the default) and the two halves of a node's request register, 28 gates per node at the default, and in run generation the cascade stores of stages 0 to 2, the windows, the group registers, the group assembly and the queues, 462 gates at the default. In ``rh_tiebreak`` the word registers of every context, the request registers and the reply registers are written through it, 272 gates at the default. The FIFOs of the node and of run generation are ``rh_fifo`` with ``GatedEntries`` set (``rh_fifo_gated``), which writes each entry in place through its own gate and shares the pointer and count logic of the plain FIFO. A gated flop needs no hold path, so a stored bit costs about 1.75 cells instead of 3.78, and without the gates the node would come to about 65,000 cells by the estimate in Tie path, stream-buffer ports and merge node rework (``rh_mtree_node``), over its target. Control state is never placed behind it, because the wrapper has no reset.
 
 The platform's dont-use list names the integrated gates, which keeps synthesis from choosing one on its own but leaves the instances of the wrapper in place, so the flow needs no setting for them. The gate-level cell models include the integrated gate from its state table, and the node netlist with its gates passes the two-way tree testbench (``make gate-unit-tb GATE_TB_UNIT=rh_mtree_node``).

@@ -1,9 +1,9 @@
 Tie path, stream-buffer ports and merge node rework
 ===================================================
 
-This is the design that the RTL of ``rh_tiebreak``, the stream-buffer read ports of ``rh_fetch`` and the reads of ``rh_write`` is being changed to. Its merge node part is built: ``rh_mtree_node`` keeps its records in input stores written in place, as in the ``rh_mtree_node`` section below. ``doc/architecture.rst`` describes the RTL as built, the node included. Where the two differ for the other units, this document gives the design to build, and everything else in the architecture manual stays as it is.
+The rework replaced the row ports of the stream buffers and the shifted node stagings, and every part of it is built. ``rh_tiebreak`` compares word-serially on 32 engine word ports. ``rh_fetch`` keeps eight word banks per leaf, serves the word ports through request buffers and the write granule ports of ``rh_write``, and registers each read beat once for all leaves. Its record queues have 64 rows at the default. ``rh_write`` reads granules (``rh_write_read``), ``rh_mtree_node`` keeps its records in input stores written in place, and the top level connects the engines and ``rh_write`` to ``rh_fetch``. The architecture manual (Rhine-MSE architecture) describes the units as built and rules where the two documents differ in detail. This note keeps the design reasons, the budgets and the estimates behind the rework.
 
-The engines read 8-byte key words through 32 word ports, and the stream buffers are split into eight word banks per leaf, so that many word reads proceed per cycle in every leaf. An engine context keeps one word per item, the word of the compare in progress, and compares word-serially, most significant word first, only while ties remain. ``rh_write`` reads one 16-byte granule per lane and cycle. The request protocol of the nodes stays. A merge node keeps its staging in a store written in place and read through pointers.
+The engines read 8-byte key words through 32 word ports, and the stream buffers are split into eight word banks per leaf, so that many word reads proceed per cycle in every leaf. An engine context keeps one word per item, the word of the compare in progress, and compares word-serially, most significant word first, only while ties remain. ``rh_write`` reads one 16-byte granule per lane and cycle. The request protocol of the nodes did not change. A merge node keeps its staging in a store written in place and read through pointers.
 
 Stream-buffer banks
 -------------------
@@ -34,7 +34,7 @@ Each leaf keeps its 4 KiB stream buffer in eight word banks. Word w of the buffe
      - ``fakeregfile_32x46``, 1 x 3
      - 1.078
 
-A beat from the read master is written into one leaf per cycle. It is registered once for all leaves, together with the leaf that owns its AXI ID and the buffer position it fills, and each word w of the beat is written into its bank of that leaf as above. The per-leaf copy of every beat, which the timing rework of ``rh_fetch`` added, is replaced by this one register, because only one leaf takes a beat in any cycle. Each leaf still decodes the beat for its record queue and registers the queue writes, as today.
+A beat from the read master is written into one leaf per cycle. It is registered once for all leaves, together with the leaf that owns its AXI ID and the buffer position it fills, and each word w of the beat is written into its bank of that leaf as above. This one register replaces the per-leaf copy of every beat that the timing rework of ``rh_fetch`` had added, because only one leaf takes a beat in any cycle. The leaf decodes the beat for its record queue and registers the queue writes.
 
 Word and granule ports
 ----------------------
@@ -73,9 +73,9 @@ A refused read stays in its buffer and is presented again in the next cycle. Eac
 Engines
 -------
 
-``rh_tiebreak`` keeps four engines. Each engine has one compare array and two contexts, so eight contexts in all. Context 0 of engine 0 takes only requests of the root, and every root request goes to it. The root never has two requests outstanding, so one context is enough for it. The other seven take the requests of the other nodes, the highest level first and round robin within a level, as today.
+``rh_tiebreak`` keeps four engines. Each engine has one compare array and two contexts, so eight contexts in all. Context 0 of engine 0 takes only requests of the root, and every root request goes to it. The root never has two requests outstanding, so one context is enough for it. The other seven take the requests of the other nodes, the highest level first and round robin within a level, as before the rework.
 
-A context has S = 2 x ``w`` + 4 slots (28 at the default): one for each of the 2 x ``w`` items and four end slots that read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0], in this order, so that in a full request an end slot and its item use different leaf word outputs. Slot i of context c uses engine port (i + S x c) mod 32. At the default the 28 slots of a context therefore lie on 28 different ports, and no port data need a crossbar on the engine side. A port serves up to ceil(8 x S / 32) slots, 4 at ``lanes`` 2, 7 at the default and 13 at ``lanes`` 8, where two slots of one context can share a port and are read in turn. Every cycle a port writes one pending read for which its buffer has a free entry, the root's first, then that of the slot whose node is at the highest level, then the lowest context. A freed entry is seen by the port in the cycle after its grant, through a register in ``rh_fetch``, so the two entries for other nodes keep a port at one read a cycle, and the root entry takes a read every second cycle. The returned word is loaded into the slot's 64-bit register, which holds only the word of the step in progress. The root context keeps two such registers per slot (see Root round trip).
+A context has S = 2 x ``w`` + 4 slots (28 at the default): one for each of the 2 x ``w`` items and four end slots that read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0], in this order, so that in a full request an end slot and its item use different leaf word outputs. Slot i of context c uses engine port (i + S x c) mod 32. At the default the 28 slots of a context therefore lie on 28 different ports, and no port data need a crossbar on the engine side. A port serves up to ceil(8 x S / 32) slots, 4 at ``lanes`` 2, 7 at the default and 13 at ``lanes`` 8, where two slots of one context can share a port and are read in turn. Every cycle a port writes one pending read for which its buffer has a free entry, the root's first, then that of the slot whose node is at the highest level, then the lowest context. A freed entry is seen by the port in the cycle after its grant, through a register in ``rh_fetch``, so the two entries for other nodes keep a port at one read a cycle, and the root entry takes a read every second cycle. The returned word is loaded into the slot's 64-bit register, which holds only the word of the step in progress. The root context keeps two such registers per item slot (see Root round trip).
 
 Compare order
 ~~~~~~~~~~~~~
@@ -90,7 +90,7 @@ The array compares 32 bits a cycle, the high half of the word and then the low h
 
 The root context does not wait for the compare. It writes the read of the next word of an item as soon as one of the slot's two registers is free, that is once the low half of the word it held has been compared, and the port's root entry is free, and each word goes into the register that it was read for. When the end prefixes differ, it drops the words read ahead and starts again from word 0 in the same way.
 
-The co-ranks, positions and settled counts are then formed from the less flags as today, and the reply register is loaded. ``tied`` is set when the end prefixes are equal or some cross pair is equal in word 0.
+The co-ranks, positions and settled counts are then formed from the less flags as before, and the reply register is loaded. ``tied`` is set when the end prefixes are equal or some cross pair is equal in word 0.
 
 Root round trip
 ~~~~~~~~~~~~~~~
@@ -130,7 +130,7 @@ When word 1 decides every pair, the reply is loaded in cycle 7 and the round tri
 Requests and replies
 --------------------
 
-The request protocol of the architecture manual (Tie path, Node side and Requests and replies) stays as it is: ``w`` = 3 x ``lanes`` items per input, ranks only for settled records, the settled counts, the ended flags, the request tag, and the rule that a request never crosses an end marker. The engines read words where they read rows before, and nothing in the request or the reply depends on that. The only change is the reserved root context. Kills act on contexts as today: granted reads of a killed context still arrive and are dropped, it sends no reply, and it is freed once no read is in flight. Its reads that wait in a request buffer are granted and dropped in the same way, so the context is freed once none of its reads is buffered or in flight.
+The request protocol of the architecture manual (Tie path, Node side and Requests and replies) did not change: ``w`` = 3 x ``lanes`` items per input, ranks only for settled records, the settled counts, the ended flags, the request tag, and the rule that a request never crosses an end marker. The engines read words where they read rows before, and nothing in the request or the reply depends on that. The only change is the reserved root context. Kills act on contexts as before: granted reads of a killed context still arrive and are dropped, it sends no reply, and it is freed once no read is in flight. Its reads that wait in a request buffer are granted and dropped in the same way, so the context is freed once none of its reads is buffered or in flight.
 
 ``rh_write`` and ``rh_check``
 -----------------------------
@@ -170,7 +170,7 @@ The budget is worked at the default (``lanes`` 4, ``w`` 12) with 24-byte keys in
 
 A request reads 24 + 4 + 24 = 52 words when the first suffix word ties and the second differs, as the use case states, and 24 + 4 = 28 words when the first suffix word already differs, as the ``make measure`` case draws it. The table uses 52.
 
-The issue cycles and port cycles come from a bank model of one request: the runs of each item drawn among the node's runs, consecutive records of one run at consecutive positions, the bank and output rules above, and 2.5 granule reads per cycle of ``rh_write`` at random places, over 20,000 requests per level. A port cycle is a cycle in which a port presents a read, granted or refused. This model was run outside the project, and ``make measure`` replaces its figures once the RTL exists. It used an earlier bank map that placed granule g in pair (g + e) mod 4. A second bank model of the map above gives the root 2.15 and 1.95 issue cycles against 2.08 and 1.95 for the earlier map, so the table stands.
+The issue cycles and port cycles come from a bank model of one request: the runs of each item drawn among the node's runs, consecutive records of one run at consecutive positions, the bank and output rules above, and 2.5 granule reads per cycle of ``rh_write`` at random places, over 20,000 requests per level. A port cycle is a cycle in which a port presents a read, granted or refused. This model was run outside the project, and ``make measure`` gives the rates of the RTL. It used an earlier bank map that placed granule g in pair (g + e) mod 4. A second bank model of the map above gives the root 2.15 and 1.95 issue cycles against 2.08 and 1.95 for the earlier map, so the table stands.
 
 .. list-table::
    :header-rows: 1
@@ -261,7 +261,7 @@ The levels share ports, leaf outputs, banks, arrays and contexts, so a cycle mod
 
 A node at level l moves 1.25 / 2^l records per cycle and settles 20.13 per request, so it may take 20.13 x 2^l / 1.25 cycles per request. In that model the root gives 1.43 records per cycle. The ports are 71 % busy (22.7 port cycles per cycle). The contexts are the tightest resource: 6.6 of the 8 are busy on average, so a request below the root waits about 10 cycles for one. With the first suffix word at random, the ports are 47 % busy and 3.1 contexts are busy. A second cycle model of the five levels, also run outside the project, follows the rules of this document, with the request buffers, the reads ahead of the root and the bank map above. It gives the root 1.58 records per cycle, 7.4 of the 8 contexts busy, and mean cycles from request to reply of 24, 27, 35 and 90 at levels 1 to 4 (99th percentiles 37, 49, 77 and 368). Run with the earlier port rules it gives 1.41 at the root, 7.7 contexts busy and 200 cycles at level 4, and at 0.9 times the request rate it agrees with the table above. In both versions the contexts saturate at 1.1 times the request rate of the budget, so they are its smallest margin.
 
-Two cases are reported and not required. With 40-byte keys whose suffix words all tie but the last, a request needs four word steps. The root reads words 3 and 4 as its registers free up, and its round trip grows to about 17 cycles without conflicts and about 21 with them, about 0.95 records per cycle. With random suffix words the 40-byte case runs as the 24-byte one. With prefixes tied in groups of four the end prefixes mostly differ, so a request reads word 0 of every item and then word 1 of the tied items. The root round trip is then about 16 cycles without conflicts and about 19 with them, about 1.05 records per cycle at 20 settled records a request, where the RTL as built gives 1.66.
+Two cases are reported and not required. With 40-byte keys whose suffix words all tie but the last, a request needs four word steps. The root reads words 3 and 4 as its registers free up, and its round trip grows to about 17 cycles without conflicts and about 21 with them, about 0.95 records per cycle. With random suffix words the 40-byte case runs as the 24-byte one. With prefixes tied in groups of four the end prefixes mostly differ, so a request reads word 0 of every item and then word 1 of the tied items. The root round trip is then about 16 cycles without conflicts and about 19 with them, about 1.05 records per cycle at 20 settled records a request, where the row-port engines before the rework gave 1.66 (``make measure``).
 
 Write progress
 --------------
@@ -280,16 +280,16 @@ The engines make progress too. A refused engine read stays in its request buffer
      - ``rh_fetch_bank``, concurrent assertion
      - No engine word read is granted on a bank in a cycle in which a write granule read holds that bank at another entry.
    * - ``write_bound``
-     - ``rh_fetch_bank``, concurrent assertion
+     - ``rh_fetch_bank`` at ``lanes`` 2 and 4, ``rh_fetch_granule_port`` at ``lanes`` 8, concurrent assertions
      - A write granule read presented in cycle t is granted in cycle t at ``lanes`` 2 and 4, and by cycle t + 3 x ``lanes`` - 1 at ``lanes`` 8.
    * - ``suffix_port_progress``
      - ``make test-top``, default build, directed
      - 32 runs of 48-byte records whose 40-byte keys tie through word 3, laid out so that the engines' word reads and ``rh_write``'s granule reads fall on the same bank pairs, with AWREADY and WREADY low 70 % of the time and then released. The output must be exact, both assertions must hold, and the case must end within its cycle watchdog.
    * - ``granule_map``
-     - ``make test-fetch``, directed
+     - ``make test-fetch`` (``fetch_f8_l2_granule_map``, ``fetch_f8_l4_granule_map``), directed
      - Blocks of 16-, 32- and 48-byte records from one run at every start granule and from two alternating runs, read at full rate. Every write read must be granted in its first cycle at ``lanes`` 2 and 4.
    * - ``port_priority``
-     - ``make test-fetch``, directed
+     - ``make test-fetch`` (``fetch_f8_l4_port_priority``), directed
      - All 32 engine ports present reads on the banks that the write ports read, every cycle. Every write read must be granted in its first cycle, and every engine read must be granted once the write reads stop.
 
 Node input store
@@ -316,7 +316,7 @@ Each input of a merge node keeps its input queue and, behind it, a staging store
      - 7, one-hot
      - Row of the next block.
 
-The tail is always at the start of a row, because every block is ``lanes`` records and a group closes only with ``count`` = 0. Pointers are one-hot, so a wrap from row 6 to row 0 is a rotate and needs no compare. Every decision uses ``count`` and ``settled`` as today and never a difference of pointers.
+The tail is always at the start of a row, because every block is ``lanes`` records and a group closes only with ``count`` = 0. Pointers are one-hot, so a wrap from row 6 to row 0 is a rotate and needs no compare. Every decision uses ``count`` and ``settled`` as before and never a difference of pointers.
 
 Operations
 ~~~~~~~~~~
@@ -334,22 +334,22 @@ All four can happen in the same cycle, and none of them moves stored data.
      - The block is written into the tail row, which then advances by one. ``count`` grows by ``lanes``.
    * - step
      - As under Node side.
-     - The head lane advances by k, with the carry into the head row, and the head row selects are set for the new head. ``count`` and ``settled`` change as today. The settle pointer moves with the head only when k exceeds ``settled``, which needs no request outstanding.
+     - The head lane advances by k, with the carry into the head row, and the head row selects are set for the new head. ``count`` and ``settled`` change as before. The settle pointer moves with the head only when k exceeds ``settled``, which needs no request outstanding.
    * - reply
      - As under Node side (apply).
      - Item j < ``settled_a`` (or ``settled_b``) writes ``next`` + its rank into the rank store at bank (settle lane + j) mod ``lanes``, in the row j div ``lanes`` after that bank's settle row select. The settle pointer then advances by the settled count.
    * - request
      - As under Node side.
-     - Item j of the input is read from the same place as a rank write of item j, so each bank serves three handle reads (pad, run, sequence) at its settle row select and the two rows after it. Items at or past ``count`` - ``settled`` are invalid, as today.
+     - Item j of the input is read from the same place as a rank write of item j, so each bank serves three handle reads (pad, run, sequence) at its settle row select and the two rows after it. Items at or past ``count`` - ``settled`` are invalid, as before.
 
 The window read is the only wide read. Each bank reads one record and its rank, 86 bits, from its head row select through a 7:1 AND-OR, and window lane i takes bank (head lane + i) mod ``lanes``. A window lane past ``count`` shows a stale entry, which the compare key already marks as beyond the held records.
 
 Select loop
 ~~~~~~~~~~~
 
-The loop runs from the head registers through the window read, the compare keys, one rank of ``lanes`` compares of the 76-bit keys and the priority encode of k, to the pointer add that sets the next head lane, head row and head row selects. The pointer add replaces the window shift. ``count`` and ``consumed`` are in the loop as today.
+The loop runs from the head registers through the window read, the compare keys, one rank of ``lanes`` compares of the 76-bit keys and the priority encode of k, to the pointer add that sets the next head lane, head row and head row selects. The pointer add replaces the window shift. ``count`` and ``consumed`` are in the loop as before.
 
-The current node has +469 ps flop to flop at the slow corner (``make syn-unit-synth-rh_mtree_node``). Its loop ends with the shift of 27 records by k, three mux levels whose k select drives 27 x 86 pins per level and window through a buffer tree about six levels deep. The new loop ends with a rotate of the one-hot head lane by k, the carry into the one-hot head row and the per-bank row select, about five levels that drive 40 flops. It begins with the window read: a buffer tree of about three levels from each row select to its 86 gate inputs, a 7:1 AND-OR of three levels and a 4:1 rotate of two levels. Counting a 32-bit add (1.1 ns) as about 32 levels, or 35 ps a level, the loop grows by about six levels or 0.2 ns and keeps about +0.25 ns. This is an estimate. If synthesis shows the read at the start of the loop too slow, the window becomes a register of ``lanes`` records loaded by k from the 2 x ``lanes`` records at the head, which the same banked read gives one row further on. The loop then ends in a (``lanes`` + 1):1 select over 2 x ``lanes`` records instead of a shift over 27, at about 2,600 more cells per input.
+The node with shifted stagings had +469 ps flop to flop at the slow corner (``make syn-unit-synth-rh_mtree_node``). Its loop ended with the shift of 27 records by k, three mux levels whose k select drove 27 x 86 pins per level and window through a buffer tree about six levels deep. The new loop ends with a rotate of the one-hot head lane by k, the carry into the one-hot head row and the per-bank row select, about five levels that drive 40 flops. It begins with the window read: a buffer tree of about three levels from each row select to its 86 gate inputs, a 7:1 AND-OR of three levels and a 4:1 rotate of two levels. Counting a 32-bit add (1.1 ns) as about 32 levels, or 35 ps a level, the loop grows by about six levels or 0.2 ns and keeps about +0.25 ns. The node as built keeps +171.7 ps flop to flop (``make syn-unit-synth-rh_mtree_node`` on e156f43), so the fallback was not needed. It would make the window a register of ``lanes`` records loaded by k from the 2 x ``lanes`` records at the head, which the same banked read gives one row further on, and end the loop in a (``lanes`` + 1):1 select over 2 x ``lanes`` records, at about 2,600 more cells per input.
 
 Hazards
 ~~~~~~~
@@ -364,16 +364,16 @@ Hazards
    * - Rank write for records being taken
      - With a request outstanding a step takes only settled records, which lie below the settle pointer, and a reply writes from the settle pointer onwards, so the two never meet. A step in the cycle of a reply uses the old ranks and ``settled``. A step that takes past ``settled`` has no request outstanding, so no reply is applied in that cycle.
    * - Pointer wrap
-     - The rows form a ring of 7. An append needs ``count`` <= ``s`` - ``lanes``, so the tail never lands on a row that holds staged records. Ranks wrap modulo 2^``RankW``, and the compare uses the rank minus ``consumed`` as today.
+     - The rows form a ring of 7. An append needs ``count`` <= ``s`` - ``lanes``, so the tail never lands on a row that holds staged records. Ranks wrap modulo 2^``RankW``, and the compare uses the rank minus ``consumed`` as before.
    * - Kill during a tie request
-     - A dead group clears ``count``, ``settled`` and ``ended`` as today and sets the head and the settle pointer to the tail, without clearing the store. Rank writes are enabled only by an applied reply, which needs a live group and a matching slot and tag, so a late reply writes nothing. The queue drops the slot's blocks at its head as today.
+     - A dead group clears ``count``, ``settled`` and ``ended`` as before and sets the head and the settle pointer to the tail, without clearing the store. Rank writes are enabled only by an applied reply, which needs a live group and a matching slot and tag, so a late reply writes nothing. The queue drops the slot's blocks at its head as before.
    * - End marker among the staged records
      - This cannot happen. An end marker is taken from the queue head into ``ended`` and is never written into the store, and no block behind it is appended until the group closes. The store therefore holds one group, and a request never reaches past the marker. An assertion checks that no append happens while ``ended`` is set.
 
 Sizes
 ~~~~~
 
-The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each, so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the platform's dont-use list (``ICG*``), which keeps synthesis and the resizer from choosing them but keeps an instance, so the wrapper instantiates ``ICGx1_ASAP7_75t_R`` in the macro build and the flow configuration stays as it is. As built, the wrapper is ``rh_gated_reg``, a register of a parameter type with an enable that holds the gate together with the flops it drives. Outside the macro build it is an enable flop rather than a latch and an AND, so no simulation or proof has a gated clock. The cell models of the gate-level checks leave out cells described by a state table, as the clock gates are, so they must model this cell before a netlist with clock gates is simulated. The queue gets a node-local module with gated entries, since ``rh_fifo`` serves other units.
+The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows of the queue and the store are written through a clock gate each, so their flops need no hold path. The rank store is written record by record and keeps its hold path. The PDK's clock-gate cells are on the platform's dont-use list (``ICG*``), which keeps synthesis and the resizer from choosing them but keeps an instance, so the wrapper instantiates ``ICGx1_ASAP7_75t_R`` in the macro build and the flow configuration stays as it is. As built, the wrapper is ``rh_gated_reg``, a register of a parameter type with an enable that holds the gate together with the flops it drives. Outside the macro build it is an enable flop rather than a latch and an AND, so no simulation or proof has a gated clock. The cell models of the gate-level checks model the integrated clock gate from its state table, so a netlist with clock gates can be simulated. The queue is ``rh_fifo`` with ``GatedEntries`` set (``rh_fifo_gated``), which writes each entry through ``rh_gated_reg`` and shares the pointer and count logic of the plain FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -409,7 +409,7 @@ The store has 7 rows at every ``lanes``, because ``s`` = 7 x ``lanes`` - 1. Rows
      - 48 x 16 + 20
      - flops, one clock gate
 
-At the default an input stores 4,346 bits against 4,260 in the current node (6 x 323 + 27 x 86), because the store has one record more than ``s``.
+At the default an input stores 4,346 bits against 4,260 in the node with shifted stagings (6 x 323 + 27 x 86), because the store has one record more than ``s``.
 
 Cell estimates
 --------------
@@ -510,9 +510,9 @@ None of the new figures is a synthesis result.
      - about 23,100 flops
      - 177,625
 
-The estimate is about 178,000 cells against the target of 200,000, 11 % under it. The split of the 228 cells of a pair between the compare and its flags is not measured. A generic count of a 64-bit less-than and equality (337 cells) scaled by 0.376 gives only 127 cells for the compare, and then a 32-bit pair takes 63 + 101 = 164 cells, the arrays 94,464, and the unit about 198,000 cells, 1 % under the target. The 638,414 cells of today came mostly from keeping 40 key bytes per item in flops (371,613) and from 64-bit arrays (131,280). If the clock-gate cell cannot be used, the slot and request registers take 3.78 cells a bit, and the unit grows by about 39,300 cells, to about 217,000 or, with the larger pair, about 238,000, over the target.
+The estimate is about 178,000 cells against the target of 200,000, 11 % under it. The split of the 228 cells of a pair between the compare and its flags is not measured. A generic count of a 64-bit less-than and equality (337 cells) scaled by 0.376 gives only 127 cells for the compare, and then a 32-bit pair takes 63 + 101 = 164 cells, the arrays 94,464, and the unit about 198,000 cells, 1 % under the target. The 638,414 cells of the row-port engines came mostly from keeping 40 key bytes per item in flops (371,613) and from 64-bit arrays (131,280). If the clock-gate cell cannot be used, the slot and request registers take 3.78 cells a bit, and the unit grows by about 39,300 cells, to about 217,000 or, with the larger pair, about 238,000, over the target.
 
-As built, several parts sit elsewhere than the table assumes, so that they are not repeated in every context or slot. The words leave each context unmasked. Each engine selects its 24 operands of 32 bits by one AND-OR over the context, the word register and the half, and the byte enables of that select carry the mask of the last word, so the masking is done in four engines instead of eight contexts, and the register select of the root context needs no multiplexer of its own. The run order of every cross pair is formed at the request intake, by one array of run id compares for the root and one for the other seven contexts, and is loaded into the pair's less flag, which a word compare overwrites only when it decides the pair. The engines read the flags as they are and have no run id compare. Each slot offers its granule and word index, and a word port adds them only for the read that it writes, which takes 32 address adds instead of 224. The read order of the contexts by level is formed once for all ports, a request of another node is taken by an AND-OR over the one-hot grant, and the reply register holds positions of 5 bits behind a clock gate. Synthesis and layout (Units) gives the measured figures.
+As built, several parts sit elsewhere than the table assumes, so that they are not repeated in every context or slot. The words leave each context unmasked. Each engine selects its 24 operands of 32 bits by one AND-OR over the context, the word register and the half, and the byte enables of that select carry the mask of the last word, so the masking is done in four engines instead of eight contexts, and the register select of the root context needs no multiplexer of its own. The run order of every cross pair is formed at the request intake, by one array of run id compares for the root and one for the other seven contexts, and is loaded into the pair's less flag, which a word compare overwrites only when it decides the pair. The engines read the flags as they are and have no run id compare. Each slot offers its granule and word index, and a word port adds them only for the read that it writes, which takes 32 address adds instead of 224. The read order of the contexts by level is formed once for all ports, a request of another node is taken by an AND-OR over the one-hot grant, and the reply register holds positions of 5 bits behind a clock gate. ``make syn-unit-synth-rh_tiebreak`` gives 151,045 cells with 272 clock gates on 5327042 (Synthesis and layout, Units).
 
 ``rh_fetch``
 ~~~~~~~~~~~~
@@ -547,10 +547,10 @@ As built, several parts sit elsewhere than the table assumes, so that they are n
    * - ports in all
      -
      - 198,758
-   * - rest of the unit as built
+   * - rest of the unit before the rework
      - 1,107,467 less about 495,000 of row selects (20 x 24,739)
      - about 612,000
-   * - bank grants as built, replaced by the new grants
+   * - bank grants before the rework, replaced by the new grants
      - 32 x 4,681 generic cells x 0.376
      - about -56,000
    * - per-leaf beat registers, replaced by the shared one
@@ -560,7 +560,7 @@ As built, several parts sit elsewhere than the table assumes, so that they are n
      -
      - about 695,000
 
-The ports come to about 199,000 cells, 49,000 over the 150,000 that the plan sets aside for them, and they replace about 495,000 cells of row selects and about 56,000 of bank grants. The unit as a whole comes to about 695,000 cells against 350,000, and it misses by about 345,000, because the rest of the leaves is not reworked here.
+The ports come to about 199,000 cells, 49,000 over the 150,000 that the plan sets aside for them, and they replace about 495,000 cells of row selects and about 56,000 of bank grants. The unit as a whole comes to about 695,000 cells against 350,000, and it misses by about 345,000, because the rest of the leaves was not reworked. As built, ``make syn-unit-synth-rh_fetch`` gives 1,095,861 cells on 2c39ec7, of which ``rh_fetch_bank`` (word banks, bank grants, leaf word outputs and granule selects) takes 513,301 (Synthesis and layout, Units).
 
 The split of that rest comes from a generic count (Yosys ``synth`` run by hand, not by a make target) of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the arrays left out, with the per-leaf parts scaled to 32 leaves. Flops are priced at 3.78 cells a bit and the other generic cells at 0.376, the ratio of the hand-mapped to the generic count of one row select (24,739 to 65,720). It accounts for about 508,000 of the 612,000 cells.
 
@@ -596,7 +596,7 @@ The split of that rest comes from a generic count (Yosys ``synth`` run by hand, 
      - 1,077
      - about 6,000
 
-The output stages are the largest part left. Written through a clock gate per block, as the node rows are, they would take 1.75 cells a bit and save about 84,000 cells, which brings the unit to about 611,000. The target needs a rework of the leaf state and output stages, which this document does not design.
+The output stages are the largest part left. Written through a clock gate per block, as the node rows are, they would take 1.75 cells a bit and save about 84,000 cells, which brings the unit to about 611,000. The target needs a rework of the leaf state and output stages, which is not part of this design.
 
 Macro bits of ``rh_fetch`` at the default:
 
@@ -615,20 +615,20 @@ Macro bits of ``rh_fetch`` at the default:
      - ``fakeregfile_64x64``, 1 x 1
      - 1,048,576
      - 1,048,576
-   * - leaf record queues as built
-     - 128
-     - 73 x 68
-     - ``fakeregfile_32x46``, 3 x 2
-     - 1,130,496
-     - 635,392
-   * - leaf record queues of 64 rows
+   * - leaf record queues
      - 128
      - 73 x 64
      - ``fakeregfile_32x46``, 2 x 2
      - 753,664
      - 598,016
+   * - total
+     - 384
+     -
+     - 768 macros
+     - 1,802,240
+     - 1,646,592
 
-With the record queues as built, ``rh_fetch`` holds 2,179,072 macro bits for 1,683,968 bits, 1.29 times, over the 1.25 of the target. Queues of 64 rows bring it to 1,802,240 for 1,646,592, 1.09 times. The four extra rows hold the partial last row of each of the four run entries. Whether the queue can do without them is a question for the leaf rework.
+Queues of 68 rows, with a spare row for the partial last row of each of the four run entries, had taken 3 x 2 tiles and brought the unit to 2,179,072 macro bits for 1,683,968, 1.29 times. Storage at the default below gives the reason that 64 rows are enough.
 
 ``rh_mtree_node``
 ~~~~~~~~~~~~~~~~~
@@ -701,8 +701,8 @@ Storage at the default
      - 256 ``fakeregfile_64x64``
    * - leaf record queues
      - ``rh_fetch``
-     - 128 x 73 x 68 = 635,392
-     - 768 ``fakeregfile_32x46`` as built
+     - 128 x 73 x 64 = 598,016
+     - 512 ``fakeregfile_32x46``
    * - shared beat register
      - ``rh_fetch``
      - 512 and its leaf select
@@ -713,11 +713,11 @@ Storage at the default
      - flops
    * - engine request buffers
      - ``rh_fetch``
-     - 32 x 3 x 21 = 2,016
+     - 32 x 3 x 26 = 2,496
      - flops
    * - slot word registers
      - ``rh_tiebreak``
-     - 8 x 28 x 64 = 14,336, and 28 x 64 = 1,792 for the second words of the root context
+     - 8 x 28 x 64 = 14,336, and 24 x 64 = 1,536 for the second words of the root context's items
      - flops, one clock gate per slot and register
    * - request registers
      - ``rh_tiebreak``
@@ -729,8 +729,8 @@ Storage at the default
      - flops
    * - reply registers
      - ``rh_tiebreak``
-     - 4 x 167 = 668
-     - flops
+     - 4 x 143 = 572
+     - flops, one clock gate per register
    * - node input queues
      - ``rh_mtree_node``
      - 2 x 1,938 = 3,876
@@ -745,13 +745,13 @@ Storage at the default
      - flops, one clock gate
    * - ``rh_write`` beat buffer
      - ``rh_write``
-     - 576 x 32 = 18,432
-     - 13 ``fakeregfile_32x46``, as built
+     - 528 x 32 = 16,896
+     - 12 ``fakeregfile_32x46``
 
-Every macro array sits behind ``rh_ram_1r1w``. The word banks fit ``fakeregfile_64x64`` exactly, so the 512 ``fakeregfile_128x64`` that hold the stream buffers in the last synthesis of ``rh_fetch``, used at a quarter of their depth, become 256 ``fakeregfile_64x64`` at full depth. The other 256 macros of that run hold the record queues, which the RAM wrapper now places on 768 ``fakeregfile_32x46``.
+Every macro array sits behind ``rh_ram_1r1w``. The word banks fit ``fakeregfile_64x64`` exactly, so the 512 ``fakeregfile_128x64`` that held the stream buffers at a quarter of their depth before the rework became 256 ``fakeregfile_64x64`` at full depth. A record queue has as many rows as the stream buffer (64 at the default), because every queue row starts with a record whose first beat is still in the buffer and no two rows start in one beat. Each lane's queue of 73 x 64 bits therefore takes ``fakeregfile_32x46`` at 2 x 2 tiles, and the unit holds 1,802,240 macro bits for the 1,646,592 it keeps, 1.09 times (``make syn-unit-synth-rh_fetch`` on 2c39ec7). An assertion in ``rh_fetch_leaf`` checks that the queue never overruns its unread rows, and the fill case of ``fetch_f32_l4_small_run`` and ``fetch_f64_l8_small_run`` (scenario 1 of ``tb_rh_fetch``, ``make test-fetch``) fills one leaf's queue to that bound.
 
-What the change costs
----------------------
+What the rework changed
+-----------------------
 
 .. list-table::
    :header-rows: 1
@@ -759,30 +759,30 @@ What the change costs
    * - Item
      - Change
    * - ``rh_tiebreak``
-     - New engines, contexts and port picks. The arbiter of requests and the reply path stay.
+     - New engines, contexts and word ports (``rh_tiebreak_engine``, ``rh_tiebreak_context``, ``rh_tiebreak_port``). The arbiter of requests and the reply path were kept.
    * - ``rh_fetch``
-     - ``rh_fetch_bank`` rewritten with the word banks and grants, the engine request buffers and their grants, new leaf word outputs and port selects in place of ``rh_fetch_row_select``, the shared beat register in place of the per-leaf copies. Leaves, scheduler, record queues and group queue stay.
+     - ``rh_fetch_bank`` holds the word banks, their grants, the leaf word outputs and the granule selects, ``rh_fetch_word_port`` the engine request buffers and ``rh_fetch_granule_port`` the write granule ports. Together they replace ``rh_fetch_row_select``. One beat register replaces the per-leaf copies, and the record queues have 64 rows in place of 68. Leaves, scheduler and group queue were kept.
    * - ``rh_write``
-     - Granule requests in place of row requests. Join, frees, packing, bursts and the check port stay.
+     - Granule reads (``rh_write_read``) in place of row requests. Join, frees, packing, bursts and the check port were kept.
    * - ``rh_mtree_node``
-     - The node input store in place of the shifted staging of ``rh_mtree_window``, and the narrow network record. Select, request rules, replies and kills stay. The store is built, inside ``rh_mtree_window``, and the network keeps its 156 bits a lane.
+     - The input store, inside ``rh_mtree_window``, in place of the shifted staging. Select, request rules, replies and kills were kept, and the network keeps its 156 bits a lane.
    * - ``rtl/common``
-     - ``rh_gated_reg``, the clock-gated register that the node rows and the engine slots use. It is built and used by the node.
+     - ``rh_gated_reg``, the clock-gated register of the node rows and the engine registers, and ``rh_fifo`` with gated entries.
    * - ``make gate``
-     - The generated cell models include the integrated clock gate, which they leave out today.
+     - The generated cell models include the integrated clock gate.
    * - ``rh_pkg``
-     - ``rh_word_req_t`` and ``rh_granule_req_t`` in place of ``rh_row_req_t``, ``RhEngineWordPorts`` = 32 and ``RhLeafWordOutputs`` = 4 in place of ``RhEnginePorts``.
-   * - ``make test-fetch``
-     - ``tb_rh_fetch`` drives word and granule ports and checks them against its buffer model with the new bank map. ``tb_rh_write`` answers granule requests. The new directed cases ``port_priority`` and ``granule_map``.
+     - The word and granule port types (``rh_word_req_t``, ``rh_word_rsp_t``, ``rh_word_credit_t``, ``rh_word_tag_t``, ``rh_granule_req_t``) and their counts (``RhEngineWordPorts`` = 32, ``RhLeafWordOutputs`` = 4, ``RhLeafWordBanks`` = 8).
+   * - ``make test-fetch``, ``make test-write``
+     - ``tb_rh_fetch`` drives the word and granule ports and checks them against its port model with the bank map, and its small-run cases fill a record queue to its bound. ``tb_rh_write`` answers granule reads. The directed cases ``granule_map`` and ``port_priority`` were added.
    * - ``make test-mtree``
-     - The 8-way trees with ``rh_tiebreak`` get the buffer model behind the word ports. Every node case, the review cases S1, T2 and T3 and the tied rate tests run again unchanged. The new directed case ``root_round_trip`` checks the 11-cycle round trip of the root on free banks.
+     - The 8-way trees run ``rh_tiebreak`` against the testbench's model of the word ports. The node cases, the review cases S1, T2 and T3 and the tied rate tests run unchanged. The directed case ``word_port`` checks the root round trip on free banks (``+free_banks``) and the engine-side rules of the ports.
    * - ``make formal``, ``make formal-sva``
-     - The node harness and the node checker run again on the new node. The tie model stays, since the protocol stays.
+     - The node harness and the node checker run on the node with input stores. The tie model is unchanged, since the protocol is.
    * - ``make test-top``, ``make measure``
-     - No case changes. The new directed case ``suffix_port_progress``. Use case 1, use case 2 at 24 and 40 bytes and in groups of four are measured again.
+     - The directed case ``suffix_port_progress`` was added. No other case changed.
    * - ``make syn-unit-synth-*``
-     - ``rh_tiebreak``, ``rh_fetch``, ``rh_write`` and ``rh_mtree_node`` are synthesized again and the synthesis table is updated.
+     - ``rh_tiebreak``, ``rh_fetch`` and ``rh_mtree_node`` were synthesized again (Synthesis and layout, Units).
    * - mutant table
-     - Rows whose lines go leave the table by its rule: M32 (``rh_tiebreak_engine.sv``), M37 (``rh_tiebreak_context.sv``), M41 (``rh_tiebreak_port.sv``), M42 (``rh_fetch_row_select.sv``) and M19 (``rh_mtree_window.sv``). M21, M33 and M34 (``rh_mtree_node.sv``), M16 and M17 (``rh_fetch``), M24 (``rh_write``) and M25 (``rh_check``) stay while their lines stay. A new draw adds rows for the new RTL.
+     - M32, M37, M41 and M42 left the table with their lines, and M16, M17, M19 and M24 followed theirs. Draws over the new files added M45 to M56, and M45 later left with its line.
 
-The request and reply formats, the node rules of the architecture manual, the tie model of the formal harness, the refill scheduler and its proof, ``rh_check``, the kill and quiet rules and the stream-buffer bound stay as built.
+The request and reply formats, the node rules of the architecture manual, the tie model of the formal harness, the refill scheduler and its proof, ``rh_check``, the kill and quiet rules and the stream-buffer bound were kept.
