@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, and a review of the area rework of run generation added L1 to L3. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in ``doc/verification.rst``. Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, and a review of the area rework of run generation added L1 to L3. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -228,7 +228,7 @@ The plan was reviewed before design work by reviewers who had not written it and
      - Restate G3 with the new figures. The flop count is then measured against the area of ``make syn-unit-synth-rh_rungen``.
      - the area of ``make syn-unit-synth-rh_rungen`` when it has run on the changed design
 
-The rows K1 to K9 were worked on the rework before its RTL, with a bank model of the engine and write ports written for the review and run outside the project. The engine side of K1 (the root reply in cycle 10 of its round trip on free banks, and a kill while the root's reads wait in the request buffers) and of K7 (two slots of one context on one port at ``lanes`` 8) is covered by the directed case ``word_port`` of ``make test-mtree``, against the testbench's model of the word ports. The other covering tests are to be written with the RTL of ``rh_fetch``, ``rh_write`` and the node.
+The rows K1 to K9 were worked on the rework before its RTL, with a bank model of the engine and write ports written for the review and run outside the project. The rework is built, and every test that the rows name exists.
 
 .. list-table::
    :header-rows: 1
@@ -243,27 +243,27 @@ The rows K1 to K9 were worked on the rework before its RTL, with a bank model of
      - An engine port presents a word read, ``rh_fetch`` grants it in the same cycle, and the port picks its next read from that grant. One path therefore runs from the pending flags of a port's seven slots through its level pick and address, into ``rh_fetch`` through the leaf decode, the class picks, the check against write reads and the chain of four leaf outputs, and back to the slot's pending flag. No unit run times it, because the SDC gives every port 750 ps outside the unit, so ``rh_tiebreak`` may drive the request at 1,700 ps and ``rh_fetch`` may take 950 ps to the grant, against 2,450 ps for the whole loop. ``rh_fetch`` already takes 731 ps between these ports for the simpler grant of two sub-banks. If the request is registered at ``rh_fetch`` instead, every word step takes one cycle more, and the root round trip is 14 cycles without conflicts and 16.4 with them, so the root settles 1.23 records per cycle, below the 1.25 of the budget.
      - high
      - Each engine port writes its reads into a request buffer in ``rh_fetch`` (one entry for the root, two in order for other nodes) and writes none without a free entry, so the loop from buffer to grant stays inside ``rh_fetch``. A leaf output picks among the root entries and the oldest other entries, the root's first, and the word returns with its slot tag. Buffered reads of a killed context are granted and dropped like those in flight, and the context is freed once it has none of either. To close the budget the root context keeps two words per slot and presents the read of the next word of an item as soon as a register of the slot and the port's root entry are free, without waiting for the compare. Its round trip is then 11 cycles without conflicts and 12.8 with them, 1.58 records per cycle. The other contexts keep one word per slot and take five cycles a word step. A second five-level model with these rules and the bank map of K5 gives the root 1.58 records per cycle, 7.4 of the 8 contexts busy, and mean request times of 24, 27, 35 and 90 cycles at levels 1 to 4 against the 32, 64, 129 and 258 they may take. For the same-cycle design it gives 1.41 at the root, 7.7 contexts busy and 200 cycles at level 4, and both saturate at 1.1 times the budget's request rate, so the contexts are the smallest margin of the budget. Corrected in the rework.
-     - the path from an engine port to a bank grant in ``make syn-unit-synth-rh_fetch`` and ``make synth``, a root round trip of 11 cycles on free banks (``root_round_trip``, ``make test-mtree``), use case 2 (``make measure``), the kill sweep of T4 with reads held in the request buffers (``make test-mtree``)
+     - the loop from a port's request buffer through the bank grants (``make syn-unit-synth-rh_fetch`` and ``make synth``), which misses 400 MHz before placement by 1,272.7 ps on 2c39ec7 (Synthesis and layout, Known issues), the root reply 10 cycles after acceptance on free banks and a kill while the root's reads wait in the request buffers (``word_port``, ``make test-mtree``, against the testbench's model of the word ports), buffered engine reads answered once the write reads stop (``port_priority``, ``make test-fetch``), use case 2 (``make measure``), ``suffix_port_progress`` (``make test-top``)
    * - K2
      - The node rows, the node queue entries and the engine slots are written through clock gates, and the estimates price their bits at 1.75 cells instead of 3.78. The platform's dont-use list (``ICG*``) is passed to ABC, the flop mapping and the resizer (read in the flow scripts, not run), so it keeps them from choosing the cell but leaves an instance in place. The wrapper therefore needs no flow setting, and the platform configuration, read after the unit's, would override a plain one. The gate-level checks cannot run on such a netlist, because the cell models that ``make gate`` generates leave out every cell described by a state table, and the ICG cells are. Without the gates ``rh_tiebreak`` comes to about 217,000 cells and ``rh_mtree_node`` to about 65,000, over both targets.
      - medium
      - ``rh_gated_reg``, a register of a parameter type with an enable, instantiates ``ICGx1_ASAP7_75t_R`` in front of its flops in the macro build and is an enable flop in simulation and in the proofs. The dont-use list stays as it is. The cell model generator models the integrated clock gate from its state table, so a netlist with gates can be simulated. Corrected in the rework for the node.
-     - ``make gate-cells`` (the ten clock gates against the vendor models), ``make gate-unit-tb GATE_TB_UNIT=rh_mtree_node`` (the node netlist with 28 ``ICGx1`` in the tree testbench), the ICG count in the cell report of ``make syn-unit-synth-rh_mtree_node``. ``make gate`` on a small build with clock gates has not been run
+     - ``make gate-cells`` (the ten clock gates against the vendor models), ``make gate-unit-tb GATE_TB_UNIT=rh_mtree_node`` (the node netlist with 28 ``ICGx1`` in the tree testbench), the ICG count in the cell reports of ``make syn-unit-synth-rh_mtree_node`` and ``make syn-unit-synth-rh_tiebreak`` (272 in the engines). ``make gate`` on a small build with clock gates has not been run
    * - K3
      - At the default the word ports, leaf outputs, write selects and the request buffers of K1 take about 199,000 cells, 49,000 over their share, and the rest of ``rh_fetch`` stays as built at about 496,000 cells (612,000 less the old grants and the per-leaf beat registers). The unit comes to about 695,000 cells against its target of 350,000. The output stages (about 168,000) and the leaf state (about 193,000) are not redesigned.
      - medium
      - None in this rework. Writing the output stage blocks through a clock gate saves about 84,000 cells. The leaf state and output stages need a design of their own before the target can be met. Open point, and the miss stays listed until then.
-     - ``make syn-unit-synth-rh_fetch``, listed in the known issues
+     - ``make syn-unit-synth-rh_fetch``, 1,095,861 cells on 2c39ec7, listed in the known issues
    * - K4
      - The estimate of ``rh_tiebreak`` leaves out the selects of the end words into the end compares (2,396 cells), the byte masks of the last word (3,072), the read-needed terms of the pair flags (768) and the enables of the slot gates (1,120), and the fix of K1 adds the root context's second word registers with their array inputs (4,933). The unit then comes to about 178,000 cells with the 128-cell pair and about 198,000 with the 164-cell pair, 1 % under the target.
      - low
      - Rows added to the estimate. The target holds only with the clock gates of K2, and with the larger pair by a margin that only synthesis can confirm.
-     - ``make syn-unit-synth-rh_tiebreak``
+     - ``make syn-unit-synth-rh_tiebreak``, 151,045 cells on 5327042
    * - K5
      - With the skew of two words per entry, granules g and g + 3 of one leaf collide across an entry boundary, and a block's reads wait for the block before it, so one refused read holds up its block. Blocks of 48-byte records in which half of the successive records come from one run read at 1.00 records per cycle, and blocks drawn from two runs at 1.01, against the 1.33 of the rate table and the 1.25 of the budget. 32-byte records give 1.50 to 1.65 in the same cases, and one run of 16-byte records that starts inside an entry gives 2.0.
      - medium
      - Word w lies in entry e = w div 8 of bank 2 x (g mod 4) + (h xor (e mod 2)), with granule g = w div 2 and half h = w mod 2. Four consecutive granules then lie in four bank pairs, and the reads of one leaf in one cycle are always consecutive granules of one run, so at ``lanes`` 2 and 4 no write read is refused and the rate table holds for any mix of runs. The swap of the two halves by entry parity still spreads a key word of consecutive records over four banks, and the bank model gives the root 2.15 and 1.95 issue cycles against 2.08 and 1.95 with the skew. In the five-level model of K1 it lowers the mean request time at level 4 from 194 to 90 cycles. At ``lanes`` 8 reads can still collide across rows, and ``write_bound`` keeps its form there. Corrected in the rework.
-     - ``write_bound`` in ``rh_fetch_bank``, a directed case ``granule_map`` (``make test-fetch``) with blocks of each record size from one run at every start granule and from two alternating runs, every write read granted in its first cycle at ``lanes`` 2 and 4
+     - ``write_bound`` in ``rh_fetch_bank`` (``lanes`` 2 and 4) and ``rh_fetch_granule_port`` (``lanes`` 8), the directed case ``granule_map`` (``fetch_f8_l2_granule_map`` and ``fetch_f8_l4_granule_map``, ``make test-fetch``) with blocks of each record size from one run at every start granule and from two alternating runs, every write read granted in its first cycle at ``lanes`` 2 and 4, and the read rates of ``write_l4`` (``make test-write``)
    * - K6
      - With prefixes tied in groups of four the end prefixes of a request nearly always differ, so step 1 reads word 1 of every item in vain and the request takes three word steps, 16 cycles at the root without conflicts and about 19 with them. At 20 settled records a request that is about 1.06 records per cycle, where the current RTL gives 1.66 (``make measure``). The figure is reported, not required, but the text gave only the 16 cycles.
      - low
@@ -273,7 +273,7 @@ The rows K1 to K9 were worked on the rework before its RTL, with a bank model of
      - The slot map holds at the default only. At ``lanes`` 8 a context has 2 x 24 + 4 = 52 slots on 32 ports, so slots 16 and 48 of context 0 both use port 16, against the rule that the slots of a context lie on different ports. At ``lanes`` 2 a context has 16 slots, and by (i + 28 x c) mod 32 contexts 0 and 1 share ports 0 to 11 while ports 16 to 27 serve context 0 alone.
      - low
      - A context has S = 2 x ``w`` + 4 slots, slot i of context c uses port (i + S x c) mod 32, and a port serves up to ceil(8 x S / 32) slots (4, 7 and 13). Slots of one context that share a port are read in turn. The arrays hold ``w`` x ``w`` pairs (36, 144 and 576). Corrected in the rework.
-     - the 8-way trees with ``rh_tiebreak`` at ``lanes`` 2 and 8 (``make test-mtree``), the short case list at 64/8/40 and 64/2/16 (``make test-range``)
+     - ``word_port`` at ``lanes`` 8, with two slots of one context on one port, and the 8-way trees with ``rh_tiebreak`` at ``lanes`` 2 and 8 (``make test-mtree``), the short case list at 64/8/40 and 64/2/16 (``make test-range``)
    * - K8
      - The budget takes the supply of each level as what the levels above it leave, because every port and every leaf output would serve the higher level first. A leaf output serves the root first and then the lowest port number, so at one leaf a level-4 read on port 3 is granted before a level-1 read on port 7 of the same class.
      - low

@@ -340,16 +340,22 @@ The hardest units have testbenches of their own, each with a model written in th
      - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), a kill while leaves still read the job's run and another job's run is already their target, whose first write burst gets SLVERR and whose records and bus error must still come (``rungen_kill_leaf_move``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs, and in the eight runs of each record size no cycle in which the cut holds no sorted group while a key beat waits (``rungen_cut_gapless``)
    * - ``test-fetch``
      - ``rh_fetch``
-     - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, bus error, kill, scheduler choices against a model; engine word and write granule reads against a port model of the request buffers, bank map and grant order, with every grant, credit, tag and latency and every word and granule of a live record checked, bank conflicts on one leaf, a kill with reads of the killed run buffered; write reads at full rate with no refusal at LANES 2 and 4 (``granule_map``); all 32 engine ports on the banks of the write reads at other rows, every write read granted when presented and every engine read answered once the write reads stop (``port_priority``)
+     - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, and in the same two cases a record queue filled to its bound (described below), bus error, kill, scheduler choices against a model; engine word and write granule reads against a port model of the request buffers, bank map and grant order, with every grant, credit, tag and latency and every word and granule of a live record checked, bank conflicts on one leaf, a kill with reads of the killed run buffered; write reads at full rate with no refusal at LANES 2 and 4 (``granule_map``); all 32 engine ports on the banks of the write reads at other rows, every write read granted when presented and every engine read answered once the write reads stop (``port_priority``)
    * - ``test-write``
      - ``rh_write``, ``rh_check``
      - output byte-exact with strobes and burst rules; the granule ports served from a model of the stream buffers with the order, credit and latency of ``rh_fetch_granule_port`` (at LANES 8 a two-entry buffer per port, 40 % of grants refused at random up to the port's wait bound, credits down to 0), every read checked against its credit and the live records of its leaf; frees in run order and only once every granule of the record has been answered; kills at eight points of a group with exactly one quiet each and no write outstanding at quiet; kills in a cycle in which the group presents granule reads, with every port holding its grants for 16 cycles at LANES 8, and quiet only after every read of the slot is answered; at LANES 8 late granules, one port and later every port holding its grants for 16 and 12 cycles while a group of 48-byte records is read; the read rate of each record size in both passes over a group of full blocks, which must reach the table value of the architecture manual (Granule reads) less 5 % at LANES 4; check details for corrupted streams
    * - ``test-mtree``
      - ``rh_mtree``, ``rh_tiebreak``
-     - a node and 8-way trees at LANES 2, 4 and 8 against a stable merge model, with a behavioral engine of random latency (2 to 12 and 2 to 60 cycles) and with ``rh_tiebreak`` behind a cycle model of the ``rh_fetch`` word ports (one root and two ordered buffer entries per port with a registered credit, the bank map of the rework, four leaf word outputs per leaf granted root first and then by port number, one read per bank and cycle, words two cycles after the grant, and bank pairs held by write reads at random, 8 % a cycle unless ``+refuse`` sets it); the directed case ``word_port`` at LANES 4 and 8: the root round trip on free banks, the root's reads ahead dropped when its end prefixes differ, slots of one context sharing a port only at LANES 8, and a kill while the root's reads are held in the request buffers, with quiet only after every one of them has returned; every reply checked against positions and settled counts computed from the full keys; requests checked for a cross prefix tie or a tied previous reply, no gap in their items and ended flags only at an input's last record; duplicates across a buffer wrap, the review cases S1, T2 and T3, back-to-back groups of different key lengths with the root stalled 70 % of the time, kills of tied groups at three points and at each cycle of a root round trip, a second kill one cycle before, in and after each unit's quiet cycle; one run holding the smallest tied 48-byte keys at 64/8 against a modeled 4 KiB buffer (``test-mtree-bound``); root rates untied, tied with 24-byte and with 40-byte keys
+     - a node and 8-way trees at LANES 2, 4 and 8 against a stable merge model, with a behavioral engine of random latency (2 to 12 and 2 to 60 cycles) and with ``rh_tiebreak`` behind a cycle model of the ``rh_fetch`` word ports (one root and two ordered buffer entries per port with a registered credit, the bank map of the rework, four leaf word outputs per leaf granted root first and then by port number, one read per bank and cycle, words two cycles after the grant, and bank pairs held by write reads at random, 8 % a cycle unless ``+refuse`` sets it); the directed case ``word_port`` at LANES 4 and 8: the root round trip on free banks, the root's reads ahead dropped when its end prefixes differ, slots of one context sharing a port only at LANES 8, and a kill while the root's reads are held in the request buffers, with quiet only after every one of them has returned; every reply checked against positions and settled counts computed from the full keys; requests checked for a cross prefix tie or a tied previous reply, no gap in their items and ended flags only at an input's last record; duplicates across a buffer wrap, the review cases S1, T2 and T3, back-to-back groups of different key lengths with the root stalled 70 % of the time, kills of tied groups at three points and at each cycle of a root round trip, a second kill one cycle before, in and after each unit's quiet cycle; root rates untied, tied with 24-byte and with 40-byte keys; outside ``make test-mtree``, the 32-way tree at LANES 4 (``make test-mtree-wide``) and one run holding the smallest tied 48-byte keys at 64/8 against a modeled 4 KiB buffer (``buffer_bound``, ``make test-mtree-bound``)
    * - ``test-gather``
      - ``rh_gather``
      - trace lengths 240 to 65,536 at unaligned bases, reordered reads, errors, kills, reset, gather rate
+
+The record queue fill runs after the small run in ``fetch_f32_l4_small_run`` and ``fetch_f64_l8_small_run``. The last leaf takes three groups of empty runs and is held while their end markers fill its output stage, so that no row leaves its record queue. It then takes a run of 16-byte records as long as its stream buffer, and the case fails unless every beat of that run arrives while the leaf is held. The queue then holds one row per buffer row, its bound, and the overrun assertion of ``rh_fetch_leaf`` checks that no unread row is written.
+
+The tree testbench is built with ``-fno-expand --unroll-stmts 100``. Verilator writes the code of each merge node once per instance, so every loop that it unrolls and every wide operation that it spells out word by word is repeated in every node. With loops of more than 100 statements kept as loops and wide operations left to library calls, the 64/8 build of ``make test-mtree-bound`` takes about 6 minutes (552 CPU seconds), where the build without them was estimated at seven CPU hours and never finished, and the 32/4 build of ``make test-mtree-wide`` about 3 minutes where it took about an hour. Both targets are part of ``make regress``.
+
+``buffer_bound`` gives run 0 400 records and each other run 40, and it starts every run with an empty key list, so run 0 alone holds the smallest tied keys and the case has 2,920 records. A key list kept from run to run had given every run the keys of all runs before it, 106,240 records in all. In that form the case passed at 64/8 on 2999203 in about 24 minutes. It has not been run with the empty key list.
 
 Failures that stay in the unit suite are listed in ``dv/unit/known_issues.txt``.
 
@@ -591,7 +597,7 @@ A second harness, ``formal/untied/rh_mtree_node_untied_harness.sv``, includes th
 Refill scheduler
 ~~~~~~~~~~~~~~~~
 
-The harness ``formal/refill/rh_fetch_sched_harness.sv`` instantiates the scheduler with four leaves and 64-bit keys, and beside it ``formal/refill/rh_fetch_issue_model.sv``, a model of the parts of ``rh_fetch`` and ``rh_fetch_leaf`` that issue a burst. Eligibility, urgency and keys of every leaf are free in every cycle. The model registers each leaf's eligibility as its offer and issues the current pick only when the picked leaf offers. After an issue it waits out a cool-down of ``SchedLatency`` cycles (3 at four leaves, 4 at FAN_IN 8 and 5 at FAN_IN 32), which covers the scheduler pipeline and the cycle in which the leaf applies the issue, as in ``rh_fetch``. Whether the bus takes a ready issue is free. Because eligibility is free, the leaf's late update needs no model of its own. The offer and cool-down registers sit inside the state updates of the two RTL modules, so the model restates them rather than instantiating them.
+The harness ``formal/refill/rh_fetch_sched_harness.sv`` instantiates the scheduler with four leaves and 64-bit keys, and beside it ``formal/refill/rh_fetch_issue_model.sv``, a model of the parts of ``rh_fetch`` and ``rh_fetch_leaf`` that issue a burst. Eligibility, urgency and keys of every leaf are free in every cycle. The model registers each leaf's eligibility as its offer and issues the current pick only when the picked leaf offers. After an issue it waits out a cool-down of ``SchedLatency`` cycles (3 at four leaves, 4 at FAN_IN 8 and 5 at FAN_IN 32), which covers the scheduler pipeline and the cycle in which the leaf applies the issue, as in ``rh_fetch``. Whether the bus takes a ready issue is free. Because eligibility is free, the leaf's late update needs no model of its own. The offer and cool-down registers sit inside the state updates of the two RTL modules, so the model restates them rather than instantiating them. The harness and the concurrent checker ``rh_fetch_sched_props`` keep their steady-bus flag, latency and stale-sample books and wait counters in one module, ``formal/refill/rh_fetch_sched_books.sv``, so the proof and the Verilator run count the same events.
 
 A leaf waits while it is eligible and urgent (its buffer holds no unconsumed record, or its run has received nothing yet). For each leaf one counter counts the issues to other leaves while it waits and another counts the cycles, and both clear when the leaf is issued or stops waiting. The cycle bound holds only while the environment is steady, that is, from reset on the bus has taken every issue and no leaf has lost its eligibility except in the two cycles after its own issue. A leaf whose slot is killed, for example, loses its eligibility without an issue. The harness therefore keeps a flag that clears for good at the first cycle that breaks the rule, and the cycle assertion is checked only while the flag is set.
 
@@ -768,7 +774,7 @@ Concurrent SVA
      - Per group, the count and an order-independent sum of the records out equal those of the two inputs at the end marker, the count out never exceeds the count in, both inputs have ended the group, and records leave in the order pad flag, full key, run id, sequence. Bookkeeping stops at a kill and restarts when the node holds nothing. A tie request is checked against the key length of its slot, is never raised while one of the node is in flight, and carries valid items that form a prefix of each half, start with a valid item and are consecutive records of one run.
    * - ``rh_fetch_sched_props``
      - ``rh_fetch_sched`` with ``rh_fetch_issue_model``
-     - The four assertions of the refill harness: pipeline latency, exact picks, the bound in decisions, and the bound in cycles while steady.
+     - The four assertions of the refill harness, on the same books (``rh_fetch_sched_books``): pipeline latency, exact picks, the bound in decisions, and the bound in cycles while steady.
 
 Both checkers are instantiated in the testbench. The node checker needs the suffix of each output record for the order of tied keys, which only the testbench knows, and the scheduler checker needs the bus readiness of the issue model. The testbench ``formal/sva/tb_rh_formal_props.sv`` drives one node at the harness configuration (queue depth 5) and two four-leaf schedulers, each with its own issue model, for 100,000 cycles. Groups alternate between a slot with 8-byte keys and a slot with 16-byte keys, whose 4-bit prefixes tie often and carry a 2-bit suffix, and sequences run on across groups. A behavioral tiebreak engine answers each request from the testbench's key table after 1 to 8 cycles on a random engine, and the other engines carry random replies to other nodes. Output room is random. The leaf states and the bus of the first scheduler are random, and leaf states change slowly, so that waiting leaves often see several decisions. The second scheduler is steady: its bus takes every issue, and a leaf drops its eligibility only in the cycle after its issue, so its cycle bound is checked for the whole run. The run fails unless at least 100 groups, 1,000 records, 1,000 tie replies and 1,000 decisions of each scheduler pass, and unless the steady scheduler stayed steady. The last run gave 4,927 groups, 91,296 records, 5,636 tie replies settling 36,413 records, 21,366 decisions of the random scheduler, and 24,941 decisions of the steady one, with waits of up to 15 cycles.
 
@@ -837,7 +843,7 @@ A row whose line moves with a change to its file follows the line, and a row who
      - 84 s
      - 103 s
 
-M45 moved the check from ``Depth < 2`` to ``Depth <= 2``. Every queue in the tree has a depth of 5 to 7, where neither version elaborates the check, and at a depth of 2 the copy would not build, so no test could kill it. It left the table when the node's queue and the run generation queue, which were the same clock-gated FIFO, became one module, ``rh_fifo_gated``, because its line is gone. The rows M19, M21, M33 and M34 of the tree were run again in the same way on the input store and were killed in 57 to 84 s each.
+M45 moved the check from ``Depth < 2`` to ``Depth <= 2``. Every queue in the tree has a depth of 5 to 7, where neither version elaborates the check, and at a depth of 2 the copy would not build, so no test could kill it. It left the table when the node's queue and the run generation queue, which were the same clock-gated FIFO, became one module, ``rh_fifo_gated`` (now ``rh_fifo`` with ``GatedEntries`` set), because its line is gone. The rows M19, M21, M33 and M34 of the tree were run again in the same way on the input store and were killed in 57 to 84 s each.
 
 When the engines moved to word ports and ``rh_fetch`` and ``rh_write`` to word banks, word ports and granule ports, M32 (``rh_tiebreak_engine.sv``), M37 (``rh_tiebreak_context.sv``), M41 (``rh_tiebreak_port.sv``) and M42 (``rh_fetch_row_select.sv``) left the table with their lines, and M16, M17 and M24 followed theirs. A draw over ``rh_tiebreak_context.sv`` added M49 to M51 against ``test-mtree-f8l4``. A draw over the word port, bank, leaf output and granule port files of ``rh_fetch`` added M52 to M54 against ``fetch_f16_l4_random``, and one over ``rh_write_read.sv`` added M55 and M56 against ``write_l8``. The last five ran through ``dv/mutants/run.sh``, side by side on a loaded machine:
 
