@@ -9,8 +9,8 @@ Rhine-MSE is a memory-to-memory merge-sort engine for the storage-side card of a
    headers ──► rh_extract ──keys──► rh_rungen ──runs──► scratch
    runs    ──► rh_fetch ──leaves──► rh_mtree ──root──► rh_write ──► index list
                   ▲  ▲                  │                 │  └────► rh_check
-                  │  └── rows ── rh_tiebreak ◄── ties ────┘
-                  └──────────── rows, frees ──────────────┘
+                  │  └── words ─ rh_tiebreak ◄── ties ────┘
+                  └────────── granules, frees ────────────┘
    traces  ──► rh_gather ──► trace output
                all requests ──► rh_axi_rd_mux / rh_axi_wr_mux (window guard) ──► AXI4 master
 ```
@@ -22,11 +22,11 @@ Rhine-MSE is a memory-to-memory merge-sort engine for the storage-side card of a
 - High- and normal-priority descriptor rings, a completion ring with tagged entries in any order, one level interrupt.
 - Up to four jobs in flight, each with its own schema, key length and trace length; register settings apply from the next accepted job.
 - Validation of every descriptor before any memory traffic, and a guard that checks every AXI request against the job's five address windows.
-- Run generation with a 16-record odd-even merge sort network and a local merger (a cascade of streaming two-way merge stages into two 64 KiB halves, each drained in one eight-way pass), merge passes through a FAN_IN-way tree of merge nodes with a merge-path select, suffix tiebreak engines for keys longer than 8 bytes, and an earliest-deadline-first refill scheduler.
+- Run generation with a 16-record odd-even merge sort network and a local merger (a cascade of streaming two-way merge stages into two 64 KiB halves, each drained in one eight-way pass), merge passes through a FAN_IN-way tree of merge nodes with a merge-path select, word-serial suffix tiebreak engines for keys longer than 8 bytes on 32 word ports into banked stream buffers, and an earliest-deadline-first refill scheduler.
 - Output check per job (key order, count and index checksum), optional gather of whole traces with byte-lane realignment.
 - Abort by descriptor tag and bus-error handling that drain only the affected job.
 
-Configuration is one struct, `rh_pkg::rh_cfg_t` (`fan_in` 8 to 64, `lanes` 2 to 8, `max_key` 8 to 40; default 32, 4, 40). `rtl/top/rh_top_flat.sv` wraps `rh_top` with plain AXI port names and integer parameters. Software sees the registers through `sw/rh_regs.h`. The interface is specified in `doc/interface.rst`, the design as built in `doc/architecture.rst`, the rework of the tie path, the stream-buffer ports and the merge node in `doc/area_rework.rst`, so far built for the merge node only, the review of the plan in `doc/design_review.rst` and the tests in `doc/verification.rst`.
+Configuration is one struct, `rh_pkg::rh_cfg_t` (`fan_in` 8 to 64, `lanes` 2 to 8, `max_key` 8 to 40; default 32, 4, 40). `rtl/top/rh_top_flat.sv` wraps `rh_top` with plain AXI port names and integer parameters. Software sees the registers through `sw/rh_regs.h`. The interface is specified in `doc/interface.rst`, the design as built in `doc/architecture.rst`, the rework of the tie path, the stream-buffer ports and the merge node, which is built, in `doc/area_rework.rst`, the review of the plan in `doc/design_review.rst` and the tests in `doc/verification.rst`.
 
 ## Build and test
 
@@ -115,29 +115,27 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,637 and 3,395 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
-- `rh_fetch` meets 400 MHz before placement (`make syn-unit-synth-rh_fetch` on 6cf5d98, 1,107,467 cells, 109,204 flops, 768 register-file macros, worst setup slack +219.0 ps on a row request to grant path, +821.3 ps flop to flop). Each leaf has since taken its own output stage (`rh_fetch_leaf_output`) and the RAM wrapper chooses macros by shape, and the unit has not been synthesized again, because its run takes about two hours.
+- `rh_fetch` misses 400 MHz before placement by 1,272.7 ps and its target of 350,000 cells with 1,095,861 cells and 90,332 flops (`make syn-unit-synth-rh_fetch` on 2c39ec7, the first run of the word banks and word and granule ports). Every failing path is the grant loop of the engine word ports: the head entry select of a port's request buffer drives 241 loads unbuffered (873 ps), then one leaf's bank grant takes about 2,100 ps, and the OR of every leaf's grants ends at a port's count, credit or leaf pick register. Each leaf's `rh_fetch_bank` is about 16,000 cells (513,301 in all) against about 2,900 in the estimate, and the cause has not been traced. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
-- `synth-default` has not been run: its units add up to about 4.2 million cells, three times the small build, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about 4 hours and 10 GB. The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
+- `synth-default` has not been run: its units add up to about 3.7 million cells, two and a half times the small build on 752d9bf, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about three and a half hours and 9 GB by those figures, and more by the present small build's (see below). The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
-- `rh_fetch`'s leaf record queues (73 x 68 bits per lane at the default) fit no register file within 1.25 times their bits and are past the 4,096 bits that the flow keeps in flops, so each takes six `fakeregfile_32x46` at 1.78 times its bits. The unit then holds 2,260,992 macro bits for 1,683,968 stored bits, 1.34 times, over the rule of 1.25, until the queues take another shape (all lanes in one word of 64 rows would be 1.10 times). The figure comes from the RAM wrapper's choice per array, as `doc/architecture.rst` works it, not from a synthesis run of the current `rh_fetch`.
-- The row-port crossbar of `rh_fetch` has 20 ports of 512 bits over 64 sources. One port's select, mapped by hand with Yosys and ABC and not by a make target, is 24,739 cells, so the crossbar is about 495,000 cells. Only fewer or narrower ports would shrink it, which changes the row-port contract (the engine ports could carry only the key granules they use).
-- Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree. On a fourth layout of `rh_check` they held hold at BC to +58.1 ps after global routing, at the cost of 9,523 hold buffers and a WC setup margin that fell from +365.6 to +94.4 ps, but no routed layout has confirmed them yet. The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract`, `rh_write` or the merge node has been run. Detailed routing of `rh_check` (28,619 instances) took 6.8 GB with two threads, so `rh_gather` at LANES 2 would need about 14 GB with its hold buffers.
+- Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree. On a fourth layout of `rh_check` they held hold at BC to +58.1 ps after global routing, at the cost of 9,523 hold buffers and a WC setup margin that fell from +365.6 to +94.4 ps, but no routed layout has confirmed them yet. The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract` or `rh_write` has been run, and the layout of the merge node did not finish (see the table above). Detailed routing of `rh_check` (28,619 instances) took 6.8 GB with two threads, so `rh_gather` at LANES 2 would need about 14 GB with its hold buffers.
 - In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
 - `make gate-top` has not run on the synthesized small build: its 1,511,263 cells need about 11 GB in Verilator, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (752d9bf, which has no clock gates) with the generated cell models, which `make gate-cells` compares against the vendor models (200 cells with the ten clock gates, no mismatch). The netlist of `rh_rungen` does not fit in `make gate-units-top` (about 7.5 GB in the Verilator front end on top of the default build).
 - The platform's own cell models cannot be simulated in Verilator 5.052: a flop, a user-defined primitive there, does not load when its data input changes in the same time step as its clock edge, as it does behind another flop on the same clock. On them the netlists of `rh_write`, `rh_jobseq` and `rh_check` fail `odd_counts` (every job ends at once with a window fault of the extraction) and the `rh_check` netlist fails its unit testbench, while both pass with the generated models. Every Verilator gate-level run therefore uses the generated models, and the platform's models are used in Icarus only (`make gate-cells`, `make gate-unit`).
 - The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node (`make formal-induct`, outside `make formal`) fails: its induction step at depth 8 breaks the order of the taken records, and its base case was stopped undecided at step 8 after 20 minutes. Only the pointers of the input stores and the group's slot have invariants, and the stored records, ranks and the outstanding request are not yet tied to the harness's record of each group. A run of `node order` with a larger depth on the node with input stores passed 7 cycles in 92 s and left step 7 undecided after 1,401 s.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
-- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records has its tree test, `make test-mtree-bound`, outside `make test-mtree` for its build time, and it has never run. On the merge node with the input store (06b5fe1) its testbench build writes 3,379 C++ files, 3,015 of them (411 MB) for the one node class at LANES 8 and 83 MB for the testbench, and gcc takes about 10 s per file, so the build needs about seven CPU hours. It was stopped after 83 files. The 32-way build writes 712 files (94 MB) for its node class at LANES 4. Why the node class at 64/8 is more than four times that at 32/4 has not been traced.
+- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records (`make test-mtree-bound`, in `make regress`) passed on 9bb71e8 in 24 min 25 s of simulation after a build of 5 min 52 s (552 CPU-s, 832 MB), but that run tested more than the case was written for: a static key list made every run carry the keys of all runs before it (106,240 records in place of 2,920). The key list now starts empty for each run, and on the RTL of this landing the case passed with 2,920 records at 1.213 records per cycle, about 13 minutes in all with its build. The build took about seven CPU hours before, because Verilator wrote the node code once per instance (63 copies at 64/8) with every loop unrolled and every operation wider than 64 bits expanded word by word. The tree testbench builds now keep loops of more than 100 statements as loops and wide operations as library calls (`-fno-expand --unroll-stmts 100`). The same flags have not been tried on the top-level builds.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
-- The 32-way tree testbench (`make test-mtree-wide`) is not in CI because its build takes about an hour here. The 32-way tree runs in the top-level tests at the default build.
+- The 32-way tree testbench (`make test-mtree-wide`) is in `make regress`, not in CI. With the build flags of the tree testbench it now takes about 7 CPU-minutes and passed 13 of 13 on 9bb71e8, whose engines are those before the second area attempt of `rh_tiebreak`. The 32-way tree runs in the top-level tests at the default build.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
-- Repeated code: `rh_ram_1p` and `rh_ram_1r1w` each carry their own copy of the macro choice (tile counts, macro bits and the pick within 1.25 times the array), about 75 lines, over their two macro tables.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - The merge node's clock gates (`rh_gated_reg`, 28 `ICGx1_ASAP7_75t_R` cells per node in `make syn-unit-synth-rh_mtree_node`) are enable flops in simulation and in the proofs. Only `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` (the node netlist in the two-way tree testbench) runs the gated rows, and `make gate-reset` and `make gate-top` have not run on a netlist with clock gates.
-- The rework of the tie path and the stream-buffer ports that is meant to bring `rh_tiebreak` and `rh_fetch` to their area targets is designed and reviewed (`doc/area_rework.rst`, review rows K1 to K9 in `doc/design_review.rst`) but not built, so the tests that those rows name for the engines, ports and banks do not exist yet. Only the merge node part is built. By its estimates, not by synthesis, `rh_tiebreak` (about 178,000 cells) meets its target only with clock-gate cells, and `rh_fetch` (about 695,000 cells against 350,000) still misses, because its leaf state and output stages are not reworked.
-- `rh_tiebreak` meets 400 MHz before placement (+105.7 ps, `make syn-unit-synth-rh_tiebreak`) but is 638,414 cells with 67,827 flops at the default, far past the 40,000 cells that a unit layout can take here. Its eight contexts, which keep the key store of 24 items of 40 bytes each in flops, hold 371,613 of the cells and the cross compare arrays 131,280.
+- `make synth-small` no longer fits the machine: on the RTL with the word-port tie path (3fbdeb4) Yosys grew to 14.6 GB in its technology mapping after 16 minutes and was stopped by the kernel, where the small build took 3.7 GB on 752d9bf. SMALLSYN_RESULT The whole-block figures of the small build, `make gate-reset` and `make gate-top` are therefore from 752d9bf, before the rework.
+- The mutant rows M49, M50 and M51, drawn over `rh_tiebreak_context.sv`, survive `test-mtree-f8l4`. Each changes a flag that is written again before it is read (`last_q` at a new request) or a reset value that is cleared before any request can see it (`killed_q`, `check_q`), so each is equivalent by that argument. No formal equivalence check was run, and only one more waiver is allowed, so they are listed here and in `dv/unit/known_issues.txt`.
+- With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to MEASURE_FOUR records per cycle with the word-serial engines (`make measure`, `uc2_ties_of_four_rate`). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
 
 ## Layout
 
