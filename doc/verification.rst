@@ -169,6 +169,8 @@ Test plan
    * - ``suffix_port_progress``
      - Default configuration only. One job of 8,192 records in 32 runs of 256 48-byte records, whose 40-byte keys tie through word 3 in groups of 128 and differ in word 4. Every run holds four records of each group, so group j lies at positions 4j to 4j + 3 of every run, and every run starts at the start of its 4 KiB stream buffer. By the bank map the four records fill entries 3j to 3j + 2 of all eight banks of a leaf, and the words 1 to 4 that the engines read of a record lie in the three bank pairs from which ``rh_write`` reads that record's granules. The engines' reads of one group therefore meet the write reads of the group before it on the same pairs at other entries. AWREADY and WREADY are low in 70 % of the cycles at random until the index list's second write burst, then for 1,400 of every 2,000 cycles in three periods, and then released. Reads are not stalled. The release must come before the index list's 25th write burst, the output and the runs must be exact, no assertion may fire, and the case must end within its watchdog of 250,000 cycles. Generation fails unless the model's runs hold every group at its positions with the first four key words equal.
 
+On the RTL of commit 20f8e51, ``make test-top-default`` passed ``suffix_port_progress`` in 37,458 cycles, and 12 index-list bursts had been written when the write channel was released. On the RTL of commit 6820eac, before the word ports, the same case passed in 32,617 cycles with 15 bursts written at the release, run alone by ``rh_run.py`` on that commit's ``make tb-build-default``. The testbench does not see the word and granule ports inside ``rh_top``, so how often the engines' reads lost a bank to a write read in this case was not measured.
+
 Long cases
 ~~~~~~~~~~
 
@@ -391,6 +393,18 @@ Use case 3 is measured in three ways, because the idle time depends on whether t
      - 32 runs of 1,024 24-byte keys, the first 8 bytes equal and the second word random
      - ``uc2_root_records_per_cycle``
      - at least 1.0
+   * - ``uc2_second_suffix_word_rate``
+     - As ``uc2_long_keys_rate``, with the first suffix word equal as well and the second suffix word random, so every request reads two suffix words
+     - ``uc2_second_suffix_word_root_records_per_cycle``
+     - at least 1.0
+   * - ``uc2_long_keys_40_rate``
+     - 32 runs of 1,024 40-byte keys, the first 8 bytes equal and the other four words random
+     - ``uc2_40_byte_keys_root_records_per_cycle``
+     - none, reported
+   * - ``uc2_ties_of_four_rate``
+     - 32 runs of 1,024 24-byte keys whose first 8 bytes take 8,192 values, so prefixes tie in groups of about four
+     - ``uc2_ties_of_four_root_records_per_cycle``
+     - none, reported
    * - ``uc3_changeover_ready``
      - 32,768 8-byte keys followed by 2,048 20-byte keys, so the second job's runs are ready early
      - ``uc3_ready_idle_cycles``
@@ -411,6 +425,8 @@ Use case 3 is measured in three ways, because the idle time depends on whether t
      - An abort during gather of 600 traces of 700 bytes while jobs of 6,000 and 4,000 records are in flight
      - ``uc4_abort_gather_busy_cycles``
      - at most 4,096
+
+The use case asks for suffixes that differ in the second word. ``uc2_long_keys_rate`` takes this as the second word of the key, which is the first suffix word, and ``uc2_second_suffix_word_rate`` as the second word of the suffix, so both readings are measured against the target.
 
 Every measurement is also checked for exact output, as in the test list.
 
