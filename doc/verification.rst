@@ -167,7 +167,7 @@ Test plan
    * - ``tied_write_backpressure``
      - A job of 3,000 records with 24-byte keys whose 8-byte prefix is the same for every record, in runs of 128, and a job of 1,200 records with 16-byte keys of the same kind, in runs of 64. The memory holds AWREADY and WREADY low in 70 % of the cycles, withholds write responses in 60 % and stalls AR and R in 10 %.
    * - ``suffix_port_progress``
-     - Default configuration only. One job of 8,192 records in 32 runs of 256 48-byte records, whose 40-byte keys tie through word 3 in groups of 128 and differ in word 4. Every run holds four records of each group, so group j lies at positions 4j to 4j + 3 of every run, and every run starts at the start of its 4 KiB stream buffer. By the bank map the four records fill entries 3j to 3j + 2 of all eight banks of a leaf, and the words 1 to 4 that the engines read of a record lie in the three bank pairs from which ``rh_write`` reads that record's granules. The engines' reads of one group therefore meet the write reads of the group before it on the same pairs at other entries. AWREADY and WREADY are low in 70 % of the cycles at random until the index list's second write burst, then for 1,400 of every 2,000 cycles in three periods, and then released. Reads are not stalled. The release must come before the index list's 25th write burst, the output and the runs must be exact, no assertion may fire, and the case must end within its watchdog of 250,000 cycles. Generation fails unless the model's runs hold every group at its positions with the first four key words equal.
+     - Default configuration only. One job of 8,192 records in 32 runs of 256 48-byte records, whose 40-byte keys tie through word 3 in groups of 128 and differ in word 4. Every run holds four records of each group, so group j lies at positions 4j to 4j + 3 of every run, and every run starts at the start of its 4 KiB stream buffer. By the bank map the four records fill entries 3j to 3j + 2 of all eight banks of a leaf, and every key word that the engines read of a record lies in one of the three bank pairs from which ``rh_write`` reads that record's granules. Whenever the engines read one group of a leaf while ``rh_write`` reads another group of the same leaf, their reads therefore fall on the same pairs at other entries. AWREADY and WREADY are low in 70 % of the cycles at random until the index list's second write burst, then for 1,400 of every 2,000 cycles in three periods, and then released. Reads are not stalled. The release must come before the index list's 25th write burst, the output and the runs must be exact, no assertion may fire, and the case must end within its watchdog of 250,000 cycles. Generation fails unless the model's runs hold every group at its positions with the first four key words equal.
 
 On the RTL of commit 20f8e51, ``make test-top-default`` passed ``suffix_port_progress`` in 37,458 cycles, and 12 index-list bursts had been written when the write channel was released. On the RTL of commit 6820eac, before the word ports, the same case passed in 32,617 cycles with 15 bursts written at the release, run alone by ``rh_run.py`` on that commit's ``make tb-build-default``. The testbench does not see the word and granule ports inside ``rh_top``, so how often the engines' reads lost a bank to a write read in this case was not measured.
 
