@@ -89,13 +89,14 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +295, +184, +594, +427 and +596 ps (`rh_host` on 9c433c1, whose RTL is unchanged, the others on 752d9bf; cells in `syn/README.rst`, `rh_write` 77,543 cells against its target of 80,000) | `syn-unit-synth-<unit>` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +295, +184, +494, +427 and +596 ps (`rh_host` on 9c433c1, whose RTL is unchanged, `rh_write` with the granule reads on 035f160, the others on 752d9bf; cells in `syn/README.rst`, `rh_write` 66,245 cells against its target of 80,000) | `syn-unit-synth-<unit>` |
 | Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack, at most 50,000 cells | +135.7 ps setup (+171.7 ps flop to flop), 48,884 cells, 12,504 flops, on e156f43, whose node logic is unchanged | `syn-unit-synth-rh_mtree_node` |
-| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +219.0 ps (1,107,467 cells, +821.3 ps flop to flop, on the RTL of 6cf5d98, before each leaf took its own output stage), met, and +583.6 ps (+964.3 ps flop to flop, on 967550a), met | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
+| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | -1,272.7 ps for `rh_fetch` with the word banks and word and granule ports (2c39ec7), missed (see known issues), and +583.6 ps (+964.3 ps flop to flop, on 967550a) for `rh_rungen`, met | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
+| `rh_fetch` at the default | 350,000 cells, macro bits within 1.25 times the bits kept | 1,095,861 cells, 90,332 flops, 768 macros at 1.09 times the bits kept, on 2c39ec7; the cells are missed, on the first synthesis of this design | `syn-unit-synth-rh_fetch` |
 | `rh_rungen` at the default | 500,000 cells, 115,000 flops | 538,134 cells, 121,883 flops, 85 macros at 1.003 times the bits kept, 462 clock gates, on 967550a, missed after two attempts (see known issues) | `syn-unit-synth-rh_rungen` |
-| `rh_tiebreak` at the default, 400 MHz, slow corner, before placement | no negative slack | +105.7 ps setup (+613.2 ps flop to flop), 638,414 cells, 67,827 flops | `syn-unit-synth-rh_tiebreak` |
-| Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +307.2 ps (1,511,263 cells, 220,298 flops, 402 macros) on 752d9bf, met | `synth-small`, `sta-small` |
-| The whole block at the default, unit by unit with the top level's own logic | | 4,246,996 cells, 738,830 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack +105.7 ps (`rh_tiebreak`); `synth-default` itself not run, about 4 hours and 10 GB by the small build's figures | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
+| `rh_tiebreak` at the default on 32 word ports, 400 MHz, slow corner, before placement | no negative slack, at most 200,000 cells | +83.2 ps setup (+921.5 ps flop to flop), 151,045 cells, 23,274 flops, 272 clock gates, on 5327042 (638,414 cells on row ports before the rework) | `syn-unit-synth-rh_tiebreak` |
+| Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +307.2 ps (1,511,263 cells, 220,298 flops, 402 macros) on 752d9bf, before the rework, met; on the RTL with the rework Yosys was stopped at 14.6 GB (see known issues) | `synth-small`, `sta-small` |
+| The whole block at the default, unit by unit with the top level's own logic | | 3,736,723 cells, 675,752 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack -1,272.7 ps (`rh_fetch`); `synth-default` itself not run | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
 | Synthesized small build (1,511,263 cells, 752d9bf) leaving reset from X in Icarus | every control output known | known from the second clock edge, 4.9 GB peak to compile and 1.4 GB to simulate | `gate-reset` |
 | Synthesized small build through one top-level case | passes | not run, about 11 GB needed (see known issues) | `gate-top` |
 | Netlists of `rh_write`, `rh_jobseq` and `rh_check` (752d9bf) at the default inside the top-level testbench, cell models generated from the Liberty views | `odd_counts` passes | passes on 73d359c, 9 min 34 s to build, 2.6 GB | `gate-units-top` |
