@@ -104,7 +104,7 @@ module rh_mtree_window
         carry = carry || from[b];
       end
     end
-    return point(rotate_row(row, by / Lanes + (carry ? 1 : 0)), lane);
+    return point(carry ? rotate_row(row, by / Lanes + 1) : rotate_row(row, by / Lanes), lane);
   endfunction
 
   function automatic pointer_t advance(row_t row, lane_t lane, logic [CountW-1:0] by,
