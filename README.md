@@ -57,9 +57,9 @@ The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (F
 
 A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails.
 
-A clean `.ci/run` of commit 752d9bf, started with an empty HOME and restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) while other runs used the other six cores of the machine, passed in 4,541 s of `make ci` and 1 h 15 min 46 s in all, with 8,131 s of user and 366 s of system time, 141.6 core-minutes. Its largest resident process took 2.0 GB. A clean run of 0c6594d, whose RTL, tests and make files are those of this landing, passed with an empty HOME on all eight cores beside other runs in 32 min 4 s (`make ci` 1,922 s), with 8,754 s of user and 416 s of system time, 152.8 core-minutes, and a largest resident process of 2.2 GB. An earlier clean run of a7042c0, before the two FIFOs became one and before the check `rungen_cut_gapless`, gave the same figures in the table below and 131.5 core-minutes. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
+A clean `.ci/run` of 1d1aad3, the tree of this landing before its last test case, documents and one line of `rh_mtree_window`, passed with an empty HOME on all eight cores beside other runs (a layout, two syntheses and unit builds, a load of about 14) in 51 min 5 s (`make ci` 3,063 s), with 8,411 s of user and 482 s of system time, 148.2 core-minutes, and a largest resident process of 2.2 GB. An earlier clean run of 752d9bf restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) passed in 1 h 15 min 46 s with 141.6 core-minutes, and none has been restricted to two cores since. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` ran on 06b5fe1, whose RTL is that of this landing without the run generation area change, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). `test-units-all` was started on 482ee52 and stopped unfinished before this landing, so as to free the machine for CI: the ten runs that had ended (host, multiplexer and sequencer testbenches) passed. It last passed whole, with its one known failure, on 752d9bf. `test-mtree-bound` has not run (see known issues). The run generation change was checked by `make test-rungen`, `test-top` at both builds and the mutant rows of run generation in the clean runs of a7042c0 and 0c6594d.
+`make regress` last ran whole on 06b5fe1, before the run generation area change and the tie path rework, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). On the tree of this landing, `test-mtree-bound` passed (see known issues) and REGRESS_NOW. `test-units-all` last passed whole, with its one known failure, on 752d9bf.
 
 ## Results
 
@@ -68,24 +68,26 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
 | Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.91 | `measure` |
-| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.64 | `measure` |
-| The same with 40-byte keys, and with prefixes tied in groups of about four records | | 1.09 with 40-byte keys, 1.66 with ties in groups of four | `measure` |
+| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.62 | `measure` |
+| The same with the first suffix word tied and the second deciding, with 40-byte keys, and with prefixes tied in groups of about four records | at least 1.0 for the first | 1.32 when the second suffix word decides (`uc2_second_suffix_word_rate`, added after the clean run, on ca1dab8), 1.29 with 40-byte keys, 0.95 with ties in groups of four | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
 | Use case 3: the same with the second job still generating runs | at most 256 | 8,637 (3,395 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 127 mid-pass, 124 mid-gather, and 153 mid-gather with two other jobs running (`uc4_abort_gather_busy`) | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 127 mid-pass, 69 mid-gather, and 153 mid-gather with two other jobs running (`uc4_abort_gather_busy`) | `measure` |
 | Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 48, 19, 55, 65 and 35 cycles, the last on 06b5fe1 | `test-top` (the first four), `test-top-regress` |
-| Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.998 | `test-mtree` |
-| Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready (441 records) | at least 1.0 | 1.108 | `test-mtree` |
-| The same with 40-byte keys | | 0.875 | `test-mtree` |
+| Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.999 | `test-mtree` |
+| Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready, engines on the testbench's model of the word ports (710 records) | at least 1.0 | 1.049 | `test-mtree` |
+| The same with 40-byte keys | | 1.032 | `test-mtree` |
+| Root round trip of the tie engines, 24-byte keys whose first suffix word ties, every word read granted in the cycle after it is written | | reply in cycle 10 at 2/4, 8/2 and 8/4, 10 to 14 at 8/8 | `test-mtree` (`word_port +free_banks`) |
+| `rh_write` reads at LANES 4 in the steady state, intermediate and final pass, 16-, 32- and 48-byte records | 4.00, 2.00 and 1.33 records per cycle less 5 % | 4.00, 2.00 and 1.33 in both passes | `test-write` (`write_l4`) |
 | Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.994, 0.992 and 0.992; from the first key 0.870, 0.865 and 0.861 | `test-rungen` |
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on 06b5fe1 | `test-random` |
-| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on 06b5fe1 | `test-random` |
+| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on 20f8e51 | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build, on 06b5fe1 | `test-range` |
-| Line and branch coverage of the RTL | 90 % | default 97.2 % and 96.5 %, small 96.4 % and 97.1 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.3 % and 96.6 %, 95 of 95 bins hit and WINDOW_FAULT excluded (06b5fe1) | `coverage-default`, `coverage-small`, `coverage-regress` |
-| Mutants killed | 30 rows, at most two waived | 35 of 37 rows killed, M01 and M32 waived as equivalent by argument. M45, which no test could kill, left the table with its line when the node queue became `rh_fifo_gated`. M01 had been counted as killed only because `test-common` refused to build it (its width warnings are fatal there), and a failed build is now reported as a build error. M18 left the table with its line in the fetch timing rework | `mutants` |
+| Line and branch coverage of the RTL | 90 % | default 96.3 % and 96.5 %, small 95.5 % and 96.9 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.3 % and 96.6 %, 95 of 95 bins hit and WINDOW_FAULT excluded, on 06b5fe1 | `coverage-default`, `coverage-small`, `coverage-regress` |
+| Mutants killed | 30 rows, at most two waived | 37 of 41 rows killed, M01 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. M32, M37, M41 and M42 left the table with their lines when the engines and `rh_fetch` moved to word ports, and M52 to M56 were drawn over the new word ports, banks, leaf outputs, granule ports and granule reads. M01 had been counted as killed only because `test-common` refused to build it, and a failed build is now reported as a build error | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
@@ -108,7 +110,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Layout of the merge node with the input store at FAN_IN 32, LANES 2, MAX_KEY 40 | the same | not run. 19,670 cells, 5,919 flops and 28 clock gates in synthesis, WC setup +456.8 ps and hold -17.4 ps before placement (RTL of 06b5fe1) | `pnr-synth-rh_mtree_node`, `syn-unit-rh_mtree_node` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
-Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants` and `formal` come from the clean run of 0c6594d described above, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change.
+Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of 1d1aad3 described above, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework.
 
 ## Known issues
 
@@ -134,9 +136,9 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - The merge node's clock gates (`rh_gated_reg`, 28 `ICGx1_ASAP7_75t_R` cells per node in `make syn-unit-synth-rh_mtree_node`) are enable flops in simulation and in the proofs. Only `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` (the node netlist in the two-way tree testbench) runs the gated rows, and `make gate-reset` and `make gate-top` have not run on a netlist with clock gates.
-- `make synth-small` no longer fits the machine: on the RTL with the word-port tie path (3fbdeb4) Yosys grew to 14.6 GB in its technology mapping after 16 minutes and was stopped by the kernel, where the small build took 3.7 GB on 752d9bf. SMALLSYN_RESULT The whole-block figures of the small build, `make gate-reset` and `make gate-top` are therefore from 752d9bf, before the rework.
+- `make synth-small` has no result on the tree of this landing. On 3fbdeb4 Yosys grew to 14.6 GB in its technology mapping after 16 minutes and was stopped by the kernel, where the small build took 3.7 GB on 752d9bf. The cause was the pointer advance of `rh_mtree_window`, whose carry made a row rotation by a signal amount, so each window held up to 14 dividers by the row count (7), and each 32-bit one mapped to about a million gates before optimization. The advance now picks between two rotations fixed at elaboration. With that change the small build passed technology mapping at 3.0 GB and was stopped in ABC for time, so no netlist, cell count or timing of it exists yet. The same dividers were in the synthesized merge node at the default (48,884 cells on e156f43, where they were optimized away after mapping). At the small size `rh_fetch` alone (`make pnr-synth-rh_fetch` with `PNR_CFG_rh_fetch="8 2 24"`) misses 400 MHz by 211.8 ps flop to flop, on the same word-port grant loop as at the default. The whole-block figures of the small build, `make gate-reset` and `make gate-top` are therefore from 752d9bf, before the rework.
 - The mutant rows M49, M50 and M51, drawn over `rh_tiebreak_context.sv`, survive `test-mtree-f8l4`. Each changes a flag that is written again before it is read (`last_q` at a new request) or a reset value that is cleared before any request can see it (`killed_q`, `check_q`), so each is equivalent by that argument. No formal equivalence check was run, and only one more waiver is allowed, so they are listed here and in `dv/unit/known_issues.txt`.
-- With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to MEASURE_FOUR records per cycle with the word-serial engines (`make measure`, `uc2_ties_of_four_rate`). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
+- With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to 0.95 records per cycle with the word-serial engines (`make measure`, `uc2_ties_of_four_rate`). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
 
 ## Layout
 
