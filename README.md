@@ -59,7 +59,7 @@ A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passe
 
 A clean `.ci/run` of 1d1aad3, the tree of this landing before its last test case, documents and one line of `rh_mtree_window`, passed with an empty HOME on all eight cores beside other runs (a layout, two syntheses and unit builds, a load of about 14) in 51 min 5 s (`make ci` 3,063 s), with 8,411 s of user and 482 s of system time, 148.2 core-minutes, and a largest resident process of 2.2 GB. An earlier clean run of 752d9bf restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) passed in 1 h 15 min 46 s with 141.6 core-minutes, and none has been restricted to two cores since. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` last ran whole on 06b5fe1, before the run generation area change and the tie path rework, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). On the tree of this landing, `test-mtree-bound` passed (see known issues) and REGRESS_NOW. `test-units-all` last passed whole, with its one known failure, on 752d9bf.
+`make regress` last ran whole on 06b5fe1, before the run generation area change and the tie path rework, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). On the tree of this landing, `test-mtree-bound` passed (see known issues), and on c19e861, whose RTL is that of this landing before the one-line change of `rh_mtree_window`, `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2 and `test-mtree-wide` 13 of 13. `test-range` and `coverage-regress` have not run since 06b5fe1. `test-units-all` last passed whole, with its one known failure, on 752d9bf.
 
 ## Results
 
@@ -83,9 +83,9 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
-| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on 06b5fe1 | `test-random` |
-| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on 20f8e51 | `test-random` |
-| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build, on 06b5fe1 | `test-range` |
+| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on c19e861 | `test-random` |
+| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on c19e861 | `test-random` |
+| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each build, on 06b5fe1, before the tie path rework | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 96.3 % and 96.5 %, small 95.5 % and 96.9 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.3 % and 96.6 %, 95 of 95 bins hit and WINDOW_FAULT excluded, on 06b5fe1 | `coverage-default`, `coverage-small`, `coverage-regress` |
 | Mutants killed | 30 rows, at most two waived | 37 of 41 rows killed, M01 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. M32, M37, M41 and M42 left the table with their lines when the engines and `rh_fetch` moved to word ports, and M52 to M56 were drawn over the new word ports, banks, leaf outputs, granule ports and granule reads. M01 had been counted as killed only because `test-common` refused to build it, and a failed build is now reported as a build error | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
@@ -106,8 +106,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Netlist of `rh_mtree_node` with its 28 clock gates (48,884 cells, 73d359c) in the two-way tree testbench | passes | passes in all four runs, 22 min 39 s to build, 1.9 GB | `gate-unit-tb GATE_TB_UNIT=rh_mtree_node` |
 | Layout of `rh_check` at the default (flow of the previous hold margins) | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 24,361 cells, core 5,896 µm², utilisation 0.487; WC setup +365.6 ps, hold +54.3 ps; BC setup +684.4 ps, hold -5.8 ps, so hold is missed at BC (RTL of e972247; its synthesis on 752d9bf gives the same figures) | `syn-unit-rh_check` |
 | Layout of `rh_host` with both multiplexers at the default | the same | not finished: after clock tree synthesis 47,812 instances with 11,609 hold buffers, and global routing had not cleared its overflow after 26 of its 30 extra iterations when the run was last read | `syn-unit-rh_syn_host` |
-| Layout of `rh_check` at the default with the current hold margins (40 ps after global routing, 60 ps after the clock tree) | routed, no DRC, no negative slack at WC and BC | not finished. After the clock tree 9,523 hold buffers for 1,943 endpoints (-214.1 ps before the repair, +60.0 ps after). After global routing 28,619 instances, utilisation 0.560, BC hold +58.1 ps, WC setup +94.4 ps (`kill_valid_i` to `quiet_slot_o[0]`, 639 ps of it in six hold buffers). The first detailed routing was stopped by the out-of-memory killer at 6.8 GB, and a second was still routing at this landing (RTL and flow of 933a93f) | `syn-unit-rh_check` |
-| Layout of the merge node with the input store at FAN_IN 32, LANES 2, MAX_KEY 40 | the same | not run. 19,670 cells, 5,919 flops and 28 clock gates in synthesis, WC setup +456.8 ps and hold -17.4 ps before placement (RTL of 06b5fe1) | `pnr-synth-rh_mtree_node`, `syn-unit-rh_mtree_node` |
+| Layout of `rh_check` at the default with the current hold margins (40 ps after global routing, 60 ps after the clock tree) | routed, no DRC, no negative slack at WC and BC | not finished. After the clock tree 9,523 hold buffers for 1,943 endpoints (-214.1 ps before the repair, +60.0 ps after). After global routing 28,619 instances, utilisation 0.560, BC hold +58.1 ps, WC setup +94.4 ps (`kill_valid_i` to `quiet_slot_o[0]`, 639 ps of it in six hold buffers). The first detailed routing was stopped by the out-of-memory killer at 6.8 GB, and a second was stopped unfinished when its session ended, in its sixth stubborn-tiles iteration with 3 violations left (RTL and flow of 933a93f) | `syn-unit-rh_check` |
+| Layout of the merge node with the input store at FAN_IN 32, LANES 2, MAX_KEY 40 | the same | not finished. 19,670 cells in synthesis. After the clock tree 442 hold buffers for 5,810 endpoints (-356.3 ps before the repair, +60.0 ps after), utilisation 0.39. After global routing WC setup -4.6 ps (TNS -8.0 ps). Detailed routing left 7,054 violations after its first iteration and went down to 1,084 after the second and 717 after the third, and was in its fourth iteration at 9.3 GB when this landing was made (RTL and flow of 6820eac) | `syn-unit-rh_mtree_node` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
 Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of 1d1aad3 described above, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework.
