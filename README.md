@@ -122,7 +122,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
 - `synth-default` has not been run: its units add up to about 3.7 million cells, two and a half times the small build on 752d9bf, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about three and a half hours and 9 GB by those figures, and more by the present small build's (see below). The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
-- Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree. On a fourth layout of `rh_check` they held hold at BC to +58.1 ps after global routing, at the cost of 9,523 hold buffers and a WC setup margin that fell from +365.6 to +94.4 ps, but no routed layout has confirmed them yet. The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. The merge node at FAN_IN 32, LANES 2, MAX_KEY 40 is laid out and meets every check (see the table above). No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract` or `rh_write` has been run. Detailed routing of `rh_check` (28,619 instances) took 6.8 GB with two threads, so `rh_gather` at LANES 2 would need about 14 GB with its hold buffers.
+- Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree. On a fourth layout of `rh_check` they held hold at BC to +58.1 ps after global routing, at the cost of 9,523 hold buffers and a WC setup margin that fell from +365.6 to +94.4 ps, but that layout did not finish. The routed layout of the merge node confirms the margins (BC hold +34.8 ps). The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. The merge node at FAN_IN 32, LANES 2, MAX_KEY 40 is laid out and meets every check (see the table above). No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract` or `rh_write` has been run. Detailed routing of `rh_check` (28,619 instances) took 6.8 GB with two threads, so `rh_gather` at LANES 2 would need about 14 GB with its hold buffers.
 - In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
 - `make gate-top` has not run on the synthesized small build: its 1,511,263 cells need about 11 GB in Verilator, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (752d9bf, which has no clock gates) with the generated cell models, which `make gate-cells` compares against the vendor models (200 cells with the ten clock gates, no mismatch). The netlist of `rh_rungen` does not fit in `make gate-units-top` (about 7.5 GB in the Verilator front end on top of the default build).
 - The platform's own cell models cannot be simulated in Verilator 5.052: a flop, a user-defined primitive there, does not load when its data input changes in the same time step as its clock edge, as it does behind another flop on the same clock. On them the netlists of `rh_write`, `rh_jobseq` and `rh_check` fail `odd_counts` (every job ends at once with a window fault of the extraction) and the `rh_check` netlist fails its unit testbench, while both pass with the generated models. Every Verilator gate-level run therefore uses the generated models, and the platform's models are used in Icarus only (`make gate-cells`, `make gate-unit`).
