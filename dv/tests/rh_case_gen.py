@@ -78,11 +78,26 @@ class Allocator:
         return start
 
 
-def field_values(rng, spec, count, size, run_len):
+def mixed(value, salt, bits):
+    digest = hashlib.blake2b(f"{value}/{salt}".encode(), digest_size=8).digest()
+    return int.from_bytes(digest, "little") & ((1 << bits) - 1)
+
+
+def field_values(rng, spec, count, size, run_len, earlier=()):
     """Raw integer values of one field, as stored before byte ordering."""
     kind = spec.get("values", "random")
     bits = 8 * size
     top = 1 << bits
+    if kind.startswith("mix:") or kind.startswith("mix_low:"):
+        # a function of an earlier field, so records that tie in that field tie here too and
+        # records that differ there differ here, and a word of another record shows
+        source = earlier[int(kind.split(":")[1])]
+        salt = len(earlier)
+        values = [mixed(value, salt, bits) for value in source]
+        if kind.startswith("mix_low:"):
+            values = [(value & ~0xFF) | int(low) for value, low in
+                      zip(values, rng.integers(0, 256, count))]
+        return values
     if kind == "random":
         raw = rng.integers(0, 256, (count, size))
         return [int.from_bytes(bytes(row.astype(np.uint8)), "little") for row in raw]
@@ -415,7 +430,7 @@ class CaseBuilder:
         trace_len = int(spec.get("trace_len", 240))
         gather = bool(spec.get("gather", False))
         fields = []
-        for fspec in spec["fields"]:
+        for fspec in per_cfg(spec["fields"], self.cfg_name):
             size = int(fspec["size"])
             field = model.Field(offset=int(fspec["offset"]), size=size,
                                 big_endian=fspec.get("endian", "big") == "big",
@@ -436,10 +451,13 @@ class CaseBuilder:
         headers = self.rng.integers(0, 256, (count, max(stride, 1)), dtype=np.uint8)
         probe = model.Descriptor(**{**desc.__dict__})
         plan = model.plan_job(probe, cfg, global_reg)
+        earlier = []
         for field, fspec in fields:
             if field.offset + field.size > headers.shape[1]:
+                earlier.append([0] * count)
                 continue
-            values = field_values(self.rng, fspec, count, field.size, plan.run_len)
+            values = field_values(self.rng, fspec, count, field.size, plan.run_len, earlier)
+            earlier.append(values)
             order = "big" if field.big_endian else "little"
             for i, value in enumerate(values):
                 headers[i, field.offset:field.offset + field.size] = list(
@@ -495,7 +513,7 @@ class CaseBuilder:
         self.jobs[uid] = {
             "uid": uid, "tag": desc.tag, "ring": RINGS[spec.get("ring", "normal")],
             "desc": desc.pack().hex(), "global": global_reg,
-            "expect": spec.get("expect", "model"),
+            "expect": per_cfg(spec.get("expect", "model"), self.cfg_name),
             "windows": [[w.name, w.lo, w.hi, int(w.read), int(w.write)] for w in windows],
             "dump_scratch": bool(spec.get("dump_scratch", True)),
             "submitted": False,

@@ -55,7 +55,13 @@ def cases_for(list_name, cfg):
     for path in sorted((HERE / "cases").glob("*.json")):
         case = json.loads(path.read_text())
         lists = case.get("lists", [])
-        unknown = [name for name in lists if name not in LISTS]
+        # lists given per build, for a case too long for the CI budget at one build only
+        if isinstance(lists, dict):
+            named = [name for names in lists.values() for name in names]
+            lists = lists.get(cfg, [])
+        else:
+            named = lists
+        unknown = [name for name in named if name not in LISTS]
         if unknown:
             raise ValueError(f"case {path.stem} names unknown lists {unknown}")
         builds = case.get("configs", ["default", "small"])
