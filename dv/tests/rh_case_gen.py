@@ -651,7 +651,7 @@ class CaseBuilder:
                 completions = 0
             elif action == "await":
                 self.emit("WAITWIN", step["job"], step["window"], step.get("access", "any"),
-                          int(step["events"]),
+                          int(per_cfg(step["events"], self.cfg_name)),
                           int(step.get("limit", 500_000)))
             elif action == "events":
                 self.emit("EVENTS", step["job"], step["window"], step.get("access", "any"),
