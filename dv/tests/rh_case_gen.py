@@ -655,7 +655,7 @@ class CaseBuilder:
                           int(step.get("limit", 500_000)))
             elif action == "events":
                 self.emit("EVENTS", step["job"], step["window"], step.get("access", "any"),
-                          int(step.get("at_most", 0)), int("at_most" in step))
+                          int(per_cfg(step.get("at_most", 0), self.cfg_name)), int("at_most" in step))
             elif action == "abort":
                 tag = step.get("tag")
                 if tag is None:
