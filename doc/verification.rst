@@ -168,13 +168,72 @@ Test plan
      - A job of 3,000 records with 24-byte keys whose 8-byte prefix is the same for every record, in runs of 128, and a job of 1,200 records with 16-byte keys of the same kind, in runs of 64. The memory holds AWREADY and WREADY low in 70 % of the cycles, withholds write responses in 60 % and stalls AR and R in 10 %.
    * - ``suffix_port_progress``
      - Default configuration only. One job of 8,192 records in 32 runs of 256 48-byte records, whose 40-byte keys tie through word 3 in groups of 128 and differ in word 4. Every run holds four records of each group, so group j lies at positions 4j to 4j + 3 of every run, and every run starts at the start of its 4 KiB stream buffer. By the bank map the four records fill entries 3j to 3j + 2 of all eight banks of a leaf, and every key word that the engines read of a record lies in one of the three bank pairs from which ``rh_write`` reads that record's granules. Whenever the engines read one group of a leaf while ``rh_write`` reads another group of the same leaf, their reads therefore fall on the same pairs at other entries. AWREADY and WREADY are low in 70 % of the cycles at random until the index list's second write burst, then for 1,400 of every 2,000 cycles in three periods, and then released. Reads are not stalled. The release must come before the index list's 25th write burst, the output and the runs must be exact, no assertion may fire, and the case must end within its watchdog of 250,000 cycles. Generation fails unless the model's runs hold every group at its positions with the first four key words equal.
+   * - ``abort_tied_long_keys_mid_pass``
+     - Three jobs in flight under write backpressure: AWREADY and WREADY low in 70 % of the cycles, write responses withheld in 60 % and AR and R stalled in 10 %. The first job holds 4,096 records in runs of 256 (512 at the small build) whose 40-byte keys (24-byte at the small build) share one 8-byte prefix and tie in four classes through the second key word. Behind it come a two-pass job of 2,200 records (1,500) with 24-byte keys (16-byte) whose prefixes tie in three classes, and a job of 2,000 records (1,500) with random 8-byte keys. At the first job's third index-list burst the write channel is held for 600 cycles and then runs again for 150 cycles, and the first job is aborted. All three jobs must be in flight at the ABORT write, and the first must have written at most 12 index-list bursts. The abort must complete within 4,096 cycles, no request of the aborted job may follow its completion entry, and the other two jobs must be exact.
+   * - ``ties_last_byte_latency_steps``
+     - A job of 4,096 records in runs of 128 (2,048 in runs of 256) with 40-byte keys (24-byte) in three prefix classes, and a job of 2,000 records in runs of 64 (1,000 in runs of 128) with 36-byte keys (20-byte) in two. Within a class the keys are equal in every byte but the last, so every tied request compares every key word of every item, and the last word of the second job is half masked. The later key words are a hash of the prefix, so the classes differ in every word. The read latency is 1 to 4 cycles until the first scratch read of each job and then changes twice during each job's pass, through 200 to 260, 1 to 300, 1 to 4 and 120 to 200 cycles.
+   * - ``abort_tied_queued_behind_tied_pass``
+     - A one-pass job of 2,048 records in 32 runs of 64 (8 runs of 256 at the small build) with 40-byte keys (24-byte) that are equal in every word but the last, whose values lie in a separate range for each run. The order therefore passes through the leaves one after another, and every tied request compares every key word. Behind it comes a job of 512 records in 32 runs of 16 (256 in 8 runs of 32) with 24-byte keys (16-byte) that share one prefix. Once the first job has written its first index-list burst and the second has made four scratch reads, the second job is aborted. The first job must then be in flight with at most 6 index-list bursts written. The abort must complete within 4,096 cycles, the first job must be exact, and no request of the aborted job may follow its completion entry.
 
 On the RTL of commit 20f8e51, ``make test-top-default`` passed ``suffix_port_progress`` in 37,458 cycles, and 12 index-list bursts had been written when the write channel was released. On the RTL of commit 6820eac, before the word ports, the same case passed in 32,617 cycles with 15 bursts written at the release, run alone by ``rh_run.py`` on that commit's ``make tb-build-default``. The testbench does not see the word and granule ports inside ``rh_top``, so how often the engines' reads lost a bank to a write read in this case was not measured.
+
+The tie and abort cases from ``abort_tied_long_keys_mid_pass`` on, and ``tied_groups_same_positions`` of the list ``regress``, were run on the RTL of commit 96837a4, each alone by ``rh_run.py`` on the builds of ``make tb-build-small`` and ``make tb-build-default``. The CPU time is that of ``rh_run.py`` for the one case, with generation and check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Build
+     - Result
+     - Cycles
+     - CPU time
+   * - ``abort_tied_long_keys_mid_pass``
+     - small
+     - passed, ABORT to completion 509 cycles
+     - 33,914
+     - 6.7 s
+   * - ``abort_tied_long_keys_mid_pass``
+     - default
+     - passed, ABORT to completion 265 cycles
+     - 26,908
+     - 21.9 s
+   * - ``ties_last_byte_latency_steps``
+     - small
+     - passed
+     - 10,844
+     - 2.9 s
+   * - ``ties_last_byte_latency_steps``
+     - default
+     - passed
+     - 15,387
+     - 14.1 s
+   * - ``abort_tied_queued_behind_tied_pass``
+     - small
+     - passed, ABORT to completion 66 cycles
+     - 11,032
+     - 3.6 s
+   * - ``abort_tied_queued_behind_tied_pass``
+     - default
+     - failed, ABORT to completion 6,230 cycles
+     - 11,409
+     - 11.1 s
+   * - ``tied_groups_same_positions``
+     - small
+     - passed, index lists at 0.433 and 0.298 records per cycle
+     - 14,476
+     - 3.5 s
+   * - ``tied_groups_same_positions``
+     - default
+     - passed, index lists at 0.558 and 0.583 records per cycle
+     - 59,153
+     - 46.0 s
+
+At the default build the aborted job of ``abort_tied_queued_behind_tied_pass`` completed 181 cycles before the older job, and the case is listed in ``dv/tests/known_issues.txt``. Every other job of the failing run was exact.
 
 Long cases
 ~~~~~~~~~~
 
-The list ``regress`` holds cases that take more than about three minutes of one core at the default build, which the CI budget cannot take. ``make test-top-regress`` runs it outside CI on the build of ``make tb-build-default``, and ``make regress`` includes it.
+The list ``regress`` holds cases that take more than about 30 s of one core at the default build, which the CI budget cannot take. ``make test-top-regress`` runs it outside CI on the build of ``make tb-build-default``, and ``make regress`` includes it. A case can name its lists per build, and ``tied_groups_same_positions`` runs in ``top`` at the small build and in ``regress`` at the default.
 
 .. list-table::
    :header-rows: 1
@@ -185,6 +244,8 @@ The list ``regress`` holds cases that take more than about three minutes of one 
      - As ``abort_queued_behind_pass``, with the memory settings of the test list, a first job of 65,536 records in 32 runs of 2,048 and a second job of 1,024 records in 32 runs of 32. The abort must come before the first job has written 64 of its 256 index-list bursts.
    * - ``three_pass_short_runs``
      - One job of 16,385 records in runs of 16 (run_log2 = 4), so that its 1,025 runs take three merge passes at FAN_IN 32. The completion, the index list and both scratch regions must match the model, and the model's order must match lexsort.
+   * - ``tied_groups_same_positions``
+     - Two one-pass jobs of 8,192 records in 32 runs of 256 with 40-byte keys (1,024 records in 8 runs of 128 with 24-byte keys at the small build). As in ``suffix_port_progress``, every run starts at the start of its stream buffer and holds group j at the same positions, one record per run in the first job and eight in the second. A group ties in every key byte but the last, and the later key words are a hash of the group, so neighbouring records of a run differ in every word and a word read for the wrong item changes the order. Every leaf then holds the records of one group at the same buffer positions, and the nodes of one level ask for the same word addresses on different leaves. AWREADY and WREADY are low in 70 % of the cycles until the second job's first index-list burst, then for three periods of 1,400 cycles with 600 free cycles between. The output must be exact within a watchdog of 250,000 cycles, and generation fails unless the model's runs hold every group at its positions. The index-list rate of each job is printed.
 
 The abort cases were run at the default build on commit a5cd3e9: the list ``top`` in a clean ``.ci/run`` (``make test-top-default`` and ``make measure``) and the list ``regress`` by ``make test-top-regress``. Every case passed and its older job was exact. The same figures came from both lists on 752d9bf.
 
