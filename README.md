@@ -116,6 +116,7 @@ Both builds pass `make lint` and `make elab`. Every top-level case of `make test
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
+- Use case 4 is missed when the aborted job is queued behind an older job whose keys tie through several suffix words: `abort_tied_queued_behind_tied_pass` (`make test-top`, default build) acknowledges the abort 6,230 cycles after the ABORT write against 4,096, 181 cycles before the older job completes. The wait follows the older job's tied pass. The same case passes at the small build (66 cycles), and the untied `abort_queued_behind_pass` takes 43 cycles.
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,639 and 3,396 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` misses 400 MHz before placement by 1,272.7 ps and its target of 350,000 cells with 1,095,861 cells and 90,332 flops (`make syn-unit-synth-rh_fetch` on 2c39ec7, the first run of the word banks and word and granule ports). Every failing path is the grant loop of the engine word ports: the head entry select of a port's request buffer drives 241 loads unbuffered (873 ps), then one leaf's bank grant takes about 2,100 ps, and the OR of every leaf's grants ends at a port's count, credit or leaf pick register. Each leaf's `rh_fetch_bank` is about 16,000 cells (513,301 in all) against about 2,900 in the estimate, and the cause has not been traced. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
