@@ -51,12 +51,17 @@ TOP_OPT ?= -O1
 TOP_OPT_default ?= $(TOP_OPT)
 TOP_OPT_small ?= $(TOP_OPT)
 TOP_GROUPS ?= 24
+# Loops of more than 100 statements stay loops, and the model is cut into functions of at most
+# 400 statements, because gcc spent most of the build on a few generated functions of tens of
+# thousands of lines. Wide operations are still expanded, because with -fno-expand the cases
+# took about twice the CPU time.
+TOP_SIZE_FLAGS ?= --unroll-stmts 100 --output-split 4000 --output-split-cfuncs 400
 TOP_COV_SRC := dv/tb/rh_tb_cover.sv
 # command put in front of the build of one configuration (TOP_BUILD_PREFIX_default), for example
 # one that waits for free memory
 top_flags = $(subst -CFLAGS $(TB_OPT),-CFLAGS -g0,$(TB_FLAGS)) --output-groups $(TOP_GROUPS) \
   -MAKEFLAGS OPT_FAST=$(TOP_OPT_$(1)) -MAKEFLAGS OPT_GLOBAL=$(TOP_OPT_$(1)) -MAKEFLAGS OPT_SLOW=-O0 \
-  --coverage-line --coverage-user
+  --coverage-line --coverage-user $(TOP_SIZE_FLAGS)
 
 # The case runner only passes its own plusargs, so every case calls this wrapper, which points
 # the coverage file into the case folder. Cases run in parallel would otherwise overwrite one

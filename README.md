@@ -53,7 +53,7 @@ The test command is `make ci`, which `.ci/run` calls after it has installed `mak
 | `make synth`, `make pnr` | no | OpenROAD-flow-scripts on ASAP7 (see `syn/README.rst`) |
 | `make gate` | no | gate-level checks of the synthesized small build in Icarus Verilog 13 and Verilator (see `syn/README.rst`) |
 
-The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (FAN_IN 8, LANES 2, MAX_KEY 24). The top-level testbench is compiled once per shipped build, with coverage counters and the per-cycle code at `-O1`, and `test-top`, `coverage` and `measure` all run on that build.
+The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (FAN_IN 8, LANES 2, MAX_KEY 24). The top-level testbench is compiled once per shipped build, with coverage counters and the per-cycle code at `-O1`, and `test-top`, `coverage` and `measure` all run on that build. Verilator keeps loops of more than 100 statements as loops and cuts the model into functions of at most 400 statements, which brought the build of the default configuration from 572 to 238 CPU-s and that of the small one from 276 to 127 CPU-s (`tb-build-default`, `tb-build-small`, two build jobs).
 
 A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails.
 
