@@ -26,19 +26,20 @@ define syn_run
 	  RH_PARAMS="$(3)" RH_CFG="$(5)" RH_FILES="$(SYN_FILES)" $(4)
 endef
 
-# static timing of a synthesized netlist at the slow corner: $(1) name, $(2) top, $(3) netlist if
-# not the flow's own
+# static timing of a synthesized netlist at the slow corner: $(1) name, $(2) top, $(3) netlists if
+# not the flow's own, $(4) timing models of units
 define syn_sta
 	cd $(SYN_BUILD)/$(1) && \
-	  RH_NETLIST=$(or $(3),$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v) RH_TOP=$(2) \
+	  RH_NETLIST="$(or $(3),$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v)" RH_TOP=$(2) \
+	  RH_MODELS="$(4)" \
 	  RH_SDC=$(REPO)/syn/constraints.sdc RH_PLATFORM=$(SYN_PLATFORM) \
 	  RH_REPORT=$(SYN_BUILD)/$(1)/sta_wc.txt \
 	  sta -no_splash -exit $(REPO)/syn/sta.tcl > $(SYN_BUILD)/$(1)/sta_wc.log 2>&1
-	@tail -n 4 $(SYN_BUILD)/$(1)/sta_wc.txt
+	@grep -E "^(cells|black boxes|flop to flop|tns|worst slack)" $(SYN_BUILD)/$(1)/sta_wc.txt
 endef
 
-.PHONY: synth synth-small synth-default sta-small sta-default synth-glue synth-units pnr pnr-top \
-  pnr-units
+.PHONY: synth synth-small synth-default sta-small sta-default synth-glue sta-linked-default \
+  synth-units pnr pnr-top pnr-units
 synth: synth-small synth-default sta-small sta-default
 
 synth-small:
@@ -54,22 +55,56 @@ sta-default:
 	$(call syn_sta,top_default,rh_top_flat)
 
 # The top level at the default with the units as black boxes, so that its own logic can be added to
-# the unit figures. Only the Yosys netlist is built, because the flow cannot link black boxes. The
-# front end refuses a black box with a type parameter, so rh_host and the two multiplexers stay in
-# and are counted by module. Every module is kept, because the size estimate that decides which
-# modules to flatten has no cost for a black box.
+# the unit figures and the unit netlists can be linked to it. Only the Yosys netlist is built,
+# because the flow cannot link black boxes. rh_host and the two multiplexers stay in and are counted
+# by module. Every module is kept, because the size estimate that decides which modules to flatten
+# has no cost for a black box.
 GLUE_BLACKBOXES := rh_jobseq rh_extract rh_rungen rh_fetch rh_mtree_node rh_tiebreak rh_write \
   rh_check rh_gather
-
-# OpenSTA cannot read the parameters of the black box instances, so they are left out of its copy.
 GLUE_NETLIST := $(SYN_BUILD)/top_glue/results/asap7/top_glue/base/1_2_yosys.v
 
 synth-glue:
 	$(call syn_run,top_glue,rh_top_flat,FanIn 32 Lanes 4 MaxKey 40,$(GLUE_NETLIST) \
-	  SYNTH_BLACKBOXES="$(GLUE_BLACKBOXES)" SYNTH_MINIMUM_KEEP_SIZE=)
-	perl -ne '$$c = $$1, next if /^  (\w+) #\($$/; $$_ = "  $$c $$1\n", $$c = "" if $$c && /^  \) (.*)$$/; print unless $$c' \
-	  $(GLUE_NETLIST) > $(SYN_BUILD)/top_glue/sta_netlist.v
-	$(call syn_sta,top_glue,rh_top_flat,$(SYN_BUILD)/top_glue/sta_netlist.v)
+	  SYNTH_CANONICALIZE_TCL=$(REPO)/syn/glue.tcl RH_GLUE_UNITS="$(GLUE_BLACKBOXES)" \
+	  SYNTH_MINIMUM_KEEP_SIZE=)
+	$(call syn_sta,top_glue,rh_top_flat,$(GLUE_NETLIST))
+
+# The default build timed whole: the glue netlist with the netlist of every unit synthesized alone
+# at its default, under the top level's own constraints. A unit in LINKED_MODELS takes the timing
+# model extracted from its netlist instead, which keeps the paths through its ports and drops its
+# inner ones. A unit in LINKED_BLACKBOXES is left out and stays a black box, so no path into or out
+# of it is timed. LINKED_NETLIST_<unit> takes a unit's netlist from another run folder, and
+# LINKED_RUN names the run folder.
+LINKED_RUN ?= linked_default
+LINKED_MODELS ?=
+LINKED_BLACKBOXES ?=
+linked_units = $(filter-out $(LINKED_BLACKBOXES) $(LINKED_MODELS),$(GLUE_BLACKBOXES))
+linked_models = $(filter-out $(LINKED_BLACKBOXES),$(LINKED_MODELS))
+unit_netlist = $(or $(LINKED_NETLIST_$(1)),$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v)
+unit_model = $(if $(LINKED_NETLIST_$(1)),$(SYN_BUILD)/$(LINKED_RUN),$(SYN_BUILD)/$(1))/$(1)_model.lib
+linked_netlists = $(GLUE_NETLIST) $(foreach unit,$(linked_units),$(call unit_netlist,$(unit)))
+linked_expected = $(foreach unit,$(sort $(LINKED_BLACKBOXES)),$(unit) $(if $(filter rh_mtree_node,$(unit)),31,1),)
+linked_needs = $(foreach unit,$(linked_units) $(linked_models), \
+  $(if $(LINKED_NETLIST_$(unit)),,syn-netlist-$(unit)))
+
+# timing model of one unit netlist
+define model_rule
+$(call unit_model,$(1)): $(call unit_netlist,$(1))
+	@mkdir -p $$(@D)
+	cd $$(@D) && RH_TOP=$(1) RH_PLATFORM=$(SYN_PLATFORM) RH_NETLIST=$$< RH_MODEL=$$@ \
+	  sta -no_splash -exit $(REPO)/syn/model.tcl > $$(@D)/$(1)_model.log 2>&1
+endef
+$(foreach unit,$(GLUE_BLACKBOXES),$(eval $(call model_rule,$(unit))))
+
+sta-linked-default: synth-glue $(linked_needs) $(foreach unit,$(linked_models),$(call unit_model,$(unit)))
+	@mkdir -p $(SYN_BUILD)/$(LINKED_RUN)
+	@! grep -h "^module" $(linked_netlists) | sort | uniq -d | grep . || \
+	  { echo "sta-linked-default: a module is defined twice"; exit 1; }
+	$(call syn_sta,$(LINKED_RUN),rh_top_flat,$(linked_netlists), \
+	  $(foreach unit,$(linked_models),$(call unit_model,$(unit))))
+	@found="$$(sed -n 's/^black boxes [0-9]*: //p' $(SYN_BUILD)/$(LINKED_RUN)/sta_wc.txt)"; \
+	  expected="$(linked_expected)"; \
+	  test "$$found" = "$${expected%,}" || { echo "sta-linked-default: black boxes $$found"; exit 1; }
 
 pnr-top:
 	$(call syn_run,top_small,rh_top_flat,FanIn 8 Lanes 2 MaxKey 24,finish)
@@ -103,6 +138,10 @@ pnr-report-%:
 syn-unit-synth-%:
 	$(call syn_run,$*,$*,,synth)
 	$(call syn_sta,$*,$*)
+
+# one unit through synthesis only, without timing
+syn-netlist-%:
+	$(call syn_run,$*,$*,,synth)
 
 # the same at the size of its layout run
 pnr-synth-%:
