@@ -51,24 +51,56 @@ module rh_fetch_bank
     return BankRowW'(addr >> (3 + $clog2(EntriesPerRow)));
   endfunction
 
+  // Source word of each bank and half for every phase of the beat row, formed at elaboration. The
+  // bank of a word depends on the low bits of its row, so a beat reaches a bank through at most a
+  // 4:1 select rather than a priority chain over every word of the beat.
+  localparam int unsigned Phases = 16 / WordsPerBeat;
+  localparam int unsigned SourceW = $clog2(WordsPerBeat);
+
+  typedef struct packed {
+    logic               valid;
+    logic [SourceW-1:0] word;
+  } source_t;
+
+  function automatic source_t [Phases-1:0][Banks-1:0][EntriesPerRow-1:0] source_table();
+    source_t [Phases-1:0][Banks-1:0][EntriesPerRow-1:0] table_out;
+    table_out = '0;
+    for (int unsigned phase = 0; phase < Phases; phase++) begin
+      for (int unsigned k = 0; k < WordsPerBeat; k++) begin
+        logic [3:0] addr;
+        addr = 4'(phase * WordsPerBeat + k);
+        for (int unsigned x = 0; x < EntriesPerRow; x++) begin
+          if (EntriesPerRow == 1 || 32'(addr[3]) == x) begin
+            table_out[phase][bank_of(addr)][x] = '{valid: 1'b1, word: SourceW'(k)};
+          end
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam source_t [Phases-1:0][Banks-1:0][EntriesPerRow-1:0] Source = source_table();
+
   // beat writes
   logic [Banks-1:0]                write_enable;
   logic [Banks-1:0][ BankRowW-1:0] write_row;
   logic [Banks-1:0][BankWidth-1:0] write_data;
+  logic [ BankRowW-1:0]            beat_row;
+  logic [              3:0]        beat_low;
+
+  assign beat_row = row_of(RhWordAddrW'(32'(write_row_i) * WordsPerBeat));
+  assign beat_low = 4'(32'(write_row_i) * WordsPerBeat);
 
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
       write_enable[b] = 1'b0;
-      write_row[b]    = '0;
+      write_row[b]    = beat_row;
       write_data[b]   = '0;
-      for (int unsigned x = 0; x < EntriesPerRow; x++) begin
-        for (int unsigned k = 0; k < WordsPerBeat; k++) begin
-          logic [RhWordAddrW-1:0] addr;
-          addr = RhWordAddrW'((32'(write_row_i) * WordsPerBeat) + k);
-          if (bank_of(addr[3:0]) == BankIdxW'(b) && (EntriesPerRow == 1 || 32'(addr[3]) == x)) begin
+      for (int unsigned phase = 0; phase < Phases; phase++) begin
+        for (int unsigned x = 0; x < EntriesPerRow; x++) begin
+          if (32'(beat_low) == phase * WordsPerBeat && Source[phase][b][x].valid) begin
             write_enable[b]         = write_i;
-            write_row[b]            = row_of(addr);
-            write_data[b][64*x+:64] = write_data_i[64*k+:64];
+            write_data[b][64*x+:64] = write_data_i[64*Source[phase][b][x].word+:64];
           end
         end
       end
@@ -231,16 +263,19 @@ module rh_fetch_bank
                          | {64{out_pick_q[c][b]}} & read_data[b][64*(EntriesPerRow == 2 && out_half_q[c])+:64];
       end
     end
+    // the pair is picked first and its halves swapped once
     for (int unsigned n = 0; n < Lanes; n++) begin
-      granule_data_o[n] = '0;
+      logic [63:0] even;
+      logic [63:0] odd;
+      even = '0;
+      odd  = '0;
       for (int unsigned q = 0; q < Pairs; q++) begin
-        logic [63:0] even;
-        logic [63:0] odd;
-        even = read_data[2*q][64*(EntriesPerRow==2&&granule_parity_q[n])+:64];
-        odd = read_data[2*q+1][64*(EntriesPerRow==2&&granule_parity_q[n])+:64];
-        granule_data_o[n] = granule_data_o[n]
-                            | {128{granule_pick_q[n][q]}} & (granule_parity_q[n] ? {even, odd} : {odd, even});
+        even = even | {64{granule_pick_q[n][q]}}
+               & read_data[2*q][64*(EntriesPerRow==2&&granule_parity_q[n])+:64];
+        odd = odd | {64{granule_pick_q[n][q]}}
+              & read_data[2*q+1][64*(EntriesPerRow==2&&granule_parity_q[n])+:64];
       end
+      granule_data_o[n] = granule_parity_q[n] ? {even, odd} : {odd, even};
     end
   end
 
