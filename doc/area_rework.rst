@@ -70,6 +70,170 @@ Each leaf grants its banks in this order every cycle:
 
 A refused read stays in its buffer and is presented again in the next cycle. Each of the eight banks serves one read per cycle, so a leaf gives up to four engine words and the write granules of its free bank pairs in one cycle.
 
+Word grant path
+---------------
+
+The grant of an engine word read is a two-stage pipeline. A port presents one read from a register, every leaf decides its grants from those registers alone and registers them, and the port learns the grant in the next cycle. No path runs from a port through the leaves and back to the port within one cycle, and the four class picks of a leaf are formed side by side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Port
+     - Leaf
+   * - w
+     - The engine writes read R into a free entry. If R is the entry chosen for presentation, it is loaded into the present register in the same edge.
+     -
+   * - t (t >= w + 1)
+     - The present register holds R, its leaf one-hot and its bank one-hot.
+     - The leaf named by the one-hot decides. Its grants, bank rows (into the macros), column picks and granule picks are registered at the end of t.
+   * - t + 1
+     - Sees the grant of R, the OR of the leaves' grant registers. A granted R leaves its entry, and a refused R returns to waiting. The present register already holds another read.
+     - The macros give the rows read. Leaf word output c takes its column pick.
+   * - t + 2
+     - The word and the tag of R are on the port.
+     -
+
+The port entries and registers are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width at the default
+     - Meaning
+   * - root entry
+     - 1 x 26
+     - The root's read, as before.
+   * - other entries
+     - 3 x 26 (``RhWordPortEntries``), with a 3-bit age order
+     - Reads of other nodes. The credit counts their free entries.
+   * - present register
+     - 1 valid, 26, 32 leaf one-hot, 8 bank one-hot
+     - The read presented to the leaves in this cycle and the entry it came from.
+   * - in-flight register
+     - 1 valid, entry, 6 leaf, 10 tag
+     - The read presented in the last cycle, whose grant arrives in this cycle. Its leaf selects the word at t + 1.
+
+At the end of every cycle the port chooses the read to present next, among its entries that wait: the root entry first, then the oldest other entry. The read in the present register is excluded, because its grant is still unknown, and so is the read in flight unless the grant just seen refused it. A read written in this cycle can be chosen at once. A read is presented at most once per grant decision, so it is never granted twice, and exactly one word with its tag returns for every read written.
+
+The credit is registered from the entries after the grant of this cycle, so an entry freed by a grant seen in cycle t + 1 can be written again in cycle t + 2 and presented in t + 3. An entry therefore serves one read every three cycles, and the three other entries keep a port at one read a cycle. The root entry serves one read every three cycles, where it served one every two before.
+
+Leaf decision
+~~~~~~~~~~~~~
+
+Every input of the decision is a register: the present registers of the ports and, for write reads, the register of ``rh_write`` at ``lanes`` 2 and 4 or the head of the granule port buffer at ``lanes`` 8. In each leaf:
+
+#. Write granule reads take their bank pairs as before. The lowest write port wins a pair, write ports on the same pair and entry share it, and the granule picks are registered.
+#. Port p asks this leaf when its present register is valid and its leaf one-hot has this leaf's bit. No leaf compares leaf fields. A word read is open when it asks and no write read holds its bank pair in this cycle, at any entry.
+#. Each of the four classes (port mod 4) picks among its eight open reads, the root's first and then the lowest port number. The four picks are made at once and do not depend on each other.
+#. Class order resolves the banks. For every bank the lowest class whose pick lies in that bank sets the bank row. A higher class whose pick lies in the same bank is granted when its row is that row and refused otherwise. This is formed over the one-hot banks of the four picks, six pairwise compares in parallel, and gives the grants of the chained picks exactly.
+#. A granted class grants every open read of its class in this leaf whose word address equals that of its pick. Reads of other classes on the same bank and row are granted by their own class picks, and the bank serves them with one read.
+
+The grant registers of the 32 ports, the bank rows at the macro inputs, the column picks of the four outputs and the granule picks are all loaded at the end of the decision cycle. The write reads are the only input of the decision that comes from outside the unit, so the input path of ``rh_fetch`` runs from the granule request through the leaf compare, the pair pick and the open check into the class picks. At ``lanes`` 8 the granule port buffer still takes its grant in the cycle in which it presents, a loop through the leaves that the acceptance builds (``lanes`` 4 and 2) do not contain.
+
+Cases
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - Refused read
+     - R is presented in t and refused. In t + 1 the port sees no grant and presents another waiting read, if it has one. R is chosen again at the end of t + 1 and presented in t + 2. With nothing else waiting the port is idle in t + 1.
+   * - Two ports on one word, same class
+     - Both present in t. The class pick takes the lower port (or the root's read). The other port's read has the same address, so both are granted in t, the bank reads once in t + 1, and both ports receive the word in t + 2 with their own tags.
+   * - Two ports on one word, different classes
+     - Each class picks its own read. The bank, row and entry agree, so neither is refused, and the bank serves both with one read.
+   * - Two classes on one bank, different rows
+     - The lower class is granted and sets the bank row. The higher class is refused in t, and its read is presented again in t + 2 at the earliest. Its class may not pick a second read in t, so its output is idle in t + 1.
+   * - Word read on a pair held by a write read
+     - Not open in that cycle, so it never takes part in a class pick, even at the write read's entry. The engines lose the sharing with write reads that the earlier rule gave. It is given up so that the check needs no row compare per port, only the AND of the port's pair one-hot with the held pairs.
+   * - Kill of a slot while a read is in flight
+     - ``rh_fetch`` does not kill word reads. A read in a present or in-flight register, or waiting in an entry, is decided and returns its word with its tag, whether the slot of its leaf is being killed or the leaf already holds another run. Banks have no reset and no kill, so the word may be stale. ``rh_tiebreak`` drops the words of a killed context by their tag, and frees the context once none of its reads is buffered or in flight, so no late word reaches a reused context.
+   * - Reset
+     - Entries, present, in-flight and grant registers are reset empty. No grant is registered in the first cycle after reset, because no read is presented in it.
+
+Read rates
+~~~~~~~~~~
+
+A port presents one read a cycle while it has a waiting read that is not in flight, so with no refusals it reads one word a cycle from three other entries. A refusal costs the port a cycle only when it has no other read waiting, so a read refused r times takes between r + 1 and 2 r + 1 port cycles. A leaf still gives up to four engine words and the write granules of its free pairs in a cycle, so its 128 word outputs carry the 16.15 words per cycle of the budget at 13 % each, as before.
+
+Against the budget under Read budget at use case 2, the port cycles per word of each level become at most 1 + 2 (x - 1) for the x of that table: 1.16, 1.32, 1.66, 2.32 and 3.42 for levels 0 to 4. The need is then at most 3.75, 4.26, 5.36, 7.49 and 11.05 port cycles per cycle, 31.9 in all, against the 32 that the ports supply. This bound counts every refusal as an idle cycle. The gap after a refusal is mostly filled by the other reads waiting in the port, and the table of that section (24.07) is the lower bound. Which of the two the RTL is closer to is measured by ``make measure``.
+
+The root round trip grows by one cycle, because the root entry frees one cycle later, so the reads of word 2 are written in cycle 4 instead of 3. It is 12 cycles without conflicts. A refused root read costs two cycles instead of one, which adds about 1.4 cycles to the 1.4 of conflicts under Read budget at use case 2, and the array adds 0.4, so the root takes about 15.2 cycles a request and settles 20.13 / 15.2 = 1.32 records per cycle against the 1.25 of the budget. Use case 2 requires 1.0.
+
+Bank logic and cell estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rh_fetch_bank`` alone at the default synthesizes to 15,682 cells (``make syn-unit-synth-rh_fetch_bank`` on 96837a4), and a generic Yosys count splits it as follows. The two data selects, four leaf word outputs of 8 x 64 inputs and four granule lanes of 4 pairs, are the expected 4,096 AND-OR inputs. Two parts were not:
+
+- The beat write chose each bank's word with a priority chain over all words of the beat, with a condition on the row that synthesis did not reduce, 3,712 multiplexer bits. A bank's word depends only on the low bits of the row, so it is now a table formed at elaboration and a 2:1 select at ``lanes`` 4 (512 bits).
+- Each granule lane swapped the halves of every pair before the pair select, 2,048 multiplexer bits, where one swap after the select (512 bits) gives the same word.
+
+With both fixed, the grants are unchanged and the bank takes 10,061 cells (``make syn-unit-synth-rh_fetch_bank`` on 2c52439). Of the rest, the chained word grants are about 4,100 generic cells: the bank and row of each pick are written into arrays at a variable index and read back by the next class, and every port compares its row with the row of its pair. The parallel class order and the pair check without a row compare replace that logic.
+
+Both levels of the word select are counted. Three arrangements were compared:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Arrangement
+     - Leaf level
+     - Port level
+     - AND-OR inputs, x 64 bits
+   * - 8 banks to 4 class outputs in each leaf, 32 leaves to one word at each port (kept)
+     - 32 x 4 x 8
+     - 32 x 32
+     - 2,048
+   * - no leaf level, each port from all 256 banks
+     - 0
+     - 32 x 256
+     - 8,192
+   * - each class on its own bank pair, each port from 32 leaves x 4 outputs
+     - 32 x 4 x 2
+     - 32 x 128
+     - 4,352
+
+The two-level select is the cheapest. For the granules the port level over the bank pairs directly (4 x 128 pairs) would take 512 inputs of 128 bits against 640 for the two levels, and is left for a later change because it moves the leaf interface.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Count
+     - Cells
+   * - leaf word outputs
+     - 32 leaves x 4 outputs x 8 banks x 64 bits x 0.755
+     - 49,480
+   * - engine port selects
+     - 32 ports x 32 leaves x 64 bits x 0.755
+     - 49,480
+   * - granule halves in the leaves
+     - 32 leaves x 4 lanes x 8 banks x 64 bits x 0.755
+     - 49,480
+   * - granule port selects and half swaps
+     - 4 ports x 32 leaves x 128 bits x 0.755, 4 x 256 x 1.17
+     - 13,568
+   * - beat writes
+     - 32 leaves x 512 bits x 2 inputs x 1.17
+     - 38,339
+   * - leaf decisions
+     - 32 leaves x about 1,200 (write pair picks, 32 open checks, four class picks, six class compares, sharing compares, bank rows)
+     - 38,400
+   * - grant and pick registers
+     - 32 leaves x (32 grants + 32 column picks + 16 granule picks + 8 others) x 3.78
+     - 10,644
+   * - engine port registers
+     - 32 ports x (4 entries x 26 + 67 present + 19 in flight) x 3.78, control 32 x 150
+     - 25,284
+   * - word and granule paths in all
+     -
+     - about 275,000
+
+The word and granule paths come to about 275,000 cells. The beat write is 14 % of this. It could be done once for all leaves on the shared beat register if that register also carried the parity of the row that the beat fills, which is leaf state outside this change.
+
 Engines
 -------
 
@@ -523,46 +687,19 @@ As built, several parts sit elsewhere than the table assumes, so that they are n
    * - Part
      - Count
      - Cells
-   * - leaf word outputs
-     - 32 leaves x 4 outputs x 8 banks x 64 bits x 0.755
-     - 49,480
-   * - engine port selects
-     - 32 ports x 32 leaves x 64 bits x 0.755
-     - 49,480
-   * - write granule selects
-     - 4 ports x 128 bank pairs x 128 bits x 0.755
-     - 49,480
-   * - bank grants
-     - 32 leaves x 850 (four class picks of 8 ports, 8 bank address selects of 8 requesters, conflict checks), port leaf decode 1,500
-     - 28,700
-   * - beat half swap
-     - 512 bits x 2 inputs x 1.17
-     - 1,198
-   * - engine request buffers
-     - 32 ports x 3 entries x 21 bits x 3.78
-     - 7,620
-   * - grants of the root entries
-     - 32 leaves x about 400 (their leaf decode, four class picks and bank address inputs)
-     - 12,800
-   * - ports in all
-     -
-     - 198,758
-   * - rest of the unit before the rework
-     - 1,107,467 less about 495,000 of row selects (20 x 24,739)
-     - about 612,000
-   * - bank grants before the rework, replaced by the new grants
-     - 32 x 4,681 generic cells x 0.376
-     - about -56,000
-   * - per-leaf beat registers, replaced by the shared one
-     - 32 x 512 bits x 3.78, less the shared register
-     - about -60,000
+   * - word and granule paths
+     - Word grant path, Bank logic and cell estimate
+     - about 275,000
+   * - output stages, leaf state, leaf output, decode, scheduler and top
+     - the split below without its bank grants
+     - about 451,000
    * - total
      -
-     - about 695,000
+     - about 726,000
 
-The ports come to about 199,000 cells, 49,000 over the 150,000 that the plan sets aside for them, and they replace about 495,000 cells of row selects and about 56,000 of bank grants. The unit as a whole comes to about 695,000 cells against 350,000, and it misses by about 345,000, because the rest of the leaves was not reworked. As built, ``make syn-unit-synth-rh_fetch`` gives 1,095,861 cells on 2c39ec7, of which ``rh_fetch_bank`` (word banks, bank grants, leaf word outputs and granule selects) takes 513,301 (Synthesis and layout, Units).
+The unit comes to about 726,000 cells against 350,000, so it meets the target only if the leaf state, the output stages, the decode and the scheduler together come to about 75,000 cells. As built before this change, ``make syn-unit-synth-rh_fetch`` gave 1,095,861 cells on 2c39ec7, of which ``rh_fetch_bank`` (word banks, bank grants, leaf word outputs and granule selects) took 513,301 (Synthesis and layout, Units). The earlier estimate of about 695,000 counted the granule select at one level, left out the beat writes and priced the bank grants at 850 cells a leaf.
 
-The split of that rest comes from a generic count (Yosys ``synth`` run by hand, not by a make target) of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the arrays left out, with the per-leaf parts scaled to 32 leaves. Flops are priced at 3.78 cells a bit and the other generic cells at 0.376, the ratio of the hand-mapped to the generic count of one row select (24,739 to 65,720). It accounts for about 508,000 of the 612,000 cells.
+The split of the rest comes from a generic count (Yosys ``synth`` run by hand, not by a make target) of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the arrays left out, with the per-leaf parts scaled to 32 leaves. Flops are priced at 3.78 cells a bit and the other generic cells at 0.376, the ratio of the hand-mapped to the generic count of one row select (24,739 to 65,720). It accounted for about 508,000 of the 612,000 cells that the earlier estimate left for the rest of the unit.
 
 .. list-table::
    :header-rows: 1
