@@ -896,3 +896,5 @@ When the engines moved to word ports and ``rh_fetch`` and ``rh_write`` to word b
      - killed, record freed before its granules arrived
      - 197 s
      - 45 s
+
+M54 left the table when the beat writes of ``rh_fetch_bank`` took each bank's word from a table formed at elaboration, because its line is gone.
