@@ -59,21 +59,21 @@ Word and granule ports
      - one 16-byte granule
      - any bank pair of any leaf
 
-A word request carries the leaf, the word address, a root flag and the tag of its slot and register. A granule request carries the leaf and the granule. Each engine port writes its word requests into a request buffer in ``rh_fetch`` with one entry for the root's reads and two entries, kept in order, for the reads of other nodes, and it writes no read for which the buffer has no free entry. The banks are granted from the buffer entries, so the loop from a request to its grant and back stays inside ``rh_fetch`` and never runs through ``rh_tiebreak``. A request is granted at the earliest in the cycle after it is written, and its word appears on the port two cycles after the grant, together with its tag. The column and leaf picks are registered in the grant cycle, so the read cycle holds only the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port.
+A word request carries the leaf, the word address, a root flag and the tag of its slot and register. A granule request carries the leaf and the granule. Each engine port writes its word requests into a request buffer in ``rh_fetch`` with two entries for the root's reads and three for the reads of other nodes, and it writes no read for which the buffer has no free entry. The banks are granted from the buffer entries, so the loop from a request to its grant and back stays inside ``rh_fetch`` and never runs through ``rh_tiebreak``. A request is granted at the earliest in the cycle after it is written, and its word appears on the port two cycles after the grant, together with its tag. The column and leaf picks are registered in the grant cycle, so the read cycle holds only the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port. Word grant path gives the pipeline from the port's present register to the registered grant.
 
 A write granule request is presented from a register of ``rh_write``. At ``lanes`` 2 and 4 the bank map lets every write read be granted in the cycle in which it is presented, so ``rh_write`` needs no grant. At ``lanes`` 8 a write read can be refused, and ``rh_fetch`` then holds it in a request buffer like those of the engine ports, with ``rh_write`` waiting while the buffer is full.
 
 Each leaf grants its banks in this order every cycle:
 
 #. Write granule reads. The lowest write port wins a bank pair, and every write port that asks for the same pair and entry shares the read. At ``lanes`` 2 and 4 no two write reads of one cycle ask for one pair at two entries.
-#. Engine word reads. Each of the four leaf word outputs picks, among the root entry and the oldest other entry of each port of its class that ask this leaf for a bank not held by a write read of another entry, the root's read first and then the lowest port number. A root read therefore never waits behind refused reads of other nodes. An output whose pick needs a bank that a lower output has taken at another entry is refused in that cycle. Reads of the same bank entry share.
+#. Engine word reads. Each of the four leaf word outputs picks, among the presented reads of the ports of its class that ask this leaf for a bank pair not held by a write read, the root's read first and then the lowest port number. A port presents its root reads before the others, so a root read never waits behind refused reads of other nodes. An output whose pick needs a bank that a lower output has taken at another row is refused in that cycle. Reads of the same bank row share.
 
-A refused read stays in its buffer and is presented again in the next cycle. Each of the eight banks serves one read per cycle, so a leaf gives up to four engine words and the write granules of its free bank pairs in one cycle.
+A refused read stays in its buffer and is presented again, in the next cycle when its port has no other read of its kind. Each of the eight banks serves one read per cycle, so a leaf gives up to four engine words and the write granules of its free bank pairs in one cycle.
 
 Word grant path
 ---------------
 
-The grant of an engine word read is a two-stage pipeline. A port presents one read from a register, every leaf decides its grants from those registers alone and registers them, and the port learns the grant in the next cycle. No path runs from a port through the leaves and back to the port within one cycle, and the four class picks of a leaf are formed side by side.
+The grant of an engine word read is a two-stage pipeline. A port presents one read from a register, every leaf decides its grants from those registers alone and registers them, and the port learns the grant in the next cycle. No path runs from an engine port through the leaves and back to it within one cycle, and the four class picks of a leaf are formed side by side. The write granule ports keep such a path at ``lanes`` 8 only (see Leaf decision).
 
 .. list-table::
    :header-rows: 1
@@ -88,7 +88,7 @@ The grant of an engine word read is a two-stage pipeline. A port presents one re
      - The present register holds R, its leaf one-hot and its bank one-hot.
      - The leaf named by the one-hot decides. Its grants, bank rows (into the macros), column picks and granule picks are registered at the end of t.
    * - t + 1
-     - Sees the grant of R, the OR of the leaves' grant registers. A granted R leaves its entry, and a refused R returns to waiting. The present register already holds another read.
+     - Sees the grant of R, the OR of the leaves' grant registers. A granted R leaves its entry, and a refused R waits again. The present register holds another read, or R again.
      - The macros give the rows read. Leaf word output c takes its column pick.
    * - t + 2
      - The word and the tag of R are on the port.
@@ -102,30 +102,33 @@ The port entries and registers are:
    * - Register
      - Width at the default
      - Meaning
-   * - root entry
-     - 1 x 26
-     - The root's read, as before.
+   * - root entries
+     - 2 x 26 (``RhWordRootEntries``)
+     - The root's reads. The root credit is set while one of them is free.
    * - other entries
-     - 3 x 26 (``RhWordPortEntries``), with a 3-bit age order
+     - 3 x 26 (``RhWordPortEntries``)
      - Reads of other nodes. The credit counts their free entries.
+   * - age order
+     - 5 x 5
+     - Which entry was written first.
    * - present register
-     - 1 valid, 26, 32 leaf one-hot, 8 bank one-hot
+     - 1 valid, 5 entry, 1 again, 32 leaf one-hot, 8 bank one-hot, 9 address, 1 root, 6 leaf, 10 tag
      - The read presented to the leaves in this cycle and the entry it came from.
    * - in-flight register
      - 1 valid, entry, 6 leaf, 10 tag
      - The read presented in the last cycle, whose grant arrives in this cycle. Its leaf selects the word at t + 1.
 
-At the end of every cycle the port chooses the read to present next, among its entries that wait: the root entry first, then the oldest other entry. The read in the present register is excluded, because its grant is still unknown, and so is the read in flight unless the grant just seen refused it. A read written in this cycle can be chosen at once. A read is presented at most once per grant decision, so it is never granted twice, and exactly one word with its tag returns for every read written.
+At the end of every cycle the port chooses the read to present next among its held entries, after the grant seen in this cycle has freed its entry. Root reads go before the others. Within each kind the oldest read other than the one in the present register goes first, and the read in the present register, whose grant is not yet known, is chosen again only when no other read of its kind waits. It is then presented with ``again`` set. A leaf takes a read marked ``again`` only if its own grant register for that port is clear, that is if it refused the same read in the cycle before, so a read is never granted twice, and a refused read is decided again in the next cycle whenever its port has nothing else of its kind to present. A read presented again after its grant reads no bank, and its entry is freed in that cycle, so it is not in flight in the next. A read written in this cycle can be chosen at once. Exactly one word with its tag returns for every read written.
 
-The credit is registered from the entries after the grant of this cycle, so an entry freed by a grant seen in cycle t + 1 can be written again in cycle t + 2 and presented in t + 3. An entry therefore serves one read every three cycles, and the three other entries keep a port at one read a cycle. The root entry serves one read every three cycles, where it served one every two before.
+The credit is registered from the entries after the grant of this cycle, so an entry freed by a grant seen in cycle t + 1 can be written again in cycle t + 2 and presented in t + 3. An entry therefore serves one read every three cycles, and the three other entries keep a port at one read a cycle. The two root entries take two root reads every three cycles, where the single root entry took one every two before.
 
 Leaf decision
 ~~~~~~~~~~~~~
 
 Every input of the decision is a register: the present registers of the ports and, for write reads, the register of ``rh_write`` at ``lanes`` 2 and 4 or the head of the granule port buffer at ``lanes`` 8. In each leaf:
 
-#. Write granule reads take their bank pairs as before. The lowest write port wins a pair, write ports on the same pair and entry share it, and the granule picks are registered.
-#. Port p asks this leaf when its present register is valid and its leaf one-hot has this leaf's bit. No leaf compares leaf fields. A word read is open when it asks and no write read holds its bank pair in this cycle, at any entry.
+#. Write granule reads take their bank pairs as before. The lowest write port wins a pair, write ports on the same pair and bank row share it, and the granule picks are registered. Each leaf takes the write reads whose leaf field ``rh_fetch`` has decoded to its index.
+#. Port p asks this leaf when its present register is valid, its leaf one-hot has this leaf's bit, and it is not a read marked ``again`` that this leaf granted in the cycle before. No leaf compares leaf fields. A word read is open when it asks and no write read holds its bank pair in this cycle, at any row.
 #. Each of the four classes (port mod 4) picks among its eight open reads, the root's first and then the lowest port number. The four picks are made at once and do not depend on each other.
 #. Class order resolves the banks. For every bank the lowest class whose pick lies in that bank sets the bank row. A higher class whose pick lies in the same bank is granted when its row is that row and refused otherwise. This is formed over the one-hot banks of the four picks, six pairwise compares in parallel, and gives the grants of the chained picks exactly.
 #. A granted class grants every open read of its class in this leaf whose word address equals that of its pick. Reads of other classes on the same bank and row are granted by their own class picks, and the bank serves them with one read.
@@ -141,15 +144,19 @@ Cases
    * - Case
      - Behaviour
    * - Refused read
-     - R is presented in t and refused. In t + 1 the port sees no grant and presents another waiting read, if it has one. R is chosen again at the end of t + 1 and presented in t + 2. With nothing else waiting the port is idle in t + 1.
+     - R is presented in t and refused. If no other read of its kind waits, R is presented again in t + 1, marked ``again``, and its leaf, whose grant register for the port is clear, decides it afresh, as a refused read was decided again in the next cycle before. Otherwise the port presents the other read in t + 1, and R is presented again in t + 2 at the earliest, because root reads and older reads of its kind go first.
+   * - Read presented again after its grant
+     - R is granted in t and presented again in t + 1, because nothing else of its kind waits. Its leaf sees its own grant register for the port set and does not take R, so R is neither granted nor read twice. The port sees the grant in t + 1, frees the entry, and R is not in flight in t + 2. A root read granted on its first presentation is always presented once more in this way when no other root read waits, which costs its port one cycle.
+   * - Two reads of one class in one leaf at two words
+     - The class takes the lower port in t. The other read is refused, presented again in t + 1 if its port has nothing else, and granted then, so the class serves k such reads in k cycles.
    * - Two ports on one word, same class
      - Both present in t. The class pick takes the lower port (or the root's read). The other port's read has the same address, so both are granted in t, the bank reads once in t + 1, and both ports receive the word in t + 2 with their own tags.
    * - Two ports on one word, different classes
-     - Each class picks its own read. The bank, row and entry agree, so neither is refused, and the bank serves both with one read.
+     - Each class picks its own read. The bank and row agree, so neither is refused, and the bank serves both with one read. This holds when each read is its class's pick. A read that its class does not pick is refused like any other.
    * - Two classes on one bank, different rows
-     - The lower class is granted and sets the bank row. The higher class is refused in t, and its read is presented again in t + 2 at the earliest. Its class may not pick a second read in t, so its output is idle in t + 1.
+     - The lower class is granted and sets the bank row. The higher class is refused in t, and its read is presented again in t + 1 when its port has nothing else of its kind. Its class may not pick a second read in t, so its output is idle in t + 1.
    * - Word read on a pair held by a write read
-     - Not open in that cycle, so it never takes part in a class pick, even at the write read's entry. The engines lose the sharing with write reads that the earlier rule gave. It is given up so that the check needs no row compare per port, only the AND of the port's pair one-hot with the held pairs.
+     - Not open in that cycle, so it never takes part in a class pick, even at the write read's row. The engines lose the sharing with write reads that the earlier rule gave. It is given up so that the check needs no row compare per port, only the AND of the port's pair one-hot with the held pairs. At ``lanes`` 8 a pair row holds granules g and g + 4, so an engine read of the record after the one being written can now be refused.
    * - Kill of a slot while a read is in flight
      - ``rh_fetch`` does not kill word reads. A read in a present or in-flight register, or waiting in an entry, is decided and returns its word with its tag, whether the slot of its leaf is being killed or the leaf already holds another run. Banks have no reset and no kill, so the word may be stale. ``rh_tiebreak`` drops the words of a killed context by their tag, and frees the context once none of its reads is buffered or in flight, so no late word reaches a reused context.
    * - Reset
@@ -158,11 +165,9 @@ Cases
 Read rates
 ~~~~~~~~~~
 
-A port presents one read a cycle while it has a waiting read that is not in flight, so with no refusals it reads one word a cycle from three other entries. A refusal costs the port a cycle only when it has no other read waiting, so a read refused r times takes between r + 1 and 2 r + 1 port cycles. A leaf still gives up to four engine words and the write granules of its free pairs in a cycle, so its 128 word outputs carry the 16.15 words per cycle of the budget at 13 % each, as before.
+A port presents one read a cycle while it holds a read, so with no refusals it reads one word a cycle from its three other entries. A refused read is decided again in the next cycle unless its port presents another read then, so a refusal costs one port cycle, as before, and the port cycles per word of the table under Read budget at use case 2 stand. So do the issue cycles of a step, because a class with k reads in one leaf serves them in k cycles. What the registered grant adds is the second presentation of a granted root read, one port cycle for each root read when no other root read of its port waits. At level 0 that is at most 3.23 port cycles per cycle, so the ports need at most 24.07 + 3.23 = 27.30 of the 32 that they supply, 85 %. A leaf still gives up to four engine words and the write granules of its free pairs in a cycle, so its 128 word outputs carry the 16.15 words per cycle of the budget at 13 % each, as before.
 
-Against the budget under Read budget at use case 2, the port cycles per word of each level become at most 1 + 2 (x - 1) for the x of that table: 1.16, 1.32, 1.66, 2.32 and 3.42 for levels 0 to 4. The need is then at most 3.75, 4.26, 5.36, 7.49 and 11.05 port cycles per cycle, 31.9 in all, against the 32 that the ports supply. This bound counts every refusal as an idle cycle. The gap after a refusal is mostly filled by the other reads waiting in the port, and the table of that section (24.07) is the lower bound. Which of the two the RTL is closer to is measured by ``make measure``.
-
-The root round trip grows by one cycle, because the root entry frees one cycle later, so the reads of word 2 are written in cycle 4 instead of 3. It is 12 cycles without conflicts. A refused root read costs two cycles instead of one, which adds about 1.4 cycles to the 1.4 of conflicts under Read budget at use case 2, and the array adds 0.4, so the root takes about 15.2 cycles a request and settles 20.13 / 15.2 = 1.32 records per cycle against the 1.25 of the budget. Use case 2 requires 1.0.
+The root round trip keeps its 11 cycles without conflicts. The root context writes the reads of word 2 into the second root entries in cycle 2, they are presented in cycle 3, and their words reach the slot registers in cycle 5, one cycle before the low half of word 1 is compared, so the compares of word 2 follow in cycles 7 and 8 as before. A refused root read is decided again in the next cycle, so the conflicts cost what they cost before. ``make measure`` gives 1.32 records per cycle for 24-byte keys whose second suffix word decides (``uc2_second_suffix_word_rate``) with the earlier grant, where the budget model gives 1.58, and the registered grant is not expected to change it. At ``lanes`` 8 a port carries up to four root reads of one request (slots i and i + 32, words 1 and 2), which the two root entries take in cycles 1, 2, 4 and 5, where the single entry took them in cycles 1, 3, 5 and 7.
 
 Bank logic and cell estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -170,7 +175,7 @@ Bank logic and cell estimate
 ``rh_fetch_bank`` alone at the default synthesizes to 15,682 cells (``make syn-unit-synth-rh_fetch_bank`` on 96837a4), and a generic Yosys count splits it as follows. The two data selects, four leaf word outputs of 8 x 64 inputs and four granule lanes of 4 pairs, are the expected 4,096 AND-OR inputs. Two parts were not:
 
 - The beat write chose each bank's word with a priority chain over all words of the beat, with a condition on the row that synthesis did not reduce, 3,712 multiplexer bits. A bank's word depends only on the low bits of the row, so it is now a table formed at elaboration and a 2:1 select at ``lanes`` 4 (512 bits).
-- Each granule lane swapped the halves of every pair before the pair select, 2,048 multiplexer bits, where one swap after the select (512 bits) gives the same word.
+- Each granule lane swapped the halves of every pair before the pair select, 2,048 multiplexer bits, where one swap after the select (512 bits) gives the same word. The swap has since moved to the granule port, which knows the granule's entry parity, so it is built four times in the unit instead of 32 times.
 
 With both fixed, the grants are unchanged and the bank takes 10,061 cells (``make syn-unit-synth-rh_fetch_bank`` on 2c52439). Of the rest, the chained word grants are about 4,100 generic cells: the bank and row of each pick are written into arrays at a variable index and read back by the next class, and every port compares its row with the row of its pair. The parallel class order and the pair check without a row compare replace that logic.
 
@@ -226,13 +231,16 @@ The two-level select is the cheapest. For the granules the port level over the b
      - 32 leaves x (32 grants + 32 column picks + 16 granule picks + 8 others) x 3.78
      - 10,644
    * - engine port registers
-     - 32 ports x (4 entries x 26 + 67 present + 19 in flight) x 3.78, control 32 x 150
-     - 25,284
+     - 32 ports x (5 entries x 26 + 73 present + 22 in flight + 20 age) x 3.78, control 32 x 150
+     - 34,435
+   * - port responses
+     - 32 x (64 + 10 + 1) x 3.78 and 4 x 129 x 3.78
+     - 11,022
    * - word and granule paths in all
      -
-     - about 275,000
+     - about 295,000
 
-The word and granule paths come to about 275,000 cells. The beat write is 14 % of this. It could be done once for all leaves on the shared beat register if that register also carried the parity of the row that the beat fills, which is leaf state outside this change.
+The word and granule paths come to about 295,000 cells. The beat write is 14 % of this. It could be done once for all leaves on the shared beat register if that register also carried the parity of the row that the beat fills, which is leaf state outside this change.
 
 Engines
 -------
@@ -430,7 +438,7 @@ Two cases are reported and not required. With 40-byte keys whose suffix words al
 Write progress
 --------------
 
-Write progress never depends on the engines. At every bank a write granule read is granted before any engine read, and an engine read is granted on a bank only when no write read holds that bank at another entry. Write reads therefore lose only to lower write ports on the same bank pair at another entry, which the bank map rules out at ``lanes`` 2 and 4, so there every write read is granted in the cycle in which it is presented. At ``lanes`` 8 the lowest pending write port is granted in every cycle. A block holds at most 3 x ``lanes`` granules, so its reads end within 3 x ``lanes`` cycles of its first read, and ``rh_write`` waits only for the root, its four block entries and the write channel.
+Write progress never depends on the engines. At every bank a write granule read is granted before any engine read, and an engine read is granted on a bank only when no write read holds its bank pair. Write reads therefore lose only to lower write ports on the same bank pair at another entry, which the bank map rules out at ``lanes`` 2 and 4, so there every write read is granted in the cycle in which it is presented. At ``lanes`` 8 the lowest pending write port is granted in every cycle. A block holds at most 3 x ``lanes`` granules, so its reads end within 3 x ``lanes`` cycles of its first read, and ``rh_write`` waits only for the root, its four block entries and the write channel.
 
 The engines make progress too. A refused engine read stays in its request buffer and is presented again, and a leaf word output grants a read in every cycle in which one of its class is presented and its bank is free. A bank is held against the engines only by write reads, which stop once the root FIFO is empty. A read can be passed over by reads of the root and of lower-numbered ports. Each of those belongs to a request in flight, and new requests come only from nodes that receive records. While a node waits on the refused read, its parent and every node above it run out of records from that side and stop, the other subtrees stop once the FIFOs above them are full, and the requests in flight end, so every engine read is granted. No cycle of waits can form, because write reads wait for nothing that engines hold.
 
@@ -442,7 +450,7 @@ The engines make progress too. A refused engine read stays in its request buffer
      - Property
    * - ``write_first``
      - ``rh_fetch_bank``, concurrent assertion
-     - No engine word read is granted on a bank in a cycle in which a write granule read holds that bank at another entry.
+     - No engine word read is granted on a bank in a cycle in which a write granule read holds its bank pair.
    * - ``write_bound``
      - ``rh_fetch_bank`` at ``lanes`` 2 and 4, ``rh_fetch_granule_port`` at ``lanes`` 8, concurrent assertions
      - A write granule read presented in cycle t is granted in cycle t at ``lanes`` 2 and 4, and by cycle t + 3 x ``lanes`` - 1 at ``lanes`` 8.
@@ -689,15 +697,15 @@ As built, several parts sit elsewhere than the table assumes, so that they are n
      - Cells
    * - word and granule paths
      - Word grant path, Bank logic and cell estimate
-     - about 275,000
+     - about 295,000
    * - output stages, leaf state, leaf output, decode, scheduler and top
      - the split below without its bank grants
      - about 451,000
    * - total
      -
-     - about 726,000
+     - about 746,000
 
-The unit comes to about 726,000 cells against 350,000, so it meets the target only if the leaf state, the output stages, the decode and the scheduler together come to about 75,000 cells. As built before this change, ``make syn-unit-synth-rh_fetch`` gave 1,095,861 cells on 2c39ec7, of which ``rh_fetch_bank`` (word banks, bank grants, leaf word outputs and granule selects) took 513,301 (Synthesis and layout, Units). The earlier estimate of about 695,000 counted the granule select at one level, left out the beat writes and priced the bank grants at 850 cells a leaf.
+The unit comes to about 746,000 cells against 350,000, so it meets the target only if the leaf state, the output stages, the decode and the scheduler together come to about 55,000 cells. The target is missed by this estimate, and it depends on the word banks and their selects as much as on the leaves. As built before this change, ``make syn-unit-synth-rh_fetch`` gave 1,095,861 cells on 2c39ec7, of which ``rh_fetch_bank`` (word banks, bank grants, leaf word outputs and granule selects) took 513,301 (Synthesis and layout, Units). The earlier estimate of about 695,000 counted the granule select at one level, left out the beat writes and priced the bank grants at 850 cells a leaf.
 
 The split of the rest comes from a generic count (Yosys ``synth`` run by hand, not by a make target) of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the arrays left out, with the per-leaf parts scaled to 32 leaves. Flops are priced at 3.78 cells a bit and the other generic cells at 0.376, the ratio of the hand-mapped to the generic count of one row select (24,739 to 65,720). It accounted for about 508,000 of the 612,000 cells that the earlier estimate left for the rest of the unit.
 

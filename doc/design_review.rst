@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, and a review of the area rework of run generation added L1 to L3. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Tie path, stream-buffer ports and merge node rework, Word grant path) added P1 to P5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -311,3 +311,40 @@ The rows L1 to L3 were worked after the RTL of the area rework of run generation
      - low
      - G1 and the account of smaller windows now give 0.994, and the account says that the 0.984 was measured on an earlier design.
      - ``rungen_l4_rate_rec16`` (``make test-rungen``), listed in the known issues
+
+The rows P1 to P5 were worked on the design text of the registered word grant path before its RTL was written, against the read budget and the root round trip of the same note, the RTL of the word ports, the banks and the tie engines, and the port model of the tree testbench. Nothing was run for the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A read refused in cycle t was presented again in t + 2 at the earliest, so a class with k reads in one leaf took 2k - 1 cycles (level 4, about three reads a class: five cycles instead of three). The step issue cycles grow to 3.60 and 3.26 at level 1 and to 8.08 and 6.68 at level 4, about 4.2 more context cycles a request, and the seven contexts below the root then saturate at the 1.25 records per cycle of the budget. The port bound of the design came to 31.9 of 32 port cycles per cycle.
+     - medium
+     - A port with no other read of the same kind presents the same read in the next cycle, marked ``again``. The leaf takes such a read only if its own grant register for that port is clear, so a refused read is decided again in the next cycle and no read is granted twice. Port cycles per word and issue cycles are those of the budget again. A granted root read takes its port for one more cycle when no other root read waits, at most 3.23 port cycles per cycle, so the ports need at most 27.3 of 32.
+     - ``fetch_f8_l4_grant_cases`` (``make test-fetch``, two reads of one class in one leaf at two words, the second granted in the next cycle, checked against the testbench's port model), the assertion of ``rh_fetch_bank`` that a read presented again after its grant is not granted, use case 2 (``make measure``)
+   * - P2
+     - The root rate was worked from the budget model (12.8 cycles a request), while ``make measure`` gives 1.32 records per cycle for 24-byte keys whose second suffix word decides (``uc2_second_suffix_word_rate``), about 15.25 cycles a request, on the earlier grant. One more cycle for the root entry and two cycles for every refused root read give 1.00 to 1.14. ``test-mtree-rate-tied`` (1.013 against 1.0) would fall to about 0.95 with a port model of the new rules.
+     - medium
+     - Two root entries, with the root credit set while one of them is free, so that the credit type and ``rh_tiebreak`` do not change. The reads of word 2 are written in cycle 2 and the round trip is 11 cycles again, and with P1 a refused root read is decided again in the next cycle. The port model of the tree testbench is not changed: it models the earlier grant for the tied rates of ``make test-mtree``, which must stay as they are, and the grant path of the RTL is measured at the top level.
+     - use case 2 and ``uc2_second_suffix_word_rate`` (``make measure``), ``test-mtree-rate-tied`` (``make test-mtree``, port model of the earlier grant)
+   * - P3
+     - At ``lanes`` 8 a port carries up to four root reads of one request (slots i and i + 32, words 1 and 2). With one root entry turning over every three cycles they are written in cycles 1, 4, 7 and 10, and the root round trip grows by three cycles, past the bounds of the ``word_port`` case.
+     - low
+     - The two root entries of P2 take the four reads in cycles 1, 2, 4 and 5, earlier than the 1, 3, 5 and 7 of the single entry before, so no bound of the architecture manual changes.
+     - ``fetch_f8_l8_random`` and ``fetch_f64_l8_small_run`` (``make test-fetch``, root entries and presentation timing against the port model cycle by cycle), ``word_port`` (``make test-mtree``, port model of the earlier grant)
+   * - P4
+     - The cell estimate left out the response registers (11,022), priced the port registers low, counted the granule half swap once where the text placed 32 of them in the leaves (38,339), and left about 2,700 cells a leaf of the measured bank unexplained.
+     - low
+     - Rows corrected. The swap sits in the granule port, which knows the granule's entry parity, four times in the unit. The bank with the new decision is synthesized rather than estimated.
+     - ``make syn-unit-synth-rh_fetch_bank``, ``make syn-unit-synth-rh_fetch``
+   * - P5
+     - The text claimed no one-cycle path from a port through the leaves for every port, shared write reads at the same entry, which at ``lanes`` 8 is half a bank row, and presented a refused read again in t + 2 without saying that older or root reads may go first.
+     - low
+     - The claim is limited to the engine ports (the granule port buffer at ``lanes`` 8 keeps its path), write reads share a bank row, and the refused-read case says when the read is presented again.
+     - ``fetch_f8_l8_random`` and ``fetch_f64_l8_small_run`` (``make test-fetch``, write granule grants by bank row against the testbench's model)

@@ -897,4 +897,4 @@ When the engines moved to word ports and ``rh_fetch`` and ``rh_write`` to word b
      - 197 s
      - 45 s
 
-M54 left the table when the beat writes of ``rh_fetch_bank`` took each bank's word from a table formed at elaboration, because its line is gone.
+M54 left the table when the beat writes of ``rh_fetch_bank`` took each bank's word from a table formed at elaboration, because its line is gone. M52 left the table with the credit line of ``rh_fetch_word_port`` when the grant of the engine word ports was registered, and M17 followed its line in ``rh_fetch``.

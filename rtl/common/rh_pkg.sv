@@ -365,7 +365,12 @@ package rh_pkg;
   localparam int unsigned RhWordAddrW = $clog2(RhBufBytes / 8);
   localparam int unsigned RhGranuleAddrW = $clog2(RhBufGranules);
   localparam int unsigned RhWordOtherEntries = 2;
-  localparam int unsigned RhWordCreditW = $clog2(RhWordOtherEntries + 1);
+  // An engine word port learns a grant one cycle after it presents the read, so it keeps two root
+  // entries and three others to present one read a cycle. The root credit is set while one root
+  // entry is free, and the engines write at most one read a cycle into a port.
+  localparam int unsigned RhWordRootEntries = 2;
+  localparam int unsigned RhWordPortEntries = 3;
+  localparam int unsigned RhWordCreditW = $clog2(RhWordPortEntries + 1);
   localparam int unsigned RhTieContexts = 2 * RhEngines;
   localparam int unsigned RhTieContextW = $clog2(RhTieContexts);
   localparam int unsigned RhTieRegisters = 2;
@@ -395,6 +400,19 @@ package rh_pkg;
     logic [63:0]  word;
     rh_word_tag_t tag;
   } rh_word_rsp_t;
+
+  // a read as a port presents it to the leaves; again marks the read presented in the cycle before
+  typedef struct packed {
+    logic                       again;
+    logic [RhLeafWordBanks-1:0] bank;
+    logic [RhWordAddrW-1:0]     addr;
+    logic                       root;
+  } rh_word_present_t;
+
+  // word w of a stream buffer lies in bank 2 x (g mod 4) + (h xor (entry mod 2)), w = 2 x g + h
+  function automatic logic [2:0] rh_word_bank(logic [3:0] addr);
+    return {addr[2:1], addr[0] ^ addr[3]};
+  endfunction
 
   // free entries of a port's request buffer, registered in rh_fetch
   typedef struct packed {

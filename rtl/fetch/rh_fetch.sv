@@ -292,13 +292,17 @@ module rh_fetch
 
   assign r_leaf = r_rsp_q.tag[LeafW-1:0];
 
-  // engine word ports and write granule ports
-  logic         [Ports-1:0] word_present;
-  word_req_t    [Ports-1:0] word_present_req;
-  logic         [Ports-1:0] word_gnt;
-  logic         [Lanes-1:0] granule_present;
-  granule_req_t [Lanes-1:0] granule_present_req;
-  logic         [Lanes-1:0] granule_gnt;
+  // Engine word ports and write granule ports. A port presents its read from registers, with the
+  // leaf one-hot, so that each leaf takes the reads of its own bit and compares no leaf field.
+  logic             [Ports-1:0]            word_present;
+  logic             [Ports-1:0][FanIn-1:0] word_present_leaf;
+  rh_word_present_t [Ports-1:0]            word_present_req;
+  logic             [Ports-1:0]            word_gnt;
+  logic             [FanIn-1:0][Ports-1:0] leaf_word_valid;
+  logic             [Lanes-1:0]            granule_present;
+  granule_req_t     [Lanes-1:0]            granule_present_req;
+  logic             [Lanes-1:0]            granule_gnt;
+  logic             [FanIn-1:0][Lanes-1:0] leaf_granule_valid;
 
   always_comb begin
     word_gnt    = '0;
@@ -306,6 +310,12 @@ module rh_fetch
     for (int unsigned i = 0; i < FanIn; i++) begin
       word_gnt    = word_gnt | leaf_word_gnt[i];
       granule_gnt = granule_gnt | leaf_granule_gnt[i];
+      for (int unsigned p = 0; p < Ports; p++) begin
+        leaf_word_valid[i][p] = word_present[p] && word_present_leaf[p][i];
+      end
+      for (int unsigned n = 0; n < Lanes; n++) begin
+        leaf_granule_valid[i][n] = granule_present[n] && granule_present_req[n].leaf == RhRunW'(i);
+      end
     end
   end
 
@@ -321,17 +331,18 @@ module rh_fetch
         .word_req_t(word_req_t),
         .word_rsp_t(word_rsp_t)
     ) u_port (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .req_valid_i  (word_req_valid_i[p]),
-        .req_i        (word_req_i[p]),
-        .credit_o     (word_credit_o[p]),
-        .present_o    (word_present[p]),
-        .present_req_o(word_present_req[p]),
-        .gnt_i        (word_gnt[p]),
-        .leaf_word_i  (class_word),
-        .rsp_valid_o  (word_rsp_valid_o[p]),
-        .rsp_o        (word_rsp_o[p])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .req_valid_i   (word_req_valid_i[p]),
+        .req_i         (word_req_i[p]),
+        .credit_o      (word_credit_o[p]),
+        .present_o     (word_present[p]),
+        .present_leaf_o(word_present_leaf[p]),
+        .present_req_o (word_present_req[p]),
+        .gnt_i         (word_gnt[p]),
+        .leaf_word_i   (class_word),
+        .rsp_valid_o   (word_rsp_valid_o[p]),
+        .rsp_o         (word_rsp_o[p])
     );
   end
 
@@ -365,7 +376,7 @@ module rh_fetch
     rh_fetch_leaf #(
         .Cfg          (Cfg),
         .Ports        (Ports),
-        .word_req_t   (word_req_t),
+        .word_req_t   (rh_word_present_t),
         .granule_req_t(granule_req_t),
         .GroupW       (GroupW),
         .RunDepth     (RunDepth),
@@ -397,10 +408,10 @@ module rh_fetch
         .beat_valid_i    (r_valid_q && r_leaf == LeafW'(i)),
         .beat_last_i     (r_rsp_q.last),
         .beat_data_i     (r_data_q),
-        .granule_valid_i (granule_present),
+        .granule_valid_i (leaf_granule_valid[i]),
         .granule_req_i   (granule_present_req),
         .granule_gnt_o   (leaf_granule_gnt[i]),
-        .word_valid_i    (word_present),
+        .word_valid_i    (leaf_word_valid[i]),
         .word_req_i      (word_present_req),
         .word_gnt_o      (leaf_word_gnt[i]),
         .leaf_word_o     (leaf_word[i]),

@@ -2,7 +2,7 @@ module rh_fetch_bank
   import rh_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
-    parameter type word_req_t = rh_word_req_t,
+    parameter type word_req_t = rh_word_present_t,
     parameter type granule_req_t = rh_granule_req_t,
     parameter int unsigned Ports = RhEngineWordPorts,
     localparam int unsigned RowIdxW = $clog2(rh_buf_rows(Cfg))
@@ -42,9 +42,8 @@ module rh_fetch_bank
   localparam int unsigned BankRowW = $clog2(BankDepth);
   localparam int unsigned WordsPerBeat = 2 * Lanes;
 
-  // word w lies in entry w div 8 of bank 2 x (g mod 4) + (h xor (entry mod 2))
   function automatic logic [BankIdxW-1:0] bank_of(logic [3:0] addr);
-    return {addr[2:1], addr[0] ^ addr[3]};
+    return rh_word_bank(addr);
   endfunction
 
   function automatic logic [BankRowW-1:0] row_of(logic [RhWordAddrW-1:0] addr);
@@ -82,11 +81,11 @@ module rh_fetch_bank
   localparam source_t [Phases-1:0][Banks-1:0][EntriesPerRow-1:0] Source = source_table();
 
   // beat writes
-  logic [Banks-1:0]                write_enable;
-  logic [Banks-1:0][ BankRowW-1:0] write_row;
-  logic [Banks-1:0][BankWidth-1:0] write_data;
-  logic [ BankRowW-1:0]            beat_row;
-  logic [              3:0]        beat_low;
+  logic [   Banks-1:0]                write_enable;
+  logic [   Banks-1:0][ BankRowW-1:0] write_row;
+  logic [   Banks-1:0][BankWidth-1:0] write_data;
+  logic [BankRowW-1:0]                beat_row;
+  logic [         3:0]                beat_low;
 
   assign beat_row = row_of(RhWordAddrW'(32'(write_row_i) * WordsPerBeat));
   assign beat_low = 4'(32'(write_row_i) * WordsPerBeat);
@@ -119,7 +118,7 @@ module rh_fetch_bank
     for (int unsigned n = 0; n < Lanes; n++) begin
       logic [RhWordAddrW-1:0] addr;
       addr              = {granule_req_i[n].granule, 1'b0};
-      granule_ask[n]    = granule_valid_i[n] && granule_req_i[n].leaf == leaf_idx_i;
+      granule_ask[n]    = granule_valid_i[n];
       granule_pair[n]   = granule_req_i[n].granule[PairIdxW-1:0];
       granule_row[n]    = row_of(addr);
       granule_parity[n] = addr[3];
@@ -137,39 +136,34 @@ module rh_fetch_bank
     end
   end
 
-  // engine word reads, one output per port class, the root first and then the lowest port
-  logic [  Ports-1:0]               word_ask;
-  logic [  Ports-1:0][BankIdxW-1:0] word_bank;
-  logic [  Ports-1:0][BankRowW-1:0] word_row;
-  logic [  Ports-1:0]               word_open;
-  logic [Outputs-1:0]               out_grant;
-  logic [Outputs-1:0][BankIdxW-1:0] out_bank;
-  logic [Outputs-1:0]               out_half;
-  logic [  Banks-1:0]               bank_taken;
-  logic [  Banks-1:0][BankRowW-1:0] bank_row;
+  // Engine word reads. A port asks this leaf when its read is presented to it. A read presented
+  // again does not ask if this leaf granted it in the cycle before, so no read is granted twice. A
+  // read on a pair held by a write read is not open.
+  logic [  Ports-1:0]                  word_gnt_q;
+  logic [  Ports-1:0]                  word_ask;
+  logic [  Ports-1:0][   BankRowW-1:0] word_row;
+  logic [  Ports-1:0]                  word_open;
+  logic [Outputs-1:0]                  pick_valid;
+  logic [Outputs-1:0][      Banks-1:0] pick_bank;
+  logic [Outputs-1:0][   BankRowW-1:0] pick_row;
+  logic [Outputs-1:0][RhWordAddrW-1:0] pick_addr;
 
   always_comb begin
     for (int unsigned p = 0; p < Ports; p++) begin
-      word_ask[p] = word_valid_i[p] && word_req_i[p].leaf == leaf_idx_i;
-      word_bank[p] = bank_of(word_req_i[p].addr[3:0]);
-      word_row[p] = row_of(word_req_i[p].addr);
-      word_open[p] = word_ask[p] && !(pair_held[word_bank[p][BankIdxW-1:1]]
-                     && pair_row[word_bank[p][BankIdxW-1:1]] != word_row[p]);
+      logic [Pairs-1:0] pair;
+      for (int unsigned q = 0; q < Pairs; q++) begin
+        pair[q] = word_req_i[p].bank[2*q] || word_req_i[p].bank[2*q+1];
+      end
+      word_ask[p]  = word_valid_i[p] && !(word_req_i[p].again && word_gnt_q[p]);
+      word_row[p]  = row_of(word_req_i[p].addr);
+      word_open[p] = word_ask[p] && (pair & pair_held) == '0;
     end
 
-    bank_taken = '0;
-    bank_row   = '0;
-    out_grant  = '0;
-    out_bank   = '0;
-    out_half   = '0;
-    word_gnt_o = '0;
+    // one pick per class, the root first and then the lowest port
     for (int unsigned c = 0; c < Outputs; c++) begin
       logic [ClassPorts-1:0] root_open;
       logic [ClassPorts-1:0] any_open;
       logic [ClassPorts-1:0] pick;
-      logic [RhWordAddrW-1:0] pick_addr;
-      logic [BankIdxW-1:0] pick_bank;
-      logic [BankRowW-1:0] pick_row;
       for (int unsigned k = 0; k < ClassPorts; k++) begin
         any_open[k]  = word_open[c+Outputs*k];
         root_open[k] = any_open[k] && word_req_i[c+Outputs*k].root;
@@ -179,26 +173,71 @@ module rh_fetch_bank
       end else begin
         pick = any_open & ~(any_open - 1'b1);
       end
-      pick_addr = '0;
+      pick_valid[c] = pick != '0;
+      pick_bank[c]  = '0;
+      pick_row[c]   = '0;
+      pick_addr[c]  = '0;
       for (int unsigned k = 0; k < ClassPorts; k++) begin
         if (pick[k]) begin
-          pick_addr = pick_addr | word_req_i[c+Outputs*k].addr;
-        end
-      end
-      pick_bank = bank_of(pick_addr[3:0]);
-      pick_row  = row_of(pick_addr);
-      if (pick != '0 && !(bank_taken[pick_bank] && bank_row[pick_bank] != pick_row)) begin
-        out_grant[c]          = 1'b1;
-        out_bank[c]           = pick_bank;
-        out_half[c]           = EntriesPerRow == 2 ? pick_addr[3] : 1'b0;
-        bank_taken[pick_bank] = 1'b1;
-        bank_row[pick_bank]   = pick_row;
-        for (int unsigned k = 0; k < ClassPorts; k++) begin
-          word_gnt_o[c+Outputs*k] = any_open[k] && word_req_i[c+Outputs*k].addr == pick_addr;
+          pick_bank[c] = pick_bank[c] | word_req_i[c+Outputs*k].bank;
+          pick_row[c]  = pick_row[c] | word_row[c+Outputs*k];
+          pick_addr[c] = pick_addr[c] | word_req_i[c+Outputs*k].addr;
         end
       end
     end
   end
+
+  // Class order. The lowest class whose pick lies in a bank sets that bank's row, and a higher
+  // class there is refused at another row. All pairs are compared at once, so no class waits for
+  // the result of another.
+  logic [Outputs-1:0]               out_grant;
+  logic [  Ports-1:0]               word_gnt;
+  logic [  Banks-1:0]               bank_taken;
+  logic [  Banks-1:0][BankRowW-1:0] bank_row;
+
+  always_comb begin
+    for (int unsigned c = 0; c < Outputs; c++) begin
+      logic [Outputs-1:0] meet;
+      for (int unsigned d = 0; d < Outputs; d++) begin
+        meet[d] = d < c && (pick_bank[d] & pick_bank[c]) != '0;
+      end
+      out_grant[c] = pick_valid[c];
+      for (int unsigned d = 0; d < c; d++) begin
+        if (meet[d] && (meet & ((Outputs'(1) << d) - 1'b1)) == '0 && pick_row[d] != pick_row[c]) begin
+          out_grant[c] = 1'b0;
+        end
+      end
+    end
+
+    bank_taken = '0;
+    bank_row   = '0;
+    for (int unsigned c = 0; c < Outputs; c++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        if (out_grant[c] && pick_bank[c][b]) begin
+          bank_taken[b] = 1'b1;
+          bank_row[b]   = bank_row[b] | pick_row[c];
+        end
+      end
+    end
+
+    // reads of one class at the pick's word share it
+    for (int unsigned c = 0; c < Outputs; c++) begin
+      for (int unsigned k = 0; k < ClassPorts; k++) begin
+        word_gnt[c+Outputs*k] = out_grant[c] && word_open[c+Outputs*k]
+                                && word_req_i[c+Outputs*k].addr == pick_addr[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_gnt_q <= '0;
+    end else begin
+      word_gnt_q <= word_gnt;
+    end
+  end
+
+  assign word_gnt_o = word_gnt_q;
 
   // banks
   logic [Banks-1:0]                read_enable;
@@ -229,12 +268,12 @@ module rh_fetch_bank
 
   // column picks, registered in the grant cycle
   logic [Outputs-1:0][Banks-1:0] out_pick_q;
-  // the half pick serves 8 lanes only
+  // the half picks serve 8 lanes only
   // verilator lint_off UNUSEDSIGNAL
   logic [Outputs-1:0]            out_half_q;
+  logic [  Lanes-1:0]            granule_parity_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [  Lanes-1:0][Pairs-1:0] granule_pick_q;
-  logic [  Lanes-1:0]            granule_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,8 +283,8 @@ module rh_fetch_bank
       granule_parity_q <= '0;
     end else begin
       for (int unsigned c = 0; c < Outputs; c++) begin
-        out_pick_q[c] <= out_grant[c] ? Banks'(1) << out_bank[c] : '0;
-        out_half_q[c] <= out_half[c];
+        out_pick_q[c] <= out_grant[c] ? pick_bank[c] : '0;
+        out_half_q[c] <= EntriesPerRow == 2 && pick_addr[c][3];
       end
       for (int unsigned n = 0; n < Lanes; n++) begin
         granule_pick_q[n]   <= granule_gnt_o[n] ? Pairs'(1) << granule_pair[n] : '0;
@@ -263,7 +302,7 @@ module rh_fetch_bank
                          | {64{out_pick_q[c][b]}} & read_data[b][64*(EntriesPerRow == 2 && out_half_q[c])+:64];
       end
     end
-    // the pair is picked first and its halves swapped once
+    // the granule port swaps the halves of odd entries
     for (int unsigned n = 0; n < Lanes; n++) begin
       logic [63:0] even;
       logic [63:0] odd;
@@ -275,7 +314,7 @@ module rh_fetch_bank
         odd = odd | {64{granule_pick_q[n][q]}}
               & read_data[2*q+1][64*(EntriesPerRow==2&&granule_parity_q[n])+:64];
       end
-      granule_data_o[n] = granule_parity_q[n] ? {even, odd} : {odd, even};
+      granule_data_o[n] = {odd, even};
     end
   end
 
@@ -283,24 +322,44 @@ module rh_fetch_bank
   // reset in the assertions reads as a synchronous use of an asynchronous net
   // verilator lint_off SYNCASYNCNET
   for (genvar p = 0; p < Ports; p++) begin : gen_word_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) word_gnt_o[p] |-> word_ask[p])
+    assert property (@(posedge clk_i) disable iff (!rst_ni) word_gnt[p] |-> word_ask[p])
     else $error("rh_fetch_bank %0d: grant to port %0d without its read", leaf_idx_i, p);
 
-    // write_first
+    assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid_i[p] |-> $onehot(
+        word_req_i[p].bank
+    ) && word_req_i[p].bank == Banks'(1) << bank_of(
+        word_req_i[p].addr[3:0]
+    ))
+    else $error("rh_fetch_bank %0d: bank of port %0d differs from its address", leaf_idx_i, p);
+
+    // a read presented again after its grant is not granted twice
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      word_gnt_o[p] && pair_held[word_bank[p][BankIdxW-1:1]] |->
-      pair_row[word_bank[p][BankIdxW-1:1]] == word_row[p])
+      word_valid_i[p] && word_req_i[p].again && word_gnt_q[p] |-> !word_gnt[p])
+    else $error("rh_fetch_bank %0d: read of port %0d granted twice", leaf_idx_i, p);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) word_gnt[p] |-> read_enable[bank_of(
+        word_req_i[p].addr[3:0]
+    )] && read_row[bank_of(
+        word_req_i[p].addr[3:0]
+    )] == word_row[p])
+    else $error("rh_fetch_bank %0d: port %0d granted without a read of its row", leaf_idx_i, p);
+
+    // write_first
+    assert property (@(posedge clk_i) disable iff (!rst_ni) word_gnt[p] |-> !read_enable[bank_of(
+        word_req_i[p].addr[3:0]
+    )] || !pair_held[bank_of(
+        word_req_i[p].addr[3:0]
+    )/2])
     else $error("rh_fetch_bank %0d: port %0d granted against a write read", leaf_idx_i, p);
   end
 
   // no bank read twice in a cycle at different rows
   for (genvar c = 0; c < Outputs; c++) begin : gen_bank_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_grant[c] |-> read_row[out_bank[c]] == bank_row[out_bank[c]])
-    else
-      $error(
-          "rh_fetch_bank %0d: output %0d reads bank %0d at a second row", leaf_idx_i, c, out_bank[c]
-      );
+    for (genvar b = 0; b < Banks; b++) begin : gen_bank
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_grant[c] && pick_bank[c][b] |-> read_row[b] == pick_row[c])
+      else $error("rh_fetch_bank %0d: output %0d reads bank %0d at a second row", leaf_idx_i, c, b);
+    end
   end
 
   for (genvar n = 0; n < Lanes; n++) begin : gen_granule_check

@@ -91,9 +91,12 @@ module rh_fetch_granule_port
     assign credit_o      = RhWordCreditW'(Entries);
   end
 
-  // leaf pick registered in the grant cycle, granule on the port two cycles after the grant
+  // Leaf pick registered in the grant cycle, granule on the port two cycles after the grant. The
+  // leaves give the halves in bank order, and the halves of a granule in an odd entry are swapped
+  // here, once for all leaves.
   logic [Leaves-1:0] leaf_pick_q;
   logic              read_valid_q;
+  logic              parity_q;
   logic [     127:0] granule;
   logic              rsp_valid_q;
   logic [     127:0] rsp_q;
@@ -109,14 +112,16 @@ module rh_fetch_granule_port
     if (!rst_ni) begin
       leaf_pick_q  <= '0;
       read_valid_q <= 1'b0;
+      parity_q     <= 1'b0;
       rsp_valid_q  <= 1'b0;
       rsp_q        <= '0;
     end else begin
       leaf_pick_q  <= gnt_i ? Leaves'(1) << present_req_o.leaf[LeafW-1:0] : '0;
       read_valid_q <= gnt_i;
+      parity_q     <= present_req_o.granule[2];
       rsp_valid_q  <= read_valid_q;
       if (read_valid_q) begin
-        rsp_q <= granule;
+        rsp_q <= parity_q ? {granule[63:0], granule[127:64]} : granule;
       end
     end
   end

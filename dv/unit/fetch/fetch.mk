@@ -26,6 +26,7 @@ FETCH_TESTS := \
   fetch_f8_l2_granule_map:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=2,-GScenario=5,-GSeed=31 \
   fetch_f8_l4_granule_map:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=5,-GSeed=32 \
   fetch_f8_l4_port_priority:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=6,-GSeed=33 \
+  fetch_f8_l4_grant_cases:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=7,-GSeed=34 \
   sched_n8:tb_rh_fetch_sched:FETCH:-GLeaves=8 \
   sched_n32:tb_rh_fetch_sched:FETCH:-GLeaves=32 \
   sched_n64:tb_rh_fetch_sched:FETCH:-GLeaves=64

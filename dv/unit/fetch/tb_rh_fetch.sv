@@ -23,6 +23,7 @@ module tb_rh_fetch;
   localparam int unsigned ScenarioKillBehind = 4;
   localparam int unsigned ScenarioGranuleMap = 5;
   localparam int unsigned ScenarioPortPriority = 6;
+  localparam int unsigned ScenarioGrantCases = 7;
   localparam bit FullRate = Scenario == ScenarioGranuleMap || Scenario == ScenarioPortPriority;
 
   // Record queue fill, after the small run. The last leaf gets empty runs in three groups, and it is
@@ -555,7 +556,7 @@ module tb_rh_fetch;
   localparam int unsigned Ports = RhEngineWordPorts;
   localparam int unsigned Classes = RhLeafWordOutputs;
   localparam int unsigned Banks = RhLeafWordBanks;
-  localparam int unsigned OtherEntries = RhWordOtherEntries;
+  localparam int unsigned OtherEntries = RhWordPortEntries;
   localparam int unsigned GranuleEntries = RhWordOtherEntries;
 
   typedef struct {
@@ -563,6 +564,7 @@ module tb_rh_fetch;
     bit              live;
     int unsigned     group;
     longint unsigned mem_addr;
+    longint unsigned id;
   } word_read_t;
 
   typedef struct {
@@ -587,19 +589,28 @@ module tb_rh_fetch;
     int unsigned     part;
   } granule_expect_t;
 
-  word_read_t      root_entry                [Ports];
-  bit              root_held                 [Ports];
-  word_read_t      other_entry               [Ports] [  $];
-  word_expect_t    word_expect               [Ports] [  $];
-  granule_read_t   granule_entry             [Lanes] [  $];
-  granule_expect_t granule_expect            [Lanes] [  $];
+  localparam int unsigned RootEntries = RhWordRootEntries;
+  word_read_t      root_entry                [Ports]            [  $];
+  word_read_t      other_entry               [Ports]            [  $];
+  word_expect_t    word_expect               [Ports]            [  $];
+  granule_read_t   granule_entry             [Lanes]            [  $];
+  granule_expect_t granule_expect            [Lanes]            [  $];
   rh_word_credit_t model_credit              [Ports];
   int unsigned     model_granule_credit      [Lanes];
   // reads written but not answered, per leaf and granule position
-  int unsigned     reads_open                [FanIn] [256];
+  int unsigned     reads_open                [FanIn]            [256];
   word_read_t      word_pending              [Ports];
   bit              word_pending_valid        [Ports];
   granule_read_t   granule_pending           [Lanes];
+  // present and in-flight registers of each port, and the grants decided for the reads presented
+  bit              present_valid             [Ports];
+  word_read_t      present_read              [Ports];
+  bit              flight_valid              [Ports];
+  word_read_t      flight_read               [Ports];
+  bit              flight_granted            [Ports];
+  bit              present_again             [Ports];
+  bit              last_granted              [Ports];
+  bit              read_refused              [longint unsigned];
   bit              granule_pending_valid     [Lanes];
 
   longint unsigned word_reads_written = 0;
@@ -610,6 +621,13 @@ module tb_rh_fetch;
   longint unsigned granule_reads_checked = 0;
   longint unsigned granule_refusals = 0;
   longint unsigned root_refused = 0;
+  longint unsigned word_read_id = 0;
+  longint unsigned refused_granted = 0;
+  longint unsigned class_conflicts = 0;
+  longint unsigned class_shared_rows = 0;
+  longint unsigned first_picker_cases = 0;
+  longint unsigned again_granted = 0;
+  longint unsigned kill_reads_in_flight = 0;
   longint unsigned frees_sent = 0;
   int unsigned     word_rate = 2;
   int unsigned     word_tag_next = 0;
@@ -637,10 +655,93 @@ module tb_rh_fetch;
     int unsigned count;
     count = 0;
     for (int unsigned p = 0; p < Ports; p++) begin
-      if (root_held[p] && root_entry[p].group == group) count++;
+      foreach (root_entry[p][e]) if (root_entry[p][e].group == group) count++;
       foreach (other_entry[p][e]) if (other_entry[p][e].group == group) count++;
     end
     return count;
+  endfunction
+
+  // Grant cases on ports 0 to 7, written in one cycle while those ports are idle, so that they are
+  // presented together in the next. Word w is word 0 of a record held from leaf l, and w + 16 and
+  // w + 32 lie in the same bank two and four rows further on. Case a: ports 0 and 4 (class 0) and
+  // port 1 (class 1) read w and share it, port 2 (class 2) reads w + 16 and is refused, then
+  // presented again. Case b: class 0 takes the bank at w + 16, class 1 at w is refused, class 2 at
+  // w + 16 is granted, class 3 at w + 32 is refused twice. Case c: ports 0 and 4 of class 0 read w
+  // and w + 2 in two banks, and port 4, refused, is granted when presented again in the next cycle.
+  localparam int unsigned CasePorts = 8;
+  longint unsigned grant_cases = 0;
+
+  task automatic grant_case();
+    int          leaf;
+    bit          idle;
+    rec_t        h;
+    int unsigned w;
+    int          addr [CasePorts];
+    leaf = -1;
+    for (int unsigned i = 0; i < FanIn; i++) if (leaf < 0 && hold[i].size() != 0) leaf = int'(i);
+    if (leaf < 0) return;
+    idle = 1'b1;
+    for (int unsigned p = 0; p < CasePorts; p++) begin
+      if (root_entry[p].size() != 0 || other_entry[p].size() != 0 || present_valid[p] || flight_valid[p]
+          || word_pending_valid[p])
+        idle = 1'b0;
+    end
+    if (!idle) return;
+    h = hold[leaf][0];
+    w = (2 * int'(h.seq)) % 512;
+    for (int unsigned p = 0; p < CasePorts; p++) addr[p] = -1;
+    if (grant_cases % 3 == 0) begin
+      addr[0] = w;
+      addr[4] = w;
+      addr[1] = w;
+      addr[2] = (w + 16) % 512;
+    end else if (grant_cases % 3 == 2) begin
+      addr[0] = w;
+      addr[4] = (w + 2) % 512;
+    end else begin
+      addr[0] = (w + 16) % 512;
+      addr[1] = w;
+      addr[2] = (w + 16) % 512;
+      addr[3] = (w + 32) % 512;
+    end
+    grant_cases++;
+    for (int unsigned p = 0; p < CasePorts; p++) begin
+      if (addr[p] >= 0) begin
+        word_read_t r;
+        r.req.leaf = RhRunW'(leaf);
+        r.req.addr = RhWordAddrW'(addr[p]);
+        r.req.root = 1'b0;
+        r.req.tag = rh_word_tag_t'(word_tag_next);
+        r.live = addr[p] == int'(w) || addr[p] == (w + 2) % 512 && groups[h.group].rec_bytes >= 32;
+        r.group = h.group;
+        r.mem_addr = addr[p] == int'(w) ? h.addr : h.addr + 16;
+        r.id = word_read_id++;
+        word_tag_next++;
+        if (r.live) reads_open[leaf][(int'(r.req.addr)/2)%256]++;
+        word_req_valid_i[p] <= 1'b1;
+        word_req_i[p] <= r.req;
+        word_pending[p] = r;
+        word_pending_valid[p] = 1'b1;
+        word_reads_written++;
+      end
+    end
+  endtask
+
+  // word reads of a group in a present or in-flight register
+  function automatic int unsigned in_flight_of(int unsigned group);
+    int unsigned count;
+    count = 0;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      if (present_valid[p] && present_read[p].group == group) count++;
+      if (flight_valid[p] && flight_read[p].group == group) count++;
+    end
+    return count;
+  endfunction
+
+  // A read asks its leaf when presented, except a read presented again after its grant.
+  function automatic bit asks(int unsigned p, int unsigned leaf);
+    return present_valid[p] && int'(present_read[p].req.leaf) == leaf
+           && !(present_again[p] && last_granted[p]);
   endfunction
 
   function automatic logic [63:0] mem_word(longint unsigned addr);
@@ -655,10 +756,15 @@ module tb_rh_fetch;
       granule_req_valid_i <= '0;
       free_valid_i        <= '0;
       for (int unsigned p = 0; p < Ports; p++) begin
-        root_held[p] = 1'b0;
+        root_entry[p].delete();
         other_entry[p].delete();
         word_expect[p].delete();
-        model_credit[p] = '{root: 1'b1, other: RhWordCreditW'(OtherEntries)};
+        present_valid[p]  = 1'b0;
+        flight_valid[p]   = 1'b0;
+        flight_granted[p] = 1'b0;
+        present_again[p]  = 1'b0;
+        last_granted[p]   = 1'b0;
+        model_credit[p]   = '{root: 1'b1, other: RhWordCreditW'(OtherEntries)};
       end
       for (int unsigned n = 0; n < Lanes; n++) begin
         granule_entry[n].delete();
@@ -666,8 +772,6 @@ module tb_rh_fetch;
         model_granule_credit[n] = GranuleEntries;
       end
     end else begin
-      bit            word_present[Ports];
-      word_read_t    word_head   [Ports];
       bit            word_granted[Ports];
       bit            gran_present[Lanes];
       granule_read_t gran_head   [Lanes];
@@ -753,13 +857,8 @@ module tb_rh_fetch;
                ));
       end
 
-      // reads presented in this cycle: the root entry, else the oldest other entry
-      for (int unsigned p = 0; p < Ports; p++) begin
-        word_granted[p] = 1'b0;
-        word_present[p] = root_held[p] || other_entry[p].size() != 0;
-        if (root_held[p]) word_head[p] = root_entry[p];
-        else if (other_entry[p].size() != 0) word_head[p] = other_entry[p][0];
-      end
+      // the reads in the present registers in this cycle, decided by the leaves
+      for (int unsigned p = 0; p < Ports; p++) word_granted[p] = 1'b0;
       for (int unsigned n = 0; n < Lanes; n++) begin
         gran_granted[n] = 1'b0;
         gran_present[n] = granule_entry[n].size() != 0 || granule_pending_valid[n];
@@ -768,9 +867,11 @@ module tb_rh_fetch;
       end
 
       for (int unsigned leaf = 0; leaf < FanIn; leaf++) begin
+        int refused_row[Banks];
         for (int unsigned b = 0; b < Banks; b++) begin
           bank_taken[leaf][b] = 1'b0;
           bank_row[leaf][b]   = 0;
+          refused_row[b]      = -1;
         end
         // write granule reads first, the lowest port per pair, ports on its row share
         for (int unsigned q = 0; q < Banks / 2; q++) begin
@@ -788,61 +889,74 @@ module tb_rh_fetch;
             end
           end
         end
-        // then one engine read per leaf word output, the root first, then the lowest port
+        // then one engine read per class in class order, the root first, then the lowest port;
+        // a read on a pair held by a write read takes no part
         for (int unsigned c = 0; c < Classes; c++) begin
           int pick;
           pick = -1;
           for (int unsigned p = c; p < Ports; p += Classes) begin
-            if (word_present[p] && int'(word_head[p].req.leaf) == leaf) begin
-              int unsigned w;
-              w = int'(word_head[p].req.addr);
-              if (!(pair_held[leaf][bank_of(
-                      w
-                  )/2] && pair_row[leaf][bank_of(
-                      w
-                  )/2] != row_of(
-                      w
-                  ))) begin
-                if (pick < 0 || word_head[p].req.root && !word_head[pick].req.root) pick = int'(p);
-              end
+            if (asks(p, leaf) && !pair_held[leaf][bank_of(int'(present_read[p].req.addr))/2]) begin
+              if (pick < 0 || present_read[p].req.root && !present_read[pick].req.root)
+                pick = int'(p);
             end
           end
           if (pick >= 0) begin
             int unsigned w;
             int unsigned b;
-            w = int'(word_head[pick].req.addr);
+            w = int'(present_read[pick].req.addr);
             b = bank_of(w);
-            if (!(bank_taken[leaf][b] && bank_row[leaf][b] != row_of(w))) begin
+            if (!bank_taken[leaf][b] || bank_row[leaf][b] == row_of(w)) begin
               int unsigned shared;
+              if (bank_taken[leaf][b]) class_shared_rows++;
+              if (refused_row[b] >= 0) first_picker_cases++;
               bank_taken[leaf][b] = 1'b1;
               bank_row[leaf][b] = row_of(w);
               shared = 0;
               for (int unsigned p = c; p < Ports; p += Classes) begin
-                if (word_present[p] && int'(word_head[p].req.leaf) == leaf
-                    && int'(word_head[p].req.addr) == w) begin
+                if (asks(p, leaf) && int'(present_read[p].req.addr) == w) begin
                   word_granted[p] = 1'b1;
                   shared++;
                 end
               end
               if (shared > 1) word_shared++;
+              for (int unsigned p = c; p < Ports; p += Classes) begin
+                if (word_granted[p] && present_again[p]) again_granted++;
+              end
+            end else begin
+              class_conflicts++;
+              refused_row[b] = int'(row_of(w));
             end
           end
         end
       end
 
-      // grants leave the buffers, their data is due two cycles later
+      // grants seen in this cycle free their entries, and their words are due in the next cycle
       for (int unsigned p = 0; p < Ports; p++) begin
-        if (word_granted[p]) begin
+        if (flight_valid[p] && flight_granted[p]) begin
           word_read_t r;
-          r = word_head[p];
-          word_expect[p].push_back('{due: cycle + RhWordLatency, tag: r.req.tag, live: r.live,
-                                   group: r.group, leaf: int'(r.req.leaf),
+          r = flight_read[p];
+          word_expect[p].push_back('{due: cycle + RhWordLatency - 1, tag: r.req.tag,
+                                   live: r.live, group: r.group, leaf: int'(r.req.leaf),
                                    seq: (int'(r.req.addr) / 2) % 256, mem_addr: r.mem_addr});
-          if (root_held[p]) root_held[p] = 1'b0;
-          else void'(other_entry[p].pop_front());
-        end else if (word_present[p]) begin
+          if (read_refused.exists(r.id)) begin
+            refused_granted++;
+            read_refused.delete(r.id);
+          end
+          begin
+            int found_root;
+            int found_other;
+            found_root  = -1;
+            found_other = -1;
+            foreach (root_entry[p][e]) if (root_entry[p][e].id == r.id) found_root = e;
+            foreach (other_entry[p][e]) if (other_entry[p][e].id == r.id) found_other = e;
+            if (found_root >= 0) root_entry[p].delete(found_root);
+            else if (found_other >= 0) other_entry[p].delete(found_other);
+            else fail($sformatf("port %0d: model lost the entry of a granted read", p));
+          end
+        end else if (flight_valid[p]) begin
           word_refusals++;
-          if (word_head[p].req.root) root_refused++;
+          read_refused[flight_read[p].id] = 1'b1;
+          if (flight_read[p].req.root) root_refused++;
         end
       end
       for (int unsigned n = 0; n < Lanes; n++) begin
@@ -868,18 +982,58 @@ module tb_rh_fetch;
       for (int unsigned p = 0; p < Ports; p++) begin
         if (word_pending_valid[p]) begin
           if (word_pending[p].req.root) begin
-            if (root_held[p]) fail($sformatf("port %0d: model wrote a full root entry", p));
-            root_held[p]  = 1'b1;
-            root_entry[p] = word_pending[p];
+            if (root_entry[p].size() >= RootEntries)
+              fail($sformatf("port %0d: model wrote a full root entry", p));
+            root_entry[p].push_back(word_pending[p]);
           end else begin
             other_entry[p].push_back(word_pending[p]);
           end
           word_pending_valid[p] = 1'b0;
         end
+        if (other_entry[p].size() > OtherEntries) fail($sformatf("port %0d: buffer overrun", p));
         model_credit[p] = '{
-            root: !root_held[p],
+            root: root_entry[p].size() < RootEntries,
             other: RhWordCreditW'(OtherEntries - other_entry[p].size())
         };
+
+        // The read presented in this cycle is in flight in the next, unless the grant just seen
+        // freed its entry. Root reads go before the others, and within each kind the oldest read
+        // other than the one just presented, else that one again.
+        begin
+          bit         held;
+          bit         chosen;
+          word_read_t current;
+          held = 1'b0;
+          foreach (root_entry[p][e])
+          if (present_valid[p] && root_entry[p][e].id == present_read[p].id) held = 1'b1;
+          foreach (other_entry[p][e])
+          if (present_valid[p] && other_entry[p][e].id == present_read[p].id) held = 1'b1;
+          current           = present_read[p];
+          flight_valid[p]   = present_valid[p] && held;
+          flight_read[p]    = present_read[p];
+          flight_granted[p] = word_granted[p];
+          last_granted[p]   = word_granted[p];
+          chosen            = 1'b0;
+          for (int unsigned kind = 0; kind < 2 && !chosen; kind++) begin
+            word_read_t candidates[$];
+            candidates = kind == 0 ? root_entry[p] : other_entry[p];
+            foreach (candidates[e]) begin
+              if (!chosen && !(held && candidates[e].id == current.id)) begin
+                chosen           = 1'b1;
+                present_read[p]  = candidates[e];
+                present_again[p] = 1'b0;
+              end
+            end
+            foreach (candidates[e]) begin
+              if (!chosen && held && candidates[e].id == current.id) begin
+                chosen           = 1'b1;
+                present_read[p]  = candidates[e];
+                present_again[p] = 1'b1;
+              end
+            end
+          end
+          present_valid[p] = chosen;
+        end
       end
 
       // frees once every granule of the batch returned and no word read of it is open
@@ -962,6 +1116,7 @@ module tb_rh_fetch;
 
       // engine word reads of the next cycle, each at a word of a record held by the consumer
       word_req_valid_i <= '0;
+      if (Scenario == ScenarioGrantCases && cycle % 32 == 0) grant_case();
       for (int unsigned p = 0; p < Ports; p++) begin
         int unsigned leaf;
         leaf = $urandom_range(0, FanIn - 1);
@@ -969,8 +1124,8 @@ module tb_rh_fetch;
         if ((cycle / 512) % 4 == 1) leaf = 0;
         // before the kill, reads of the killed group crowd leaf 0 so that some are buffered
         if (Scenario == ScenarioKill && !kill_done && merge_group == kill_group) leaf = 0;
-        if (Scenario == ScenarioGranuleMap) begin
-          // write reads alone
+        if (Scenario == ScenarioGranuleMap || Scenario == ScenarioGrantCases && p < CasePorts) begin
+          // write reads alone, or ports kept for the grant cases
         end else if (Scenario == ScenarioPortPriority) begin
           // Every port reads the bank of a write read of this batch two entries away, so each read
           // meets a write read of another row. Those words are not checked, since the entry may
@@ -986,6 +1141,7 @@ module tb_rh_fetch;
             r.live     = 1'b0;
             r.group    = h.group;
             r.mem_addr = 0;
+            r.id       = word_read_id++;
             if (!r.req.root || model_credit[p].root) begin
               word_tag_next++;
               word_req_valid_i[p] <= 1'b1;
@@ -1011,6 +1167,7 @@ module tb_rh_fetch;
             r.live     = 1'b1;
             r.group    = h.group;
             r.mem_addr = h.addr + 8 * k;
+            r.id       = word_read_id++;
             word_tag_next++;
             reads_open[leaf][(int'(r.req.addr)/2)%256]++;
             word_req_valid_i[p] <= 1'b1;
@@ -1215,10 +1372,13 @@ module tb_rh_fetch;
       if (Scenario == ScenarioKill && !kill_done && cmd_next > kill_group && merge_group == kill_group
           && records_merged > 40 && buffered_of(
               kill_group
-          ) > 1 || Scenario == ScenarioKillBehind && !kill_done && cmd_next > kill_group &&
+          ) > 1 && in_flight_of(
+              kill_group
+          ) != 0 || Scenario == ScenarioKillBehind && !kill_done && cmd_next > kill_group &&
               merge_group == 0 && reports == 0 && !rpt_valid_o && records_merged > 40 &&
               group_beats_done[kill_group] != 0) begin
         reports_at_kill = reports;
+        kill_reads_in_flight = in_flight_of(kill_group);
         main_kill_valid <= 1'b1;
         main_kill_slot  <= groups[kill_group].cmd.slot;
         kill_done    = 1'b1;
@@ -1264,7 +1424,7 @@ module tb_rh_fetch;
         @(posedge clk_i);
         drained = 1'b1;
         for (int unsigned p = 0; p < Ports; p++) begin
-          if (root_held[p] || other_entry[p].size() != 0 || word_expect[p].size() != 0)
+          if (root_entry[p].size() != 0 || other_entry[p].size() != 0 || word_expect[p].size() != 0)
             drained = 1'b0;
         end
       end
@@ -1304,6 +1464,19 @@ module tb_rh_fetch;
     end
     if (Scenario == ScenarioKill && word_killed_reads == 0)
       fail("no word read of the killed group was buffered at the kill");
+    if (Scenario == ScenarioKill && kill_reads_in_flight == 0)
+      fail("no word read of the killed group was presented or in flight at the kill");
+    if (Scenario == ScenarioGrantCases && (grant_cases < 30 || refused_granted == 0 || class_conflicts == 0
+        || class_shared_rows == 0 || first_picker_cases == 0 || again_granted == 0))
+      fail($sformatf(
+           "grant cases: %0d written, %0d refused reads granted later, %0d class conflicts, %0d rows shared by classes, %0d granted past a refused class, %0d granted when presented again",
+           grant_cases,
+           refused_granted,
+           class_conflicts,
+           class_shared_rows,
+           first_picker_cases,
+           again_granted
+           ));
     if (Scenario != ScenarioGranuleMap && Scenario != ScenarioPortPriority
         && (word_refusals == 0 || word_shared == 0))
       fail("no refused or shared word read");
@@ -1311,10 +1484,11 @@ module tb_rh_fetch;
       fail("no read of a later group before the merge reached it");
     if (errors != 0) $fatal(1, "FAIL tb_rh_fetch: %0d errors", errors);
     $display(
-        "PASS tb_rh_fetch fan_in %0d lanes %0d scenario %0d: %0d groups, %0d records, %0d granule reads, %0d word reads checked of %0d (%0d unchecked, of killed runs or free entries), %0d refusals (%0d root), %0d shared, %0d write refusals, max %0d bursts in flight, %0d prefetch reads",
+        "PASS tb_rh_fetch fan_in %0d lanes %0d scenario %0d: %0d groups, %0d records, %0d granule reads, %0d word reads checked of %0d (%0d unchecked, of killed runs or free entries), %0d refusals (%0d root, %0d granted later), %0d shared, %0d class conflicts, %0d rows shared by classes, %0d granted past a refused class, %0d granted when presented again, %0d reads of the killed group in flight at the kill, %0d write refusals, max %0d bursts in flight, %0d prefetch reads",
         FanIn, Lanes, Scenario, groups.size(), records_merged, granule_reads_checked,
         word_reads_checked, word_reads_written, word_killed_reads, word_refusals, root_refused,
-        word_shared, granule_refusals, max_in_flight, prefetch_reads);
+        refused_granted, word_shared, class_conflicts, class_shared_rows, first_picker_cases,
+        again_granted, kill_reads_in_flight, granule_refusals, max_in_flight, prefetch_reads);
     $finish;
   end
 
