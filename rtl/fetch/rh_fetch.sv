@@ -310,6 +310,11 @@ module rh_fetch
     for (int unsigned i = 0; i < FanIn; i++) begin
       word_gnt    = word_gnt | leaf_word_gnt[i];
       granule_gnt = granule_gnt | leaf_granule_gnt[i];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < FanIn; i++) begin
       for (int unsigned p = 0; p < Ports; p++) begin
         leaf_word_valid[i][p] = word_present[p] && word_present_leaf[p][i];
       end
