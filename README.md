@@ -93,12 +93,12 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +295, +184, +494, +427 and +596 ps (`rh_host` on 9c433c1, whose RTL is unchanged, `rh_write` with the granule reads on 035f160, the others on 752d9bf; cells in `syn/README.rst`, `rh_write` 66,245 cells against its target of 80,000) | `syn-unit-synth-<unit>` |
 | Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack, at most 50,000 cells | +135.7 ps setup (+171.7 ps flop to flop), 48,884 cells, 12,504 flops, on e156f43, whose node logic is unchanged | `syn-unit-synth-rh_mtree_node` |
-| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | -1,272.7 ps for `rh_fetch` with the word banks and word and granule ports (2c39ec7), missed (see known issues), and +583.6 ps (+964.3 ps flop to flop, on 967550a) for `rh_rungen`, met | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
-| `rh_fetch` at the default | 350,000 cells, macro bits within 1.25 times the bits kept | 1,095,861 cells, 90,332 flops, 768 macros at 1.09 times the bits kept, on 2c39ec7; the cells are missed, on the first synthesis of this design | `syn-unit-synth-rh_fetch` |
+| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +8.6 ps for `rh_fetch` with registered word grants (+447.1 ps flop to flop, on 6ba74b3), met, and +583.6 ps (+964.3 ps flop to flop, on 967550a) for `rh_rungen`, met | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
+| `rh_fetch` at the default | 350,000 cells, macro bits within 1.25 times the bits kept | 794,012 cells, 94,656 flops, 768 macros at 1.09 times the bits kept, on 6ba74b3 (1,095,861 cells on 2c39ec7); the cells are missed | `syn-unit-synth-rh_fetch` |
 | `rh_rungen` at the default | 500,000 cells, 115,000 flops | 538,134 cells, 121,883 flops, 85 macros at 1.003 times the bits kept, 462 clock gates, on 967550a, missed after two attempts (see known issues) | `syn-unit-synth-rh_rungen` |
 | `rh_tiebreak` at the default on 32 word ports, 400 MHz, slow corner, before placement | no negative slack, at most 200,000 cells | +83.2 ps setup (+921.5 ps flop to flop), 151,045 cells, 23,274 flops, 272 clock gates, on 5327042 (638,414 cells on row ports before the rework) | `syn-unit-synth-rh_tiebreak` |
 | Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +307.2 ps (1,511,263 cells, 220,298 flops, 402 macros) on 752d9bf, before the rework, met; on the RTL with the rework Yosys was stopped at 14.6 GB (see known issues) | `synth-small`, `sta-small` |
-| The whole block at the default, unit by unit with the top level's own logic | | 3,736,723 cells, 675,752 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack -1,272.7 ps (`rh_fetch`); `synth-default` itself not run | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
+| The whole block at the default, unit by unit with the top level's own logic | | 3,434,874 cells, 680,076 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack +8.6 ps (`rh_fetch`, +171.7 ps flop to flop in `rh_mtree_node`); `synth-default` itself not run | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
 | Synthesized small build (1,511,263 cells, 752d9bf) leaving reset from X in Icarus | every control output known | known from the second clock edge, 4.9 GB peak to compile and 1.4 GB to simulate | `gate-reset` |
 | Synthesized small build through one top-level case | passes | not run, about 11 GB needed (see known issues) | `gate-top` |
 | Netlists of `rh_write`, `rh_jobseq` and `rh_check` (752d9bf) at the default inside the top-level testbench, cell models generated from the Liberty views | `odd_counts` passes | passes on 73d359c, 9 min 34 s to build, 2.6 GB | `gate-units-top` |
@@ -118,7 +118,8 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,639 and 3,396 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
-- `rh_fetch` misses 400 MHz before placement by 1,272.7 ps and its target of 350,000 cells with 1,095,861 cells and 90,332 flops (`make syn-unit-synth-rh_fetch` on 2c39ec7, the first run of the word banks and word and granule ports). Every failing path is the grant loop of the engine word ports: the head entry select of a port's request buffer drives 241 loads unbuffered (873 ps), then one leaf's bank grant takes about 2,100 ps, and the OR of every leaf's grants ends at a port's count, credit or leaf pick register. Each leaf's `rh_fetch_bank` is about 16,000 cells (513,301 in all) against about 2,900 in the estimate, and the cause has not been traced. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
+- `rh_fetch` misses its target of 350,000 cells with 794,012 cells and 94,656 flops (`make syn-unit-synth-rh_fetch` on 6ba74b3). The word banks and the word and granule ports take 301,759 of them, and the output stages (202,688), the leaf state (154,121) and the decode (51,368) most of the rest. It meets 400 MHz before placement with +8.6 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, so the input path of the write granule reads has almost no margin. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
+- The port model of the tree testbench (`tb_rh_mtree`) grants an engine word read in the cycle in which it is presented, with one root entry and two others per port, as `rh_fetch` did before its grants were registered. `rh_fetch` now registers its grants, keeps two root entries and three others, and presents a read again in the next cycle when its port has nothing else of its kind. The tied rates of `make test-mtree` are therefore those of the earlier grant, and the grant path of the RTL is measured only at the top level (`make measure`, `make test-top`).
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
 - `synth-default` has not been run: its units add up to about 3.7 million cells, two and a half times the small build on 752d9bf, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about three and a half hours and 9 GB by those figures, and more by the present small build's (see below). The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
