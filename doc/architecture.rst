@@ -396,7 +396,7 @@ Each leaf keeps its stream buffer in eight word banks. Word w of the buffer, wit
      - ``rh_granule_req_t``: leaf, granule
      - 16 bytes, byte 0 in bits 7 to 0
 
-An engine port writes its reads into a request buffer with one entry for root reads and two entries, kept in order, for the reads of other nodes. ``word_credit_o`` shows the free entries of each kind from a register, so a read written in cycle t and an entry granted in cycle t are both counted in the credit of cycle t + 1. A port must not write a read for which the credit shows no free entry. In every cycle the buffer presents its root entry if it holds one, and otherwise its oldest other entry. A read is therefore granted at the earliest in the cycle after it is written, and the root entry takes a read every second cycle while the other entries keep a port at one read a cycle. ``rh_fetch`` does not see kills, so reads of a killed context that wait in a buffer are granted and answered like any other, and ``rh_tiebreak`` drops them by their tag.
+An engine port writes its reads into a request buffer with two entries for root reads and three for the reads of other nodes. ``word_credit_o`` shows from a register whether a root entry is free and how many other entries are free, so a read written in cycle t is counted in the credit of cycle t + 1, and an entry whose grant the port sees in cycle t is free in the credit of cycle t + 1. A port must not write a read for which the credit shows no free entry. Every cycle the buffer presents one read from a register, root reads first, then the oldest other read, and a leaf registers its grant, which the port sees in the next cycle. A refused read is presented again in the next cycle when its port has nothing else of its kind to present, and the leaf that granted a read presented again does not grant it twice (Tie path, stream-buffer ports and merge node rework, Word grant path). A read is therefore granted at the earliest in the cycle after it is written, its word comes two cycles after the grant, and the two root entries take two reads every three cycles while the other entries keep a port at one read a cycle. ``rh_fetch`` does not see kills, so reads of a killed context that wait in a buffer are granted and answered like any other, and ``rh_tiebreak`` drops them by their tag.
 
 A write granule read at ``lanes`` 2 and 4 is presented straight from the port and is always granted in the cycle in which it is presented, because the reads of one cycle at one leaf are consecutive granules and lie in different pairs. ``granule_credit_o`` then stays at 2. At ``lanes`` 8 a refused write read waits in an ordered two-entry buffer, later reads of the port queue behind it, and ``rh_write`` must present a read only while ``granule_credit_o`` is not zero. The granules of a port return in the order of its reads.
 
@@ -497,7 +497,7 @@ Word ports
 
 Slot i of context c reads on word port (i + S x c) mod 32 (``RhEngineWordPorts``). At the default the 28 slots of a context use 28 different ports and each port serves 7 slots, one of each of seven contexts. At ``lanes`` 2 a port serves 4 slots and at ``lanes`` 8 it serves 13, and two slots of one context can then share a port and are read in turn. A returned word goes only to the slots of its own port, so the engine side has no crossbar.
 
-Each port writes at most one read per cycle into its request buffer in ``rh_fetch``. The buffer has one entry for the root and two ordered entries for the other nodes. The port writes the root context's read when the root entry is free, and otherwise the read of the slot whose node is at the highest level, then the lowest context and slot, when an ordered entry is free. The order of the eight contexts by level and number is formed once for all ports. A slot offers its granule and word index, and the port adds them only for the read that it writes.
+Each port writes at most one read per cycle into its request buffer in ``rh_fetch``. The buffer has two entries for the root and three for the other nodes. The port writes the root context's read when a root entry is free, and otherwise the read of the slot whose node is at the highest level, then the lowest context and slot, when an ordered entry is free. The order of the eight contexts by level and number is formed once for all ports. A slot offers its granule and word index, and the port adds them only for the read that it writes.
 
 .. list-table::
    :header-rows: 1
@@ -513,7 +513,7 @@ Each port writes at most one read per cycle into its request buffer in ``rh_fetc
    * - ``word_credit_i``
      - ``rh_word_credit_t``
      - in
-     - ``root``: the root entry is free. ``other``: the number of free ordered entries, 0 to 2. Registered in ``rh_fetch``, so an entry freed by a grant is seen in the next cycle.
+     - ``root``: a root entry is free. ``other``: the number of free other entries, 0 to 3. Registered in ``rh_fetch``, so an entry freed by a grant is seen in the cycle after the port sees the grant.
    * - ``word_rsp_valid_i``, ``word_rsp_i``
      - ``rh_word_rsp_t``
      - in
@@ -560,7 +560,7 @@ The 8-way tree at ``lanes`` 4 measures the root rate against the word-port model
      - none
      - ``test-mtree-rate-tied-long``
 
-With 24-byte keys whose first suffix word ties and every read granted in the cycle after it is written (``word_port`` with ``+free_banks``, ``make test-mtree``), the root's reply comes 10 cycles after its request is accepted, so its next request can be accepted in cycle 11. At ``lanes`` 8 two root slots share 20 of the ports, and a root entry takes one read every second cycle, so a full request replies in cycle 14. With the bank and output conflicts of the 8-way tree and the write reads of the model, the same case takes 13 to 19 cycles, 15.6 on average. In the 8-way tree each leaf holds about three of the root's items, so its reads meet more conflicts than the budget assumes for 32 leaves.
+With 24-byte keys whose first suffix word ties and every read granted in the cycle after it is written (``word_port`` with ``+free_banks``, ``make test-mtree``), the root's reply comes 10 cycles after its request is accepted, so its next request can be accepted in cycle 11. At ``lanes`` 8 two root slots share 20 of the ports, and a root entry takes one read every second cycle, so a full request replies in cycle 14. With the bank and output conflicts of the 8-way tree and the write reads of the model, the same case takes 13 to 19 cycles, 15.6 on average. In the 8-way tree each leaf holds about three of the root's items, so its reads meet more conflicts than the budget assumes for 32 leaves. These figures come from the port model of the tree testbench, which grants a read in the cycle in which it is presented and has one root entry, as ``rh_fetch`` did before its grants were registered.
 
 Comparators and storage of the tie path at the default:
 

@@ -133,7 +133,7 @@ Every input of the decision is a register: the present registers of the ports an
 #. Class order resolves the banks. For every bank the lowest class whose pick lies in that bank sets the bank row. A higher class whose pick lies in the same bank is granted when its row is that row and refused otherwise. This is formed over the one-hot banks of the four picks, six pairwise compares in parallel, and gives the grants of the chained picks exactly.
 #. A granted class grants every open read of its class in this leaf whose word address equals that of its pick. Reads of other classes on the same bank and row are granted by their own class picks, and the bank serves them with one read.
 
-The grant registers of the 32 ports, the bank rows at the macro inputs, the column picks of the four outputs and the granule picks are all loaded at the end of the decision cycle. The write reads are the only input of the decision that comes from outside the unit, so the input path of ``rh_fetch`` runs from the granule request through the leaf compare, the pair pick and the open check into the class picks. At ``lanes`` 8 the granule port buffer still takes its grant in the cycle in which it presents, a loop through the leaves that the acceptance builds (``lanes`` 4 and 2) do not contain.
+The grant registers of the 32 ports, the bank rows at the macro inputs, the column picks of the four outputs and the granule picks are all loaded at the end of the decision cycle. The write reads are the only input of the decision that comes from outside the unit, so the input path of ``rh_fetch`` runs from the granule request through the leaf compare, the pair pick and the open check into the class picks and a bank address. It is the worst path of the unit, with +8.6 ps at the default before placement (``make syn-unit-synth-rh_fetch`` on 6ba74b3). If placement takes that margin, the write reads can be registered at the port of ``rh_fetch`` at the cost of one cycle of granule latency, which ``rh_write`` would have to cover with one more read tag. At ``lanes`` 8 the granule port buffer still takes its grant in the cycle in which it presents, a loop through the leaves that the shipped builds (``lanes`` 4 and 2) do not contain.
 
 Cases
 ~~~~~
