@@ -341,8 +341,8 @@ The rows P1 to P5 were worked on the design text of the registered word grant pa
    * - P4
      - The cell estimate left out the response registers (11,022), priced the port registers low, counted the granule half swap once where the text placed 32 of them in the leaves (38,339), and left about 2,700 cells a leaf of the measured bank unexplained.
      - low
-     - Rows corrected. The swap sits in the granule port, which knows the granule's entry parity, four times in the unit. The bank with the new decision is synthesized rather than estimated.
-     - ``make syn-unit-synth-rh_fetch_bank``, ``make syn-unit-synth-rh_fetch``
+     - Rows corrected, to about 295,000 cells for the banks and ports. The swap sits in the granule port, which knows the granule's entry parity, four times in the unit. The bank with the new decision was synthesized: 203,953 cells for the 32 banks, about 6,400 a leaf, and 301,759 for banks and ports together.
+     - ``make syn-unit-synth-rh_fetch`` on 6ba74b3 (per-module figures in Synthesis and layout, Units)
    * - P5
      - The text claimed no one-cycle path from a port through the leaves for every port, shared write reads at the same entry, which at ``lanes`` 8 is half a bank row, and presented a refused read again in t + 2 without saying that older or root reads may go first.
      - low
