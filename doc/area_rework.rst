@@ -685,6 +685,218 @@ The store as built (``rh_mtree_window``, with its rows, the queue entries and th
 
 Without the clock gate the node comes to about 65,000 cells and misses by 30 %. The remaining step would then be to let the queue and the staging share one store of 8 rows of ``lanes`` records, with room while at most 3 blocks are held, which stores 2,560 bits per input instead of 4,178 and saved about 8,600 cells in the estimate with gated rows. It keeps ``Reserve`` blocks of space for the round trip but no longer keeps a full queue behind a full staging, so it needs the tied rates of ``make test-mtree`` and ``make measure`` before it can be adopted.
 
+Leaf output stages
+------------------
+
+Each leaf presents its blocks to its leaf node straight from the read data of its record queue. The queue of every lane sits in ``rh_ram_1r1w``, whose read data is registered and keeps its last word until the next read, in the register-file macro (``fakeregfile_32x46`` at the default and at ``lanes`` 2) and in the flop branch (``lanes`` 8, 73 x 32 bits per lane) alike. The leaf reads the next row only in a cycle in which the block on the output leaves or no block is on the output, so a block appears on the output in the cycle after its read and stays on the macro outputs, unchanged, while the node refuses it. The ``rh_fifo`` of four blocks of 321 bits that held each block a second time in flops is removed, and with it the slot tags and dead flags beside it.
+
+The round trip that the stage covered is short. ``leaf_ready_o`` of ``rh_mtree`` is the ready of the leaf node's input queue (``rh_fifo`` of ``Reserve`` + 1 blocks, 6 at the default, inside ``rh_mtree_window``), and that ready is a flop, set when the queue will not be full in the next cycle. The leaf therefore knows at the start of a cycle whether the block on its output leaves, and the queue read latency is one cycle, so the only block in flight between the queue and the node is the one on the output. The node's input queue is the elasticity between the leaf and the merge network, as it is for every inner node, and the leaf needs no buffer of its own beyond the macro output.
+
+Beside the macros the leaf keeps the control of the block on its output in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width at the default
+     - Meaning
+   * - ``block_valid_q``
+     - 1
+     - A block is on the output.
+   * - ``block_end_q``
+     - 1
+     - The block is an end marker.
+   * - ``block_slot_q``
+     - 2
+     - Slot of the block's run.
+   * - ``block_pad_q``
+     - ``lanes``
+     - Lanes of the block that are pad records.
+
+The records on the output are formed as before. Lane l carries the pad flag, the leaf index as run id, and the prefix and sequence of the macro output of lane l, with prefix and sequence forced to zero for a pad. An end marker carries all-zero records. These are the values that the stage held, so the output carries the same blocks in the same order.
+
+Operation
+~~~~~~~~~
+
+Every cycle the leaf works out whether its output is free and then takes at most one of three actions for the run entry at its output pointer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Condition
+   * - leaves
+     - ``block_valid_q`` and either ``leaf_ready_i`` or the block's slot is killed (``killed_q``)
+   * - free
+     - ``block_valid_q`` is clear, or the block leaves
+   * - read
+     - free, the entry is valid, not dead and not empty, the run has rows left (not closed at ``rq_end``), and the read pointer has not reached the committed row
+   * - end push
+     - free, the entry is valid and not dead, and it is empty or closed with every row read
+   * - skip
+     - the entry is dead and closed, unchanged from before and independent of the output
+
+A read enables the queue reads of all lanes at the read pointer, advances the pointer and loads ``block_valid_q``, the slot and the pad lanes (pads in the row before ``rq_end`` when ``end_lane`` is not zero, as before). An end push loads ``block_valid_q`` and ``block_end_q`` and advances the output pointer of the run ring. When the block leaves and nothing is loaded, ``block_valid_q`` is cleared. A read and an end push never meet in one cycle, because one needs rows left and the other none. The output therefore holds at most one block, and a block of a live slot never changes while it is refused.
+
+A block of a killed slot leaves in the first cycle in which ``killed_q`` shows its slot, without being offered, so it needs no dead mark that outlives the kill. A run entry is dead from that cycle as well, so no further row of it is read. The output holds the slot of its block while ``block_valid_q`` is set and the slot is not killed. ``starved_o`` uses an empty output in place of an empty stage and no read pending: the leaf is starved when the read pointer is at the committed row, no block is on the output and no burst is in flight.
+
+The latency from a committed row to the output drops by one cycle (read in cycle t and on the output in t + 1, where the stage pushed in t + 1 and offered in t + 2), and an end marker no longer waits a cycle behind the last read of its run. The record queue and its bound are unchanged. A row is unread until it is read onto the output, and every unread row starts with a record whose first beat is still in the stream buffer, so the overrun assertion keeps its bound. A queue row that is on the output may be written again after it has been read, which leaves the registered read data unchanged.
+
+Cases
+~~~~~
+
+The cases below are at the default, with rows r, r + 1 and so on of one live run. Each table row gives the block on the output during one clock cycle and the action taken in that cycle.
+
+The node refuses. Its input queue fills in cycle 2 and takes a block again in cycle 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``leaf_ready_i``
+     - Output
+     - Action
+   * - 0
+     - 1
+     - empty
+     - read r
+   * - 1
+     - 1
+     - r, leaves
+     - read r + 1
+   * - 2
+     - 0
+     - r + 1
+     - none, the macro outputs hold r + 1
+   * - 3, 4
+     - 0
+     - r + 1
+     - none
+   * - 5
+     - 1
+     - r + 1, leaves
+     - read r + 2
+   * - 6
+     - 1
+     - r + 2, leaves
+     - read r + 3
+
+A kill of the slot with a block on the output. The block of row r of slot s is refused in cycles 1 and 2, and ``killing_i`` shows s in cycle 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Output
+     - Action
+   * - 1
+     - r of s, refused
+     - none, the output holds s
+   * - 2
+     - r of s, refused
+     - none, ``killing_i[s]`` rises
+   * - 3
+     - r of s, ``killed_q[s]`` set, ``leaf_valid_o`` low
+     - The block leaves unoffered and the output no longer holds s. The entry at the output pointer is the run of s, because an end marker is pushed only once the last row of its run has left the output. That entry is dead, so nothing is read or pushed. Once the run is closed it is skipped, and the read pointer moves to its ``rq_end``.
+   * - 4 or later
+     - empty
+     - The next run's rows and end marker follow as usual.
+
+A run end. A run of ten 16-byte records is in rows r, r + 1 and r + 2 and is closed with ``rq_end`` = r + 3 and ``end_lane`` = 2. The node takes a block every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Output
+     - Action
+   * - 0
+     - previous block, leaves
+     - read r
+   * - 1
+     - r
+     - read r + 1
+   * - 2
+     - r + 1
+     - read r + 2 with lanes 2 and 3 as pads
+   * - 3
+     - r + 2, two records and two pads
+     - end push, the output pointer moves to the next run
+   * - 4
+     - end marker
+     - read the next run's first row if it is committed, or its end push if it is empty
+
+The queue runs empty. The beat that completes row r + 1 is in the shared beat register in cycle 2, while row r is on the output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Output
+     - Action
+   * - 1
+     - r, leaves
+     - none, the read pointer is at the committed row r + 1
+   * - 2
+     - empty, ``leaf_valid_o`` low
+     - none. The beat is decoded, and its queue writes and the committed row are registered.
+   * - 3
+     - empty
+     - none. Row r + 1 is written into the queue at the end of the cycle.
+   * - 4
+     - empty
+     - The committed row is r + 2, so r + 1 is read.
+   * - 5
+     - r + 1
+     - as usual
+
+The commit register and the queue write register have the same delay, so a row is read at the earliest in the cycle after it is written, as before. ``starved_o`` is raised in cycle 2 if the leaf has no burst in flight, because the read pointer is then at the committed row of the receive side (``commit_row``) and the output is empty.
+
+Cell estimate
+~~~~~~~~~~~~~
+
+The split below comes from a Yosys ``synth`` of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the first leaf as top, ``rh_fetch_bank`` and ``rh_ram_1r1w`` black-boxed, mapped with ``dfflibmap`` and ``abc`` onto the ASAP7 RVT slow-corner libraries. It was run by hand and not by a make target. A leaf does not depend on ``fan_in``, so the leaf counts hold at the default.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part, per leaf
+     - Flops
+     - Cells on 96837a4
+     - Cells planned
+     - 32 leaves, planned
+   * - output stage (``rh_fifo``)
+     - 1,292
+     - 5,508
+     - 0
+     - 0
+   * - leaf output (``rh_fetch_leaf_output``)
+     - 359
+     - 917
+     - about 850
+     - about 27,000
+   * - run, issue and receive state (``rh_fetch_leaf``)
+     - 771
+     - 3,978
+     - 3,978
+     - 127,000
+   * - decode (``rh_fetch_decode``)
+     - 0
+     - 1,039
+     - 1,039
+     - 33,000
+   * - total
+     - 2,422
+     - 11,442
+     - about 5,870
+     - about 188,000
+
+The output costs the four control registers and the zero gating of prefix and sequence, which the leaf output already has in front of the stage. Removing the stage, its tags and the read-pending registers saves about 5,570 cells a leaf, about 178,000 cells at the default. The same mapping of ``rh_fetch_leaf`` as a whole gives 11,442 cells a leaf without the bank, 366,144 for 32 leaves. ``make syn-unit-synth-rh_fetch`` is the measure of the unit. At about 188,000 cells for the leaves without their banks, the target of 350,000 leaves about 162,000 for the banks, ports, scheduler and top, where ``rh_fetch_bank`` alone had 513,301 on 2c39ec7.
+
+The read data of the macro reaches the unit's output after its clock-to-output delay (218 ps in the ``fakeregfile_32x46`` Liberty model), the select of the depth tile in ``rh_ram_1r1w`` and the zero gating, against 1,700 ps (the 2,500 ps period less the 750 ps output delay and the 50 ps uncertainty of the unit constraints). ``leaf_ready_i`` now reaches the queue read enables, the read pointer and the output pointer of the ring through the free term, a path of a few gates from an input with 750 ps of input delay.
+
+The other parts of the leaf keep their function. Two of their registers are copies that the next step examines with their own counts: the descriptor queue (2 x 113 bits, compacted by a shift) and the run entries' record counts (4 x 32 bits), which the receive side reads only when the first beat of a run arrives.
+
 Storage at the default
 ----------------------
 
