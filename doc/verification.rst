@@ -896,3 +896,5 @@ When the engines moved to word ports and ``rh_fetch`` and ``rh_write`` to word b
      - killed, record freed before its granules arrived
      - 197 s
      - 45 s
+
+When the leaf's descriptor queue came to be written in place, M16 left the table with its line.

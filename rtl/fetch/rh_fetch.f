@@ -1,5 +1,6 @@
 rtl/common/rh_pkg.sv
 rtl/common/rh_fifo.sv
+rtl/common/rh_gated_reg.sv
 rtl/common/rh_quiet_track.sv
 rtl/common/rh_ram_1r1w.sv
 rtl/fetch/rh_fetch_sched.sv

@@ -104,6 +104,30 @@ module rh_fetch_leaf
     logic [RowPtrW-1:0]   end_row;
   } run_t;
 
+  // fields written once per run, when it starts
+  typedef struct packed {
+    logic [RhSlotW-1:0]  slot;
+    logic [GroupW-1:0]   group;
+    logic [1:0]          rec_code;
+    logic [RhCountW-1:0] count;
+    logic                empty;
+  } run_fixed_t;
+
+  // fields written once per run, when it closes
+  typedef struct packed {
+    logic [RhSeqW-1:0]   end_seq;
+    logic [LaneLog2-1:0] end_lane;
+    logic [RqPtrW-1:0]   rq_end;
+  } run_close_t;
+
+  typedef struct packed {
+    logic                 issued_all;
+    logic                 closed;
+    logic                 free_done;
+    logic [InflightW-1:0] bursts;
+    logic [RowPtrW-1:0]   end_row;
+  } run_state_t;
+
   function automatic logic [RqPtrW-1:0] rq_next(logic [RqPtrW-1:0] ptr);
     if (ptr[RqIdxW-1:0] == RqIdxW'(RqRows - 1)) begin
       return {~ptr[RqIdxW], {RqIdxW{1'b0}}};
@@ -131,50 +155,81 @@ module rh_fetch_leaf
   assign beat_valid_q = beat_valid_i;
   assign beat_last_q  = beat_last_i;
 
-  // descriptor queue, two entries
+  // descriptor queue, two entries written in place
   desc_t [1:0] dq_q;
   logic  [1:0] dq_valid_q;
+  logic        dq_older_q;
+  logic  [1:0] dq_keep;
+  logic  [1:0] dq_write;
+  logic        dq_head;
+  desc_t       dq_head_desc;
   logic        start_run;
 
-  assign desc_ready_o = !dq_valid_q[1];
+  assign desc_ready_o = !(dq_valid_q[0] && dq_valid_q[1]);
 
-  desc_t [1:0] dq_next;
-  logic  [1:0] dq_next_valid;
+  // the older entry leads, and the newcomer takes the lower free entry
+  assign dq_head      = dq_valid_q[0] && dq_valid_q[1] ? dq_older_q : dq_valid_q[1];
+  assign dq_head_desc = dq_q[dq_head];
 
-  // survivors move to the front, then the new descriptor
   always_comb begin
-    logic [1:0] keep;
-    logic [1:0] fill;
-    keep[0]       = dq_valid_q[0] && !killed_q[dq_q[0].slot] && !start_run;
-    keep[1]       = dq_valid_q[1] && !killed_q[dq_q[1].slot];
-    dq_next       = dq_q;
-    dq_next_valid = '0;
-    fill          = '0;
     for (int unsigned e = 0; e < 2; e++) begin
-      if (keep[e]) begin
-        dq_next[fill[0]]       = dq_q[e];
-        dq_next_valid[fill[0]] = 1'b1;
-        fill                   = fill + 1'b1;
-      end
+      dq_keep[e] = dq_valid_q[e] && !killed_q[dq_q[e].slot] && !(start_run && dq_head == 1'(e));
     end
-    if (desc_valid_i && desc_ready_o && fill != 2'd2) begin
-      dq_next[fill[0]]       = desc_i;
-      dq_next_valid[fill[0]] = 1'b1;
-    end
+    dq_write[0] = desc_valid_i && desc_ready_o && !dq_valid_q[0];
+    dq_write[1] = desc_valid_i && desc_ready_o && dq_valid_q[0];
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : gen_dq
+    rh_gated_reg #(
+        .T(desc_t)
+    ) u_entry (
+        .clk_i   (clk_i),
+        .enable_i(dq_write[e]),
+        .data_i  (desc_i),
+        .data_o  (dq_q[e])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dq_q       <= '0;
       dq_valid_q <= '0;
+      dq_older_q <= 1'b0;
     end else begin
-      dq_q       <= dq_next;
-      dq_valid_q <= dq_next_valid;
+      dq_valid_q <= dq_keep | dq_write;
+      if (dq_write != '0) begin
+        dq_older_q <= dq_write[0];
+      end
     end
   end
 
   // run information, shared by the request, receive, output and free sides
   run_t [RunDepth-1:0] ri_q;
+  run_fixed_t [RunDepth-1:0] run_fixed_q;
+  run_close_t [RunDepth-1:0] run_close_q;
+  run_state_t [RunDepth-1:0] run_state_q;
+  run_close_t run_close;
+  logic [RunDepth-1:0] fixed_write;
+  logic [RunDepth-1:0] close_write;
+
+  always_comb begin
+    for (int unsigned e = 0; e < RunDepth; e++) begin
+      ri_q[e] = '{
+          slot: run_fixed_q[e].slot,
+          group: run_fixed_q[e].group,
+          rec_code: run_fixed_q[e].rec_code,
+          count: run_fixed_q[e].count,
+          empty: run_fixed_q[e].empty,
+          issued_all: run_state_q[e].issued_all,
+          closed: run_state_q[e].closed,
+          free_done: run_state_q[e].free_done,
+          bursts: run_state_q[e].bursts,
+          end_seq: run_close_q[e].end_seq,
+          end_lane: run_close_q[e].end_lane,
+          rq_end: run_close_q[e].rq_end,
+          end_row: run_state_q[e].end_row
+      };
+    end
+  end
   logic [ RunPtrW-1:0] ri_wr_q;
   logic [ RunPtrW-1:0] ri_rx_q;
   logic [ RunPtrW-1:0] ri_out_q;
@@ -226,7 +281,7 @@ module rh_fetch_leaf
   logic                 slot_clear;
 
   assign iss_killed = entry_killed[iss_entry_q];
-  assign start_run  = !iss_active_q && dq_valid_q[0] && !killed_q[dq_q[0].slot] && !ri_full;
+  assign start_run  = !iss_active_q && dq_valid_q != '0 && !killed_q[dq_head_desc.slot] && !ri_full;
   assign iss_stop   = iss_active_q && iss_killed && !issue_q;
 
   always_comb begin
@@ -253,9 +308,9 @@ module rh_fetch_leaf
   always_comb begin
     run_done_valid_o = 1'b0;
     run_done_group_o = ri_q[iss_entry_q].group;
-    if (start_run && dq_q[0].beats == '0) begin
+    if (start_run && dq_head_desc.beats == '0) begin
       run_done_valid_o = 1'b1;
-      run_done_group_o = dq_q[0].group;
+      run_done_group_o = dq_head_desc.group;
     end else if (iss_finish || iss_stop) begin
       run_done_valid_o = 1'b1;
     end
@@ -339,6 +394,44 @@ module rh_fetch_leaf
       .state_i (rx_state),
       .update_o(update)
   );
+
+  // fixed and closing fields of the run entries, written in place
+  assign run_close = '{
+          end_seq: update.end_seq,
+          end_lane: update.end_lane,
+          rq_end: rx_apply ? update.rq_row : rq_lane_q != '0 ? rq_next(rq_row_q) : rq_row_q
+      };
+
+  for (genvar e = 0; e < RunDepth; e++) begin : gen_run
+    assign fixed_write[e] = start_run && ri_wr_q[RunIdxW-1:0] == RunIdxW'(e);
+    assign close_write[e] = (rx_apply && update.close || rx_kill_close) && rx_entry == RunIdxW'(e);
+
+    rh_gated_reg #(
+        .T(run_fixed_t)
+    ) u_fixed (
+        .clk_i(clk_i),
+        .enable_i(fixed_write[e]),
+        .data_i(
+        '{
+            slot: dq_head_desc.slot,
+            group: dq_head_desc.group,
+            rec_code: dq_head_desc.rec_code,
+            count: dq_head_desc.count,
+            empty: dq_head_desc.beats == '0
+        }
+        ),
+        .data_o(run_fixed_q[e])
+    );
+
+    rh_gated_reg #(
+        .T(run_close_t)
+    ) u_close (
+        .clk_i   (clk_i),
+        .enable_i(close_write[e]),
+        .data_i  (run_close),
+        .data_o  (run_close_q[e])
+    );
+  end
 
   // remaining records: only the borrow of the low bits reaches the high bits, as a select
   always_comb begin
@@ -445,7 +538,7 @@ module rh_fetch_leaf
   // state updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ri_q             <= '0;
+      run_state_q      <= '0;
       ri_wr_q          <= '0;
       ri_rx_q          <= '0;
       ri_out_q         <= '0;
@@ -475,7 +568,7 @@ module rh_fetch_leaf
     end else begin
       // burst counts per run
       for (int unsigned e = 0; e < RunDepth; e++) begin
-        ri_q[e].bursts <= ri_q[e].bursts
+        run_state_q[e].bursts <= run_state_q[e].bursts
                           + InflightW'(issue_q && iss_entry_q == RunIdxW'(e))
                           - InflightW'(beat_valid_q && beat_last_q && rx_entry == RunIdxW'(e));
       end
@@ -497,27 +590,19 @@ module rh_fetch_leaf
       // new run
       if (start_run) begin
         dead_q[ri_wr_q[RunIdxW-1:0]] <= 1'b0;
-        ri_q[ri_wr_q[RunIdxW-1:0]] <= '{
-            slot: dq_q[0].slot,
-            group: dq_q[0].group,
-            rec_code: dq_q[0].rec_code,
-            count: dq_q[0].count,
-            empty: dq_q[0].beats == '0,
-            issued_all: dq_q[0].beats == '0,
-            closed: dq_q[0].beats == '0,
+        run_state_q[ri_wr_q[RunIdxW-1:0]] <= '{
+            issued_all: dq_head_desc.beats == '0,
+            closed: dq_head_desc.beats == '0,
             free_done: 1'b0,
             bursts: '0,
-            end_seq: '0,
-            end_lane: '0,
-            rq_end: '0,
             end_row: reserve_q
         };
         ri_wr_q <= ri_wr_q + 1'b1;
-        if (dq_q[0].beats != '0) begin
+        if (dq_head_desc.beats != '0) begin
           iss_active_q <= 1'b1;
           iss_entry_q  <= ri_wr_q[RunIdxW-1:0];
-          iss_addr_q   <= dq_q[0].addr;
-          iss_left_q   <= dq_q[0].beats;
+          iss_addr_q   <= dq_head_desc.addr;
+          iss_left_q   <= dq_head_desc.beats;
         end
       end
 
@@ -528,9 +613,9 @@ module rh_fetch_leaf
         reserve_q  <= reserve_q + RowPtrW'(offer_beats_q);
       end
       if (iss_finish || iss_stop) begin
-        iss_active_q                 <= 1'b0;
-        ri_q[iss_entry_q].issued_all <= 1'b1;
-        ri_q[iss_entry_q].end_row    <= reserve_q + (issue_q ? RowPtrW'(offer_beats_q) : '0);
+        iss_active_q                        <= 1'b0;
+        run_state_q[iss_entry_q].issued_all <= 1'b1;
+        run_state_q[iss_entry_q].end_row    <= reserve_q + (issue_q ? RowPtrW'(offer_beats_q) : '0);
       end
 
       // received beat
@@ -550,21 +635,17 @@ module rh_fetch_leaf
           got_any_q     <= 1'b1;
         end
         if (update.close) begin
-          ri_q[rx_entry].closed   <= 1'b1;
-          ri_q[rx_entry].end_seq  <= update.end_seq;
-          ri_q[rx_entry].end_lane <= update.end_lane;
-          ri_q[rx_entry].rq_end   <= update.rq_row;
-          got_any_q               <= 1'b0;
+          run_state_q[rx_entry].closed <= 1'b1;
+          got_any_q                    <= 1'b0;
         end
       end else if (rx_kill_close) begin
-        ri_q[rx_entry].closed <= 1'b1;
-        ri_q[rx_entry].rq_end <= rq_lane_q != '0 ? rq_next(rq_row_q) : rq_row_q;
-        rq_row_q              <= rq_lane_q != '0 ? rq_next(rq_row_q) : rq_row_q;
-        rq_lane_q             <= '0;
-        rx_started_q          <= 1'b0;
-        rx_phase_q            <= '0;
-        rx_pending_q          <= 1'b0;
-        got_any_q             <= 1'b0;
+        run_state_q[rx_entry].closed <= 1'b1;
+        rq_row_q                     <= run_close.rq_end;
+        rq_lane_q                    <= '0;
+        rx_started_q                 <= 1'b0;
+        rx_phase_q                   <= '0;
+        rx_pending_q                 <= 1'b0;
+        got_any_q                    <= 1'b0;
       end
       if (!rx_valid) begin
         ri_rx_q <= ri_wr_q;
@@ -583,7 +664,7 @@ module rh_fetch_leaf
       if (free_any) begin
         free_q <= free_last ? head_entry.end_row : free_row;
         if (free_last) begin
-          ri_q[ri_free_q[RunIdxW-1:0]].free_done <= 1'b1;
+          run_state_q[ri_free_q[RunIdxW-1:0]].free_done <= 1'b1;
         end
       end
       if (head_advance) begin
