@@ -93,9 +93,9 @@ module rh_fetch
     logic                valid;
     logic                killed;
     logic [1:0]          rec_code;
-    logic [3:0]          rem_clip;
+    logic                last_beat;
+    logic [LaneLog2-1:0] tail;
     logic [1:0]          phase;
-    logic                pending;
     logic [RowPtrW-1:0]  wr_row;
     logic [LaneLog2-1:0] rq_lane;
     logic [RqPtrW-1:0]   rq_row;
@@ -107,7 +107,6 @@ module rh_fetch
     logic [Lanes-1:0]             rq_we;
     logic [Lanes-1:0][RqPtrW-1:0] rq_waddr;
     rq_rec_t [Lanes-1:0]          rq_wdata;
-    logic [$clog2(Lanes+1)-1:0]   taken;
     logic                         close;
     logic                         pending;
     logic [RqPtrW-1:0]            pending_row;
@@ -292,6 +291,47 @@ module rh_fetch
 
   assign r_leaf = r_rsp_q.tag[LeafW-1:0];
 
+  // One decode serves the leaf that takes the beat, and one register holds its record queue
+  // writes for every leaf.
+  localparam int unsigned RqIdxW = $clog2(Rows);
+
+  rx_state_t  [FanIn-1:0]             leaf_rx_state;
+  rx_state_t                          rx_state;
+  rx_update_t                         rx_update;
+  logic       [Lanes-1:0]             rq_we_q;
+  logic       [LeafW-1:0]             rq_leaf_q;
+  logic       [Lanes-1:0][RqIdxW-1:0] rq_waddr_q;
+  rq_rec_t    [Lanes-1:0]             rq_wdata_q;
+
+  assign rx_state = r_valid_q ? leaf_rx_state[r_leaf] : '0;
+
+  rh_fetch_decode #(
+      .Cfg        (Cfg),
+      .rx_state_t (rx_state_t),
+      .rx_update_t(rx_update_t)
+  ) u_decode (
+      .beat_i  (r_data_q),
+      .state_i (rx_state),
+      .update_o(rx_update)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_we_q   <= '0;
+      rq_leaf_q <= '0;
+    end else begin
+      rq_we_q   <= rx_update.rq_we;
+      rq_leaf_q <= r_leaf;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      rq_waddr_q[l] <= rx_update.rq_waddr[l][RqIdxW-1:0];
+    end
+    rq_wdata_q <= rx_update.rq_wdata;
+  end
+
   // engine word ports and write granule ports
   logic         [Ports-1:0] word_present;
   word_req_t    [Ports-1:0] word_present_req;
@@ -397,6 +437,11 @@ module rh_fetch
         .beat_valid_i    (r_valid_q && r_leaf == LeafW'(i)),
         .beat_last_i     (r_rsp_q.last),
         .beat_data_i     (r_data_q),
+        .rx_state_o      (leaf_rx_state[i]),
+        .update_i        (rx_update),
+        .rq_we_i         (rq_leaf_q == LeafW'(i) ? rq_we_q : '0),
+        .rq_waddr_i      (rq_waddr_q),
+        .rq_wdata_i      (rq_wdata_q),
         .granule_valid_i (granule_present),
         .granule_req_i   (granule_present_req),
         .granule_gnt_o   (leaf_granule_gnt[i]),
@@ -704,6 +749,9 @@ module rh_fetch
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(starve_wait_q[i]) < FanIn)
     else $error("rh_fetch: starved leaf %0d passed over %0d times", i, starve_wait_q[i]);
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_update.rq_we != '0 |-> r_valid_q)
+  else $error("rh_fetch: record queue write without a read beat");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -39,9 +39,8 @@ module rh_fetch_decode
   logic [  CountW-1:0] taken_count;
   logic [LaneLog2-1:0] last_lane;
   logic                any_taken;
-  logic                final_taken;
   logic                last_open;
-  logic                pending_done;
+  logic                run_end;
   logic [  LaneLog2:0] end_granule;
   logic [  LaneLog2:0] lane_sum;
   logic                row_carry;
@@ -66,27 +65,24 @@ module rh_fetch_decode
       endcase
     end
 
-    // take starts in order while records remain
+    // the run fills its last beat up to its tail, every other beat whole
+    end_granule = {state_i.tail == '0, state_i.tail};
+    run_end     = state_i.valid && !state_i.killed && state_i.last_beat;
+
+    // take the starts that lie inside the run
     taken_count = '0;
     last_lane   = '0;
     for (int unsigned g = 0; g < Lanes; g++) begin
       order[g] = taken_count;
-      taken[g]  = state_i.valid && !state_i.killed && starts[g]
-                  && 32'(taken_count) < 32'(state_i.rem_clip);
+      taken[g] = state_i.valid && !state_i.killed && starts[g]
+                 && (!state_i.last_beat || 32'(g) < 32'(end_granule));
       if (taken[g]) begin
         taken_count = taken_count + 1'b1;
         last_lane   = LaneLog2'(g);
       end
     end
-    any_taken    = taken_count != '0;
-    final_taken  = any_taken && 32'(taken_count) == 32'(state_i.rem_clip);
-    last_open    = any_taken && 32'(last_lane) + 32'(granules) > Lanes;
-    pending_done = state_i.valid && !state_i.killed && state_i.pending && state_i.rem_clip == '0;
-
-    end_granule = (LaneLog2 + 1)'(granules) - (LaneLog2 + 1)'(state_i.phase);
-    if (final_taken) begin
-      end_granule = (LaneLog2 + 1)'(last_lane) + (LaneLog2 + 1)'(granules);
-    end
+    any_taken = taken_count != '0;
+    last_open = any_taken && 32'(last_lane) + 32'(granules) > Lanes;
 
     lane_sum  = (LaneLog2 + 1)'(state_i.rq_lane) + (LaneLog2 + 1)'(taken_count);
     row_carry = lane_sum[LaneLog2];
@@ -107,8 +103,7 @@ module rh_fetch_decode
       end
     end
 
-    update_o.taken       = taken_count;
-    update_o.close       = final_taken && !last_open || pending_done;
+    update_o.close       = run_end;
     update_o.pending     = last_open && !update_o.close;
     update_o.last_valid  = any_taken;
     update_o.last_prefix = prefix_at(beat_i, 32'(last_lane));

@@ -39,11 +39,18 @@ module rh_fetch_leaf
     output logic                                                run_done_valid_o,
     output logic [                                  GroupW-1:0] run_done_group_o,
 
-    // read beats, registered once for all leaves
-    output logic [       GroupW-1:0] rx_group_o,
-    input  logic                     beat_valid_i,
-    input  logic                     beat_last_i,
-    input  logic [Cfg.lanes*128-1:0] beat_data_i,
+    // read beats, registered once for all leaves, and their shared decode
+    output logic       [       GroupW-1:0] rx_group_o,
+    input  logic                           beat_valid_i,
+    input  logic                           beat_last_i,
+    input  logic       [Cfg.lanes*128-1:0] beat_data_i,
+    output rx_state_t                      rx_state_o,
+    input  rx_update_t                     update_i,
+
+    // record queue writes, registered once for all leaves
+    input logic    [Cfg.lanes-1:0]                               rq_we_i,
+    input logic    [Cfg.lanes-1:0][$clog2(rh_buf_rows(Cfg))-1:0] rq_waddr_i,
+    input rq_rec_t [Cfg.lanes-1:0]                               rq_wdata_i,
 
     // word banks
     input  logic         [        Cfg.lanes-1:0]        granule_valid_i,
@@ -86,13 +93,12 @@ module rh_fetch_leaf
   localparam int unsigned RunPtrW = RunIdxW + 1;
   localparam int unsigned BeatsW = $bits(desc_i.beats);
   localparam int unsigned InflightW = $clog2(RhRdBursts + 1);
-  localparam int unsigned RemLowW = $clog2(Lanes + 1);
 
   typedef struct packed {
     logic [RhSlotW-1:0]   slot;
     logic [GroupW-1:0]    group;
     logic [1:0]           rec_code;
-    logic [RhCountW-1:0]  count;
+    logic [LaneLog2-1:0]  tail;
     logic                 empty;
     logic                 issued_all;
     logic                 closed;
@@ -109,7 +115,7 @@ module rh_fetch_leaf
     logic [RhSlotW-1:0]  slot;
     logic [GroupW-1:0]   group;
     logic [1:0]          rec_code;
-    logic [RhCountW-1:0] count;
+    logic [LaneLog2-1:0] tail;
     logic                empty;
   } run_fixed_t;
 
@@ -135,8 +141,14 @@ module rh_fetch_leaf
     return ptr + 1'b1;
   endfunction
 
-  function automatic logic [3:0] rem_clip(logic [RhCountW-1:0] count);
-    return count > RhCountW'(Lanes) ? 4'(Lanes + 1) : 4'(count);
+  // granules of the last beat that the run fills, zero for a full beat
+  function automatic logic [LaneLog2-1:0] tail_granules(logic [LaneLog2-1:0] count_low,
+                                                        logic [1:0] rec_code);
+    case (rec_code)
+      2'd1: return count_low << 1;
+      2'd2: return (count_low << 1) + count_low;
+      default: return count_low;
+    endcase
   endfunction
 
   // kill flags are registered in every leaf, so that no flop drives all leaves
@@ -155,15 +167,24 @@ module rh_fetch_leaf
   assign beat_valid_q = beat_valid_i;
   assign beat_last_q  = beat_last_i;
 
-  // descriptor queue, two entries written in place
-  desc_t [1:0] dq_q;
-  logic  [1:0] dq_valid_q;
-  logic        dq_older_q;
-  logic  [1:0] dq_keep;
-  logic  [1:0] dq_write;
-  logic        dq_head;
-  desc_t       dq_head_desc;
-  logic        start_run;
+  // descriptor queue, two entries written in place, keeping only the tail of the record count
+  typedef struct packed {
+    logic [RhSlotW-1:0]   slot;
+    logic [GroupW-1:0]    group;
+    logic [BeatAddrW-1:0] addr;
+    logic [BeatsW-1:0]    beats;
+    logic [1:0]           rec_code;
+    logic [LaneLog2-1:0]  tail;
+  } dq_entry_t;
+
+  dq_entry_t [1:0] dq_q;
+  logic      [1:0] dq_valid_q;
+  logic            dq_older_q;
+  logic      [1:0] dq_keep;
+  logic      [1:0] dq_write;
+  logic            dq_head;
+  dq_entry_t       dq_head_desc;
+  logic            start_run;
 
   assign desc_ready_o = !(dq_valid_q[0] && dq_valid_q[1]);
 
@@ -181,12 +202,21 @@ module rh_fetch_leaf
 
   for (genvar e = 0; e < 2; e++) begin : gen_dq
     rh_gated_reg #(
-        .T(desc_t)
+        .T(dq_entry_t)
     ) u_entry (
-        .clk_i   (clk_i),
+        .clk_i(clk_i),
         .enable_i(dq_write[e]),
-        .data_i  (desc_i),
-        .data_o  (dq_q[e])
+        .data_i(
+        '{
+            slot: desc_i.slot,
+            group: desc_i.group,
+            addr: desc_i.addr,
+            beats: desc_i.beats,
+            rec_code: desc_i.rec_code,
+            tail: tail_granules(desc_i.count[LaneLog2-1:0], desc_i.rec_code)
+        }
+        ),
+        .data_o(dq_q[e])
     );
   end
 
@@ -217,7 +247,7 @@ module rh_fetch_leaf
           slot: run_fixed_q[e].slot,
           group: run_fixed_q[e].group,
           rec_code: run_fixed_q[e].rec_code,
-          count: run_fixed_q[e].count,
+          tail: run_fixed_q[e].tail,
           empty: run_fixed_q[e].empty,
           issued_all: run_state_q[e].issued_all,
           closed: run_state_q[e].closed,
@@ -317,28 +347,24 @@ module rh_fetch_leaf
   end
 
   // receive side
-  logic      [ RhCountW-1:0]      rx_remaining_q;
-  logic                           rx_started_q;
-  logic      [          1:0]      rx_phase_q;
-  logic                           rx_pending_q;
-  logic      [   RqPtrW-1:0]      rx_pending_row_q;
-  logic      [  RowPtrW-1:0]      wr_row_q;
-  logic      [ LaneLog2-1:0]      rq_lane_q;
-  logic      [   RqPtrW-1:0]      rq_row_q;
-  logic      [RhPrefixW-1:0]      last_prefix_q;
-  logic                           got_any_q;
-  logic      [InflightW-1:0]      inflight_q;
+  logic      [          1:0] rx_phase_q;
+  logic                      rx_pending_q;
+  logic      [   RqPtrW-1:0] rx_pending_row_q;
+  logic      [  RowPtrW-1:0] wr_row_q;
+  logic      [ LaneLog2-1:0] rq_lane_q;
+  logic      [   RqPtrW-1:0] rq_row_q;
+  logic      [RhPrefixW-1:0] last_prefix_q;
+  logic                      got_any_q;
+  logic      [InflightW-1:0] inflight_q;
 
-  logic                           rx_valid;
-  logic      [  RunPtrW-1:0]      rx_ptr;
-  logic      [  RunIdxW-1:0]      rx_entry;
-  logic      [ RhCountW-1:0]      rx_remaining;
-  logic      [ RhCountW-1:0]      rx_remaining_next;
-  logic      [ RunDepth-1:0][3:0] entry_clip;
-  logic                           rx_killed;
-  logic                           rx_apply;
-  logic                           rx_kill_close;
-  rx_state_t                      rx_state;
+  logic                      rx_valid;
+  logic      [  RunPtrW-1:0] rx_ptr;
+  logic      [  RunIdxW-1:0] rx_entry;
+  logic                      rx_last_beat;
+  logic                      rx_killed;
+  logic                      rx_apply;
+  logic                      rx_kill_close;
+  rx_state_t                 rx_state;
 
   always_comb begin
     rx_valid = 1'b0;
@@ -354,13 +380,10 @@ module rh_fetch_leaf
     rx_entry = rx_ptr[RunIdxW-1:0];
   end
 
-  always_comb begin
-    for (int unsigned e = 0; e < RunDepth; e++) begin
-      entry_clip[e] = rem_clip(ri_q[e].count);
-    end
-  end
-
-  assign rx_remaining = rx_started_q ? rx_remaining_q : ri_q[rx_entry].count;
+  // The last beat of the run's last burst closes the run. Its final burst has been counted and
+  // marked by the time any beat of it arrives, because the issue is applied the cycle after it.
+  assign rx_last_beat = beat_last_q && ri_q[rx_entry].issued_all
+                        && ri_q[rx_entry].bursts == InflightW'(1);
   assign rx_killed = entry_killed[rx_entry];
   assign rx_apply = beat_valid_q && rx_valid && !rx_killed;
   assign rx_kill_close = rx_valid && rx_killed && ri_q[rx_entry].issued_all
@@ -371,9 +394,9 @@ module rh_fetch_leaf
     rx_state.valid        = rx_valid;
     rx_state.killed       = rx_killed;
     rx_state.rec_code     = ri_q[rx_entry].rec_code;
-    rx_state.rem_clip     = rx_started_q ? rem_clip(rx_remaining_q) : entry_clip[rx_entry];
+    rx_state.last_beat    = rx_last_beat;
+    rx_state.tail         = ri_q[rx_entry].tail;
     rx_state.phase        = rx_phase_q;
-    rx_state.pending      = rx_pending_q;
     rx_state.wr_row       = wr_row_q;
     rx_state.rq_lane      = rq_lane_q;
     rx_state.rq_row       = rq_row_q;
@@ -383,17 +406,13 @@ module rh_fetch_leaf
 
   assign rx_group_o = ri_q[rx_entry].group;
 
+  // the queue writes of the update reach the leaf through the shared register instead
+  // verilator lint_off UNUSEDSIGNAL
   rx_update_t update;
+  // verilator lint_on UNUSEDSIGNAL
 
-  rh_fetch_decode #(
-      .Cfg        (Cfg),
-      .rx_state_t (rx_state_t),
-      .rx_update_t(rx_update_t)
-  ) u_decode (
-      .beat_i  (beat_data_i),
-      .state_i (rx_state),
-      .update_o(update)
-  );
+  assign rx_state_o = rx_state;
+  assign update = update_i;
 
   // fixed and closing fields of the run entries, written in place
   assign run_close = '{
@@ -416,7 +435,7 @@ module rh_fetch_leaf
             slot: dq_head_desc.slot,
             group: dq_head_desc.group,
             rec_code: dq_head_desc.rec_code,
-            count: dq_head_desc.count,
+            tail: dq_head_desc.tail,
             empty: dq_head_desc.beats == '0
         }
         ),
@@ -433,19 +452,9 @@ module rh_fetch_leaf
     );
   end
 
-  // remaining records: only the borrow of the low bits reaches the high bits, as a select
-  always_comb begin
-    logic [RemLowW:0] low;
-    logic [RhCountW-RemLowW-1:0] high;
-    low = {1'b0, rx_remaining[RemLowW-1:0]} - (RemLowW + 1)'(update.taken);
-    high = rx_remaining[RhCountW-1:RemLowW];
-    rx_remaining_next = {low[RemLowW] ? high - 1'b1 : high, low[RemLowW-1:0]};
-  end
-
   logic [ RqPtrW-1:0] commit_row;
   logic [ RqPtrW-1:0] rq_rd;
-  logic               rd_pending;
-  logic               stage_empty;
+  logic               out_busy;
   logic [RunIdxW-1:0] out_idx;
   logic               out_next;
   logic [RhSlots-1:0] out_holds;
@@ -468,9 +477,9 @@ module rh_fetch_leaf
       .rst_ni        (rst_ni),
       .leaf_idx_i    (leaf_idx_i),
       .killed_i      (killed_q),
-      .rq_we_i       (rx_apply ? update.rq_we : '0),
-      .rq_waddr_i    (update.rq_waddr),
-      .rq_wdata_i    (update.rq_wdata),
+      .rq_we_i       (rq_we_i),
+      .rq_waddr_i    (rq_waddr_i),
+      .rq_wdata_i    (rq_wdata_i),
       .commit_row_i  (commit_row),
       .out_valid_i   (ri_out_q != ri_wr_q),
       .out_dead_i    (entry_killed[out_idx]),
@@ -481,8 +490,7 @@ module rh_fetch_leaf
       .out_rq_end_i  (out_entry.rq_end),
       .out_next_o    (out_next),
       .rq_rd_o       (rq_rd),
-      .rd_pending_o  (rd_pending),
-      .stage_empty_o (stage_empty),
+      .block_valid_o (out_busy),
       .leaf_valid_o  (leaf_valid_o),
       .leaf_ready_i  (leaf_ready_i),
       .leaf_end_o    (leaf_end_o),
@@ -526,7 +534,7 @@ module rh_fetch_leaf
   // slot issues only once the leaf has no burst in flight
   assign slot_clear = inflight_q == '0 || flight_slot_q == ri_q[iss_entry_q].slot;
 
-  assign starved = rq_rd == commit_row && !rd_pending && stage_empty && inflight_q == '0;
+  assign starved = rq_rd == commit_row && !out_busy && inflight_q == '0;
   assign fresh = !(rx_valid && rx_entry == iss_entry_q && got_any_q);
   assign starved_o = starved && iss_active_q && !iss_killed && room != '0;
   assign urgent_o = starved || fresh;
@@ -549,8 +557,6 @@ module rh_fetch_leaf
       iss_left_q       <= '0;
       reserve_q        <= '0;
       free_q           <= '0;
-      rx_remaining_q   <= '0;
-      rx_started_q     <= 1'b0;
       rx_phase_q       <= '0;
       rx_pending_q     <= 1'b0;
       rx_pending_row_q <= '0;
@@ -623,8 +629,6 @@ module rh_fetch_leaf
         wr_row_q <= wr_row_q + 1'b1;
       end
       if (rx_apply) begin
-        rx_remaining_q   <= rx_remaining_next;
-        rx_started_q     <= !update.close;
         rx_phase_q       <= update.phase;
         rx_pending_q     <= update.pending;
         rx_pending_row_q <= update.pending_row;
@@ -642,7 +646,6 @@ module rh_fetch_leaf
         run_state_q[rx_entry].closed <= 1'b1;
         rq_row_q                     <= run_close.rq_end;
         rq_lane_q                    <= '0;
-        rx_started_q                 <= 1'b0;
         rx_phase_q                   <= '0;
         rx_pending_q                 <= 1'b0;
         got_any_q                    <= 1'b0;
@@ -735,6 +738,51 @@ module rh_fetch_leaf
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) used <= RowPtrW'(Rows))
   else $error("rh_fetch_leaf %0d: buffer over-reserved", leaf_idx_i);
+
+  // the shared queue write register holds this leaf's writes only after its own beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_we_i != '0 |-> $past(rx_apply))
+  else $error("rh_fetch_leaf %0d: record queue write for another leaf's beat", leaf_idx_i);
+
+  // The run closes on the last beat of its last burst and keeps no record count, so the
+  // descriptor's count is kept here to check the records taken when the run closes.
+  logic [         1:0][RhCountW-1:0] check_dq_count_q;
+  logic [RunDepth-1:0][RhCountW-1:0] check_count_q;
+  logic [RhCountW-1:0]               check_taken_q;
+  logic [RhCountW-1:0]               check_taken;
+
+  assign check_taken = check_taken_q + RhCountW'($countones(update.rq_we));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_dq_count_q <= '0;
+      check_count_q    <= '0;
+      check_taken_q    <= '0;
+    end else begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (dq_write[e]) begin
+          check_dq_count_q[e] <= desc_i.count;
+        end
+      end
+      if (start_run) begin
+        check_count_q[ri_wr_q[RunIdxW-1:0]] <= check_dq_count_q[dq_head];
+      end
+      if (rx_apply) begin
+        check_taken_q <= update.close ? '0 : check_taken;
+      end else if (rx_kill_close) begin
+        check_taken_q <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rx_apply && update.close |-> check_taken == check_count_q[rx_entry])
+  else
+    $error(
+        "rh_fetch_leaf %0d: run closed after %0d records of %0d",
+        leaf_idx_i,
+        check_taken,
+        check_count_q[rx_entry]
+    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q |-> rx_valid)
   else $error("rh_fetch_leaf %0d: read data without a run", leaf_idx_i);

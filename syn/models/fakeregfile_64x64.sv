@@ -28,12 +28,22 @@ module fakeregfile_64x64 (
     end
   end
 
-  // the read port keeps its last word until the next read
+  // The read port keeps its last word until the next read. The platform's own model loses it
+  // instead, and RH_MACRO_READ_LOST inverts it in every cycle without a read, so that a test
+  // catches a unit that uses read data later than the cycle after the read.
+`ifdef RH_MACRO_READ_LOST
+  localparam bit ReadLost = 1'b1;
+`else
+  localparam bit ReadLost = 1'b0;
+`endif
+
   always_ff @(posedge rclk) begin
     if (ren_in === 1'b1 && !$isunknown(raddr_in)) begin
       rdata_out <= storage[raddr_in];
     end else if (ren_in !== 1'b0) begin
       rdata_out <= {64{1'bx}};
+    end else if (ReadLost) begin
+      rdata_out <= ~rdata_out;
     end
   end
 

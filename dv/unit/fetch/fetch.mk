@@ -8,6 +8,9 @@ FETCH_SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -j 2 -I$(FETC
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 FETCH_RTL := $(shell sed 's|^|$(REPO)/|' $(REPO)/rtl/fetch/rh_fetch.f)
+# the register files on their models, with the read data lost in every cycle without a read
+FETCH_MACRO_RTL := $(FETCH_RTL) $(sort $(wildcard $(REPO)/syn/models/fakeregfile_*.sv)) \
+  $(FETCH_DV)/tb_icg_model.sv
 WRITE_F := $(shell sed 's|^|$(REPO)/|' $(REPO)/rtl/write/rh_write.f)
 WRITE_RTL := $(WRITE_F) \
   $(filter-out $(WRITE_F),$(shell sed 's|^|$(REPO)/|' $(REPO)/rtl/check/rh_check.f))
@@ -26,6 +29,8 @@ FETCH_TESTS := \
   fetch_f8_l2_granule_map:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=2,-GScenario=5,-GSeed=31 \
   fetch_f8_l4_granule_map:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=5,-GSeed=32 \
   fetch_f8_l4_port_priority:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=6,-GSeed=33 \
+  fetch_f8_l2_macro_read:tb_rh_fetch:FETCH_MACRO:-GFanIn=8,-GLanes=2,-GScenario=0,-GSeed=41,+define+RH_ASAP7_MACROS,+define+RH_MACRO_READ_LOST \
+  fetch_f8_l4_macro_read:tb_rh_fetch:FETCH_MACRO:-GFanIn=8,-GLanes=4,-GScenario=0,-GSeed=42,+define+RH_ASAP7_MACROS,+define+RH_MACRO_READ_LOST \
   sched_n8:tb_rh_fetch_sched:FETCH:-GLeaves=8 \
   sched_n32:tb_rh_fetch_sched:FETCH:-GLeaves=32 \
   sched_n64:tb_rh_fetch_sched:FETCH:-GLeaves=64
