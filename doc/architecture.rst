@@ -293,11 +293,11 @@ Write backpressure stops the drain, then the fill once both halves hold runs, th
 Merge phase
 -----------
 
-``rh_fetch`` gives each run of a group one leaf, one stream buffer and one AXI ID. As soon as a leaf has issued the last burst of its current run it may start the same leaf's run of the next group, behind an end marker. Records are decoded as their beats arrive: the prefix goes into the leaf's record queue and the whole record stays in the stream buffer. A read beat is registered once for all leaves, because only one leaf takes a beat in any cycle. The leaf that owns its AXI ID decodes it from that register and writes it into its word banks, and its record queue is written from a register stage, so a row of prefixes can be read one cycle after it is complete. The leaf emits blocks of ``lanes`` records and closes a run that is not a multiple of ``lanes`` with pad records, as in the padded frames scheme ("Padded Frames: A Novel Algorithm for Stable Scheduling in Load-Balanced Switches", IEEE/ACM Transactions on Networking, 2008, Section IV). Only the idea of closing a short frame with flagged filler is taken from it.
+``rh_fetch`` gives each run of a group one leaf, one stream buffer and one AXI ID. As soon as a leaf has issued the last burst of its current run it may start the same leaf's run of the next group, behind an end marker. Records are decoded as their beats arrive: the prefix goes into the leaf's record queue and the whole record stays in the stream buffer. A read beat is registered once for all leaves, because only one leaf takes a beat in any cycle. The leaf that owns its AXI ID writes it into its word banks from that register. One decode in ``rh_fetch`` serves every leaf: it takes the register and the receive state of the beat's leaf, and gives that leaf its next receive state and its record queue writes. The writes pass through one register stage shared by all leaves, so a row of prefixes can be read one cycle after it is complete. A run closes on the last beat of its last burst, which it fills up to a tail worked out from its record count when the run is queued, so the leaf keeps no count of remaining records. The leaf emits blocks of ``lanes`` records straight from the read data of its record queue. It reads a row only when its output is empty or the block on it leaves, and it reads the row again while the node refuses the block, because a register file need not keep its read data without a read. It closes a run that is not a multiple of ``lanes`` with pad records, as in the padded frames scheme ("Padded Frames: A Novel Algorithm for Stable Scheduling in Load-Balanced Switches", IEEE/ACM Transactions on Networking, 2008, Section IV). Only the idea of closing a short frame with flagged filler is taken from it.
 
 The refill scheduler picks, among leaves with data left and room for a burst, the one whose last received record has the smallest prefix. The tree consumes keys in ascending order, so this prefix forecasts when the buffer will drain, and the rule is earliest deadline first ("An Efficient Packet Scheduling Algorithm With Deadline Guarantees for Input-Queued Switches", IEEE/ACM Transactions on Networking, 2007, Section I, where EDF is the baseline). Only the earliest-deadline-first rule is taken from it. A leaf that has received nothing for its run goes first, and ties rotate round robin. Each leaf registers its offer of a burst, and ``rh_fetch`` issues the picked leaf's offer and then waits for the scheduler pipeline and one more cycle, in which the leaf applies the issue, so the next pick already sees it.
 
-From the cycle of a kill no leaf offers a burst of the slot, although an offer registered in the cycle before can still be issued in it. The dispatcher drops the slot's command, each leaf drops its queued descriptors of the slot, the run being issued stops after the burst already taken, and blocks of the slot leave a leaf's output stage without being offered. The leaf keeps its run entries, stream buffer and record queue in ring order, and it can hold the tail of an older job's run with the killed job's run behind its end marker. A killed run therefore stays in the ring and is freed in turn behind the older runs, but it is marked dead, and so is every block of the slot in the output stage. The marks stay set after the slot has been reused. A dead run holds its slot only while it is still being issued or has bursts in flight, and a dead block not at all. A killed group likewise keeps its place in the group queue and retires without a report when it reaches the head, but holds its slot only while it has bursts in flight. The quiet of a killed slot therefore waits for the slot's own bursts in flight and never for an older group or run.
+From the cycle of a kill no leaf offers a burst of the slot, although an offer registered in the cycle before can still be issued in it. The dispatcher drops the slot's command, each leaf drops its queued descriptors of the slot, the run being issued stops after the burst already taken, and a block of the slot on a leaf's output leaves without being offered. The leaf keeps its run entries, stream buffer and record queue in ring order, and it can hold the tail of an older job's run with the killed job's run behind its end marker. A killed run therefore stays in the ring and is freed in turn behind the older runs, but it is marked dead, and the mark stays set after the slot has been reused. A leaf's output holds one block at most, so a block of a killed slot leaves in the first cycle after the kill and needs no mark. A dead run holds its slot only while it is still being issued or has bursts in flight, and a block of a killed slot not at all. A killed group likewise keeps its place in the group queue and retires without a report when it reaches the head, but holds its slot only while it has bursts in flight. The quiet of a killed slot therefore waits for the slot's own bursts in flight and never for an older group or run.
 
 Each merge node keeps a window of the next ``lanes`` records of each input. Its one-cycle select compares window A's record i with window B's record ``lanes`` - 1 - i, counts the records that A contributes (k), and advances A by k and B by ``lanes`` - k. Both windows then enter a ``lanes`` + ``lanes`` odd-even merge network that is pipelined outside the loop, and the lower ``lanes`` records go up to the parent's input FIFO.
 
@@ -673,7 +673,7 @@ Every array sits behind ``rh_ram_1r1w`` (one write port and one read port) or ``
 
 Simulation builds keep every array in flops. With ``RH_ASAP7_MACROS`` defined, as synthesis defines it, both wrappers take one macro type and its tiling in depth and width from one function, ``rh_pkg::rh_ram_plan``, at elaboration. For ``rh_ram_1r1w`` it chooses among the platform's register files (``fakeregfile_128x64``, ``fakeregfile_64x64`` and ``fakeregfile_32x46``) and for ``rh_ram_1p`` among its fifteen one-port RAMs (the ``fakeram7_*`` and ``fakeram_*`` macros, which have no write mask). Of the macros whose tiling holds at most 1.25 times the array's bits, the one with the fewest macro bits is taken, and of equals the one with the fewest macros. An array that no macro fits within that rule stays in flops if it holds at most 4,096 bits, the largest flop memory that the flow accepts (``SYNTH_MEMORY_MAX_BITS``). A larger one takes the macro with the fewest bits all the same, because synthesis would refuse it in flops. The upper address bits select the depth tile, and a tile index registered with the read selects its read data. The width tiles of a depth tile share its address and enables, and the spare bits of the last width tile are written as zeros and never read.
 
-The Liberty views of the macros do not say what the read data do between reads, so that hold is an assumption of the models in ``syn/models``, and a unit that must keep read data past the next cycle should register them. ``make test-common`` builds both wrappers with the models at 30 shapes, checks each pick against the expected macro and tiling, and compares every read with a reference array over random traffic.
+The Liberty views of the macros do not say what the read data do between reads, so that hold is an assumption of the models in ``syn/models``, and a unit that must keep read data past the next cycle should register them or read the word again. ``make test-common`` builds both wrappers with the models at 30 shapes, checks each pick against the expected macro and tiling, and compares every read with a reference array over random traffic.
 
 The arrays at the default build, and the choice of each, are listed below. Ratios are macro bits over the bits kept in those macros.
 

@@ -596,7 +596,7 @@ The split of that rest comes from a generic count (Yosys ``synth`` run by hand, 
      - 1,077
      - about 6,000
 
-The output stages are the largest part left. Written through a clock gate per block, as the node rows are, they would take 1.75 cells a bit and save about 84,000 cells, which brings the unit to about 611,000. The target needs a rework of the leaf state and output stages, which is not part of this design.
+The output stages are the largest part left. Written through a clock gate per block, as the node rows are, they would take 1.75 cells a bit and save about 84,000 cells, which brings the unit to about 611,000. The target needs a rework of the leaf state and output stages, which is not part of this design and is described under Leaf output stages.
 
 Macro bits of ``rh_fetch`` at the default:
 
@@ -688,11 +688,11 @@ Without the clock gate the node comes to about 65,000 cells and misses by 30 %. 
 Leaf output stages
 ------------------
 
-Each leaf presents its blocks to its leaf node straight from the read data of its record queue. The queue of every lane sits in ``rh_ram_1r1w``, whose read data is registered and keeps its last word until the next read, in the register-file macro (``fakeregfile_32x46`` at the default and at ``lanes`` 2) and in the flop branch (``lanes`` 8, 73 x 32 bits per lane) alike. The leaf reads the next row only in a cycle in which the block on the output leaves or no block is on the output, so a block appears on the output in the cycle after its read and stays on the macro outputs, unchanged, while the node refuses it. The ``rh_fifo`` of four blocks of 321 bits that held each block a second time in flops is removed, and with it the slot tags and dead flags beside it.
+Each leaf presents its blocks to its leaf node straight from the read data of its record queue. The queue of every lane sits in ``rh_ram_1r1w``, whose read data is registered, in the register-file macro (``fakeregfile_32x46`` at the default and at ``lanes`` 2) and in the flop branch (``lanes`` 8, 73 x 32 bits per lane) alike. The leaf reads a row in the cycle before its block appears at the output, and it reads the row again in every cycle in which the node refuses the block, because a register file need not keep its read data in a cycle without a read (the platform's model of the macro loses it). The ``rh_fifo`` of four blocks of 321 bits that held each block a second time in flops is removed, and with it the slot tags and dead flags beside it.
 
-The round trip that the stage covered is short. ``leaf_ready_o`` of ``rh_mtree`` is the ready of the leaf node's input queue (``rh_fifo`` of ``Reserve`` + 1 blocks, 6 at the default, inside ``rh_mtree_window``), and that ready is a flop, set when the queue will not be full in the next cycle. The leaf therefore knows at the start of a cycle whether the block on its output leaves, and the queue read latency is one cycle, so the only block in flight between the queue and the node is the one on the output. The node's input queue is the elasticity between the leaf and the merge network, as it is for every inner node, and the leaf needs no buffer of its own beyond the macro output.
+The round trip that the stage covered is short. ``leaf_ready_o`` of ``rh_mtree`` is the ready of the leaf node's input queue (``rh_fifo`` of ``Reserve`` + 1 blocks, 6 at the default, inside ``rh_mtree_window``), and that ready is a flop, set when the queue will not be full in the next cycle. The leaf therefore knows at the start of a cycle whether the block on its output leaves, and the queue read latency is one cycle, so the only block between the queue and the node is the one on the output. The node's input queue is the elasticity between the leaf and the merge network, as it is for every inner node.
 
-Beside the macros the leaf keeps the control of the block on its output in flops:
+Beside the macros the leaf keeps the control of the block on its output in flops. All of them are reset.
 
 .. list-table::
    :header-rows: 1
@@ -712,8 +712,11 @@ Beside the macros the leaf keeps the control of the block on its output in flops
    * - ``block_pad_q``
      - ``lanes``
      - Lanes of the block that are pad records.
+   * - ``block_row_q``
+     - 6
+     - Queue row of a data block.
 
-The records on the output are formed as before. Lane l carries the pad flag, the leaf index as run id, and the prefix and sequence of the macro output of lane l, with prefix and sequence forced to zero for a pad. An end marker carries all-zero records. These are the values that the stage held, so the output carries the same blocks in the same order.
+The records on the output are formed as before. Lane l carries the pad flag, the leaf index as run id, and the prefix and sequence of the queue's read data of lane l, with prefix and sequence forced to zero for a pad. An end marker carries all-zero records. These are the values that the stage held, so the output carries the same blocks in the same order.
 
 Operation
 ~~~~~~~~~
@@ -727,6 +730,8 @@ Every cycle the leaf works out whether its output is free and then takes at most
      - Condition
    * - leaves
      - ``block_valid_q`` and either ``leaf_ready_i`` or the block's slot is killed (``killed_q``)
+   * - stays
+     - ``block_valid_q`` and the block does not leave
    * - free
      - ``block_valid_q`` is clear, or the block leaves
    * - read
@@ -736,11 +741,30 @@ Every cycle the leaf works out whether its output is free and then takes at most
    * - skip
      - the entry is dead and closed, unchanged from before and independent of the output
 
-A read enables the queue reads of all lanes at the read pointer, advances the pointer and loads ``block_valid_q``, the slot and the pad lanes (pads in the row before ``rq_end`` when ``end_lane`` is not zero, as before). An end push loads ``block_valid_q`` and ``block_end_q`` and advances the output pointer of the run ring. When the block leaves and nothing is loaded, ``block_valid_q`` is cleared. A read and an end push never meet in one cycle, because one needs rows left and the other none. The output therefore holds at most one block, and a block of a live slot never changes while it is refused.
+.. list-table::
+   :header-rows: 1
 
-A block of a killed slot leaves in the first cycle in which ``killed_q`` shows its slot, without being offered, so it needs no dead mark that outlives the kill. A run entry is dead from that cycle as well, so no further row of it is read. The output holds the slot of its block while ``block_valid_q`` is set and the slot is not killed. ``starved_o`` uses an empty output in place of an empty stage and no read pending: the leaf is starved when the read pointer is at the committed row, no block is on the output and no burst is in flight.
+   * - Action
+     - Queue read
+     - Output registers
+   * - read
+     - all lanes at the read pointer, which then advances
+     - ``block_valid_q`` set, ``block_end_q`` cleared, ``block_slot_q`` from the entry, ``block_pad_q`` from the pad rule (lanes at or above ``end_lane`` in the row before ``rq_end`` when ``end_lane`` is not zero), ``block_row_q`` from the read pointer
+   * - end push
+     - none
+     - ``block_valid_q`` and ``block_end_q`` set, ``block_slot_q`` from the entry, ``block_pad_q`` cleared. The output pointer of the run ring advances.
+   * - data block stays
+     - all lanes at ``block_row_q``
+     - unchanged
+   * - block leaves, nothing loaded
+     - none
+     - ``block_valid_q`` cleared
 
-The latency from a committed row to the output drops by one cycle (read in cycle t and on the output in t + 1, where the stage pushed in t + 1 and offered in t + 2), and an end marker no longer waits a cycle behind the last read of its run. The record queue and its bound are unchanged. A row is unread until it is read onto the output, and every unread row starts with a record whose first beat is still in the stream buffer, so the overrun assertion keeps its bound. A queue row that is on the output may be written again after it has been read, which leaves the registered read data unchanged.
+A read and an end push never meet in one cycle, because one needs rows left and the other none. The output therefore holds at most one block, and a block of a live slot never changes while it is refused. The read address is ``block_row_q`` while a data block stays and the read pointer otherwise, so ``leaf_ready_i`` reaches the read address and enables of the queue through a few gates.
+
+A block of a killed slot leaves in the first cycle in which ``killed_q`` shows its slot, without being offered, so it needs no dead mark that outlives the kill. A run entry is dead from that cycle as well, so no further row of it is read. The entry at the output pointer is always the run of the block on the output, because an end marker is pushed only once the last row of its run has left the output. The output holds the slot of its block while ``block_valid_q`` is set and the slot is not killed. ``starved_o`` uses an empty output in place of an empty stage and no read pending: the leaf is starved when the read pointer is at the committed row of the receive side, no block is on the output and no burst is in flight.
+
+The latency from a committed row to the output drops by one cycle (read in cycle t and on the output in t + 1, where the stage pushed in t + 1 and offered in t + 2), and an end marker no longer waits a cycle behind the last read of its run. The record queue and its bound are unchanged. The row on the output is never written while its block is there. None of its records has reached ``rh_write``, so its first beat is still in the stream buffer, and the unread rows, the row on the output and the row being filled start in distinct beats of the buffer, at most ``Rows`` of them. An assertion in ``rh_fetch_leaf_output`` checks that no queue write reaches the row of a data block on the output, besides the overrun assertion of ``rh_fetch_leaf``.
 
 Cases
 ~~~~~
@@ -767,11 +791,11 @@ The node refuses. Its input queue fills in cycle 2 and takes a block again in cy
    * - 2
      - 0
      - r + 1
-     - none, the macro outputs hold r + 1
+     - read r + 1 again
    * - 3, 4
      - 0
      - r + 1
-     - none
+     - read r + 1 again
    * - 5
      - 1
      - r + 1, leaves
@@ -791,13 +815,13 @@ A kill of the slot with a block on the output. The block of row r of slot s is r
      - Action
    * - 1
      - r of s, refused
-     - none, the output holds s
+     - read r again, the output holds s
    * - 2
      - r of s, refused
-     - none, ``killing_i[s]`` rises
+     - read r again, ``killing_i[s]`` rises
    * - 3
      - r of s, ``killed_q[s]`` set, ``leaf_valid_o`` low
-     - The block leaves unoffered and the output no longer holds s. The entry at the output pointer is the run of s, because an end marker is pushed only once the last row of its run has left the output. That entry is dead, so nothing is read or pushed. Once the run is closed it is skipped, and the read pointer moves to its ``rq_end``.
+     - The block leaves unoffered and the output no longer holds s. The entry at the output pointer is the run of s and is dead, so nothing is read or pushed. Once the run is closed it is skipped, and the read pointer moves to its ``rq_end``.
    * - 4 or later
      - empty
      - The next run's rows and end marker follow as usual.
@@ -821,10 +845,10 @@ A run end. A run of ten 16-byte records is in rows r, r + 1 and r + 2 and is clo
      - read r + 2 with lanes 2 and 3 as pads
    * - 3
      - r + 2, two records and two pads
-     - end push, the output pointer moves to the next run
+     - end push with the run's slot, the output pointer moves to the next run
    * - 4
      - end marker
-     - read the next run's first row if it is committed, or its end push if it is empty
+     - read the next run's first row if it is committed (``block_end_q`` cleared, slot of the next run), or its end push if it is empty
 
 The queue runs empty. The beat that completes row r + 1 is in the shared beat register in cycle 2, while row r is on the output.
 
@@ -850,52 +874,84 @@ The queue runs empty. The beat that completes row r + 1 is in the shared beat re
      - r + 1
      - as usual
 
-The commit register and the queue write register have the same delay, so a row is read at the earliest in the cycle after it is written, as before. ``starved_o`` is raised in cycle 2 if the leaf has no burst in flight, because the read pointer is then at the committed row of the receive side (``commit_row``) and the output is empty.
+The commit register and the queue write register have the same delay, so a row is read at the earliest in the cycle after it is written, as before. ``starved_o`` stays low in this case. In cycle 2 the beat's burst is still counted in flight, and from cycle 3 the committed row of the receive side is r + 2.
 
-Cell estimate
-~~~~~~~~~~~~~
+Leaf state and decode
+~~~~~~~~~~~~~~~~~~~~~
 
-The split below comes from a Yosys ``synth`` of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the first leaf as top, ``rh_fetch_bank`` and ``rh_ram_1r1w`` black-boxed, mapped with ``dfflibmap`` and ``abc`` onto the ASAP7 RVT slow-corner libraries. It was run by hand and not by a make target. A leaf does not depend on ``fan_in``, so the leaf counts hold at the default.
+The rest of the leaf keeps its function at every port of ``rh_fetch``, with less stored and less repeated.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part, per leaf
-     - Flops
-     - Cells on 96837a4
-     - Cells planned
-     - 32 leaves, planned
+   * - Part
+     - Before
+     - Now
+   * - descriptor queue
+     - two entries of the full descriptor, compacted by a shift
+     - two entries written in place through ``rh_gated_reg``, the older one leading, with the record count replaced by its tail (below)
+   * - run entries
+     - every field in flops with a hold path
+     - slot, group, record size, count tail and empty flag written at the start of the run, and ``end_seq``, ``end_lane`` and ``rq_end`` written at its close, each group through ``rh_gated_reg``
+   * - end of a run on the receive side
+     - a 32-bit count of remaining records per run entry and in the receive state
+     - the last beat of the run's last burst (``beat_last``, ``issued_all`` and one burst in flight), and the count's tail, which gives the granules of that beat that the run fills
+   * - beat decode
+     - one ``rh_fetch_decode`` per leaf
+     - one ``rh_fetch_decode`` in ``rh_fetch``, fed with the receive state of the leaf that owns the beat
+   * - record queue write register
+     - one per leaf, 320 bits at the default
+     - one in ``rh_fetch`` for every leaf, with the leaf's write enables decoded from the leaf index of the beat
+
+A run starts at the first granule of a beat, and its beat count is the length of its records rounded up to beats, so the run fills its last beat up to (count x granules per record) mod ``lanes`` granules, or entirely when that is zero. The issue of a burst is applied in the cycle after it, before any of its beats can arrive, so the last burst is counted and marked when its last beat is decoded. A simulation check in ``rh_fetch_leaf`` keeps the descriptor's count and compares it with the records taken when the run closes. Only one leaf takes a beat in any cycle, so one decode serves all leaves. The leaf sends its receive state, the shared decode selects the state of the beat's leaf, and the result goes back to every leaf, which applies it only for its own beat. The queue writes go through the shared register to every leaf's queue, with the write enables of the beat's leaf only.
+
+Cell estimate
+~~~~~~~~~~~~~
+
+The split below comes from a Yosys ``synth`` of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the first leaf as top, ``rh_fetch_bank``, ``rh_ram_1r1w`` and the clock gate black-boxed, mapped with ``dfflibmap`` and ``abc`` onto the ASAP7 RVT slow-corner libraries. It was run by hand and not by a make target. A leaf does not depend on ``fan_in``, so the leaf counts hold at the default. The shared decode and write register are the difference between two such counts of ``rh_fetch`` itself at the default, with the leaves, ports, scheduler and banks black-boxed (5,791 cells before, 8,331 after).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells on 96837a4, per leaf
+     - Cells now, per leaf
+     - At the default, before
+     - At the default, now
    * - output stage (``rh_fifo``)
-     - 1,292
      - 5,508
      - 0
+     - 176,256
      - 0
    * - leaf output (``rh_fetch_leaf_output``)
-     - 359
      - 917
-     - about 850
-     - about 27,000
-   * - run, issue and receive state (``rh_fetch_leaf``)
-     - 771
-     - 3,978
-     - 3,978
-     - 127,000
+     - 486
+     - 29,344
+     - 15,552
+   * - run, issue and receive state (``rh_fetch_leaf`` with its clock-gated entries)
+     - 3,985
+     - 2,594
+     - 127,520
+     - 83,008
    * - decode (``rh_fetch_decode``)
+     - 1,039
      - 0
-     - 1,039
-     - 1,039
-     - 33,000
+     - 33,248
+     - 0
+   * - shared decode, state select and queue write register
+     -
+     -
+     - 0
+     - 2,540
    * - total
-     - 2,422
-     - 11,442
-     - about 5,870
-     - about 188,000
+     - 11,449
+     - 3,080
+     - 366,368
+     - 101,100
 
-The output costs the four control registers and the zero gating of prefix and sequence, which the leaf output already has in front of the stage. Removing the stage, its tags and the read-pending registers saves about 5,570 cells a leaf, about 178,000 cells at the default. The same mapping of ``rh_fetch_leaf`` as a whole gives 11,442 cells a leaf without the bank, 366,144 for 32 leaves. ``make syn-unit-synth-rh_fetch`` is the measure of the unit. At about 188,000 cells for the leaves without their banks, the target of 350,000 leaves about 162,000 for the banks, ports, scheduler and top, where ``rh_fetch_bank`` alone had 513,301 on 2c39ec7.
+The leaves without their banks come to about 101,000 cells, about 265,000 fewer than before. From the 1,095,861 cells that ``make syn-unit-synth-rh_fetch`` gave on 2c39ec7, the unit would come to about 831,000 cells, still about 481,000 over the target of 350,000. ``rh_fetch_bank`` alone had 513,301 cells on 2c39ec7, so the target now depends on the word banks and the word and granule ports. These figures are estimates until ``make syn-unit-synth-rh_fetch`` runs on the new RTL.
 
-The read data of the macro reaches the unit's output after its clock-to-output delay (218 ps in the ``fakeregfile_32x46`` Liberty model), the select of the depth tile in ``rh_ram_1r1w`` and the zero gating, against 1,700 ps (the 2,500 ps period less the 750 ps output delay and the 50 ps uncertainty of the unit constraints). ``leaf_ready_i`` now reaches the queue read enables, the read pointer and the output pointer of the ring through the free term, a path of a few gates from an input with 750 ps of input delay.
-
-The other parts of the leaf keep their function. Two of their registers are copies that the next step examines with their own counts: the descriptor queue (2 x 113 bits, compacted by a shift) and the run entries' record counts (4 x 32 bits), which the receive side reads only when the first beat of a run arrives.
+The read data of the queue reaches the unit's output after the macro's clock-to-output delay (218 ps in the ``fakeregfile_32x46`` Liberty model), the select of the depth tile in ``rh_ram_1r1w`` and the zero gating, against 1,700 ps (the 2,500 ps period less the 750 ps output delay and the 50 ps uncertainty of the unit constraints). ``leaf_ready_i`` reaches the queue read enables and addresses (50 ps setup), the read pointer and the output pointer of the ring through a few gates after its 750 ps input delay. The longest new path runs from a leaf's ring pointers through its receive state, the ``fan_in``:1 state select and the shared decode to the receive registers of every leaf. It has not been timed yet, and ``make syn-unit-synth-rh_fetch`` is its check.
 
 Storage at the default
 ----------------------

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, and a review of the area rework of run generation added L1 to L3. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the leaf output design of ``rh_fetch`` added N1 to N5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -311,3 +311,40 @@ The rows L1 to L3 were worked after the RTL of the area rework of run generation
      - low
      - G1 and the account of smaller windows now give 0.994, and the account says that the 0.984 was measured on an earlier design.
      - ``rungen_l4_rate_rec16`` (``make test-rungen``), listed in the known issues
+
+The rows N1 to N5 were worked on the design of the leaf output (Leaf output stages, in the notes of the tie path, stream-buffer and merge node rework) before its RTL was written, against the RTL of the leaf, the leaf side of ``rh_mtree``, the RAM wrapper and the platform's views of the register files. The reviewer simulated and synthesized nothing. The shared decode, the end of a run without a record count and the clock-gated descriptor and run entries were added to the leaf after this review and were not part of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - The design kept a refused block on the register files' read data for cycles without a read. At the default the node refuses row r + 1 in cycles 2 to 4 after its read in cycle 1 and takes it in cycle 5. The Liberty view of ``fakeregfile_32x46`` says nothing of the read data between reads, the platform's Verilog model loads unknown data at every clock edge without a read, and the architecture manual (Storage) counts the hold only as an assumption of the models in ``syn/models``. On such a macro the node queues a wrong block in cycle 5, at LANES 2 and 4. No test could see it, because every simulation build kept its arrays in flops.
+     - high
+     - The row of a data block is kept in ``block_row_q`` and read again in every cycle in which the block stays, with the read pointer as address otherwise. The row on the output is never written while its block is there, because its first beat is still in the stream buffer, and an assertion checks that no queue write reaches it. The register-file models lose their read data in every cycle without a read when ``RH_MACRO_READ_LOST`` is defined.
+     - ``fetch_f8_l2_macro_read`` and ``fetch_f8_l4_macro_read`` (``make test-fetch``), built with ``RH_ASAP7_MACROS`` and the register-file models in that mode, with every block checked against the model and the assertion that a refused block does not change
+   * - N2
+     - The design text loaded the slot only on a read and cleared neither the end flag on a read nor the pads on an end push. A leaf that ends a run of slot 0 and then has an empty run of slot 1 would send slot 1's end marker with slot 0, and the first data block after an end marker would go out as an end marker. The text did not say which output registers are reset.
+     - low as text, high if built as written
+     - The text gives the load of every output register for a read and an end push, and all of them are reset. The RTL loads them so.
+     - the random cases of ``make test-fetch`` (``fetch_f8_l2_random``, ``fetch_f16_l4_random``, ``fetch_f8_l8_random``), whose third group has an empty last run and whose groups use different slots, with the slot and end flag of every block checked against the model, and the kill cases ``fetch_f8_l4_kill``, ``fetch_f8_l4_kill_behind`` and ``fetch_f16_l2_kill_behind``
+   * - N3
+     - The case of the queue running empty said that ``starved_o`` rises in cycle 2 without a burst in flight. The beat in cycle 2 still counts its burst in flight, and from cycle 3 the committed row of the receive side is past the read pointer, so ``starved_o`` stays low in that case.
+     - low
+     - Corrected in the text. The rule itself (read pointer at the committed row, no block on the output, no burst in flight) is unchanged apart from the empty output, so no cycle model of ``starved_o`` is added.
+     - no new test, a text correction. The assertion of ``rh_fetch`` that a starved leaf is served within ``fan_in`` issues runs in every ``make test-fetch`` case.
+   * - N4
+     - The section did not say that ``rh_fetch`` still misses its target of 350,000 cells. The 162,000 cells it leaves for the banks, ports, scheduler and top are exceeded by ``rh_fetch_bank`` alone (513,301 on 2c39ec7), and the per-leaf figures come from a mapping by hand, not from the make target.
+     - medium
+     - The section gives the expected unit total (about 831,000 cells with every change to the leaf) and the miss of about 481,000, and names the word banks as the part that the target now depends on. The miss stays in the known issues until ``make syn-unit-synth-rh_fetch`` runs on the new RTL.
+     - ``make syn-unit-synth-rh_fetch`` (outside CI), not yet run on this RTL
+   * - N5
+     - The architecture manual (Errors and abort) still described dead marks on the blocks of an output stage that keep their mark after the slot is reused, and the verification manual said that the end markers of three empty runs fill the output stage in the record queue fill case. With one block on the output only the first end marker leaves the ring, and the queue still reaches its bound.
+     - low
+     - Both paragraphs rewritten for a single block on the output.
+     - the record queue fill of ``fetch_f32_l4_small_run`` and ``fetch_f64_l8_small_run`` (``make test-fetch``) with the overrun assertion and the assertion on writes to the row on the output
