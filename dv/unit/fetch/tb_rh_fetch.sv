@@ -911,8 +911,12 @@ module tb_rh_fetch;
           ) != 0)) begin
         int unsigned take;
         int unsigned group;
-        // one short batch in eight moves the start granule of the batches after it
-        take = FullRate && $urandom_range(0, 7) != 0 ? Lanes : $urandom_range(1, Lanes);
+        // Every fourth batch at full rate is short, 1 to lanes - 1 records in turn, and moves the
+        // start granule of the batches after it. Short batches drawn at random can miss a start
+        // granule, which the granule map case requires.
+        if (FullRate) take = batch_count % 4 == 3 ? 1 + (batch_count / 4) % (Lanes - 1) : Lanes;
+        else take = $urandom_range(1, Lanes);
+        batch_count++;
         group = write_queue[0].group;
         batch_granules = 0;
         batch_sent = 0;
@@ -1118,6 +1122,9 @@ module tb_rh_fetch;
       end
     end
   endtask
+
+  // batches formed by the writer
+  int unsigned batch_count = 0;
 
   // stimulus
   bit finished = 1'b0;
