@@ -326,7 +326,7 @@ The rows N1 to N5 were worked on the design of the leaf output (Leaf output stag
    * - N1
      - The design kept a refused block on the register files' read data for cycles without a read. At the default the node refuses row r + 1 in cycles 2 to 4 after its read in cycle 1 and takes it in cycle 5. The Liberty view of ``fakeregfile_32x46`` says nothing of the read data between reads, the platform's Verilog model loads unknown data at every clock edge without a read, and the architecture manual (Storage) counts the hold only as an assumption of the models in ``syn/models``. On such a macro the node queues a wrong block in cycle 5, at LANES 2 and 4. No test could see it, because every simulation build kept its arrays in flops.
      - high
-     - The row of a data block is kept in ``block_row_q`` and read again in every cycle in which the block stays, with the read pointer as address otherwise. The row on the output is never written while its block is there, because its first beat is still in the stream buffer, and an assertion checks that no queue write reaches it. The register-file models lose their read data in every cycle without a read when ``RH_MACRO_READ_LOST`` is defined.
+     - The row of a data block is kept in ``block_row_q`` and read again in every cycle in which the block stays, with the read pointer as address otherwise. The row on the output is never written while its block is there, because its first beat is still in the stream buffer, and an assertion checks that no queue write reaches it. The register-file models lose their read data in every cycle without a read when ``RH_MACRO_READ_LOST`` is defined. A copy of the RTL without the second read fails ``fetch_f8_l4_macro_read`` at cycle 107 on the assertion that a refused block does not change.
      - ``fetch_f8_l2_macro_read`` and ``fetch_f8_l4_macro_read`` (``make test-fetch``), built with ``RH_ASAP7_MACROS`` and the register-file models in that mode, with every block checked against the model and the assertion that a refused block does not change
    * - N2
      - The design text loaded the slot only on a read and cleared neither the end flag on a read nor the pads on an end push. A leaf that ends a run of slot 0 and then has an empty run of slot 1 would send slot 1's end marker with slot 0, and the first data block after an end marker would go out as an end marker. The text did not say which output registers are reset.
