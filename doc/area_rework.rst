@@ -949,7 +949,7 @@ The split below comes from a Yosys ``synth`` of ``rh_fetch`` at ``fan_in`` 8 and
      - 366,368
      - 101,100
 
-The leaves without their banks come to about 101,000 cells, about 265,000 fewer than before. From the 1,095,861 cells that ``make syn-unit-synth-rh_fetch`` gave on 2c39ec7, the unit would come to about 831,000 cells, still about 481,000 over the target of 350,000. ``rh_fetch_bank`` alone had 513,301 cells on 2c39ec7, so the target now depends on the word banks and the word and granule ports. These figures are estimates until ``make syn-unit-synth-rh_fetch`` runs on the new RTL.
+The same count with ``fan_in`` 32 gives 11,435 cells and 2,421 flops a leaf before and 3,100 cells, 586 flops and 10 clock gates now, the difference from the table being that of two runs of ``abc``. The leaves without their banks come to about 101,000 cells, about 265,000 fewer than before. From the 1,095,861 cells that ``make syn-unit-synth-rh_fetch`` gave on 2c39ec7, the unit would come to about 831,000 cells, still about 481,000 over the target of 350,000. ``rh_fetch_bank`` alone had 513,301 cells on 2c39ec7, so the target now depends on the word banks and the word and granule ports. These figures are estimates until ``make syn-unit-synth-rh_fetch`` runs on the new RTL.
 
 The read data of the queue reaches the unit's output after the macro's clock-to-output delay (218 ps in the ``fakeregfile_32x46`` Liberty model), the select of the depth tile in ``rh_ram_1r1w`` and the zero gating, against 1,700 ps (the 2,500 ps period less the 750 ps output delay and the 50 ps uncertainty of the unit constraints). ``leaf_ready_i`` reaches the queue read enables and addresses (50 ps setup), the read pointer and the output pointer of the ring through a few gates after its 750 ps input delay. The longest new path runs from a leaf's ring pointers through its receive state, the ``fan_in``:1 state select and the shared decode to the receive registers of every leaf. A run by hand at ``fan_in`` 8 and ``lanes`` 4 (Yosys with the flow's ``abc_speed.script`` onto the RVT slow-corner libraries, then OpenSTA with the unit constraints, the banks, ports and scheduler black-boxed) puts that path first among the flop-to-flop paths, at 1,534 ps with 881.5 ps of slack. The same run gives 1,397.0 ps of slack from the queue's read data to ``leaf_recs_o`` and 1,028.1 ps from ``leaf_ready_i`` to the queue's read ports. At ``fan_in`` 32 the state select has two more levels and the decode drives four times the loads, so the path is longer there. ``make syn-unit-synth-rh_fetch`` is its check.
 
