@@ -951,7 +951,38 @@ The split below comes from a Yosys ``synth`` of ``rh_fetch`` at ``fan_in`` 8 and
 
 The same count with ``fan_in`` 32 gives 11,435 cells and 2,421 flops a leaf before and 3,100 cells, 586 flops and 10 clock gates now, the difference from the table being that of two runs of ``abc``. The leaves without their banks come to about 101,000 cells, about 265,000 fewer than before. From the 1,095,861 cells that ``make syn-unit-synth-rh_fetch`` gave on 2c39ec7, the unit would come to about 831,000 cells, still about 481,000 over the target of 350,000. ``rh_fetch_bank`` alone had 513,301 cells on 2c39ec7, so the target now depends on the word banks and the word and granule ports. These figures are estimates until ``make syn-unit-synth-rh_fetch`` runs on the new RTL.
 
-The read data of the queue reaches the unit's output after the macro's clock-to-output delay (218 ps in the ``fakeregfile_32x46`` Liberty model), the select of the depth tile in ``rh_ram_1r1w`` and the zero gating, against 1,700 ps (the 2,500 ps period less the 750 ps output delay and the 50 ps uncertainty of the unit constraints). ``leaf_ready_i`` reaches the queue read enables and addresses (50 ps setup), the read pointer and the output pointer of the ring through a few gates after its 750 ps input delay. The longest new path runs from a leaf's ring pointers through its receive state, the ``fan_in``:1 state select and the shared decode to the receive registers of every leaf. A run by hand at ``fan_in`` 8 and ``lanes`` 4 (Yosys with the flow's ``abc_speed.script`` onto the RVT slow-corner libraries, then OpenSTA with the unit constraints, the banks, ports and scheduler black-boxed) puts that path first among the flop-to-flop paths, at 1,534 ps with 881.5 ps of slack. The same run gives 1,397.0 ps of slack from the queue's read data to ``leaf_recs_o`` and 1,028.1 ps from ``leaf_ready_i`` to the queue's read ports. At ``fan_in`` 32 the state select has two more levels and the decode drives four times the loads, so the path is longer there. ``make syn-unit-synth-rh_fetch`` is its check.
+The read data of the queue reaches the unit's output after the macro's clock-to-output delay (218 ps in the ``fakeregfile_32x46`` Liberty model), the select of the depth tile in ``rh_ram_1r1w`` and the zero gating, against 1,700 ps (the 2,500 ps period less the 750 ps output delay and the 50 ps uncertainty of the unit constraints). ``leaf_ready_i`` reaches the queue read enables and addresses (50 ps setup), the read pointer and the output pointer of the ring through a few gates after its 750 ps input delay. The longest new path runs from a leaf's ring pointers through its receive state, the ``fan_in``:1 state select and the shared decode to the receive registers of every leaf. A run by hand at ``fan_in`` 8 and ``lanes`` 4 (Yosys with the flow's ``abc_speed.script`` onto the RVT slow-corner libraries, then OpenSTA with the unit constraints, the banks, ports and scheduler black-boxed) puts that path first among the flop-to-flop paths, at 1,534 ps with 881.5 ps of slack. The same run gives 1,397.0 ps of slack from the queue's read data to ``leaf_recs_o`` and 1,028.1 ps from ``leaf_ready_i`` to the queue's read ports. At ``fan_in`` 32 the state select has two more levels and the decode drives four times the loads, and the same run gives that path 2,195 ps with 221.3 ps of slack, 1,395.9 ps of slack to ``leaf_recs_o`` and 1,021.8 ps from ``leaf_ready_i``. The path spans all 32 leaves, so it will lose part of its margin to wires after placement. ``make syn-unit-synth-rh_fetch`` is its check before placement.
+
+Rates and tests
+~~~~~~~~~~~~~~~
+
+The leaf output, the shared decode and the end of a run on its last beat were measured on afcc37c, whose RTL is that of the leaf as described here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Before (README)
+     - afcc37c
+   * - use case 1, records per cycle at the root (``uc1_survey_resort_rate``)
+     - at least 3.6
+     - 3.91
+     - 3.9110
+   * - use case 2, records per cycle at the root (``uc2_long_keys_rate``)
+     - at least 1.0
+     - 1.62
+     - 1.6219
+   * - use case 2 with the second suffix word deciding, with 40-byte keys, with ties in groups of four
+     -
+     - 1.32, 1.29, 0.95
+     - 1.3246, 1.2930, 0.9517
+   * - use case 3, idle write cycles with the second job's runs ready (``uc3_changeover_ready``)
+     - at most 256
+     - 0, measured on be8c1f8
+     - 74
+
+All figures are from ``make measure``, which passed 8 cases with its 2 known issues (``uc3_changeover_idle`` and ``uc3_changeover_generating``). ``make test-top`` passed 29 cases at the default build and 30 at the small build, and ``make test-fetch`` passed 17 of 17 on b85a109.
 
 Storage at the default
 ----------------------
