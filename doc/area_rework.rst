@@ -741,7 +741,7 @@ The split of the rest comes from a generic count (Yosys ``synth`` run by hand, n
      - 1,077
      - about 6,000
 
-The output stages are the largest part left. Written through a clock gate per block, as the node rows are, they would take 1.75 cells a bit and save about 84,000 cells, which brings the unit to about 611,000. The target needs a rework of the leaf state and output stages, which is not part of this design.
+The output stages are the largest part left. Written through a clock gate per block, as the node rows are, they would take 1.75 cells a bit and save about 84,000 cells, which brings the unit to about 611,000. The target needs a rework of the leaf state and output stages, which is not part of this design and is described under Leaf output stages.
 
 Macro bits of ``rh_fetch`` at the default:
 
@@ -829,6 +829,305 @@ The estimate is about 47,000 cells against the target of 50,000, 6 % under it. R
 The store as built (``rh_mtree_window``, with its rows, the queue entries and the request register behind ``rh_gated_reg``) synthesizes to 48,884 cells with 12,504 flops and 28 clock gates (``make syn-unit-synth-rh_mtree_node``), with the network still at 156 bits a lane (12,598 cells), so the narrowed network is not needed for the target. ``rh_gated_reg`` holds the gate and its flops together and is an enable flop outside the macro build, so the RTL simulation and the proofs have no gated clock.
 
 Without the clock gate the node comes to about 65,000 cells and misses by 30 %. The remaining step would then be to let the queue and the staging share one store of 8 rows of ``lanes`` records, with room while at most 3 blocks are held, which stores 2,560 bits per input instead of 4,178 and saved about 8,600 cells in the estimate with gated rows. It keeps ``Reserve`` blocks of space for the round trip but no longer keeps a full queue behind a full staging, so it needs the tied rates of ``make test-mtree`` and ``make measure`` before it can be adopted.
+
+Leaf output stages
+------------------
+
+Each leaf presents its blocks to its leaf node straight from the read data of its record queue. The queue of every lane sits in ``rh_ram_1r1w``, whose read data is registered, in the register-file macro (``fakeregfile_32x46`` at the default and at ``lanes`` 2) and in the flop branch (``lanes`` 8, 73 x 32 bits per lane) alike. The leaf reads a row in the cycle before its block appears at the output, and it reads the row again in every cycle in which the node refuses the block, because a register file need not keep its read data in a cycle without a read (the platform's model of the macro loses it). The ``rh_fifo`` of four blocks of 321 bits that held each block a second time in flops is removed, and with it the slot tags and dead flags beside it.
+
+The round trip that the stage covered is short. ``leaf_ready_o`` of ``rh_mtree`` is the ready of the leaf node's input queue (``rh_fifo`` of ``Reserve`` + 1 blocks, 6 at the default, inside ``rh_mtree_window``), and that ready is a flop, set when the queue will not be full in the next cycle. The leaf therefore knows at the start of a cycle whether the block on its output leaves, and the queue read latency is one cycle, so the only block between the queue and the node is the one on the output. The node's input queue is the elasticity between the leaf and the merge network, as it is for every inner node.
+
+Beside the macros the leaf keeps the control of the block on its output in flops. All of them are reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width at the default
+     - Meaning
+   * - ``block_valid_q``
+     - 1
+     - A block is on the output.
+   * - ``block_end_q``
+     - 1
+     - The block is an end marker.
+   * - ``block_slot_q``
+     - 2
+     - Slot of the block's run.
+   * - ``block_pad_q``
+     - ``lanes``
+     - Lanes of the block that are pad records.
+   * - ``block_row_q``
+     - 6
+     - Queue row of a data block.
+
+The records on the output are formed as before. Lane l carries the pad flag, the leaf index as run id, and the prefix and sequence of the queue's read data of lane l, with prefix and sequence forced to zero for a pad. An end marker carries all-zero records. These are the values that the stage held, so the output carries the same blocks in the same order.
+
+Operation
+~~~~~~~~~
+
+Every cycle the leaf works out whether its output is free and then takes at most one of three actions for the run entry at its output pointer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Condition
+   * - leaves
+     - ``block_valid_q`` and either ``leaf_ready_i`` or the block's slot is killed (``killed_q``)
+   * - stays
+     - ``block_valid_q`` and the block does not leave
+   * - free
+     - ``block_valid_q`` is clear, or the block leaves
+   * - read
+     - free, the entry is valid, not dead and not empty, the run has rows left (not closed at ``rq_end``), and the read pointer has not reached the committed row
+   * - end push
+     - free, the entry is valid and not dead, and it is empty or closed with every row read
+   * - skip
+     - the entry is dead and closed, unchanged from before and independent of the output
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Queue read
+     - Output registers
+   * - read
+     - all lanes at the read pointer, which then advances
+     - ``block_valid_q`` set, ``block_end_q`` cleared, ``block_slot_q`` from the entry, ``block_pad_q`` from the pad rule (lanes at or above ``end_lane`` in the row before ``rq_end`` when ``end_lane`` is not zero), ``block_row_q`` from the read pointer
+   * - end push
+     - none
+     - ``block_valid_q`` and ``block_end_q`` set, ``block_slot_q`` from the entry, ``block_pad_q`` cleared. The output pointer of the run ring advances.
+   * - data block stays
+     - all lanes at ``block_row_q``
+     - unchanged
+   * - block leaves, nothing loaded
+     - none
+     - ``block_valid_q`` cleared
+
+A read and an end push never meet in one cycle, because one needs rows left and the other none. The output therefore holds at most one block, and a block of a live slot never changes while it is refused. The read address is ``block_row_q`` while a data block stays and the read pointer otherwise, so ``leaf_ready_i`` reaches the read address and enables of the queue through a few gates.
+
+A block of a killed slot leaves in the first cycle in which ``killed_q`` shows its slot, without being offered, so it needs no dead mark that outlives the kill. A run entry is dead from that cycle as well, so no further row of it is read. The entry at the output pointer is always the run of the block on the output, because an end marker is pushed only once the last row of its run has left the output. The output holds the slot of its block while ``block_valid_q`` is set and the slot is not killed. ``starved_o`` uses an empty output in place of an empty stage and no read pending: the leaf is starved when the read pointer is at the committed row of the receive side, no block is on the output and no burst is in flight.
+
+The latency from a committed row to the output drops by one cycle (read in cycle t and on the output in t + 1, where the stage pushed in t + 1 and offered in t + 2), and an end marker no longer waits a cycle behind the last read of its run. The record queue and its bound are unchanged. The row on the output is never written while its block is there. None of its records has reached ``rh_write``, so its first beat is still in the stream buffer, and the unread rows, the row on the output and the row being filled start in distinct beats of the buffer, at most ``Rows`` of them. An assertion in ``rh_fetch_leaf_output`` checks that no queue write reaches the row of a data block on the output, besides the overrun assertion of ``rh_fetch_leaf``.
+
+Cases
+~~~~~
+
+The cases below are at the default, with rows r, r + 1 and so on of one live run. Each table row gives the block on the output during one clock cycle and the action taken in that cycle.
+
+The node refuses. Its input queue fills in cycle 2 and takes a block again in cycle 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``leaf_ready_i``
+     - Output
+     - Action
+   * - 0
+     - 1
+     - empty
+     - read r
+   * - 1
+     - 1
+     - r, leaves
+     - read r + 1
+   * - 2
+     - 0
+     - r + 1
+     - read r + 1 again
+   * - 3, 4
+     - 0
+     - r + 1
+     - read r + 1 again
+   * - 5
+     - 1
+     - r + 1, leaves
+     - read r + 2
+   * - 6
+     - 1
+     - r + 2, leaves
+     - read r + 3
+
+A kill of the slot with a block on the output. The block of row r of slot s is refused in cycles 1 and 2, and ``killing_i`` shows s in cycle 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Output
+     - Action
+   * - 1
+     - r of s, refused
+     - read r again, the output holds s
+   * - 2
+     - r of s, refused
+     - read r again, ``killing_i[s]`` rises
+   * - 3
+     - r of s, ``killed_q[s]`` set, ``leaf_valid_o`` low
+     - The block leaves unoffered and the output no longer holds s. The entry at the output pointer is the run of s and is dead, so nothing is read or pushed. Once the run is closed it is skipped, and the read pointer moves to its ``rq_end``.
+   * - 4 or later
+     - empty
+     - The next run's rows and end marker follow as usual.
+
+A run end. A run of ten 16-byte records is in rows r, r + 1 and r + 2 and is closed with ``rq_end`` = r + 3 and ``end_lane`` = 2. The node takes a block every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Output
+     - Action
+   * - 0
+     - previous block, leaves
+     - read r
+   * - 1
+     - r
+     - read r + 1
+   * - 2
+     - r + 1
+     - read r + 2 with lanes 2 and 3 as pads
+   * - 3
+     - r + 2, two records and two pads
+     - end push with the run's slot, the output pointer moves to the next run
+   * - 4
+     - end marker
+     - read the next run's first row if it is committed (``block_end_q`` cleared, slot of the next run), or its end push if it is empty
+
+The queue runs empty. The beat that completes row r + 1 is in the shared beat register in cycle 2, while row r is on the output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Output
+     - Action
+   * - 1
+     - r, leaves
+     - none, the read pointer is at the committed row r + 1
+   * - 2
+     - empty, ``leaf_valid_o`` low
+     - none. The beat is decoded, and its queue writes and the committed row are registered.
+   * - 3
+     - empty
+     - none. Row r + 1 is written into the queue at the end of the cycle.
+   * - 4
+     - empty
+     - The committed row is r + 2, so r + 1 is read.
+   * - 5
+     - r + 1
+     - as usual
+
+The commit register and the queue write register have the same delay, so a row is read at the earliest in the cycle after it is written, as before. ``starved_o`` stays low in this case. In cycle 2 the beat's burst is still counted in flight, and from cycle 3 the committed row of the receive side is r + 2.
+
+Leaf state and decode
+~~~~~~~~~~~~~~~~~~~~~
+
+The rest of the leaf keeps its function at every port of ``rh_fetch``, with less stored and less repeated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Before
+     - Now
+   * - descriptor queue
+     - two entries of the full descriptor, compacted by a shift
+     - two entries written in place through ``rh_gated_reg``, the older one leading, with the record count replaced by its tail (below)
+   * - run entries
+     - every field in flops with a hold path
+     - slot, group, record size, count tail and empty flag written at the start of the run, and ``end_seq``, ``end_lane`` and ``rq_end`` written at its close, each group through ``rh_gated_reg``
+   * - end of a run on the receive side
+     - a 32-bit count of remaining records per run entry and in the receive state
+     - the last beat of the run's last burst (``beat_last``, ``issued_all`` and one burst in flight), and the count's tail, which gives the granules of that beat that the run fills
+   * - beat decode
+     - one ``rh_fetch_decode`` per leaf
+     - one ``rh_fetch_decode`` in ``rh_fetch``, fed with the receive state of the leaf that owns the beat
+   * - record queue write register
+     - one per leaf, 320 bits at the default
+     - one in ``rh_fetch`` for every leaf, with the leaf's write enables decoded from the leaf index of the beat
+
+A run starts at the first granule of a beat, and its beat count is the length of its records rounded up to beats, so the run fills its last beat up to (count x granules per record) mod ``lanes`` granules, or entirely when that is zero. The issue of a burst is applied in the cycle after it, before any of its beats can arrive, so the last burst is counted and marked when its last beat is decoded. A simulation check in ``rh_fetch_leaf`` keeps the descriptor's count and compares it with the records taken when the run closes. Only one leaf takes a beat in any cycle, so one decode serves all leaves. The leaf sends its receive state, the shared decode selects the state of the beat's leaf, and the result goes back to every leaf, which applies it only for its own beat. The queue writes go through the shared register to every leaf's queue, with the write enables of the beat's leaf only.
+
+Cell estimate
+~~~~~~~~~~~~~
+
+The split below comes from a Yosys ``synth`` of ``rh_fetch`` at ``fan_in`` 8 and ``lanes`` 4 with the first leaf as top, ``rh_fetch_bank``, ``rh_ram_1r1w`` and the clock gate black-boxed, mapped with ``dfflibmap`` and ``abc`` onto the ASAP7 RVT slow-corner libraries. It was run by hand and not by a make target. A leaf does not depend on ``fan_in``, so the leaf counts hold at the default. The shared decode and write register are the difference between two such counts of ``rh_fetch`` itself at the default, with the leaves, ports, scheduler and banks black-boxed (5,791 cells before, 8,331 after).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells on 96837a4, per leaf
+     - Cells now, per leaf
+     - At the default, before
+     - At the default, now
+   * - output stage (``rh_fifo``)
+     - 5,508
+     - 0
+     - 176,256
+     - 0
+   * - leaf output (``rh_fetch_leaf_output``)
+     - 917
+     - 486
+     - 29,344
+     - 15,552
+   * - run, issue and receive state (``rh_fetch_leaf`` with its clock-gated entries)
+     - 3,985
+     - 2,594
+     - 127,520
+     - 83,008
+   * - decode (``rh_fetch_decode``)
+     - 1,039
+     - 0
+     - 33,248
+     - 0
+   * - shared decode, state select and queue write register
+     -
+     -
+     - 0
+     - 2,540
+   * - total
+     - 11,449
+     - 3,080
+     - 366,368
+     - 101,100
+
+The same count with ``fan_in`` 32 gives 11,435 cells and 2,421 flops a leaf before and 3,100 cells, 586 flops and 10 clock gates now, the difference from the table being that of two runs of ``abc``. The leaves without their banks come to about 101,000 cells, about 265,000 fewer than before. From the 1,095,861 cells that ``make syn-unit-synth-rh_fetch`` gave on 2c39ec7, the unit would come to about 831,000 cells, still about 481,000 over the target of 350,000. ``rh_fetch_bank`` alone had 513,301 cells on 2c39ec7, so the target now depends on the word banks and the word and granule ports. These figures are estimates until ``make syn-unit-synth-rh_fetch`` runs on the new RTL.
+
+The read data of the queue reaches the unit's output after the macro's clock-to-output delay (218 ps in the ``fakeregfile_32x46`` Liberty model), the select of the depth tile in ``rh_ram_1r1w`` and the zero gating, against 1,700 ps (the 2,500 ps period less the 750 ps output delay and the 50 ps uncertainty of the unit constraints). ``leaf_ready_i`` reaches the queue read enables and addresses (50 ps setup), the read pointer and the output pointer of the ring through a few gates after its 750 ps input delay. The longest new path runs from a leaf's ring pointers through its receive state, the ``fan_in``:1 state select and the shared decode to the receive registers of every leaf. A run by hand at ``fan_in`` 8 and ``lanes`` 4 (Yosys with the flow's ``abc_speed.script`` onto the RVT slow-corner libraries, then OpenSTA with the unit constraints, the banks, ports and scheduler black-boxed) puts that path first among the flop-to-flop paths, at 1,534 ps with 881.5 ps of slack. The same run gives 1,397.0 ps of slack from the queue's read data to ``leaf_recs_o`` and 1,028.1 ps from ``leaf_ready_i`` to the queue's read ports. At ``fan_in`` 32 the state select has two more levels and the decode drives four times the loads, and the same run gives that path 2,195 ps with 221.3 ps of slack, 1,395.9 ps of slack to ``leaf_recs_o`` and 1,021.8 ps from ``leaf_ready_i``. The path spans all 32 leaves, so it will lose part of its margin to wires after placement. ``make syn-unit-synth-rh_fetch`` is its check before placement.
+
+Rates and tests
+~~~~~~~~~~~~~~~
+
+The leaf output, the shared decode and the end of a run on its last beat were measured on afcc37c, whose RTL is that of the leaf as described here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Before (README)
+     - afcc37c
+   * - use case 1, records per cycle at the root (``uc1_survey_resort_rate``)
+     - at least 3.6
+     - 3.91
+     - 3.9110
+   * - use case 2, records per cycle at the root (``uc2_long_keys_rate``)
+     - at least 1.0
+     - 1.62
+     - 1.6219
+   * - use case 2 with the second suffix word deciding, with 40-byte keys, with ties in groups of four
+     -
+     - 1.32, 1.29, 0.95
+     - 1.3246, 1.2930, 0.9517
+   * - use case 3, idle write cycles with the second job's runs ready (``uc3_changeover_ready``)
+     - at most 256
+     - 0, measured on be8c1f8
+     - 74
+
+All figures are from ``make measure``, which passed 8 cases with its 2 known issues (``uc3_changeover_idle`` and ``uc3_changeover_generating``). ``make test-top`` passed 29 cases at the default build and 30 at the small build, and ``make test-fetch`` passed 17 of 17 on b85a109.
 
 Storage at the default
 ----------------------

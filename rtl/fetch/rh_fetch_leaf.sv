@@ -39,11 +39,18 @@ module rh_fetch_leaf
     output logic                                                run_done_valid_o,
     output logic [                                  GroupW-1:0] run_done_group_o,
 
-    // read beats, registered once for all leaves
-    output logic [       GroupW-1:0] rx_group_o,
-    input  logic                     beat_valid_i,
-    input  logic                     beat_last_i,
-    input  logic [Cfg.lanes*128-1:0] beat_data_i,
+    // read beats, registered once for all leaves, and their shared decode
+    output logic       [       GroupW-1:0] rx_group_o,
+    input  logic                           beat_valid_i,
+    input  logic                           beat_last_i,
+    input  logic       [Cfg.lanes*128-1:0] beat_data_i,
+    output rx_state_t                      rx_state_o,
+    input  rx_update_t                     update_i,
+
+    // record queue writes, registered once for all leaves
+    input logic    [Cfg.lanes-1:0]                               rq_we_i,
+    input logic    [Cfg.lanes-1:0][$clog2(rh_buf_rows(Cfg))-1:0] rq_waddr_i,
+    input rq_rec_t [Cfg.lanes-1:0]                               rq_wdata_i,
 
     // word banks
     input  logic         [        Cfg.lanes-1:0]        granule_valid_i,
@@ -86,13 +93,12 @@ module rh_fetch_leaf
   localparam int unsigned RunPtrW = RunIdxW + 1;
   localparam int unsigned BeatsW = $bits(desc_i.beats);
   localparam int unsigned InflightW = $clog2(RhRdBursts + 1);
-  localparam int unsigned RemLowW = $clog2(Lanes + 1);
 
   typedef struct packed {
     logic [RhSlotW-1:0]   slot;
     logic [GroupW-1:0]    group;
     logic [1:0]           rec_code;
-    logic [RhCountW-1:0]  count;
+    logic [LaneLog2-1:0]  tail;
     logic                 empty;
     logic                 issued_all;
     logic                 closed;
@@ -104,6 +110,30 @@ module rh_fetch_leaf
     logic [RowPtrW-1:0]   end_row;
   } run_t;
 
+  // fields written once per run, when it starts
+  typedef struct packed {
+    logic [RhSlotW-1:0]  slot;
+    logic [GroupW-1:0]   group;
+    logic [1:0]          rec_code;
+    logic [LaneLog2-1:0] tail;
+    logic                empty;
+  } run_fixed_t;
+
+  // fields written once per run, when it closes
+  typedef struct packed {
+    logic [RhSeqW-1:0]   end_seq;
+    logic [LaneLog2-1:0] end_lane;
+    logic [RqPtrW-1:0]   rq_end;
+  } run_close_t;
+
+  typedef struct packed {
+    logic                 issued_all;
+    logic                 closed;
+    logic                 free_done;
+    logic [InflightW-1:0] bursts;
+    logic [RowPtrW-1:0]   end_row;
+  } run_state_t;
+
   function automatic logic [RqPtrW-1:0] rq_next(logic [RqPtrW-1:0] ptr);
     if (ptr[RqIdxW-1:0] == RqIdxW'(RqRows - 1)) begin
       return {~ptr[RqIdxW], {RqIdxW{1'b0}}};
@@ -111,8 +141,14 @@ module rh_fetch_leaf
     return ptr + 1'b1;
   endfunction
 
-  function automatic logic [3:0] rem_clip(logic [RhCountW-1:0] count);
-    return count > RhCountW'(Lanes) ? 4'(Lanes + 1) : 4'(count);
+  // granules of the last beat that the run fills, zero for a full beat
+  function automatic logic [LaneLog2-1:0] tail_granules(logic [LaneLog2-1:0] count_low,
+                                                        logic [1:0] rec_code);
+    case (rec_code)
+      2'd1: return count_low << 1;
+      2'd2: return (count_low << 1) + count_low;
+      default: return count_low;
+    endcase
   endfunction
 
   // kill flags are registered in every leaf, so that no flop drives all leaves
@@ -131,50 +167,99 @@ module rh_fetch_leaf
   assign beat_valid_q = beat_valid_i;
   assign beat_last_q  = beat_last_i;
 
-  // descriptor queue, two entries
-  desc_t [1:0] dq_q;
-  logic  [1:0] dq_valid_q;
-  logic        start_run;
+  // descriptor queue, two entries written in place, keeping only the tail of the record count
+  typedef struct packed {
+    logic [RhSlotW-1:0]   slot;
+    logic [GroupW-1:0]    group;
+    logic [BeatAddrW-1:0] addr;
+    logic [BeatsW-1:0]    beats;
+    logic [1:0]           rec_code;
+    logic [LaneLog2-1:0]  tail;
+  } dq_entry_t;
 
-  assign desc_ready_o = !dq_valid_q[1];
+  dq_entry_t [1:0] dq_q;
+  logic      [1:0] dq_valid_q;
+  logic            dq_older_q;
+  logic      [1:0] dq_keep;
+  logic      [1:0] dq_write;
+  logic            dq_head;
+  dq_entry_t       dq_head_desc;
+  logic            start_run;
 
-  desc_t [1:0] dq_next;
-  logic  [1:0] dq_next_valid;
+  assign desc_ready_o = !(dq_valid_q[0] && dq_valid_q[1]);
 
-  // survivors move to the front, then the new descriptor
+  // the older entry leads, and the newcomer takes the lower free entry
+  assign dq_head      = dq_valid_q[0] && dq_valid_q[1] ? dq_older_q : dq_valid_q[1];
+  assign dq_head_desc = dq_q[dq_head];
+
   always_comb begin
-    logic [1:0] keep;
-    logic [1:0] fill;
-    keep[0]       = dq_valid_q[0] && !killed_q[dq_q[0].slot] && !start_run;
-    keep[1]       = dq_valid_q[1] && !killed_q[dq_q[1].slot];
-    dq_next       = dq_q;
-    dq_next_valid = '0;
-    fill          = '0;
     for (int unsigned e = 0; e < 2; e++) begin
-      if (keep[e]) begin
-        dq_next[fill[0]]       = dq_q[e];
-        dq_next_valid[fill[0]] = 1'b1;
-        fill                   = fill + 1'b1;
-      end
+      dq_keep[e] = dq_valid_q[e] && !killed_q[dq_q[e].slot] && !(start_run && dq_head == 1'(e));
     end
-    if (desc_valid_i && desc_ready_o && fill != 2'd2) begin
-      dq_next[fill[0]]       = desc_i;
-      dq_next_valid[fill[0]] = 1'b1;
-    end
+    dq_write[0] = desc_valid_i && desc_ready_o && !dq_valid_q[0];
+    dq_write[1] = desc_valid_i && desc_ready_o && dq_valid_q[0];
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : gen_dq
+    rh_gated_reg #(
+        .T(dq_entry_t)
+    ) u_entry (
+        .clk_i(clk_i),
+        .enable_i(dq_write[e]),
+        .data_i(
+        '{
+            slot: desc_i.slot,
+            group: desc_i.group,
+            addr: desc_i.addr,
+            beats: desc_i.beats,
+            rec_code: desc_i.rec_code,
+            tail: tail_granules(desc_i.count[LaneLog2-1:0], desc_i.rec_code)
+        }
+        ),
+        .data_o(dq_q[e])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dq_q       <= '0;
       dq_valid_q <= '0;
+      dq_older_q <= 1'b0;
     end else begin
-      dq_q       <= dq_next;
-      dq_valid_q <= dq_next_valid;
+      dq_valid_q <= dq_keep | dq_write;
+      if (dq_write != '0) begin
+        dq_older_q <= dq_write[0];
+      end
     end
   end
 
   // run information, shared by the request, receive, output and free sides
   run_t [RunDepth-1:0] ri_q;
+  run_fixed_t [RunDepth-1:0] run_fixed_q;
+  run_close_t [RunDepth-1:0] run_close_q;
+  run_state_t [RunDepth-1:0] run_state_q;
+  run_close_t run_close;
+  logic [RunDepth-1:0] fixed_write;
+  logic [RunDepth-1:0] close_write;
+
+  always_comb begin
+    for (int unsigned e = 0; e < RunDepth; e++) begin
+      ri_q[e] = '{
+          slot: run_fixed_q[e].slot,
+          group: run_fixed_q[e].group,
+          rec_code: run_fixed_q[e].rec_code,
+          tail: run_fixed_q[e].tail,
+          empty: run_fixed_q[e].empty,
+          issued_all: run_state_q[e].issued_all,
+          closed: run_state_q[e].closed,
+          free_done: run_state_q[e].free_done,
+          bursts: run_state_q[e].bursts,
+          end_seq: run_close_q[e].end_seq,
+          end_lane: run_close_q[e].end_lane,
+          rq_end: run_close_q[e].rq_end,
+          end_row: run_state_q[e].end_row
+      };
+    end
+  end
   logic [ RunPtrW-1:0] ri_wr_q;
   logic [ RunPtrW-1:0] ri_rx_q;
   logic [ RunPtrW-1:0] ri_out_q;
@@ -226,7 +311,7 @@ module rh_fetch_leaf
   logic                 slot_clear;
 
   assign iss_killed = entry_killed[iss_entry_q];
-  assign start_run  = !iss_active_q && dq_valid_q[0] && !killed_q[dq_q[0].slot] && !ri_full;
+  assign start_run  = !iss_active_q && dq_valid_q != '0 && !killed_q[dq_head_desc.slot] && !ri_full;
   assign iss_stop   = iss_active_q && iss_killed && !issue_q;
 
   always_comb begin
@@ -253,37 +338,33 @@ module rh_fetch_leaf
   always_comb begin
     run_done_valid_o = 1'b0;
     run_done_group_o = ri_q[iss_entry_q].group;
-    if (start_run && dq_q[0].beats == '0) begin
+    if (start_run && dq_head_desc.beats == '0) begin
       run_done_valid_o = 1'b1;
-      run_done_group_o = dq_q[0].group;
+      run_done_group_o = dq_head_desc.group;
     end else if (iss_finish || iss_stop) begin
       run_done_valid_o = 1'b1;
     end
   end
 
   // receive side
-  logic      [ RhCountW-1:0]      rx_remaining_q;
-  logic                           rx_started_q;
-  logic      [          1:0]      rx_phase_q;
-  logic                           rx_pending_q;
-  logic      [   RqPtrW-1:0]      rx_pending_row_q;
-  logic      [  RowPtrW-1:0]      wr_row_q;
-  logic      [ LaneLog2-1:0]      rq_lane_q;
-  logic      [   RqPtrW-1:0]      rq_row_q;
-  logic      [RhPrefixW-1:0]      last_prefix_q;
-  logic                           got_any_q;
-  logic      [InflightW-1:0]      inflight_q;
+  logic      [          1:0] rx_phase_q;
+  logic                      rx_pending_q;
+  logic      [   RqPtrW-1:0] rx_pending_row_q;
+  logic      [  RowPtrW-1:0] wr_row_q;
+  logic      [ LaneLog2-1:0] rq_lane_q;
+  logic      [   RqPtrW-1:0] rq_row_q;
+  logic      [RhPrefixW-1:0] last_prefix_q;
+  logic                      got_any_q;
+  logic      [InflightW-1:0] inflight_q;
 
-  logic                           rx_valid;
-  logic      [  RunPtrW-1:0]      rx_ptr;
-  logic      [  RunIdxW-1:0]      rx_entry;
-  logic      [ RhCountW-1:0]      rx_remaining;
-  logic      [ RhCountW-1:0]      rx_remaining_next;
-  logic      [ RunDepth-1:0][3:0] entry_clip;
-  logic                           rx_killed;
-  logic                           rx_apply;
-  logic                           rx_kill_close;
-  rx_state_t                      rx_state;
+  logic                      rx_valid;
+  logic      [  RunPtrW-1:0] rx_ptr;
+  logic      [  RunIdxW-1:0] rx_entry;
+  logic                      rx_last_beat;
+  logic                      rx_killed;
+  logic                      rx_apply;
+  logic                      rx_kill_close;
+  rx_state_t                 rx_state;
 
   always_comb begin
     rx_valid = 1'b0;
@@ -299,13 +380,10 @@ module rh_fetch_leaf
     rx_entry = rx_ptr[RunIdxW-1:0];
   end
 
-  always_comb begin
-    for (int unsigned e = 0; e < RunDepth; e++) begin
-      entry_clip[e] = rem_clip(ri_q[e].count);
-    end
-  end
-
-  assign rx_remaining = rx_started_q ? rx_remaining_q : ri_q[rx_entry].count;
+  // The last beat of the run's last burst closes the run. Its final burst has been counted and
+  // marked by the time any beat of it arrives, because the issue is applied the cycle after it.
+  assign rx_last_beat = beat_last_q && ri_q[rx_entry].issued_all
+                        && ri_q[rx_entry].bursts == InflightW'(1);
   assign rx_killed = entry_killed[rx_entry];
   assign rx_apply = beat_valid_q && rx_valid && !rx_killed;
   assign rx_kill_close = rx_valid && rx_killed && ri_q[rx_entry].issued_all
@@ -316,9 +394,9 @@ module rh_fetch_leaf
     rx_state.valid        = rx_valid;
     rx_state.killed       = rx_killed;
     rx_state.rec_code     = ri_q[rx_entry].rec_code;
-    rx_state.rem_clip     = rx_started_q ? rem_clip(rx_remaining_q) : entry_clip[rx_entry];
+    rx_state.last_beat    = rx_last_beat;
+    rx_state.tail         = ri_q[rx_entry].tail;
     rx_state.phase        = rx_phase_q;
-    rx_state.pending      = rx_pending_q;
     rx_state.wr_row       = wr_row_q;
     rx_state.rq_lane      = rq_lane_q;
     rx_state.rq_row       = rq_row_q;
@@ -328,31 +406,55 @@ module rh_fetch_leaf
 
   assign rx_group_o = ri_q[rx_entry].group;
 
+  // the queue writes of the update reach the leaf through the shared register instead
+  // verilator lint_off UNUSEDSIGNAL
   rx_update_t update;
+  // verilator lint_on UNUSEDSIGNAL
 
-  rh_fetch_decode #(
-      .Cfg        (Cfg),
-      .rx_state_t (rx_state_t),
-      .rx_update_t(rx_update_t)
-  ) u_decode (
-      .beat_i  (beat_data_i),
-      .state_i (rx_state),
-      .update_o(update)
-  );
+  assign rx_state_o = rx_state;
+  assign update = update_i;
 
-  // remaining records: only the borrow of the low bits reaches the high bits, as a select
-  always_comb begin
-    logic [RemLowW:0] low;
-    logic [RhCountW-RemLowW-1:0] high;
-    low = {1'b0, rx_remaining[RemLowW-1:0]} - (RemLowW + 1)'(update.taken);
-    high = rx_remaining[RhCountW-1:RemLowW];
-    rx_remaining_next = {low[RemLowW] ? high - 1'b1 : high, low[RemLowW-1:0]};
+  // fixed and closing fields of the run entries, written in place
+  assign run_close = '{
+          end_seq: update.end_seq,
+          end_lane: update.end_lane,
+          rq_end: rx_apply ? update.rq_row : rq_lane_q != '0 ? rq_next(rq_row_q) : rq_row_q
+      };
+
+  for (genvar e = 0; e < RunDepth; e++) begin : gen_run
+    assign fixed_write[e] = start_run && ri_wr_q[RunIdxW-1:0] == RunIdxW'(e);
+    assign close_write[e] = (rx_apply && update.close || rx_kill_close) && rx_entry == RunIdxW'(e);
+
+    rh_gated_reg #(
+        .T(run_fixed_t)
+    ) u_fixed (
+        .clk_i(clk_i),
+        .enable_i(fixed_write[e]),
+        .data_i(
+        '{
+            slot: dq_head_desc.slot,
+            group: dq_head_desc.group,
+            rec_code: dq_head_desc.rec_code,
+            tail: dq_head_desc.tail,
+            empty: dq_head_desc.beats == '0
+        }
+        ),
+        .data_o(run_fixed_q[e])
+    );
+
+    rh_gated_reg #(
+        .T(run_close_t)
+    ) u_close (
+        .clk_i   (clk_i),
+        .enable_i(close_write[e]),
+        .data_i  (run_close),
+        .data_o  (run_close_q[e])
+    );
   end
 
   logic [ RqPtrW-1:0] commit_row;
   logic [ RqPtrW-1:0] rq_rd;
-  logic               rd_pending;
-  logic               stage_empty;
+  logic               out_busy;
   logic [RunIdxW-1:0] out_idx;
   logic               out_next;
   logic [RhSlots-1:0] out_holds;
@@ -375,9 +477,9 @@ module rh_fetch_leaf
       .rst_ni        (rst_ni),
       .leaf_idx_i    (leaf_idx_i),
       .killed_i      (killed_q),
-      .rq_we_i       (rx_apply ? update.rq_we : '0),
-      .rq_waddr_i    (update.rq_waddr),
-      .rq_wdata_i    (update.rq_wdata),
+      .rq_we_i       (rq_we_i),
+      .rq_waddr_i    (rq_waddr_i),
+      .rq_wdata_i    (rq_wdata_i),
       .commit_row_i  (commit_row),
       .out_valid_i   (ri_out_q != ri_wr_q),
       .out_dead_i    (entry_killed[out_idx]),
@@ -388,8 +490,7 @@ module rh_fetch_leaf
       .out_rq_end_i  (out_entry.rq_end),
       .out_next_o    (out_next),
       .rq_rd_o       (rq_rd),
-      .rd_pending_o  (rd_pending),
-      .stage_empty_o (stage_empty),
+      .block_valid_o (out_busy),
       .leaf_valid_o  (leaf_valid_o),
       .leaf_ready_i  (leaf_ready_i),
       .leaf_end_o    (leaf_end_o),
@@ -433,7 +534,7 @@ module rh_fetch_leaf
   // slot issues only once the leaf has no burst in flight
   assign slot_clear = inflight_q == '0 || flight_slot_q == ri_q[iss_entry_q].slot;
 
-  assign starved = rq_rd == commit_row && !rd_pending && stage_empty && inflight_q == '0;
+  assign starved = rq_rd == commit_row && !out_busy && inflight_q == '0;
   assign fresh = !(rx_valid && rx_entry == iss_entry_q && got_any_q);
   assign starved_o = starved && iss_active_q && !iss_killed && room != '0;
   assign urgent_o = starved || fresh;
@@ -445,7 +546,7 @@ module rh_fetch_leaf
   // state updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ri_q             <= '0;
+      run_state_q      <= '0;
       ri_wr_q          <= '0;
       ri_rx_q          <= '0;
       ri_out_q         <= '0;
@@ -456,8 +557,6 @@ module rh_fetch_leaf
       iss_left_q       <= '0;
       reserve_q        <= '0;
       free_q           <= '0;
-      rx_remaining_q   <= '0;
-      rx_started_q     <= 1'b0;
       rx_phase_q       <= '0;
       rx_pending_q     <= 1'b0;
       rx_pending_row_q <= '0;
@@ -475,7 +574,7 @@ module rh_fetch_leaf
     end else begin
       // burst counts per run
       for (int unsigned e = 0; e < RunDepth; e++) begin
-        ri_q[e].bursts <= ri_q[e].bursts
+        run_state_q[e].bursts <= run_state_q[e].bursts
                           + InflightW'(issue_q && iss_entry_q == RunIdxW'(e))
                           - InflightW'(beat_valid_q && beat_last_q && rx_entry == RunIdxW'(e));
       end
@@ -497,27 +596,19 @@ module rh_fetch_leaf
       // new run
       if (start_run) begin
         dead_q[ri_wr_q[RunIdxW-1:0]] <= 1'b0;
-        ri_q[ri_wr_q[RunIdxW-1:0]] <= '{
-            slot: dq_q[0].slot,
-            group: dq_q[0].group,
-            rec_code: dq_q[0].rec_code,
-            count: dq_q[0].count,
-            empty: dq_q[0].beats == '0,
-            issued_all: dq_q[0].beats == '0,
-            closed: dq_q[0].beats == '0,
+        run_state_q[ri_wr_q[RunIdxW-1:0]] <= '{
+            issued_all: dq_head_desc.beats == '0,
+            closed: dq_head_desc.beats == '0,
             free_done: 1'b0,
             bursts: '0,
-            end_seq: '0,
-            end_lane: '0,
-            rq_end: '0,
             end_row: reserve_q
         };
         ri_wr_q <= ri_wr_q + 1'b1;
-        if (dq_q[0].beats != '0) begin
+        if (dq_head_desc.beats != '0) begin
           iss_active_q <= 1'b1;
           iss_entry_q  <= ri_wr_q[RunIdxW-1:0];
-          iss_addr_q   <= dq_q[0].addr;
-          iss_left_q   <= dq_q[0].beats;
+          iss_addr_q   <= dq_head_desc.addr;
+          iss_left_q   <= dq_head_desc.beats;
         end
       end
 
@@ -528,9 +619,9 @@ module rh_fetch_leaf
         reserve_q  <= reserve_q + RowPtrW'(offer_beats_q);
       end
       if (iss_finish || iss_stop) begin
-        iss_active_q                 <= 1'b0;
-        ri_q[iss_entry_q].issued_all <= 1'b1;
-        ri_q[iss_entry_q].end_row    <= reserve_q + (issue_q ? RowPtrW'(offer_beats_q) : '0);
+        iss_active_q                        <= 1'b0;
+        run_state_q[iss_entry_q].issued_all <= 1'b1;
+        run_state_q[iss_entry_q].end_row    <= reserve_q + (issue_q ? RowPtrW'(offer_beats_q) : '0);
       end
 
       // received beat
@@ -538,8 +629,6 @@ module rh_fetch_leaf
         wr_row_q <= wr_row_q + 1'b1;
       end
       if (rx_apply) begin
-        rx_remaining_q   <= rx_remaining_next;
-        rx_started_q     <= !update.close;
         rx_phase_q       <= update.phase;
         rx_pending_q     <= update.pending;
         rx_pending_row_q <= update.pending_row;
@@ -550,21 +639,16 @@ module rh_fetch_leaf
           got_any_q     <= 1'b1;
         end
         if (update.close) begin
-          ri_q[rx_entry].closed   <= 1'b1;
-          ri_q[rx_entry].end_seq  <= update.end_seq;
-          ri_q[rx_entry].end_lane <= update.end_lane;
-          ri_q[rx_entry].rq_end   <= update.rq_row;
-          got_any_q               <= 1'b0;
+          run_state_q[rx_entry].closed <= 1'b1;
+          got_any_q                    <= 1'b0;
         end
       end else if (rx_kill_close) begin
-        ri_q[rx_entry].closed <= 1'b1;
-        ri_q[rx_entry].rq_end <= rq_lane_q != '0 ? rq_next(rq_row_q) : rq_row_q;
-        rq_row_q              <= rq_lane_q != '0 ? rq_next(rq_row_q) : rq_row_q;
-        rq_lane_q             <= '0;
-        rx_started_q          <= 1'b0;
-        rx_phase_q            <= '0;
-        rx_pending_q          <= 1'b0;
-        got_any_q             <= 1'b0;
+        run_state_q[rx_entry].closed <= 1'b1;
+        rq_row_q                     <= run_close.rq_end;
+        rq_lane_q                    <= '0;
+        rx_phase_q                   <= '0;
+        rx_pending_q                 <= 1'b0;
+        got_any_q                    <= 1'b0;
       end
       if (!rx_valid) begin
         ri_rx_q <= ri_wr_q;
@@ -583,7 +667,7 @@ module rh_fetch_leaf
       if (free_any) begin
         free_q <= free_last ? head_entry.end_row : free_row;
         if (free_last) begin
-          ri_q[ri_free_q[RunIdxW-1:0]].free_done <= 1'b1;
+          run_state_q[ri_free_q[RunIdxW-1:0]].free_done <= 1'b1;
         end
       end
       if (head_advance) begin
@@ -654,6 +738,51 @@ module rh_fetch_leaf
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) used <= RowPtrW'(Rows))
   else $error("rh_fetch_leaf %0d: buffer over-reserved", leaf_idx_i);
+
+  // the shared queue write register holds this leaf's writes only after its own beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_we_i != '0 |-> $past(rx_apply))
+  else $error("rh_fetch_leaf %0d: record queue write for another leaf's beat", leaf_idx_i);
+
+  // The run closes on the last beat of its last burst and keeps no record count, so the
+  // descriptor's count is kept here to check the records taken when the run closes.
+  logic [         1:0][RhCountW-1:0] check_dq_count_q;
+  logic [RunDepth-1:0][RhCountW-1:0] check_count_q;
+  logic [RhCountW-1:0]               check_taken_q;
+  logic [RhCountW-1:0]               check_taken;
+
+  assign check_taken = check_taken_q + RhCountW'($countones(update.rq_we));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_dq_count_q <= '0;
+      check_count_q    <= '0;
+      check_taken_q    <= '0;
+    end else begin
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (dq_write[e]) begin
+          check_dq_count_q[e] <= desc_i.count;
+        end
+      end
+      if (start_run) begin
+        check_count_q[ri_wr_q[RunIdxW-1:0]] <= check_dq_count_q[dq_head];
+      end
+      if (rx_apply) begin
+        check_taken_q <= update.close ? '0 : check_taken;
+      end else if (rx_kill_close) begin
+        check_taken_q <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rx_apply && update.close |-> check_taken == check_count_q[rx_entry])
+  else
+    $error(
+        "rh_fetch_leaf %0d: run closed after %0d records of %0d",
+        leaf_idx_i,
+        check_taken,
+        check_count_q[rx_entry]
+    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q |-> rx_valid)
   else $error("rh_fetch_leaf %0d: read data without a run", leaf_idx_i);
