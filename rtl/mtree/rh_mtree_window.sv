@@ -175,7 +175,7 @@ module rh_mtree_window
   assign room_o = fifo_count <= FifoCountW'(Depth - Reserve);
 
   // tokens of killed slots are dropped at the head; nothing past an end marker enters the store
-  assign head_dead = head_valid && dead_i[head.slot];
+  assign head_dead = head_valid && (dead_i[head.slot] || stale[head.slot]);
   assign group_dead = (count_q != '0 || ended_q) && dead_i[slot_q];
   assign take_end = head_valid && !head_dead && head.last && !ended_q;
   assign append     = head_valid && !head_dead && !head.last && !ended_q &&
@@ -334,24 +334,41 @@ module rh_mtree_window
     end
   end
 
-  // queued slots
+  logic [RhSlots-1:0]                 stale;
+  logic [RhSlots-1:0][FifoCountW-1:0] queued_live;
+  logic [RhSlots-1:0][FifoCountW-1:0] queued_stale;
+
+  // Queued tokens of a killed slot stop holding it at once, so its drain report waits for no
+  // older group ahead of them in the queue. They stay dead until they leave at the head, also
+  // when the slot is reused meanwhile, because every one of them is queued ahead of the new job.
   for (genvar s = 0; s < RhSlots; s++) begin : gen_holds
-    logic [FifoCountW-1:0] queued_q;
+    logic [FifoCountW-1:0] live_q;
+    logic [FifoCountW-1:0] stale_q;
     logic                  push_slot;
     logic                  pop_slot;
+    logic                  pop_stale;
 
     assign push_slot = in_valid_i && in_ready_o && in_slot_i == RhSlotW'(s);
     assign pop_slot  = head_pop && head.slot == RhSlotW'(s);
+    assign pop_stale = pop_slot && stale[s];
+    assign stale[s]  = stale_q != '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        queued_q <= '0;
-      end else if (push_slot != pop_slot) begin
-        queued_q <= push_slot ? queued_q + 1'b1 : queued_q - 1'b1;
+        live_q  <= '0;
+        stale_q <= '0;
+      end else if (dead_i[s]) begin
+        live_q  <= '0;
+        stale_q <= stale_q + live_q + FifoCountW'(push_slot) - FifoCountW'(pop_slot);
+      end else begin
+        live_q  <= live_q + FifoCountW'(push_slot) - FifoCountW'(pop_slot && !pop_stale);
+        stale_q <= stale_q - FifoCountW'(pop_stale);
       end
     end
 
-    assign holds_o[s] = queued_q != '0 || ((count_q != '0 || ended_q) && slot_q == RhSlotW'(s));
+    assign queued_live[s] = live_q;
+    assign queued_stale[s] = stale_q;
+    assign holds_o[s] = live_q != '0 || ((count_q != '0 || ended_q) && slot_q == RhSlotW'(s));
   end
 
   // window read: each bank gives the record of its head row select, and lane i takes bank
@@ -534,6 +551,19 @@ module rh_mtree_window
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Staging)
   else $error("rh_mtree_window: store overrun");
+
+  // every queued token counts once under its slot, live or stale
+  int unsigned queued_sum;
+
+  always_comb begin
+    queued_sum = 0;
+    for (int s = 0; s < RhSlots; s++) begin
+      queued_sum += 32'(queued_live[s]) + 32'(queued_stale[s]);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queued_sum == 32'(fifo_count))
+  else $error("rh_mtree_window: queued slot counts disagree with the queue fill");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q <= count_q)
   else $error("rh_mtree_window: more settled records than held");
