@@ -68,7 +68,7 @@ test-mtree-$(1): $(MTREE_BUILD)/$(1)/tb_rh_mtree
 	    else cat $$$$log; echo "FAIL mtree $(1) mixed $$$$engine $$$$seed"; exit 1; fi; \
 	  done; \
 	done
-	@for run in "kill_timing +rtl_engine" "review" "review +rtl_engine" "mixed +latency_max=60" \
+	@for run in "kill_timing +rtl_engine" "kill_queued" "kill_queued +rtl_engine" "review" "review +rtl_engine" "mixed +latency_max=60" \
 	  "mixed +rtl_engine +stalls=70" "word_port +rtl_engine +free_banks" "word_port +rtl_engine"; do \
 	  name=$$$$(echo $$$$run | tr ' +=' '___'); \
 	  log=$(MTREE_BUILD)/$(1)/$$$$name.log; \

@@ -331,6 +331,10 @@ module tb_rh_mtree;
     add_group_keys(slot, 24, FanIn, keys);
   endtask
 
+  // blocks taken at the last leaf, per group and in all
+  int last_leaf_tokens[int];
+  int last_leaf_total;
+
   // leaf drivers with the stream buffer limit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,6 +344,10 @@ module tb_rh_mtree;
         if (leaf_valid[r] && (leaf_ready[r] || (kill_valid && kill_slot == leaf_slot[r]))) begin
           token_c token;
           token = leaf_q[r].pop_front();
+          if (leaf_ready[r] && r == FanIn - 1) begin
+            last_leaf_tokens[token.grp]++;
+            last_leaf_total++;
+          end
           for (int n = 0; n < Lanes; n++) begin
             if (leaf_ready[r] && !token.last && token.ids[n] >= 0) begin
               write_record(r, token.ids[n], int'(token.recs[n].seq));
@@ -1146,6 +1154,85 @@ module tb_rh_mtree;
     end
   endtask
 
+  // Blocks of a killed group queued in a leaf window behind another group's blocks must not hold
+  // the kill. The runs of the older group come in key order, so the last leaf keeps its blocks
+  // while the root is held. A first pass counts the blocks that the last leaf takes before the
+  // tree stops, and the second pass makes the older group two blocks shorter there, so that the
+  // killed group's first block waits in that leaf's queue behind blocks of the older group.
+  task automatic add_leaf_ordered(int slot, int last_blocks);
+    key_t keys[$][$];
+    for (int r = 0; r < FanIn; r++) begin
+      key_t run[$];
+      int count;
+      count = (r == FanIn - 1 ? last_blocks : 30) * Lanes;
+      for (int j = 0; j < count; j++) run.push_back(make_key(64'(r * 4096 + j), 0));
+      keys.push_back(run);
+    end
+    add_group_keys(slot, 8, FanIn, keys);
+  endtask
+
+  // until the last leaf has taken no block for 200 cycles
+  task automatic wait_blocked();
+    int     taken;
+    longint since;
+    taken = -1;
+    since = cycle;
+    while (cycle - since < 200) begin
+      @(posedge clk);
+      if (last_leaf_total != taken) begin
+        taken = last_leaf_total;
+        since = cycle;
+      end
+    end
+  endtask
+
+  task automatic kill_queued();
+    int older;
+    int queued;
+    int saved;
+    int blocked;
+    set_slot(0, 8);
+    set_slot(1, 24);
+    set_slot(2, 8);
+    saved = stall_percent;
+    stall_percent = 100;
+    older = groups.size();
+    add_leaf_ordered(0, 30);
+    wait_blocked();
+    blocked = last_leaf_tokens[older];
+    stall_percent = saved;
+    drain("last leaf blocked behind the held root");
+    if (blocked < 3 || blocked >= 30) begin
+      $error("kill of a queued group: the last leaf took %0d of 30 blocks with the root held",
+             blocked);
+      errors++;
+      return;
+    end
+
+    stall_percent = 100;
+    older = groups.size();
+    add_leaf_ordered(0, blocked - 2);
+    queued = groups.size();
+    add_group(1, 24, FanIn, Lanes, 2, FanIn - 1);
+    add_group(2, 8, FanIn, 20, 0);
+    wait_blocked();
+    if (!(last_leaf_tokens[queued] == 1 && check_group == older &&
+          u_dut.gen_node[FanIn-1].u_node.gen_input[1].u_window.head_valid &&
+          !u_dut.gen_node[FanIn-1].u_node.gen_input[1].u_window.head.last &&
+          u_dut.gen_node[FanIn-1].u_node.gen_input[1].u_window.head.slot == 0)) begin
+      $error("kill of a queued group: its block is not queued behind the older group's");
+      errors++;
+      stall_percent = saved;
+      return;
+    end
+    killed_quiet = 0;
+    kill_now(queued);
+    $display("kill of a queued group: reported with the root held at record %0d of %0d", check_pos,
+             groups[older].expected.size());
+    stall_percent = saved;
+    drain("kill of a queued group, older and next groups exact");
+  endtask
+
   // a second kill one cycle ahead_count, in and one cycle after a unit's quiet cycle, of the same slot
   // or of another one; every killed slot must report quiet and then merge exactly
   int     kill_points    [      3] = '{0, 3, 60};
@@ -1270,6 +1357,7 @@ module tb_rh_mtree;
     kill_slot = '0;
     tie_requests = 0;
     killed_quiet = 0;
+    last_leaf_total = 0;
     prefix_tie_requests = 0;
     tree_kills = '{default: 0};
     tie_kills = '{default: 0};
@@ -1369,6 +1457,7 @@ module tb_rh_mtree;
           drain($sformatf("kill %0d cycles after a root request, next group exact", delay));
         end
       end
+      "kill_queued": kill_queued();
       "review": begin
         // a follow-on request while the windows hold no cross tie, and fresh records of one input
         // behind unsettled ones of the previous request
