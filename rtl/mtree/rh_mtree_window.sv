@@ -174,6 +174,10 @@ module rh_mtree_window
 
   assign room_o = fifo_count <= FifoCountW'(Depth - Reserve);
 
+  logic [RhSlots-1:0]                 stale;
+  logic [RhSlots-1:0][FifoCountW-1:0] queued_live;
+  logic [RhSlots-1:0][FifoCountW-1:0] queued_stale;
+
   // tokens of killed slots are dropped at the head; nothing past an end marker enters the store
   assign head_dead = head_valid && (dead_i[head.slot] || stale[head.slot]);
   assign group_dead = (count_q != '0 || ended_q) && dead_i[slot_q];
@@ -333,10 +337,6 @@ module rh_mtree_window
       end
     end
   end
-
-  logic [RhSlots-1:0]                 stale;
-  logic [RhSlots-1:0][FifoCountW-1:0] queued_live;
-  logic [RhSlots-1:0][FifoCountW-1:0] queued_stale;
 
   // Queued tokens of a killed slot stop holding it at once, so its drain report waits for no
   // older group ahead of them in the queue. They stay dead until they leave at the head, also
