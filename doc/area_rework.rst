@@ -167,7 +167,7 @@ Read rates
 
 A port presents one read a cycle while it holds a read, so with no refusals it reads one word a cycle from its three other entries. A refused read is decided again in the next cycle unless its port presents another read then, so a refusal costs one port cycle, as before, and the port cycles per word of the table under Read budget at use case 2 stand. So do the issue cycles of a step, because a class with k reads in one leaf serves them in k cycles. What the registered grant adds is the second presentation of a granted root read, one port cycle for each root read when no other root read of its port waits. At level 0 that is at most 3.23 port cycles per cycle, so the ports need at most 24.07 + 3.23 = 27.30 of the 32 that they supply, 85 %. A leaf still gives up to four engine words and the write granules of its free pairs in a cycle, so its 128 word outputs carry the 16.15 words per cycle of the budget at 13 % each, as before.
 
-The root round trip keeps its 11 cycles without conflicts. The root context writes the reads of word 2 into the second root entries in cycle 2, they are presented in cycle 3, and their words reach the slot registers in cycle 5, one cycle before the low half of word 1 is compared, so the compares of word 2 follow in cycles 7 and 8 as before. A refused root read is decided again in the next cycle, so the conflicts cost what they cost before. ``make measure`` gives 1.32 records per cycle for 24-byte keys whose second suffix word decides (``uc2_second_suffix_word_rate``) with the earlier grant, where the budget model gives 1.58, and the registered grant is not expected to change it. At ``lanes`` 8 a port carries up to four root reads of one request (slots i and i + 32, words 1 and 2), which the two root entries take in cycles 1, 2, 4 and 5, where the single entry took them in cycles 1, 3, 5 and 7.
+The root round trip keeps its 11 cycles without conflicts. The root context writes the reads of word 2 into the second root entries in cycle 2, they are presented in cycle 3, and their words reach the slot registers in cycle 5, one cycle before the low half of word 1 is compared, so the compares of word 2 follow in cycles 7 and 8 as before. A refused root read is decided again in the next cycle, so the conflicts cost what they cost before. ``make measure`` gave 1.32 records per cycle for 24-byte keys whose second suffix word decides (``uc2_second_suffix_word_rate``) with the earlier grant, where the budget model gives 1.58, and gives 1.26 with the registered grant (on ced33a2). Use case 2 falls from 1.62 to 1.56 and the ties in groups of four from 0.95 to 0.87. Which of the changes costs these cycles (a granted root read presented once more, a refused read of another node that waits behind another read of its port, or the sharing with write reads given up) has not been traced. At ``lanes`` 8 a port carries up to four root reads of one request (slots i and i + 32, words 1 and 2), which the two root entries take in cycles 1, 2, 4 and 5, where the single entry took them in cycles 1, 3, 5 and 7.
 
 Bank logic and cell estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

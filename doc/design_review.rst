@@ -332,7 +332,7 @@ The rows P1 to P5 were worked on the design text of the registered word grant pa
      - The root rate was worked from the budget model (12.8 cycles a request), while ``make measure`` gives 1.32 records per cycle for 24-byte keys whose second suffix word decides (``uc2_second_suffix_word_rate``), about 15.25 cycles a request, on the earlier grant. One more cycle for the root entry and two cycles for every refused root read give 1.00 to 1.14. ``test-mtree-rate-tied`` (1.013 against 1.0) would fall to about 0.95 with a port model of the new rules.
      - medium
      - Two root entries, with the root credit set while one of them is free, so that the credit type and ``rh_tiebreak`` do not change. The reads of word 2 are written in cycle 2 and the round trip is 11 cycles again, and with P1 a refused root read is decided again in the next cycle. The port model of the tree testbench is not changed: it models the earlier grant for the tied rates of ``make test-mtree``, which must stay as they are, and the grant path of the RTL is measured at the top level.
-     - use case 2 and ``uc2_second_suffix_word_rate`` (``make measure``), ``test-mtree-rate-tied`` (``make test-mtree``, port model of the earlier grant)
+     - use case 2 and ``uc2_second_suffix_word_rate`` (``make measure``: 1.56 and 1.26 records per cycle on ced33a2, against 1.62 and 1.32 with the earlier grant), ``test-mtree-rate-tied`` (``make test-mtree``, port model of the earlier grant)
    * - P3
      - At ``lanes`` 8 a port carries up to four root reads of one request (slots i and i + 32, words 1 and 2). With one root entry turning over every three cycles they are written in cycles 1, 4, 7 and 10, and the root round trip grows by three cycles, past the bounds of the ``word_port`` case.
      - low

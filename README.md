@@ -67,9 +67,9 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
-| Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.91 | `measure` |
-| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.62 | `measure` |
-| The same with the first suffix word tied and the second deciding, with 40-byte keys, and with prefixes tied in groups of about four records | at least 1.0 for the first | 1.32 when the second suffix word decides (`uc2_second_suffix_word_rate`, added after the clean run, on ca1dab8), 1.29 with 40-byte keys, 0.95 with ties in groups of four | `measure` |
+| Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.91 (3.9086 with the registered word grants, on ced33a2) | `measure` |
+| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.56 with the registered word grants (1.5584, on ced33a2), 1.62 before | `measure` |
+| The same with the first suffix word tied and the second deciding, with 40-byte keys, and with prefixes tied in groups of about four records | at least 1.0 for the first | with the registered word grants on ced33a2: 1.26 when the second suffix word decides (`uc2_second_suffix_word_rate`, 1.32 on ca1dab8), 1.29 with 40-byte keys, 0.87 with ties in groups of four (0.95 before) | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
 | Use case 3: the same with the second job still generating runs | at most 256 | 8,639 (3,396 in a second case) | `measure` |
 | Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 127 mid-pass, 69 mid-gather, and 153 mid-gather with two other jobs running (`uc4_abort_gather_busy`) | `measure` |
@@ -139,7 +139,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The merge node's clock gates (`rh_gated_reg`, 28 `ICGx1_ASAP7_75t_R` cells per node in `make syn-unit-synth-rh_mtree_node`) are enable flops in simulation and in the proofs. Only `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` (the node netlist in the two-way tree testbench) runs the gated rows, and `make gate-reset` and `make gate-top` have not run on a netlist with clock gates.
 - `make synth-small` has no result on the tree of this landing. On 3fbdeb4 Yosys grew to 14.6 GB in its technology mapping after 16 minutes and was stopped by the kernel, where the small build took 3.7 GB on 752d9bf. The cause was the pointer advance of `rh_mtree_window`, whose carry made a row rotation by a signal amount, so each window held up to 14 dividers by the row count (7), and each 32-bit one mapped to about a million gates before optimization. The advance now picks between two rotations fixed at elaboration. With that change the small build passed technology mapping at 3.0 GB and was stopped in ABC for time, so no netlist, cell count or timing of it exists yet. The same dividers were in the synthesized merge node at the default (48,884 cells on e156f43, where they were optimized away after mapping). At the small size `rh_fetch` alone (`make pnr-synth-rh_fetch` with `PNR_CFG_rh_fetch="8 2 24"`) missed 400 MHz by 211.8 ps flop to flop on the word-port grant loop, and with the registered grants it meets it with +484.0 ps (+752.6 ps flop to flop, 197,975 cells, 23,821 flops, 192 macros, on 6ba74b3). The whole-block figures of the small build, `make gate-reset` and `make gate-top` are therefore from 752d9bf, before the rework.
 - The mutant rows M49, M50 and M51, drawn over `rh_tiebreak_context.sv`, survive `test-mtree-f8l4`. Each changes a flag that is written again before it is read (`last_q` at a new request) or a reset value that is cleared before any request can see it (`killed_q`, `check_q`), so each is equivalent by that argument. No formal equivalence check was run, and only one more waiver is allowed, so they are listed here and in `dv/unit/known_issues.txt`.
-- With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to 0.95 records per cycle with the word-serial engines (`make measure`, `uc2_ties_of_four_rate`). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
+- With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to 0.95 records per cycle with the word-serial engines, and to 0.87 with the registered word grants (`make measure`, `uc2_ties_of_four_rate`, on ced33a2). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
 
 ## Layout
 
