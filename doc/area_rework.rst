@@ -979,10 +979,10 @@ The leaf output, the shared decode and the end of a run on its last beat were me
      - 1.3246, 1.2930, 0.9517
    * - use case 3, idle write cycles with the second job's runs ready (``uc3_changeover_ready``)
      - at most 256
-     - 0, measured on be8c1f8
+     - 0, and 0 on 96837a4
      - 74
 
-All figures are from ``make measure``, which passed 8 cases with its 2 known issues (``uc3_changeover_idle`` and ``uc3_changeover_generating``). ``make test-top`` passed 29 cases at the default build and 30 at the small build, and ``make test-fetch`` passed 17 of 17 on b85a109.
+All figures are from ``make measure``, which passed 8 cases with its 2 known issues (``uc3_changeover_idle`` and ``uc3_changeover_generating``). The figure for 96837a4 comes from ``uc3_changeover_ready`` alone, run by ``dv/tests/rh_run.py`` on a default build of that commit. The idle write cycles at a changeover with the second job's runs ready thus rose from 0 to 74, within the target. Each leaf now holds one block of the second job behind its end marker where the output stage held up to four, which may be the cause, but it has not been traced. ``make test-top`` passed 29 cases at the default build and 30 at the small build, and ``make test-fetch`` passed 17 of 17 on b85a109.
 
 Storage at the default
 ----------------------
