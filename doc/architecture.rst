@@ -611,7 +611,7 @@ The window guard acts where the multiplexer grants a request. A request outside 
 Errors and abort
 ----------------
 
-``rh_jobseq`` ends a job on any error report, on a window fault and on an abort. It pulses ``kill`` with the slot to every unit. Each unit drops that slot's commands and tokens, issues no new request for it, takes the responses of its bursts in flight and then pulses ``quiet``. The quiet of ``rh_fetch`` waits for the slot's own commands, runs and bursts, never for an older job's groups or runs ahead of them. Once all eight units are quiet, ``rh_jobseq`` completes the job and frees the slot. The abort is matched against the live slots in the same cycle in which completions are committed, so a job either completes normally or is aborted, never both.
+``rh_jobseq`` ends a job on any error report, on a window fault and on an abort. It pulses ``kill`` with the slot to every unit. Each unit drops that slot's commands and tokens, issues no new request for it, takes the responses of its bursts in flight and then pulses ``quiet``. The quiet of ``rh_fetch`` waits for the slot's own commands, runs and bursts, never for an older job's groups or runs ahead of them. In ``rh_mtree`` the blocks of a killed slot that wait in a window queue behind another job's blocks stop holding the slot at the kill and are dropped when they reach the head, even if the slot has been reused meanwhile, so the tree's quiet does not wait for an older job's pass either. Once all eight units are quiet, ``rh_jobseq`` completes the job and frees the slot. The abort is matched against the live slots in the same cycle in which completions are committed, so a job either completes normally or is aborted, never both.
 
 Budgets
 -------

@@ -95,8 +95,8 @@ The plan was reviewed before design work by reviewers who had not written it and
    * - S4
      - Aborting a job whose records wait behind another job's end marker in a tree FIFO waits for the older job.
      - high
-     - Every tree FIFO and stream buffer drops the killed slot's blocks where they are queued, and the tree reports quiet without waiting for older jobs. A killed group in ``rh_fetch`` and ``rh_write`` keeps its place in the group queue but holds its slot only until its own bursts are answered, and a killed run in a leaf releases the slot wherever it sits in the ring.
-     - ``abort_behind_end_marker``, ``abort_queued_behind_pass`` and ``abort_gather_queued_behind_gather`` (``make test-top``), ``abort_queued_behind_long_pass`` (``make regress``), the kill-behind scenarios of ``make test-fetch`` and ``make test-write``
+     - Every stream buffer drops the killed slot's blocks where they are queued. In a tree window queue they stop holding the slot at the kill and are dropped at the head, so the tree reports quiet without waiting for older jobs. A killed group in ``rh_fetch`` and ``rh_write`` keeps its place in the group queue but holds its slot only until its own bursts are answered, and a killed run in a leaf releases the slot wherever it sits in the ring.
+     - ``abort_behind_end_marker``, ``abort_queued_behind_pass``, ``abort_tied_queued_behind_tied_pass`` and ``abort_gather_queued_behind_gather`` (``make test-top``), ``abort_queued_behind_long_pass`` (``make regress``), the kill-behind scenarios of ``make test-fetch`` and ``make test-write``, the queued-group kill of ``make test-mtree``
    * - S5
      - Software that resets the block after the last completion can leave AXI transactions outstanding.
      - medium
