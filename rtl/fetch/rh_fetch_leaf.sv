@@ -145,8 +145,8 @@ module rh_fetch_leaf
   function automatic logic [LaneLog2-1:0] tail_granules(logic [LaneLog2-1:0] count_low,
                                                         logic [1:0] rec_code);
     case (rec_code)
-      2'd1: return count_low << 1;
-      2'd2: return (count_low << 1) + count_low;
+      2'd1: return LaneLog2'(2 * 32'(count_low));
+      2'd2: return LaneLog2'(3 * 32'(count_low));
       default: return count_low;
     endcase
   endfunction
