@@ -11,3 +11,8 @@ repair_timing -hold -hold_margin [expr {$::env(HOLD_SLACK_MARGIN) + 20}] -max_bu
   -verbose
 detailed_placement
 check_placement -verbose
+
+# port latency against the tree just built, read by pnr_report.py
+estimate_parasitics -placement
+source [file join [file dirname [info script]] clock_latency.tcl]
+rh_report_latency $::env(REPORTS_DIR)/rh_cts_latency.txt

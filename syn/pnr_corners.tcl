@@ -20,3 +20,6 @@ foreach corner $::env(CORNERS) {
     report_checks -scenes $corner -path_delay $check -format slack_only -digits 1 >> $path
   }
 }
+
+source [file join [file dirname [info script]] clock_latency.tcl]
+rh_report_latency $::env(REPORTS_DIR)/rh_latency.txt

@@ -20,10 +20,49 @@ HEADING = re.compile(r"^corner (\S+) (max|min) Group\s+Slack$")
 RULE = re.compile(r"^-+$")
 GROUP = re.compile(r"^(\S+)\s+(-?[0-9]+\.[0-9]+)$")
 
+# rh_cts_latency.txt and rh_latency.txt hold, per corner, the clock latency report of the tree and
+# the input paths with the latency of the clock that launches them
+CORNER = re.compile(r"^corner (\S+)$")
+TREE = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+) latency$")
+START = re.compile(r"^Startpoint: \S+ \(input port clocked by (\S+)\)$")
+EDGE = re.compile(r"^-?[0-9]+\.[0-9]+\s+-?[0-9]+\.[0-9]+\s+clock (\S+) \((?:rise|fall) edge\)$")
+LAUNCH = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+)\s+clock (network delay \(ideal\)|source latency)$")
+
 
 def fail(text):
     print(f"FAIL pnr_report: {text}")
     sys.exit(1)
+
+
+def read_latency(path):
+    """Smallest tree latency and the port latency at every corner."""
+    if not path.exists():
+        fail(f"no {path}")
+    tree, port = {}, {}
+    corner = launch_clock = None
+    lines = [line.strip() for line in path.read_text().splitlines()]
+    for number, line in enumerate(lines):
+        heading, latency, start, edge = (CORNER.match(line), TREE.match(line), START.match(line),
+                                         EDGE.match(line))
+        if heading:
+            corner = heading.group(1)
+        elif corner and latency:
+            value = float(latency.group(1))
+            tree[corner] = min(value, tree.get(corner, value))
+        elif corner and start:
+            launch_clock = start.group(1)
+        elif corner and launch_clock and edge and edge.group(1) == launch_clock:
+            delay = LAUNCH.match(lines[number + 1]) if number + 1 < len(lines) else None
+            if not delay:
+                fail(f"no launch latency of {launch_clock} at {corner} in {path.name}")
+            value = float(delay.group(1))
+            if port.setdefault(corner, value) != value:
+                fail(f"two port latencies at {corner} in {path.name}")
+            launch_clock = None
+    for corner in ("WC", "BC"):
+        if corner not in tree or corner not in port:
+            fail(f"no tree or port latency at {corner} in {path.name}")
+    return tree, port
 
 
 def main():
@@ -67,13 +106,22 @@ def main():
             if (corner, check) not in slack:
                 fail(f"no {check} slack at {corner}")
 
+    latency = {stage: read_latency(reports / file_name)
+               for stage, file_name in (("cts", "rh_cts_latency.txt"), ("route", "rh_latency.txt"))}
+
     print(f"run {name}")
     for label, _, _ in FIGURES:
         print(f"{label} {values[label]}")
     for corner in ("WC", "BC"):
         print(f"{corner} setup_ps {slack[(corner, 'max')]:.1f} hold_ps {slack[(corner, 'min')]:.1f}")
+    for stage, (tree, port) in latency.items():
+        for corner in ("WC", "BC"):
+            print(f"{stage} {corner} tree_min_ps {tree[corner]:.1f} port_latency_ps {port[corner]:.1f}")
+    # a port latency above the smallest tree latency would hide hold violations at the ports
     met = (values["drc_errors"] == 0
-           and all(value >= 0 for value in slack.values()))
+           and all(value >= 0 for value in slack.values())
+           and all(port[corner] <= tree[corner]
+                   for tree, port in latency.values() for corner in ("WC", "BC")))
     print("PASS" if met else "MISS", name)
 
 
