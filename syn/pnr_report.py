@@ -26,7 +26,7 @@ CORNER = re.compile(r"^corner (\S+)$")
 TREE = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+) latency$")
 START = re.compile(r"^Startpoint: \S+ \(input port clocked by (\S+)\)$")
 EDGE = re.compile(r"^-?[0-9]+\.[0-9]+\s+-?[0-9]+\.[0-9]+\s+clock (\S+) \((?:rise|fall) edge\)$")
-LAUNCH = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+)\s+clock (network delay \(ideal\)|source latency)$")
+LAUNCH = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+)\s+clock (network delay \((?:ideal|propagated)\)|source latency)$")
 
 
 def fail(text):
