@@ -7,8 +7,8 @@ create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
 # in the block the ports face flops of other units on the same tree, so they are timed against a
 # virtual clock late by the tree's insertion delay, taken no larger than the smallest insertion
-# delay at BC in a unit's layout (pnr_report.py checks it)
-set tree_latency 100
+# delay at BC in a unit's routed layout (91 ps in rh_check, checked by pnr_report.py)
+set tree_latency 80
 create_clock -name port_clock -period $clk_period
 
 # source latency, because the flow drops the ideal latency of a virtual clock once clocks propagate
