@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prints the figures of one finished layout run: cells, macros, area, routing and slack per corner."""
+"""Prints the figures of one finished layout run: cells, macros, area, routing, slack and clock latency per corner."""
 import json
 import pathlib
 import re
