@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Prints the figures of one finished layout run: cells, macros, area, routing, slack and clock latency per corner."""
+"""Prints the figures of one finished layout run: cells, macros, area, routing, and slack and
+clock latency per corner."""
 import json
 import pathlib
 import re
@@ -26,7 +27,8 @@ CORNER = re.compile(r"^corner (\S+)$")
 TREE = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+) latency$")
 START = re.compile(r"^Startpoint: \S+ \(input port clocked by (\S+)\)$")
 EDGE = re.compile(r"^-?[0-9]+\.[0-9]+\s+-?[0-9]+\.[0-9]+\s+clock (\S+) \((?:rise|fall) edge\)$")
-LAUNCH = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+)\s+clock (network delay \((?:ideal|propagated)\)|source latency)$")
+LAUNCH = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+)\s+"
+                    r"clock (network delay \((?:ideal|propagated)\)|source latency)$")
 
 
 def fail(text):
