@@ -1027,3 +1027,44 @@ When the engines moved to word ports and ``rh_fetch`` and ``rh_write`` to word b
 M54 left the table when the beat writes of ``rh_fetch_bank`` took each bank's word from a table formed at elaboration, because its line is gone. M52 left the table with the credit line of ``rh_fetch_word_port`` when the grant of the engine word ports was registered.
 
 When the leaf's descriptor queue came to be written in place, M16 left the table with its line. When the leaf's output stage was removed, M53, on the reset of its slot tags, left with its line, and M17 followed its line in ``rh_fetch.sv`` when the shared decode moved there.
+
+A draw over the word port, bank and granule port of ``rh_fetch`` added M57 to M60 against ``fetch_f8_l4_grant_cases``, and one over its leaf and leaf output added M61 and M62 against ``fetch_f16_l4_random``. M57 and M60 survived the test they were drawn with, because it runs at LANES 4. M57 sits in the granule request buffer, which is built at LANES 8 only, and M60 changes the half select of the granule reads, which at LANES 4 takes a bank of one word either way. Both now name ``fetch_f8_l8_random``. M60 is killed there. M57 survives it as well and is waived, because the head pointer it moves is never read while the buffer is empty. The rows ran through ``dv/mutants/run.sh``, two at a time on a loaded machine, together with M17, M19, M46 and M48, whose lines had moved:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Test
+     - Result
+     - Wall
+     - CPU
+   * - M57
+     - ``fetch_f8_l4_grant_cases``, then ``fetch_f8_l8_random``
+     - survived both, waived
+     - 40 s, 62 s
+     - 63 s, 77 s
+   * - M58
+     - ``fetch_f8_l4_grant_cases``
+     - killed
+     - 46 s
+     - 60 s
+   * - M59
+     - ``fetch_f8_l4_grant_cases``
+     - killed
+     - 44 s
+     - 55 s
+   * - M60
+     - ``fetch_f8_l4_grant_cases`` and ``fetch_f8_l4_granule_map`` (survived), then ``fetch_f8_l8_random``
+     - killed
+     - 45 s
+     - 75 s
+   * - M61
+     - ``fetch_f16_l4_random``
+     - killed
+     - 77 s
+     - 90 s
+   * - M62
+     - ``fetch_f16_l4_random``
+     - killed
+     - 58 s
+     - 81 s
