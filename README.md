@@ -57,9 +57,9 @@ The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (F
 
 A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails.
 
-A clean `.ci/run` of 1d1aad3, the tree of this landing before its last test case, documents and one line of `rh_mtree_window`, passed with an empty HOME on all eight cores beside other runs (a layout, two syntheses and unit builds, a load of about 14) in 51 min 5 s (`make ci` 3,063 s), with 8,411 s of user and 482 s of system time, 148.2 core-minutes, and a largest resident process of 2.2 GB. An earlier clean run of 752d9bf restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) passed in 1 h 15 min 46 s with 141.6 core-minutes, and none has been restricted to two cores since. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
+A clean `.ci/run` of d4ed053, whose RTL, tests and make files are those of this landing, passed with an empty HOME on all eight cores beside other runs (a synthesis, static timing, unit tests and mutant rows, a load of about ten) in 21 min 51 s (`make ci` 1,304 s), with 6,115 s of user and 385 s of system time, 108.3 core-minutes, and a largest resident process of 1.5 GB. A clean run of 752d9bf restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) passed in 1 h 15 min 46 s with 141.6 core-minutes, and none has been restricted to two cores since. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` last ran whole on 06b5fe1, before the run generation area change and the tie path rework, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). On the tree of this landing, `test-mtree-bound` passed (see known issues), and on c19e861, whose RTL is that of this landing before the one-line change of `rh_mtree_window`, `test-random` passed 13 of 13 at each build (17 min 4 s, 1,811 CPU-s, 2.2 GB), `test-top-regress` 2 of 2, `test-mtree-wide` 13 of 13 (5 min 24 s) and `test-range` 6 of 6 at 16/8/8 and at 64/2/16 (17 min 30 s, 2.3 GB). The 64/8/40 range build and `coverage-regress` have not run since 06b5fe1. `test-units-all` last passed whole, with its one known failure, on 752d9bf.
+`make regress` last ran whole on 06b5fe1, before the run generation area change and the tie path rework, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). On the tree of this landing, `test-mtree-bound` passed (see known issues), and on c19e861, whose RTL is that of this landing before the one-line change of `rh_mtree_window`, `test-random` passed 13 of 13 at each build (17 min 4 s, 1,811 CPU-s, 2.2 GB), `test-top-regress` 2 of 2, `test-mtree-wide` 13 of 13 (5 min 24 s) and `test-range` 6 of 6 at 16/8/8 and at 64/2/16 (17 min 30 s, 2.3 GB). On 057cbfb, whose RTL is that of this landing, `test-random` passed 13 of 13 at each build (14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). `test-top-regress`, `test-mtree-wide`, `test-mtree-bound` and `test-range` have not run on the RTL of this landing. The 64/8/40 range build and `coverage-regress` have not run since 06b5fe1. `test-units-all` last passed whole, with its one known failure, on 752d9bf.
 
 ## Results
 
@@ -67,13 +67,13 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
-| Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.91 (3.9086 with the registered word grants, on ced33a2) | `measure` |
-| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.56 with the registered word grants (1.5584, on ced33a2), 1.62 before | `measure` |
-| The same with the first suffix word tied and the second deciding, with 40-byte keys, and with prefixes tied in groups of about four records | at least 1.0 for the first | with the registered word grants on ced33a2: 1.26 when the second suffix word decides (`uc2_second_suffix_word_rate`, 1.32 on ca1dab8), 1.29 with 40-byte keys, 0.87 with ties in groups of four (0.95 before) | `measure` |
-| Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 0 | `measure` |
-| Use case 3: the same with the second job still generating runs | at most 256 | 8,639 (3,396 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 127 mid-pass, 69 mid-gather, and 153 mid-gather with two other jobs running (`uc4_abort_gather_busy`) | `measure` |
-| Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 48, 19, 55, 65 and 24 cycles, the last on c19e861 | `test-top` (the first four), `test-top-regress` |
+| Use case 1: records per cycle at the root over the final pass, 32 runs of 2,048 random 8-byte keys, 200-cycle read latency | at least 3.6 | 3.91 | `measure` |
+| Use case 2: records per cycle, 24-byte keys with every 8-byte prefix tied, 32 runs | at least 1.0 | 1.56 (1.62 before the word grants were registered) | `measure` |
+| The same with the first suffix word tied and the second deciding, with 40-byte keys, and with prefixes tied in groups of about four records | at least 1.0 for the first | 1.26 when the second suffix word decides (`uc2_second_suffix_word_rate`), 1.29 with 40-byte keys, 0.87 with ties in groups of four (1.32, 1.29 and 0.95 before the word grants were registered) | `measure` |
+| Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 74 (0 before the leaf output stages were removed) | `measure` |
+| Use case 3: the same with the second job still generating runs | at most 256 | 8,639 (3,395 in a second case) | `measure` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 127 mid-pass, 62 mid-gather, and 117 mid-gather with two other jobs running (`uc4_abort_gather_busy`) | `measure` |
+| Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, behind a tied pass of 40-byte keys, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 550, 16, 52, 45, 44 and 24 cycles, the last on 692a01e, whose `rh_fetch` is that of 96837a4 (48, 19, 55, 65 and 6,230 cycles for the first five on 96837a4, see known issues) | `test-top` (the first five), `test-top-regress` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.999 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready, engines on the testbench's model of the word ports (710 records) | at least 1.0 | 1.049 | `test-mtree` |
 | The same with 40-byte keys | | 1.032 | `test-mtree` |
@@ -83,50 +83,49 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
-| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on c19e861 | `test-random` |
-| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on c19e861 | `test-random` |
+| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on 057cbfb | `test-random` |
+| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on 057cbfb | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and 64/2/16 on c19e861; 6 of 6 at 64/8/40 on 06b5fe1, before the tie path rework | `test-range` |
-| Line and branch coverage of the RTL | 90 % | default 96.3 % and 96.5 %, small 95.5 % and 96.9 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.3 % and 96.6 %, 95 of 95 bins hit and WINDOW_FAULT excluded, on 06b5fe1 | `coverage-default`, `coverage-small`, `coverage-regress` |
-| Mutants killed | 30 rows, at most two waived | 37 of 41 rows killed, M01 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. M32, M37, M41 and M42 left the table with their lines when the engines and `rh_fetch` moved to word ports, and M52 to M56 were drawn over the new word ports, banks, leaf outputs, granule ports and granule reads. M01 had been counted as killed only because `test-common` refused to build it, and a failed build is now reported as a build error | `mutants` |
+| Line and branch coverage of the RTL | 90 % | default 95.8 % and 96.6 %, small 94.8 % and 96.8 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 97.3 % and 96.6 %, 95 of 95 bins hit and WINDOW_FAULT excluded, on 06b5fe1 | `coverage-default`, `coverage-small`, `coverage-regress` |
+| Mutants killed | 30 rows, at most two waived | 38 of 43 rows killed; M01 and M57 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. M57 to M62 were drawn over the word ports, banks, granule ports, leaf and leaf output of `rh_fetch`; M16, M52, M53 and M54 left the table with their lines | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +295, +184, +494, +427 and +596 ps (`rh_host` on 9c433c1, whose RTL is unchanged, `rh_write` with the granule reads on 035f160, the others on 752d9bf; cells in `syn/README.rst`, `rh_write` 66,245 cells against its target of 80,000) | `syn-unit-synth-<unit>` |
 | Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack, at most 50,000 cells | +135.7 ps setup (+171.7 ps flop to flop), 48,884 cells, 12,504 flops, on e156f43, whose node logic is unchanged | `syn-unit-synth-rh_mtree_node` |
-| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +8.6 ps for `rh_fetch` with registered word grants (+447.1 ps flop to flop, on 6ba74b3), met, and +583.6 ps (+964.3 ps flop to flop, on 967550a) for `rh_rungen`, met | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
-| `rh_fetch` at the default | 350,000 cells, macro bits within 1.25 times the bits kept | 794,012 cells, 94,656 flops, 768 macros at 1.09 times the bits kept, on 6ba74b3 (1,095,861 cells on 2c39ec7); the cells are missed | `syn-unit-synth-rh_fetch` |
+| Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +151.7 ps for `rh_fetch` (+251.8 ps flop to flop, on 61ecb15), met, and +583.6 ps (+964.3 ps flop to flop, on 967550a) for `rh_rungen`, met | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
+| `rh_fetch` at the default | 350,000 cells, macro bits within 1.25 times the bits kept | 470,518 cells, 36,261 flops, 768 macros at 1.09 times the bits kept, on 61ecb15 (1,095,861 cells on 2c39ec7); the cells are missed after two attempts (see known issues) | `syn-unit-synth-rh_fetch` |
 | `rh_rungen` at the default | 500,000 cells, 115,000 flops | 538,134 cells, 121,883 flops, 85 macros at 1.003 times the bits kept, 462 clock gates, on 967550a, missed after two attempts (see known issues) | `syn-unit-synth-rh_rungen` |
 | `rh_tiebreak` at the default on 32 word ports, 400 MHz, slow corner, before placement | no negative slack, at most 200,000 cells | +83.2 ps setup (+921.5 ps flop to flop), 151,045 cells, 23,274 flops, 272 clock gates, on 5327042 (638,414 cells on row ports before the rework) | `syn-unit-synth-rh_tiebreak` |
-| Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +307.2 ps (1,511,263 cells, 220,298 flops, 402 macros) on 752d9bf, before the rework, met; on the RTL with the rework Yosys was stopped at 14.6 GB (see known issues) | `synth-small`, `sta-small` |
+| Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +300.1 ps, also flop to flop (1,015,518 cells, 199,978 flops, 370 macros) on 61ecb15, met; worst hold -10.4 ps from `s_axil_rready`, before placement | `synth-small`, `sta-small` |
 | The whole block at the default, unit by unit with the top level's own logic | | 3,434,874 cells, 680,076 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack +8.6 ps (`rh_fetch`, +171.7 ps flop to flop in `rh_mtree_node`); `synth-default` itself not run | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
-| Synthesized small build (1,511,263 cells, 752d9bf) leaving reset from X in Icarus | every control output known | known from the second clock edge, 4.9 GB peak to compile and 1.4 GB to simulate | `gate-reset` |
-| Synthesized small build through one top-level case | passes | not run, about 11 GB needed (see known issues) | `gate-top` |
+| Synthesized small build leaving reset from X in Icarus | every control output known | known from the second clock edge, on the netlist of 96837a4 (1,083,579 cells with 872 clock gates, whose `rh_fetch` precedes this landing's), 3.7 GB to compile and 1.1 GB to simulate | `gate-reset` |
+| Synthesized small build through one top-level case | passes | `odd_counts` passes on the netlist of 96837a4 in 25 min 49 s at 9.4 GB, run alone | `gate-top` |
 | Netlists of `rh_write`, `rh_jobseq` and `rh_check` (752d9bf) at the default inside the top-level testbench, cell models generated from the Liberty views | `odd_counts` passes | passes on 73d359c, 9 min 34 s to build, 2.6 GB | `gate-units-top` |
 | The same netlists each in its unit testbench | passes | all three pass on 73d359c | `gate-unit-tb` |
 | Netlist of `rh_mtree_node` with its 28 clock gates (48,884 cells, 73d359c) in the two-way tree testbench | passes | passes in all four runs, 22 min 39 s to build, 1.9 GB | `gate-unit-tb GATE_TB_UNIT=rh_mtree_node` |
-| Layout of `rh_check` at the default (flow of the previous hold margins) | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 24,361 cells, core 5,896 µm², utilisation 0.487; WC setup +365.6 ps, hold +54.3 ps; BC setup +684.4 ps, hold -5.8 ps, so hold is missed at BC (RTL of e972247; its synthesis on 752d9bf gives the same figures) | `syn-unit-rh_check` |
+| Layout of `rh_check` at the default, ports timed against a virtual clock with 80 ps of launch latency | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 25,416 cells, core 5,896 µm², utilisation 0.505, 6,317 hold buffers (9,523 with the ports on an ideal clock edge); WC setup +375.6 ps, hold +126.3 ps; BC setup +689.0 ps, hold +53.5 ps, met (RTL of 96837a4, whose `rh_check` is that of this landing, flow of c77f8f1; smallest routed tree latency at BC 85.3 ps) | `syn-unit-rh_check` |
 | Layout of `rh_host` with both multiplexers at the default | the same | not finished: after clock tree synthesis 47,812 instances with 11,609 hold buffers, and global routing had not cleared its overflow after 26 of its 30 extra iterations when the run was last read | `syn-unit-rh_syn_host` |
-| Layout of `rh_check` at the default with the current hold margins (40 ps after global routing, 60 ps after the clock tree) | routed, no DRC, no negative slack at WC and BC | not finished. After the clock tree 9,523 hold buffers for 1,943 endpoints (-214.1 ps before the repair, +60.0 ps after). After global routing 28,619 instances, utilisation 0.560, BC hold +58.1 ps, WC setup +94.4 ps (`kill_valid_i` to `quiet_slot_o[0]`, 639 ps of it in six hold buffers). The first detailed routing was stopped by the out-of-memory killer at 6.8 GB, and a second was stopped unfinished when its session ended, in its sixth stubborn-tiles iteration with 3 violations left (RTL and flow of 933a93f) | `syn-unit-rh_check` |
 | Layout of the merge node with the input store at FAN_IN 32, LANES 2, MAX_KEY 40 | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 30,149 cells, core 10,323 µm², utilisation 0.468; WC setup +49.3 ps, hold +145.0 ps; BC setup +584.9 ps, hold +34.8 ps, met (RTL and flow of 6820eac, whose node differs from this landing's only by the one line of `rh_mtree_window` that picks between two fixed rotations, the same function by construction and not checked by an equivalence tool; 442 hold buffers after the clock tree, 2 h 54 min of detailed routing at 9.4 GB) | `syn-unit-rh_mtree_node` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
-Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds, checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of 1d1aad3 described above, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework.
+Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds (32 cases at the default and 34 at the small build), checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of d4ed053 described above, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework. The synthesis figures marked 61ecb15 are of the RTL of this landing before one expression of `rh_fetch_leaf` (the granules of the last beat of a run) was rewritten as a multiply cut to the lane index in place of a shift, for slang, the same function by construction and not checked by an equivalence tool.
 
 ## Known issues
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- Use case 4 is missed when the aborted job is queued behind an older job whose keys tie through several suffix words: `abort_tied_queued_behind_tied_pass` (`make test-top`, default build) acknowledges the abort 6,230 cycles after the ABORT write against 4,096, 181 cycles before the older job completes. The wait follows the older job's tied pass. The same case passes at the small build (66 cycles), and the untied `abort_queued_behind_pass` takes 43 cycles.
-- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,639 and 3,396 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
+- An abort of a job queued behind an end marker of another job at the default (`abort_behind_end_marker`, `make test-top`) is acknowledged 550 cycles after the ABORT write on this landing, against 48 on 96837a4, although within the 4,096 cycles of use case 4 (163 at the small build). The landing changed the leaf output of `rh_fetch` and the kill of queued blocks in the tree windows, and which unit's quiet report now comes last has not been traced.
+- Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,639 and 3,395 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
-- `rh_fetch` misses its target of 350,000 cells with 794,012 cells and 94,656 flops (`make syn-unit-synth-rh_fetch` on 6ba74b3). The word banks and the word and granule ports take 301,759 of them, and the output stages (202,688), the leaf state (154,121) and the decode (51,368) most of the rest. It meets 400 MHz before placement with +8.6 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, so the input path of the write granule reads has almost no margin. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
+- `rh_fetch` misses its target of 350,000 cells with 470,518 cells and 36,261 flops after two attempts (`make syn-unit-synth-rh_fetch` on 61ecb15; 1,095,861 on 2c39ec7). The 32 leaves take 339,618 of them, of which the word banks with their grants about 204,000, the word ports 84,018, the scheduler 20,075 and the granule ports 13,788. It meets 400 MHz before placement with +151.7 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, and +251.8 ps flop to flop. Hold at its ports is -18.9 ps before placement and is left to the hold repair of the layout. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
 - The port model of the tree testbench (`tb_rh_mtree`) grants an engine word read in the cycle in which it is presented, with one root entry and two others per port, as `rh_fetch` did before its grants were registered. `rh_fetch` now registers its grants, keeps two root entries and three others, and presents a read again in the next cycle when its port has nothing else of its kind. The tied rates of `make test-mtree` are therefore those of the earlier grant, and the grant path of the RTL is measured only at the top level (`make measure`, `make test-top`).
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
 - `synth-default` has not been run: its units add up to about 3.7 million cells, two and a half times the small build on 752d9bf, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about three and a half hours and 9 GB by those figures, and more by the present small build's (see below). The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
-- Layout: `rh_check` misses hold at the fast corner by 5.8 ps after routing (`make syn-unit-rh_check`, three attempts, the first two stopped at the hold repair after the clock tree by the buffer limit with -97.6 ps). The flow's hold margins are now 40 ps for the repair after global routing and 60 ps after the clock tree. On a fourth layout of `rh_check` they held hold at BC to +58.1 ps after global routing, at the cost of 9,523 hold buffers and a WC setup margin that fell from +365.6 to +94.4 ps, but that layout did not finish. The routed layout of the merge node confirms the margins (BC hold +34.8 ps). The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair, on paths from `wr_req_valid_i[2]` into the write grant where seven hold buffers sit, and its global routing did not converge (8,921 pins on a core sized by utilisation). `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. The merge node at FAN_IN 32, LANES 2, MAX_KEY 40 is laid out and meets every check (see the table above). No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract` or `rh_write` has been run. Detailed routing of `rh_check` (28,619 instances) took 6.8 GB with two threads, so `rh_gather` at LANES 2 would need about 14 GB with its hold buffers.
+- Layout: the unit runs time their ports against a virtual clock that carries 80 ps of launch latency, below the smallest routed clock tree latency of `rh_check` at BC (85.3 ps), so the figure has 5.3 ps of headroom there and a later layout may need a lower one. One figure serves both corners, and at WC the tree is about 1.7 times slower, so `rh_check` still takes 6,317 hold buffers (9,523 with the ports on an ideal clock edge). The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair and its global routing did not converge (on ports timed against an ideal clock edge); it and the merge node have not been laid out with the virtual clock. `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract`, `rh_write` or `rh_gather` has been run. Detailed routing of `rh_check` took 6.6 GB with two threads.
 - In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
-- `make gate-top` has not run on the synthesized small build: its 1,511,263 cells need about 11 GB in Verilator, more than one run may take on the shared machine. `make gate-reset` passes on that netlist (752d9bf, which has no clock gates) with the generated cell models, which `make gate-cells` compares against the vendor models (200 cells with the ten clock gates, no mismatch). The netlist of `rh_rungen` does not fit in `make gate-units-top` (about 7.5 GB in the Verilator front end on top of the default build).
+- `make gate-reset` and `make gate-top` ran on the small netlist of 96837a4, whose `rh_fetch` precedes this landing's, and not on the netlist of this landing. `make gate-top` took 9.4 GB and must run alone on the shared machine. The netlist of `rh_rungen` does not fit in `make gate-units-top` (about 7.5 GB in the Verilator front end on top of the default build).
 - The platform's own cell models cannot be simulated in Verilator 5.052: a flop, a user-defined primitive there, does not load when its data input changes in the same time step as its clock edge, as it does behind another flop on the same clock. On them the netlists of `rh_write`, `rh_jobseq` and `rh_check` fail `odd_counts` (every job ends at once with a window fault of the extraction) and the `rh_check` netlist fails its unit testbench, while both pass with the generated models. Every Verilator gate-level run therefore uses the generated models, and the platform's models are used in Icarus only (`make gate-cells`, `make gate-unit`).
 - The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node (`make formal-induct`, outside `make formal`) fails: its induction step at depth 8 breaks the order of the taken records, and its base case was stopped undecided at step 8 after 20 minutes. Only the pointers of the input stores and the group's slot have invariants, and the stored records, ranks and the outstanding request are not yet tied to the harness's record of each group. A run of `node order` with a larger depth on the node with input stores passed 7 cycles in 92 s and left step 7 undecided after 1,401 s.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
@@ -137,10 +136,10 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
-- The merge node's clock gates (`rh_gated_reg`, 28 `ICGx1_ASAP7_75t_R` cells per node in `make syn-unit-synth-rh_mtree_node`) are enable flops in simulation and in the proofs. Only `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` (the node netlist in the two-way tree testbench) runs the gated rows, and `make gate-reset` and `make gate-top` have not run on a netlist with clock gates.
-- `make synth-small` has no result on the tree of this landing. On 3fbdeb4 Yosys grew to 14.6 GB in its technology mapping after 16 minutes and was stopped by the kernel, where the small build took 3.7 GB on 752d9bf. The cause was the pointer advance of `rh_mtree_window`, whose carry made a row rotation by a signal amount, so each window held up to 14 dividers by the row count (7), and each 32-bit one mapped to about a million gates before optimization. The advance now picks between two rotations fixed at elaboration. With that change the small build passed technology mapping at 3.0 GB and was stopped in ABC for time, so no netlist, cell count or timing of it exists yet. The same dividers were in the synthesized merge node at the default (48,884 cells on e156f43, where they were optimized away after mapping). At the small size `rh_fetch` alone (`make pnr-synth-rh_fetch` with `PNR_CFG_rh_fetch="8 2 24"`) missed 400 MHz by 211.8 ps flop to flop on the word-port grant loop, and with the registered grants it meets it with +484.0 ps (+752.6 ps flop to flop, 197,975 cells, 23,821 flops, 192 macros, on 6ba74b3). The whole-block figures of the small build, `make gate-reset` and `make gate-top` are therefore from 752d9bf, before the rework.
+- The clock gates (`rh_gated_reg`) are enable flops in RTL simulation and in the proofs. The gated rows run at gate level in `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` and in `make gate-reset` and `make gate-top` on the small netlist of 96837a4 (872 clock gates).
+- `make synth-small` took 39 min 14 s of Yosys on a loaded machine (2.9 GB). Yosys makes a module of every instance, so each of the leaves, word ports and merge nodes is optimized and mapped separately. `rh_fetch` alone at the default took 26 minutes.
 - The mutant rows M49, M50 and M51, drawn over `rh_tiebreak_context.sv`, survive `test-mtree-f8l4`. Each changes a flag that is written again before it is read (`last_q` at a new request) or a reset value that is cleared before any request can see it (`killed_q`, `check_q`), so each is equivalent by that argument. No formal equivalence check was run, and only one more waiver is allowed, so they are listed here and in `dv/unit/known_issues.txt`.
-- With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to 0.95 records per cycle with the word-serial engines, and to 0.87 with the registered word grants (`make measure`, `uc2_ties_of_four_rate`, on ced33a2). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
+- With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to 0.95 records per cycle with the word-serial engines, and to 0.87 with the registered word grants (`make measure`, `uc2_ties_of_four_rate`). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
 
 ## Layout
 
