@@ -92,13 +92,13 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement: `rh_check`, `rh_extract`, `rh_gather`, `rh_write`, `rh_jobseq`, `rh_host` with both multiplexers | no negative slack | +654, +295, +184, +494, +427 and +596 ps (`rh_host` on 9c433c1, whose RTL is unchanged, `rh_write` with the granule reads on 035f160, the others on 752d9bf; cells in `syn/README.rst`, `rh_write` 66,245 cells against its target of 80,000) | `syn-unit-synth-<unit>` |
-| Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack, at most 50,000 cells | +135.7 ps setup (+171.7 ps flop to flop), 48,884 cells, 12,504 flops, on e156f43, whose node logic is unchanged | `syn-unit-synth-rh_mtree_node` |
+| Merge node `rh_mtree_node` at the default, 400 MHz, slow corner, before placement | no negative slack, at most 50,000 cells | +371.2 ps setup (+491.7 ps flop to flop), 46,354 cells, 12,528 flops, on 61ecb15 | `syn-unit-synth-rh_mtree_node` |
 | Timing of `rh_fetch` and `rh_rungen` at the default, 400 MHz, slow corner, before placement | no negative slack | +151.7 ps for `rh_fetch` (+251.8 ps flop to flop, on 61ecb15), met, and +583.6 ps (+964.3 ps flop to flop, on 967550a) for `rh_rungen`, met | `syn-unit-synth-rh_fetch`, `syn-unit-synth-rh_rungen` |
 | `rh_fetch` at the default | 350,000 cells, macro bits within 1.25 times the bits kept | 470,518 cells, 36,261 flops, 768 macros at 1.09 times the bits kept, on 61ecb15 (1,095,861 cells on 2c39ec7); the cells are missed after two attempts (see known issues) | `syn-unit-synth-rh_fetch` |
 | `rh_rungen` at the default | 500,000 cells, 115,000 flops | 538,134 cells, 121,883 flops, 85 macros at 1.003 times the bits kept, 462 clock gates, on 967550a, missed after two attempts (see known issues) | `syn-unit-synth-rh_rungen` |
 | `rh_tiebreak` at the default on 32 word ports, 400 MHz, slow corner, before placement | no negative slack, at most 200,000 cells | +83.2 ps setup (+921.5 ps flop to flop), 151,045 cells, 23,274 flops, 272 clock gates, on 5327042 (638,414 cells on row ports before the rework) | `syn-unit-synth-rh_tiebreak` |
 | Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +300.1 ps, also flop to flop (1,015,518 cells, 199,978 flops, 370 macros) on 61ecb15, met; worst hold -10.4 ps from `s_axil_rready`, before placement | `synth-small`, `sta-small` |
-| The whole block at the default, unit by unit with the top level's own logic | | 3,434,874 cells, 680,076 flops, 983 macros, the 31 merge nodes counted 31 times, worst unit slack +8.6 ps (`rh_fetch`, +171.7 ps flop to flop in `rh_mtree_node`); `synth-default` itself not run | `synth-glue`, `syn-unit-synth-<unit>` (commits in `syn/README.rst`) |
+| Timing of the whole block at the default, the unit netlists linked with the top level's own logic, 400 MHz, slow corner, before placement | no negative slack | +147.7 ps in `rh_gather`, +234.9 ps between units (`rh_jobseq` to `rh_tiebreak`), with the merge nodes, `rh_rungen` and `rh_fetch` as timing models whose own runs give +371.2, +583.6 and +151.7 ps; 3,037,429 cells, 622,425 flops, 983 macros, the 31 merge nodes counted 31 times; glue, `rh_fetch` and the node on 61ecb15, the other units on 96837a4, whose RTL of them is unchanged; `synth-default` itself not run | `sta-linked-default` |
 | Synthesized small build leaving reset from X in Icarus | every control output known | known from the second clock edge, on the netlist of 96837a4 (1,083,579 cells with 872 clock gates, whose `rh_fetch` precedes this landing's), 3.7 GB to compile and 1.1 GB to simulate | `gate-reset` |
 | Synthesized small build through one top-level case | passes | `odd_counts` passes on the netlist of 96837a4 in 25 min 49 s at 9.4 GB, run alone | `gate-top` |
 | Netlists of `rh_write`, `rh_jobseq` and `rh_check` (752d9bf) at the default inside the top-level testbench, cell models generated from the Liberty views | `odd_counts` passes | passes on 73d359c, 9 min 34 s to build, 2.6 GB | `gate-units-top` |
@@ -121,7 +121,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `rh_fetch` misses its target of 350,000 cells with 470,518 cells and 36,261 flops after two attempts (`make syn-unit-synth-rh_fetch` on 61ecb15; 1,095,861 on 2c39ec7). The 32 leaves take 339,618 of them, of which the word banks with their grants about 204,000, the word ports 84,018, the scheduler 20,075 and the granule ports 13,788. It meets 400 MHz before placement with +151.7 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, and +251.8 ps flop to flop. Hold at its ports is -18.9 ps before placement and is left to the hold repair of the layout. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
 - The port model of the tree testbench (`tb_rh_mtree`) grants an engine word read in the cycle in which it is presented, with one root entry and two others per port, as `rh_fetch` did before its grants were registered. `rh_fetch` now registers its grants, keeps two root entries and three others, and presents a read again in the next cycle when its port has nothing else of its kind. The tied rates of `make test-mtree` are therefore those of the earlier grant, and the grant path of the RTL is measured only at the top level (`make measure`, `make test-top`).
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
-- `synth-default` has not been run: its units add up to about 3.7 million cells, two and a half times the small build on 752d9bf, which took 1 hour 23 minutes of Yosys and 3.7 GB on one core, so it would need about three and a half hours and 9 GB by those figures, and more by the present small build's (see below). The default build's figure is given unit by unit with the top level's own logic (`make synth-glue`), and `rh_host` with the multiplexers is counted in place because the front end cannot make a black box of a module with type parameters.
+- `synth-default` has not been run: its units add up to about 3.0 million cells, three times the small build, which took 39 minutes of Yosys, and OpenSTA would need about 18 GB for the netlists of the whole default build. The default build is timed by `make sta-linked-default`, with the merge nodes, `rh_rungen` and `rh_fetch` as timing models extracted from their netlists, so their inner paths are those of their own runs, and a model's slack was found good to about 65 ps against its netlist.
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
 - Layout: the unit runs time their ports against a virtual clock that carries 80 ps of launch latency, below the smallest routed clock tree latency of `rh_check` at BC (85.3 ps), so the figure has 5.3 ps of headroom there and a later layout may need a lower one. One figure serves both corners, and at WC the tree is about 1.7 times slower, so `rh_check` still takes 6,317 hold buffers (9,523 with the ports on an ideal clock edge). The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair and its global routing did not converge (on ports timed against an ideal clock edge); it and the merge node have not been laid out with the virtual clock. `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract`, `rh_write` or `rh_gather` has been run. Detailed routing of `rh_check` took 6.6 GB with two threads.
 - In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
