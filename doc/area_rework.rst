@@ -240,7 +240,7 @@ The two-level select is the cheapest. For the granules the port level over the b
      -
      - about 295,000
 
-The word and granule paths come to about 295,000 cells. As built, ``make syn-unit-synth-rh_fetch`` on 6ba74b3 gives 301,759: 203,953 for the 32 ``rh_fetch_bank`` (about 6,400 a leaf), 84,018 for the word ports and 13,788 for the granule ports. The unit has 794,012 cells and meets 400 MHz before placement, +8.6 ps at its ports and +447.1 ps flop to flop (Synthesis and layout, Units). The beat write is about 13 % of the word and granule paths. It could be done once for all leaves on the shared beat register if that register also carried the parity of the row that the beat fills, which is leaf state outside this change.
+The word and granule paths come to about 295,000 cells. As built, ``make syn-unit-synth-rh_fetch`` on 61ecb15 gives 298,130: 200,324 for the 32 ``rh_fetch_bank`` (about 6,260 a leaf), 84,018 for the word ports and 13,788 for the granule ports. With the leaf output read from the record queues the unit has 470,518 cells and meets 400 MHz before placement, +151.7 ps at its ports and +251.8 ps flop to flop (Synthesis and layout, Units). The beat write is about 13 % of the word and granule paths. It could be done once for all leaves on the shared beat register if that register also carried the parity of the row that the beat fills, which is leaf state outside this change.
 
 Engines
 -------
