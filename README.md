@@ -130,7 +130,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node (`make formal-induct`, outside `make formal`) fails: its induction step at depth 8 breaks the order of the taken records, and its base case was stopped undecided at step 8 after 20 minutes. Only the pointers of the input stores and the group's slot have invariants, and the stored records, ranks and the outstanding request are not yet tied to the harness's record of each group. A run of `node order` with a larger depth on the node with input stores passed 7 cycles in 92 s and left step 7 undecided after 1,401 s.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
-- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records (`make test-mtree-bound`, in `make regress`) passed on 9bb71e8 in 24 min 25 s of simulation after a build of 5 min 52 s (552 CPU-s, 832 MB), but that run tested more than the case was written for: a static key list made every run carry the keys of all runs before it (106,240 records in place of 2,920). The key list now starts empty for each run, and on the RTL of this landing the case passed with 2,920 records at 1.213 records per cycle, about 13 minutes in all with its build. The build took about seven CPU hours before, because Verilator wrote the node code once per instance (63 copies at 64/8) with every loop unrolled and every operation wider than 64 bits expanded word by word. The tree testbench builds now keep loops of more than 100 statements as loops and wide operations as library calls (`-fno-expand --unroll-stmts 100`). The same flags have not been tried on the top-level builds.
+- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records (`make test-mtree-bound`, in `make regress`) passed on 9bb71e8 in 24 min 25 s of simulation after a build of 5 min 52 s (552 CPU-s, 832 MB), but that run tested more than the case was written for: a static key list made every run carry the keys of all runs before it (106,240 records in place of 2,920). The key list now starts empty for each run, and on the RTL of this landing the case passed with 2,920 records at 1.213 records per cycle, about 13 minutes in all with its build. The build took about seven CPU hours before, because Verilator wrote the node code once per instance (63 copies at 64/8) with every loop unrolled and every operation wider than 64 bits expanded word by word. The tree testbench builds now keep loops of more than 100 statements as loops and wide operations as library calls (`-fno-expand --unroll-stmts 100`). On the top-level builds `--unroll-stmts 100` with the model cut into small functions is used, because with `-fno-expand` the cases took about twice the CPU time.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is in `make regress`, not in CI. With the build flags of the tree testbench it now takes about 7 CPU-minutes and passed 13 of 13 on 9bb71e8, whose engines are those before the second area attempt of `rh_tiebreak`. The 32-way tree runs in the top-level tests at the default build.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
