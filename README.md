@@ -115,7 +115,7 @@ Both builds pass `make lint` and `make elab`. Every top-level case of `make test
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- An abort of a job queued behind an end marker of another job at the default (`abort_behind_end_marker`, `make test-top`) is acknowledged 550 cycles after the ABORT write on this landing, against 48 on 96837a4, although within the 4,096 cycles of use case 4 (163 at the small build). The landing changed the leaf output of `rh_fetch` and the kill of queued blocks in the tree windows, and which unit's quiet report now comes last has not been traced.
+- An abort is acknowledged only once every read burst of the aborted job has returned, because `rh_fetch` holds the slot while a burst of it is in flight, so the figure of use case 4 rests on the memory's read latency and order, which AXI does not bound across IDs. In `abort_behind_end_marker` (`make test-top`, default build) the abort comes just after the aborted job's first read, with 31 bursts of the older job ahead of it in a memory model that reorders, and the acknowledgement took 550 cycles on this landing against 48 on 96837a4, only because the one-cycle shift of the design changed the model's random picks. Over the simulator seeds 1 to 10 it took 27 to 550 cycles on this landing and 48 to 706 on 96837a4, every run within 4,096. Releasing a killed group's slot while its bursts are still in flight, with late beats dropped by their burst counts, is not built.
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,639 and 3,395 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` misses its target of 350,000 cells with 470,518 cells and 36,261 flops after two attempts (`make syn-unit-synth-rh_fetch` on 61ecb15; 1,095,861 on 2c39ec7). The 32 leaves take 339,618 of them, of which the word banks with their grants about 204,000, the word ports 84,018, the scheduler 20,075 and the granule ports 13,788. It meets 400 MHz before placement with +151.7 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, and +251.8 ps flop to flop. Hold at its ports is -18.9 ps before placement and is left to the hold repair of the layout. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
