@@ -349,7 +349,7 @@ The rows P1 to P5 were worked on the design text of the registered word grant pa
      - The claim is limited to the engine ports (the granule port buffer at ``lanes`` 8 keeps its path), write reads share a bank row, and the refused-read case says when the read is presented again.
      - ``fetch_f8_l8_random`` and ``fetch_f64_l8_small_run`` (``make test-fetch``, write granule grants by bank row against the testbench's model)
 
-The rows N1 to N5 were worked on the design of the leaf output (Leaf output stages, in the notes of the tie path, stream-buffer and merge node rework) before its RTL was written, against the RTL of the leaf, the leaf side of ``rh_mtree``, the RAM wrapper and the platform's views of the register files. The reviewer simulated and synthesized nothing. The shared decode, the end of a run without a record count and the clock-gated descriptor and run entries were added to the leaf after this review and were not part of it.
+The rows N1 to N5 were worked on the design of the leaf output (Leaf output stages, in the notes of the tie path, stream-buffer and merge node rework) before its RTL was written, against the RTL of the leaf, the leaf side of ``rh_mtree``, the RAM wrapper and the platform's views of the register files. Nothing was simulated or synthesized for the review. The shared decode, the end of a run without a record count and the clock-gated descriptor and run entries were added to the leaf after this review and were not part of it.
 
 .. list-table::
    :header-rows: 1
