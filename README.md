@@ -59,7 +59,7 @@ A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passe
 
 A clean `.ci/run` of d4ed053, whose RTL, tests and make files are those of this landing, passed with an empty HOME on all eight cores beside other runs (a synthesis, static timing, unit tests and mutant rows, a load of about ten) in 21 min 51 s (`make ci` 1,304 s), with 6,115 s of user and 385 s of system time, 108.3 core-minutes, and a largest resident process of 1.5 GB. A clean run of 752d9bf restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) passed in 1 h 15 min 46 s with 141.6 core-minutes, and none has been restricted to two cores since. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` last ran whole on 06b5fe1, before the run generation area change and the tie path rework, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). On the tree of this landing, `test-mtree-bound` passed (see known issues), and on c19e861, whose RTL is that of this landing before the one-line change of `rh_mtree_window`, `test-random` passed 13 of 13 at each build (17 min 4 s, 1,811 CPU-s, 2.2 GB), `test-top-regress` 2 of 2, `test-mtree-wide` 13 of 13 (5 min 24 s) and `test-range` 6 of 6 at 16/8/8 and at 64/2/16 (17 min 30 s, 2.3 GB). On 057cbfb, whose RTL is that of this landing, `test-random` passed 13 of 13 at each build (14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). On 3741efc, also of this landing's RTL, `coverage-regress` passed with the list `regress` 3 of 3 (default 95.8 % of lines and 96.6 % of branches, 95 of 95 bins, 3 min 56 s, 477 CPU-s). `test-range` passed 6 of 6 at 16/8/8 and at 64/2/16 on 3741efc (12 min 43 s, 1,157 CPU-s). `test-mtree-wide`, `test-mtree-bound` and the 64/8/40 range build have not run on the RTL of this landing, and the 64/8/40 range build not since 06b5fe1. `test-units-all` last passed whole, with its one known failure, on 752d9bf.
+`make regress` last ran whole on 06b5fe1, before the run generation area change and the tie path rework, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). On the tree of this landing, `test-mtree-bound` passed (see known issues), and on c19e861, whose RTL is that of this landing before the one-line change of `rh_mtree_window`, `test-random` passed 13 of 13 at each build (17 min 4 s, 1,811 CPU-s, 2.2 GB), `test-top-regress` 2 of 2, `test-mtree-wide` 13 of 13 (5 min 24 s) and `test-range` 6 of 6 at 16/8/8 and at 64/2/16 (17 min 30 s, 2.3 GB). On 057cbfb, whose RTL is that of this landing, `test-random` passed 13 of 13 at each build (14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). On 3741efc, also of this landing's RTL, `coverage-regress` passed with the list `regress` 3 of 3 (default 95.8 % of lines and 96.6 % of branches, 95 of 95 bins, 3 min 56 s, 477 CPU-s). `test-range` passed 6 of 6 at 16/8/8 and at 64/2/16 on 3741efc (12 min 43 s, 1,157 CPU-s). `test-mtree-wide` passed 15 of 15 on bd28ea3 (4 min 15 s, 335 CPU-s). `test-mtree-bound` and the 64/8/40 range build have not run on the RTL of this landing, and the 64/8/40 range build not since 06b5fe1. `test-units-all` last passed whole, with its one known failure, on 752d9bf.
 
 ## Results
 
@@ -132,7 +132,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
 - The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records (`make test-mtree-bound`, in `make regress`) passed on 9bb71e8 in 24 min 25 s of simulation after a build of 5 min 52 s (552 CPU-s, 832 MB), but that run tested more than the case was written for: a static key list made every run carry the keys of all runs before it (106,240 records in place of 2,920). The key list now starts empty for each run, and on the RTL of this landing the case passed with 2,920 records at 1.213 records per cycle, about 13 minutes in all with its build. The build took about seven CPU hours before, because Verilator wrote the node code once per instance (63 copies at 64/8) with every loop unrolled and every operation wider than 64 bits expanded word by word. The tree testbench builds now keep loops of more than 100 statements as loops and wide operations as library calls (`-fno-expand --unroll-stmts 100`). On the top-level builds `--unroll-stmts 100` with the model cut into small functions is used, because with `-fno-expand` the cases took about twice the CPU time.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
-- The 32-way tree testbench (`make test-mtree-wide`) is in `make regress`, not in CI. With the build flags of the tree testbench it now takes about 7 CPU-minutes and passed 13 of 13 on 9bb71e8, whose engines are those before the second area attempt of `rh_tiebreak`. The 32-way tree runs in the top-level tests at the default build.
+- The 32-way tree testbench (`make test-mtree-wide`) is in `make regress`, not in CI. It takes about 6 CPU-minutes and passed 15 of 15 on the RTL of this landing. The 32-way tree runs in the top-level tests at the default build.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
