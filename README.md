@@ -59,7 +59,7 @@ A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passe
 
 A clean `.ci/run` of d4ed053, whose RTL, tests and make files are those of this landing, passed with an empty HOME on all eight cores beside other runs (a synthesis, static timing, unit tests and mutant rows, a load of about ten) in 21 min 51 s (`make ci` 1,304 s), with 6,115 s of user and 385 s of system time, 108.3 core-minutes, and a largest resident process of 1.5 GB. A clean run of 752d9bf restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) passed in 1 h 15 min 46 s with 141.6 core-minutes, and none has been restricted to two cores since. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` last ran whole on 06b5fe1, before the run generation area change and the tie path rework, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). On the tree of this landing, `test-mtree-bound` passed (see known issues), and on c19e861, whose RTL is that of this landing before the one-line change of `rh_mtree_window`, `test-random` passed 13 of 13 at each build (17 min 4 s, 1,811 CPU-s, 2.2 GB), `test-top-regress` 2 of 2, `test-mtree-wide` 13 of 13 (5 min 24 s) and `test-range` 6 of 6 at 16/8/8 and at 64/2/16 (17 min 30 s, 2.3 GB). On 057cbfb, whose RTL is that of this landing, `test-random` passed 13 of 13 at each build (14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). On 3741efc, also of this landing's RTL, `coverage-regress` passed with the list `regress` 3 of 3 (default 95.8 % of lines and 96.6 % of branches, 95 of 95 bins, 3 min 56 s, 477 CPU-s). `test-range` passed 6 of 6 at 16/8/8 and at 64/2/16 on 3741efc (12 min 43 s, 1,157 CPU-s). `test-mtree-wide` passed 15 of 15 on bd28ea3 (4 min 15 s, 335 CPU-s). `test-mtree-bound` and the 64/8/40 range build have not run on the RTL of this landing, and the 64/8/40 range build not since 06b5fe1. `test-units-all` last passed whole, with its one known failure, on 752d9bf.
+`make regress` last ran whole on 06b5fe1, before the run generation area change and the tie path rework, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). On the tree of this landing, `test-mtree-bound` passed (see known issues), and on c19e861, whose RTL is that of this landing before the one-line change of `rh_mtree_window`, `test-random` passed 13 of 13 at each build (17 min 4 s, 1,811 CPU-s, 2.2 GB), `test-top-regress` 2 of 2, `test-mtree-wide` 13 of 13 (5 min 24 s) and `test-range` 6 of 6 at 16/8/8 and at 64/2/16 (17 min 30 s, 2.3 GB). On 057cbfb, whose RTL is that of this landing, `test-random` passed 13 of 13 at each build (14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). On 3741efc, also of this landing's RTL, `coverage-regress` passed with the list `regress` 3 of 3 (default 95.8 % of lines and 96.6 % of branches, 95 of 95 bins, 3 min 56 s, 477 CPU-s). `test-range` passed 6 of 6 at 16/8/8 and at 64/2/16 on 3741efc (12 min 43 s, 1,157 CPU-s) and 6 of 6 at 64/8/40 on bd28ea3 (15 min 22 s, 1,972 CPU-s, 6.1 GB), and `test-mtree-wide` 15 of 15 on bd28ea3 (4 min 15 s, 335 CPU-s). `test-mtree-bound` and `test-units-all` have not run on the RTL of this landing. `test-units-all` last passed whole, with its one known failure, on 752d9bf.
 
 ## Results
 
@@ -85,7 +85,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on 057cbfb | `test-random` |
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on 057cbfb | `test-random` |
-| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at 16/8/8 and 64/2/16 on 3741efc; 6 of 6 at 64/8/40 on 06b5fe1, before the tie path rework | `test-range` |
+| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each, on 3741efc and bd28ea3, whose RTL is that of this landing | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 95.8 % and 96.6 %, small 94.8 % and 96.8 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 95.8 % and 96.6 %, 95 of 95 bins hit and WINDOW_FAULT excluded, on 3741efc | `coverage-default`, `coverage-small`, `coverage-regress` |
 | Mutants killed | 30 rows, at most two waived | 38 of 43 rows killed; M01 and M57 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. M57 to M62 were drawn over the word ports, banks, granule ports, leaf and leaf output of `rh_fetch`; M16, M52, M53 and M54 left the table with their lines | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
