@@ -59,7 +59,7 @@ A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passe
 
 A clean `.ci/run` of d4ed053, whose RTL, tests and make files are those of this landing, passed with an empty HOME on all eight cores beside other runs (a synthesis, static timing, unit tests and mutant rows, a load of about ten) in 21 min 51 s (`make ci` 1,304 s), with 6,115 s of user and 385 s of system time, 108.3 core-minutes, and a largest resident process of 1.5 GB. A clean run of 752d9bf restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) passed in 1 h 15 min 46 s with 141.6 core-minutes, and none has been restricted to two cores since. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` last ran whole on 06b5fe1, before the run generation area change and the tie path rework, one part at a time beside other runs: `test-random` passed 13 of 13 at each build, `test-top-regress` 2 of 2, `coverage-regress` as in the table below, `test-mtree-wide` all 11 runs, and `test-range` 6 of 6 at each of its three builds, with a largest process of 6.9 GB (the 64/8/40 build). On the tree of this landing, `test-mtree-bound` passed (see known issues), and on c19e861, whose RTL is that of this landing before the one-line change of `rh_mtree_window`, `test-random` passed 13 of 13 at each build (17 min 4 s, 1,811 CPU-s, 2.2 GB), `test-top-regress` 2 of 2, `test-mtree-wide` 13 of 13 (5 min 24 s) and `test-range` 6 of 6 at 16/8/8 and at 64/2/16 (17 min 30 s, 2.3 GB). On 057cbfb, whose RTL is that of this landing, `test-random` passed 13 of 13 at each build (14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). On 3741efc, also of this landing's RTL, `coverage-regress` passed with the list `regress` 3 of 3 (default 95.8 % of lines and 96.6 % of branches, 95 of 95 bins, 3 min 56 s, 477 CPU-s). `test-range` passed 6 of 6 at 16/8/8 and at 64/2/16 on 3741efc (12 min 43 s, 1,157 CPU-s) and 6 of 6 at 64/8/40 on bd28ea3 (15 min 22 s, 1,972 CPU-s, 6.1 GB), and `test-mtree-wide` 15 of 15 on bd28ea3 (4 min 15 s, 335 CPU-s). `test-mtree-bound` and `test-units-all` have not run on the RTL of this landing. `test-units-all` last passed whole, with its one known failure, on 752d9bf.
+`make regress` has run on the RTL of this landing one part at a time beside other runs, except `test-mtree-bound` and `test-units-all`. `test-random` passed 13 of 13 at each build (057cbfb, 14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). `coverage-regress` passed with the list `regress` 3 of 3 (3741efc, 3 min 56 s, 477 CPU-s). `test-range` passed 6 of 6 at 16/8/8 and at 64/2/16 (3741efc, 12 min 43 s, 1,157 CPU-s) and 6 of 6 at 64/8/40 (bd28ea3, 15 min 22 s, 1,972 CPU-s, 6.1 GB), and `test-mtree-wide` 15 of 15 (bd28ea3, 4 min 15 s, 335 CPU-s). These commits differ from the landing in documents only. `test-mtree-bound` last passed on 96837a4, before the registered word grants, and `test-units-all` last passed whole, with its one known failure, on 752d9bf.
 
 ## Results
 
