@@ -59,7 +59,7 @@ A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passe
 
 A clean `.ci/run` of d4ed053, whose RTL, tests and make files are those of this landing, passed with an empty HOME on all eight cores beside other runs (a synthesis, static timing, unit tests and mutant rows, a load of about ten) in 21 min 51 s (`make ci` 1,304 s), with 6,115 s of user and 385 s of system time, 108.3 core-minutes, and a largest resident process of 1.5 GB. A clean run of 752d9bf restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) passed in 1 h 15 min 46 s with 141.6 core-minutes, and none has been restricted to two cores since. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` has run on the RTL of this landing one part at a time beside other runs, except `test-mtree-bound` and `test-units-all`. `test-random` passed 13 of 13 at each build (057cbfb, 14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). `coverage-regress` passed with the list `regress` 3 of 3 (3741efc, 3 min 56 s, 477 CPU-s). `test-range` passed 6 of 6 at 16/8/8 and at 64/2/16 (3741efc, 12 min 43 s, 1,157 CPU-s) and 6 of 6 at 64/8/40 (bd28ea3, 15 min 22 s, 1,972 CPU-s, 6.1 GB), and `test-mtree-wide` 15 of 15 (bd28ea3, 4 min 15 s, 335 CPU-s). These commits differ from the landing in documents only. `test-mtree-bound` last passed on 96837a4, before the registered word grants, and `test-units-all` last passed whole, with its one known failure, on 752d9bf.
+`make regress` has run on the RTL of this landing one part at a time beside other runs, except `test-mtree-bound` and `test-units-all`. `test-random` passed 13 of 13 at each build (057cbfb, 14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). `coverage-regress` passed with the list `regress` 3 of 3 (3741efc, 3 min 56 s, 477 CPU-s). `test-range` passed 6 of 6 at 16/8/8 and at 64/2/16 (3741efc, 12 min 43 s, 1,157 CPU-s) and 6 of 6 at 64/8/40 (bd28ea3, 15 min 22 s, 1,972 CPU-s, 6.1 GB), and `test-mtree-wide` 15 of 15 (bd28ea3, 4 min 15 s, 335 CPU-s). Their RTL, testbenches and cases are those of the landing. `test-mtree-bound` last passed on 96837a4, before the registered word grants, and `test-units-all` last passed whole, with its one known failure, on 752d9bf.
 
 ## Results
 
