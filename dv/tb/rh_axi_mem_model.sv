@@ -21,6 +21,7 @@ module rh_axi_mem_model
     int unsigned len;
     int unsigned beat;
     longint unsigned ready;
+    longint unsigned held_until;
     logic [1:0] resp;
   } burst_t;
 
@@ -46,13 +47,17 @@ module rh_axi_mem_model
     return percent != 0 && ($urandom % 100) < percent;
   endfunction
 
-  // pick a burst whose latency has run out and that is the oldest of its id
+  // Pick a burst whose latency has run out and that is the oldest of its id. A held burst is
+  // passed over, also without reordering, but still keeps the younger bursts of its id behind it.
   function automatic int pick(ref burst_t queue[$], input bit reorder);
     int candidates[$];
+    int unsigned free = 0;
     foreach (queue[i]) begin
       bit older_same_id = 0;
+      if (!reorder && free != 0) break;
+      if (queue[i].held_until > now) continue;
+      free++;
       for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older_same_id = 1;
-      if (!reorder && i > 0) break;
       if (!older_same_id && queue[i].ready <= now) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
@@ -99,11 +104,29 @@ module rh_axi_mem_model
         item.len = req_i.ar.len;
         item.beat = 0;
         item.ready = now + latency(mem_cfg.read_lat_min, mem_cfg.read_lat_max);
+        item.held_until = 0;
+        if (mem_cfg.holds(IdW > 8 ? int'(req_i.ar.id >> 8) : 0, int'(req_i.ar.id[7:6]))) begin
+          item.held_until = mem_cfg.hold_cycles != 0 ? now + mem_cfg.hold_cycles : '1;
+          mem_cfg.hold_taken++;
+          tb_note($sformatf("HOLD %0d %03h %012h %0d", cycle, req_i.ar.id, addr, item.held_until));
+        end
         item.resp = mem_cfg.response(addr, addr + (longint'(req_i.ar.len) + 1) * BeatBytes, 0);
         mem_cfg.apply_patches(addr, addr + (longint'(req_i.ar.len) + 1) * BeatBytes, mem);
         reads.push_back(item);
       end
       next.ar_ready = !stall(mem_cfg.stall_ar);
+
+      // held reads go back to their own latency at a release
+      if (mem_cfg.hold_release) begin
+        int unsigned released = 0;
+        foreach (reads[i]) begin
+          if (reads[i].held_until > now) released++;
+          reads[i].held_until = 0;
+        end
+        mem_cfg.hold_release = 0;
+        tb_note($sformatf("RELEASE %0d %0d", cycle, released));
+        if (released == 0) tb_error("HOLD_RELEASE", "no read burst was still held at the release");
+      end
 
       // read data, a whole burst at a time unless beats of different ids interleave
       if (rsp_o.r_valid && req_i.r_ready) begin
@@ -141,6 +164,7 @@ module rh_axi_mem_model
         item.len = req_i.aw.len;
         item.beat = 0;
         item.ready = 0;
+        item.held_until = 0;
         item.resp = mem_cfg.response(addr, addr + (longint'(req_i.aw.len) + 1) * BeatBytes, 1);
         writes.push_back(item);
       end

@@ -116,6 +116,17 @@ package rh_tb_pkg;
     longint unsigned patch_addr[$];
     int unsigned patch_len[$];
     logic [511:0] patch_data[$];
+    // read hold of one slot, and optionally one client, taken at the AR
+    bit hold_on = 0;
+    int unsigned hold_slot = 0;
+    int hold_client = -1;
+    longint unsigned hold_cycles = 0;
+    int unsigned hold_taken = 0;
+    bit hold_release = 0;
+
+    function bit holds(int unsigned slot, int unsigned client);
+      return hold_on && slot == hold_slot && (hold_client < 0 || client == hold_client);
+    endfunction
 
     function logic [1:0] response(longint unsigned lo, longint unsigned hi, bit is_write);
       foreach (err_lo[i])

@@ -228,6 +228,31 @@ module tb_top;
         code = $fscanf(case_fd, "%d", a);
         mem_cfg.interleave = a != 0;
       end
+      "HOLD": begin
+        // client 4 stands for every client
+        code = $fscanf(case_fd, "%d %d %d", a, b, c);
+        mem_cfg.hold_on = 1;
+        mem_cfg.hold_slot = int'(a);
+        mem_cfg.hold_client = b < 4 ? int'(b) : -1;
+        mem_cfg.hold_cycles = c;
+        mem_cfg.hold_taken = 0;
+      end
+      "HOLDEND", "RELEASE": begin
+        if (mem_cfg.hold_taken == 0)
+          tb_error("HOLD_EMPTY", $sformatf(
+                   "the read hold of slot %0d took no burst", mem_cfg.hold_slot));
+        mem_cfg.hold_on = 0;
+        if (command == "RELEASE") mem_cfg.hold_release = 1;
+        tb_note($sformatf("HOLD %s %0d %0d", command, cycle, mem_cfg.hold_taken));
+      end
+      "SLOT": begin
+        job_t job;
+        code = $fscanf(case_fd, "%d %d", a, b);
+        job  = env.find_uid(int'(a));
+        if (job == null || b > 3 || env.slot_job[b] != job)
+          tb_error("SLOT", $sformatf("job %0d does not run in slot %0d", a, b));
+        tb_note($sformatf("SLOT %0d %0d %0d", a, b, cycle));
+      end
       "ERR": begin
         code = $fscanf(case_fd, "%h %h %d %d", a, b, c, d);
         mem_cfg.err_lo.push_back(a);
@@ -412,10 +437,12 @@ module tb_top;
         code = $fscanf(case_fd, "%d", a);
         host.tick(int'(a));
       end
-      "WAITWIN": begin
+      "WAITWIN", "WAITWINOR": begin
+        // WAITWINOR goes on at its limit, so a later step still runs when the events never come
         job_t job;
         string kind;
         string access;
+        bit expired = 0;
         longint unsigned start = cycle;
         code = $fscanf(case_fd, "%d %s %s %d %d", a, name, access, b, c);
         kind = name;
@@ -428,11 +455,16 @@ module tb_top;
             seen += access == "r" ? win.read_events : access == "w" ? win.write_events : win.events;
           end
           if (seen >= b || !job.active) break;
+          if (cycle - start > c && command == "WAITWINOR") begin
+            expired = 1;
+            break;
+          end
           if (cycle - start > c)
             tb_watchdog($sformatf("job %0d saw %0d of %0d events in %s", a, seen, b, name));
           @(tbif.cb);
         end
-        tb_note($sformatf("WAITWIN %0d %s %0d", a, name, cycle));
+        if (expired) tb_note($sformatf("WAITWIN %0d %s %0d expired", a, name, cycle));
+        else tb_note($sformatf("WAITWIN %0d %s %0d", a, name, cycle));
       end
       "EVENTS": begin
         // accesses a job has made so far, with an optional bound that places a step in its pass

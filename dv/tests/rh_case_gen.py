@@ -38,6 +38,7 @@ REGISTERS = {
 TYPES = {"u": model.TYPE_UNSIGNED, "s": model.TYPE_SIGNED, "f": model.TYPE_FLOAT, "r": 3}
 RINGS = {"high": 0, "normal": 1}
 UNITS = {"host": 0, "extract": 1, "rungen": 2, "fetch": 3, "writer": 4, "gather": 5}
+READ_CLIENTS = {"host": 0, "extract": 1, "fetch": 2, "gather": 3, "any": 4}
 
 FLOAT32_SPECIAL = [0x7FC00000, 0xFFC00000, 0x7F800001, 0xFF800001, 0x7FBFFFFF, 0xFFFFFFFF,
                    0x7F800000, 0xFF800000, 0x80000000, 0x00000000, 0x00000001, 0x80000001,
@@ -650,7 +651,8 @@ class CaseBuilder:
                 self.emit("RESET", int(step.get("low", 4)))
                 completions = 0
             elif action == "await":
-                self.emit("WAITWIN", step["job"], step["window"], step.get("access", "any"),
+                self.emit("WAITWINOR" if step.get("or_limit", False) else "WAITWIN",
+                          step["job"], step["window"], step.get("access", "any"),
                           int(per_cfg(step["events"], self.cfg_name)),
                           int(step.get("limit", 500_000)))
             elif action == "events":
@@ -684,6 +686,16 @@ class CaseBuilder:
                 self.emit("CMOVE", f"{base:x}", int(step["log2"]), int(step["index"]))
                 self.cpl_base = base
                 self.cpl_log2 = int(step["log2"])
+            elif action == "hold_reads":
+                # read bursts of a slot requested from here on wait for the cycles or a release
+                self.emit("HOLD", int(step["slot"]), READ_CLIENTS[step.get("client", "any")],
+                          int(per_cfg(step.get("cycles", 0), self.cfg_name)))
+            elif action == "hold_end":
+                self.emit("HOLDEND")
+            elif action == "release_reads":
+                self.emit("RELEASE")
+            elif action == "slot":
+                self.emit("SLOT", step["job"], int(step["slot"]))
             elif action == "clear_errors":
                 self.emit("ERRCLR")
             elif action == "memory":

@@ -88,7 +88,8 @@ class Results:
                     self.watchdog = raw.strip()
                 elif tag == "END":
                     self.ended = True
-                elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET", "POLL", "EVENTS"):
+                elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET", "POLL", "EVENTS", "HOLD", "RELEASE",
+                             "SLOT"):
                     pass
                 else:
                     self.unparsed.append(raw.strip())
