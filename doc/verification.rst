@@ -19,7 +19,7 @@ The testbench is plain SystemVerilog for Verilator 5.052, built with ``--binary 
      - Instantiates ``rh_top`` with the configuration given by ``RH_FAN_IN``, ``RH_LANES`` and ``RH_MAX_KEY``, drives clock and reset, runs the case script, dumps results and prints measurements. It also holds the reset checks and the cycle watchdog. The memory model has a reset of its own, so that the block can be reset alone while the memory keeps running.
    * - ``rh_axi_mem_model``
      - ``dv/tb/rh_axi_mem_model.sv``
-     - AXI4 slave over a sparse byte memory. Random or fixed latency per burst, reordering across IDs with order kept within an ID, read data of different IDs interleaved beat by beat as an option, random stalls on AR, R, AW, W and B, SLVERR or DECERR injection by address range or rate, for reads, writes or both, and a patch of up to 64 bytes that is written into memory when the first read overlapping a given range is accepted. It checks INCR bursts of full, beat-aligned beats, at most 1 KiB, no 4 KiB crossing, WLAST on the last beat, AxCACHE and AxPROT zero, and stable payload while VALID waits for READY.
+     - AXI4 slave over a sparse byte memory. Random or fixed latency per burst, reordering across IDs with order kept within an ID, read data of different IDs interleaved beat by beat as an option, random stalls on AR, R, AW, W and B, SLVERR or DECERR injection by address range or rate, for reads, writes or both, a patch of up to 64 bytes that is written into memory when the first read overlapping a given range is accepted, and a hold of the read bursts of one slot (see Read hold). It checks INCR bursts of full, beat-aligned beats, at most 1 KiB, no 4 KiB crossing, WLAST on the last beat, AxCACHE and AxPROT zero, and stable payload while VALID waits for READY.
    * - ``rh_host_model``
      - ``dv/tb/rh_host_model.sv``
      - AXI4-Lite register driver, descriptor ring writer and completion ring reader. Completions are serviced on ``irq_o``, with a poll every 256 cycles as a fallback.
@@ -31,6 +31,32 @@ The testbench is plain SystemVerilog for Verilator 5.052, built with ``--binary 
      - Shared memory, memory settings, the job table, and the register interface with its clocking block.
 
 The memory is stored by 64-byte line. Bytes that were never written read as a pattern of their address, so a read outside the data a case placed returns recognizable data rather than zero.
+
+Read hold
+~~~~~~~~~
+
+AXI4 lets a memory return the bursts of one ID long after those of other IDs, and the read hold models such a memory for the bursts of one job slot. A case step arms it with a slot, a client (host, extract, fetch, gather or any) and a number of cycles. From then on every read burst whose ARID carries that slot in bits 9:8 and that client in bits 7:6 is held when its AR is accepted. A held burst is not returned before that many cycles after its AR, or at all when the number is 0, unless a release comes first. A release returns every held burst to its ordinary latency. The bursts of other IDs pass a held burst, also when the memory does not reorder, while the younger bursts of its own ID wait behind it, so order within an ID is kept. A hold is off by default and changes no random draw of the memory, so cases without one are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case step
+     - Script line
+     - Effect
+   * - ``{"do": "hold_reads", "slot": 1, "client": "fetch", "cycles": 20000}``
+     - ``HOLD 1 2 20000``
+     - Holds the read bursts of the slot and client that are requested from now on. ``cycles`` 0 or absent holds them until the release.
+   * - ``{"do": "hold_end"}``
+     - ``HOLDEND``
+     - Later bursts are not held. The held ones stay held.
+   * - ``{"do": "release_reads"}``
+     - ``RELEASE``
+     - Ends the hold and releases every burst still held.
+   * - ``{"do": "slot", "job": 2, "slot": 1}``
+     - ``SLOT 2 1``
+     - Error unless the port monitor has bound the slot to the job, that is, unless the job's requests carry that slot.
+
+A hold that has taken no burst by its end or release is an error (HOLD_EMPTY), and so is a release that finds no burst still held (HOLD_RELEASE), so a case cannot pass without the late data it is meant to exercise. Every held burst is printed as a ``HOLD`` line with its cycle, ID, address and the cycle it is held until, and a release as a ``RELEASE`` line with the number of bursts it released. An ``await`` step with ``"or_limit": true`` goes on to the next step at its limit instead of ending the case, so that a release still comes when the awaited writes are stuck behind a held burst of the same ID.
 
 Reset
 ~~~~~
@@ -297,7 +323,7 @@ At the default build on 96837a4 the aborted job of ``abort_tied_queued_behind_ti
 Long cases
 ~~~~~~~~~~
 
-The list ``regress`` holds cases that take more than about 30 s of one core at the default build, which the CI budget cannot take. ``make test-top-regress`` runs it outside CI on the build of ``make tb-build-default``, and ``make regress`` includes it. A case can name its lists per build, and ``tied_groups_same_positions`` runs in ``top`` at the small build and in ``regress`` at the default.
+The list ``regress`` holds cases that take more than about 30 s of one core at the default build, which the CI budget cannot take. ``make test-top-regress`` runs it outside CI on the build of ``make tb-build-default``, and ``make regress`` includes it. A case can name its lists per build, and ``tied_groups_same_positions`` and the three cases of aborts with held read data run in ``top`` at the small build and in ``regress`` at the default.
 
 .. list-table::
    :header-rows: 1
@@ -339,6 +365,71 @@ The abort cases were run at the default build on commit a5cd3e9: the list ``top`
      - 35 (95,093 cycles in all)
 
 ``three_pass_short_runs`` passed in 39,832 cycles in the same run of the list ``regress``. On the RTL of commit e972247, before ``rh_fetch`` and ``rh_write`` released a killed group in place, the aborted job's completion was written only 17 to 28 cycles after that of the older job: 5,335 cycles after the ABORT in ``abort_queued_behind_pass``, 20,771 in ``abort_queued_behind_long_pass`` and 2,820 and 1,667 in ``abort_behind_end_marker``.
+
+Aborts with held read data
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases hold the read bursts of the aborted job in the memory with the read hold, so the memory returns them long after the ABORT, as AXI4 allows across IDs. They run in the list ``top`` at the small build and in ``regress`` at the default build. Each has the same first two jobs. A one-pass job of 4,096 records in 32 runs of 128 (2,048 in 8 runs of 256 at the small build) gathers traces of 340 bytes, and a job of 256 records in 8 runs of 32 is queued behind it. The hold takes the fetch reads of slot 1 for 20,000 cycles each. Both jobs are submitted together, so the first takes slot 0 and the second slot 1, and the SLOT step checks both on the ARID of their requests. The second job is aborted at its first scratch read, while the first job gathers. The abort must complete within 4,096 cycles, the first job must still be in flight at that completion and must be exact with its trace output, and no request of the aborted job may follow its completion entry. At the end the idle bit of STATUS is polled, for up to 40,000 cycles, because held bursts may still be outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - ``abort_held_reads``
+     - The two jobs alone. The hold ends at the abort's completion, and the held bursts return 20,000 cycles after their AR.
+   * - ``abort_held_reads_slot_reuse``
+     - Once the host has read the aborted job's completion, the hold ends and a new job of 4,096 records in 32 runs of 128 (2,048 in 8 runs of 256) is submitted. The first job is then still in flight in slot 0, and a descriptor is accepted into the lowest-numbered free slot, so the new job must take slot 1, which the SLOT step checks at its first header read. At the new job's first scratch read the held bursts, which the memory returns at the latest 20,000 cycles after their AR, are released, so read data of the aborted job returns while its slot belongs to the new job. The new job and the first job must be exact.
+   * - ``abort_held_reads_release_mid_pass``
+     - As ``abort_held_reads_slot_reuse``, with the release once the new job has written half of its index list (8 of 16 bursts, 4 of 8 at the small build). The await goes on after 10,000 cycles without them, so that the release still comes if the new job's reads wait behind a held burst of the same ID. The new job's index-list bursts at the release are printed as an ``EVENTS`` line.
+
+The three cases were run on the RTL of commit dbb214d, each alone by ``rh_run.py`` on the builds of ``make tb-build-small`` and ``make tb-build-default``. Every one fails there only because the abort is acknowledged late, and is listed in ``dv/tests/known_issues.txt``, so it prints KNOWN-FAIL. The acknowledgement waits until every read burst of the aborted job has returned, which here is the one fetch burst held for 20,000 cycles. In the two cases with a new job that burst has therefore returned before the new job exists, so their release finds nothing held and reports HOLD_RELEASE, and the slot reuse with late read data is not reached on this RTL. Every other job was exact, no request of the aborted job followed its completion entry, and each new job took slot 1. A copy of ``abort_held_reads`` whose hold had no cycle limit and was released 3,000 cycles after the ABORT was run once at the small build, and the completion came 3,036 cycles after the ABORT, so a release does return the held bursts. The CPU time is that of ``rh_run.py`` for the one case, with generation and check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Build
+     - Cycles from ABORT to the completion
+     - Result
+     - Cycles simulated
+     - CPU time
+   * - ``abort_held_reads``
+     - small
+     - 20,153
+     - KNOWN-FAIL
+     - 34,222
+     - 11.3 s
+   * - ``abort_held_reads``
+     - default
+     - 20,020
+     - KNOWN-FAIL
+     - 39,964
+     - 32.4 s
+   * - ``abort_held_reads_slot_reuse``
+     - small
+     - 20,079
+     - KNOWN-FAIL
+     - 37,105
+     - 11.6 s
+   * - ``abort_held_reads_slot_reuse``
+     - default
+     - 20,039
+     - KNOWN-FAIL
+     - 41,542
+     - 32.9 s
+   * - ``abort_held_reads_release_mid_pass``
+     - small
+     - 20,332
+     - KNOWN-FAIL
+     - 36,614
+     - 10.9 s
+   * - ``abort_held_reads_release_mid_pass``
+     - default
+     - 20,062
+     - KNOWN-FAIL
+     - 41,371
+     - 32.1 s
 
 Random cases
 ~~~~~~~~~~~~
