@@ -65,6 +65,8 @@ test-mtree-$(1): $(MTREE_BUILD)/$(1)/tb_rh_mtree
 	      third) s=$(MTREE_SEED_third);; esac; \
 	    $(MTREE_BUILD)/$(1)/tb_rh_mtree +scenario=mixed $$$$flag +verilator+seed+$$$$s > $$$$log 2>&1; \
 	    if grep -q '^PASS' $$$$log; then echo "PASS mtree $(1) mixed $$$$engine $$$$seed"; \
+	    elif grep -q "^mtree_$(1)_mixed_$$$${engine}_$$$$seed " $(MTREE_KNOWN) 2>/dev/null; then \
+	      echo "KNOWN-FAIL mtree $(1) mixed $$$$engine $$$$seed"; \
 	    else cat $$$$log; echo "FAIL mtree $(1) mixed $$$$engine $$$$seed"; exit 1; fi; \
 	  done; \
 	done

@@ -660,31 +660,44 @@ module tb_rh_mtree;
     end
   end
 
-  // word ports of rh_fetch: per port one root entry and two ordered entries for other nodes, the
-  // credit of each registered, eight word banks per leaf and four leaf word outputs, one per port
-  // class; granted reads return their word two cycles after the grant
-  rh_word_req_t root_entry     [Ports];
-  bit           root_held      [Ports];
-  rh_word_req_t other_entry    [Ports] [  $];
-  bit           rsp_pipe_valid [Ports];
-  rh_word_rsp_t rsp_pipe       [Ports];
+  // Word ports of rh_fetch with the registered grant. Each port holds two root entries and three
+  // others, shows its credit from a register and presents one read a cycle from its present
+  // register. The leaf named by that read decides in the cycle of presentation and registers its
+  // grant, the port sees the grant one cycle later, and the word follows in the next cycle.
+  localparam int unsigned RootEntries = RhWordRootEntries;
+  localparam int unsigned Entries = RhWordRootEntries + RhWordPortEntries;
+
+  rh_word_req_t entry          [Ports] [Entries];
+  bit           entry_valid    [Ports] [Entries];
+  longint       entry_order    [Ports] [Entries];
+  longint       write_count    [Ports];
+  bit           present_valid  [Ports];
+  int           present_entry  [Ports];
+  bit           present_again  [Ports];
+  rh_word_req_t present_req    [Ports];
+  bit           flight_valid   [Ports];
+  rh_word_req_t flight_req     [Ports];
+  int           flight_slot    [Ports];
+  bit           grant_q        [Ports];
   bit           hold_grants;
   bit           free_banks;
   int           buffered_reads;
+  int           buffered_shown;
   longint       word_reads;
   longint       word_refusals;
   longint       word_grants;
-  int           word_owner     [FanIn] [512];
-  int           word_offset    [FanIn] [512];
+  longint       word_repeats;
+  int           word_owner     [FanIn] [    512];
+  int           word_offset    [FanIn] [    512];
 
   function automatic int bank_of(int addr);
     int granule;
     int half;
-    int entry;
+    int entry_index;
     granule = addr / 2;
     half = addr % 2;
-    entry = addr / 8;
-    return 2 * (granule % 4) + (half ^ (entry % 2));
+    entry_index = addr / 8;
+    return 2 * (granule % 4) + (half ^ (entry_index % 2));
   endfunction
 
   // the macro row of a word; at 8 lanes a row holds two bank entries
@@ -698,83 +711,119 @@ module tb_rh_mtree;
     return word;
   endfunction
 
+  // next read to present: root entries first, then within the kind a read other than the one in
+  // the present register, oldest first
+  function automatic int next_entry(int port, bit held[Entries]);
+    int best;
+    best = -1;
+    for (int e = 0; e < Entries; e++) begin
+      if (held[e]) begin
+        if (best < 0) begin
+          best = e;
+        end else if ((e < RootEntries) != (best < RootEntries)) begin
+          if (e < RootEntries) best = e;
+        end else begin
+          bit e_current;
+          bit best_current;
+          e_current    = present_valid[port] && present_entry[port] == e;
+          best_current = present_valid[port] && present_entry[port] == best;
+          if (e_current != best_current) begin
+            if (best_current) best = e;
+          end else if (entry_order[port][e] < entry_order[port][best]) begin
+            best = e;
+          end
+        end
+      end
+    end
+    return best;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < Ports; p++) begin
-        root_held[p] = 0;
-        other_entry[p].delete();
-        rsp_pipe_valid[p] = 0;
-        word_credit[p] <= '{root: 1'b1, other: RhWordCreditW'(RhWordOtherEntries)};
+        for (int e = 0; e < Entries; e++) entry_valid[p][e] = 0;
+        write_count[p]   = 0;
+        present_valid[p] = 0;
+        present_again[p] = 0;
+        flight_valid[p]  = 0;
+        grant_q[p]       = 0;
+        word_credit[p] <= '{root: 1'b1, other: RhWordCreditW'(RhWordPortEntries)};
       end
       word_rsp_valid <= '0;
       buffered_reads = 0;
     end else begin
-      bit           presented [Ports];
-      rh_word_req_t present   [Ports];
-      bit           granted   [Ports];
-      bit           write_held[FanIn] [Banks];
-      int           write_row [FanIn] [Banks];
-      bit           bank_taken[FanIn] [Banks];
-      int           bank_row  [FanIn] [Banks];
+      bit asks     [Ports];
+      bit open_read[Ports];
+      bit granted  [Ports];
+      bit pair_held[FanIn] [Banks/2];
+      int pick     [FanIn] [Classes];
 
-      // words granted in the last cycle appear now
+      // grant seen: the bank is read now and the word is on the port in the next cycle
       for (int p = 0; p < Ports; p++) begin
-        word_rsp_valid[p] <= rsp_pipe_valid[p];
-        word_rsp[p]       <= rsp_pipe[p];
+        word_rsp_valid[p] <= flight_valid[p] && grant_q[p];
+        if (flight_valid[p] && grant_q[p]) begin
+          word_rsp[p].word <= word_at(int'(flight_req[p].leaf), int'(flight_req[p].addr));
+          word_rsp[p].tag  <= flight_req[p].tag;
+        end
       end
 
-      // write granule reads hold bank pairs, the knob for refusals beyond bank conflicts
+      // write granule reads hold bank pairs at any row, the knob for refusals beyond conflicts
       for (int leaf = 0; leaf < FanIn; leaf++) begin
         for (int q = 0; q < Banks / 2; q++) begin
-          bit held;
-          int row;
-          held = $urandom_range(0, 99) < refuse_percent || hold_grants;
-          row  = hold_grants ? -1 : $urandom_range(0, 63);
-          for (int h = 0; h < 2; h++) begin
-            write_held[leaf][2*q+h] = held;
-            write_row[leaf][2*q+h]  = row;
-            bank_taken[leaf][2*q+h] = 0;
-            bank_row[leaf][2*q+h]   = -1;
+          pair_held[leaf][q] = hold_grants ||
+              (!free_banks && $urandom_range(0, 99) < refuse_percent);
+        end
+        for (int c = 0; c < Classes; c++) pick[leaf][c] = -1;
+      end
+
+      // leaf decision on the present registers; a read presented again after its grant asks no leaf
+      for (int p = 0; p < Ports; p++) begin
+        asks[p] = present_valid[p] && !(present_again[p] && grant_q[p]);
+        open_read[p] = asks[p] &&
+            !pair_held[present_req[p].leaf][bank_of(int'(present_req[p].addr))/2];
+        granted[p] = 0;
+        if (present_valid[p]) word_reads++;
+        if (present_valid[p] && !asks[p]) word_repeats++;
+      end
+
+      // class picks, the root first and then the lowest port
+      for (int p = 0; p < Ports; p++) begin
+        if (open_read[p]) begin
+          int leaf;
+          int c;
+          leaf = int'(present_req[p].leaf);
+          c = p % Classes;
+          if (pick[leaf][c] < 0 || (present_req[p].root && !present_req[pick[leaf][c]].root)) begin
+            pick[leaf][c] = p;
           end
         end
       end
 
-      // each port presents its root entry, else its oldest other entry
-      for (int p = 0; p < Ports; p++) begin
-        granted[p]   = 0;
-        presented[p] = root_held[p] || other_entry[p].size() > 0;
-        if (root_held[p]) present[p] = root_entry[p];
-        else if (other_entry[p].size() > 0) present[p] = other_entry[p][0];
-        if (presented[p]) word_reads++;
-      end
-
-      // leaf word outputs in order; an output whose pick needs a bank that a lower output took
-      // at another row is refused, and reads of one word share
+      // the lowest class in a bank sets its row; a class at another row is refused, and every open
+      // read of a granted class at its pick's word shares the grant
       for (int leaf = 0; leaf < FanIn; leaf++) begin
-        for (int o = 0; o < Classes; o++) begin
-          int pick;
-          int bank;
-          pick = -1;
-          for (int p = o; p < Ports; p += Classes) begin
-            if (presented[p] && int'(present[p].leaf) == leaf) begin
-              bank = bank_of(int'(present[p].addr));
-              if (!(write_held[leaf][bank] && write_row[leaf][bank] != row_of(
-                      int'(present[p].addr)
-                  ))) begin
-                if (pick < 0 || (present[p].root && !present[pick].root)) pick = p;
+        for (int c = 0; c < Classes; c++) begin
+          int chosen;
+          bit class_granted;
+          chosen = pick[leaf][c];
+          if (chosen >= 0) begin
+            int addr;
+            addr = int'(present_req[chosen].addr);
+            class_granted = 1;
+            if (!free_banks) begin
+              for (int d = 0; d < c; d++) begin
+                int lower_addr;
+                lower_addr = pick[leaf][d] < 0 ? -1 : int'(present_req[pick[leaf][d]].addr);
+                if (lower_addr >= 0 && bank_of(lower_addr) == bank_of(addr)) begin
+                  class_granted = row_of(lower_addr) == row_of(addr);
+                  break;
+                end
               end
             end
-          end
-          if (pick >= 0) begin
-            bank = bank_of(int'(present[pick].addr));
-            if (!(bank_taken[leaf][bank] && bank_row[leaf][bank] != row_of(
-                    int'(present[pick].addr)
-                ))) begin
-              bank_taken[leaf][bank] = 1;
-              bank_row[leaf][bank]   = row_of(int'(present[pick].addr));
-              for (int p = o; p < Ports; p += Classes) begin
-                if (presented[p] && int'(present[p].leaf) == leaf &&
-                    present[p].addr == present[pick].addr) begin
+            if (class_granted) begin
+              for (int p = c; p < Ports; p += Classes) begin
+                if (open_read[p] && present_req[p].leaf == present_req[chosen].leaf &&
+                    (free_banks || present_req[p].addr == present_req[chosen].addr)) begin
                   granted[p] = 1;
                 end
               end
@@ -783,52 +832,78 @@ module tb_rh_mtree;
         end
       end
 
-      // free banks: every presented read is granted
-      if (free_banks && !hold_grants) begin
-        for (int p = 0; p < Ports; p++) granted[p] = presented[p];
-      end
-
-      // grants leave the buffer, their words go into the read pipe
       for (int p = 0; p < Ports; p++) begin
-        rsp_pipe_valid[p] = granted[p];
-        if (granted[p]) begin
-          rsp_pipe[p].word = word_at(int'(present[p].leaf), int'(present[p].addr));
-          rsp_pipe[p].tag  = present[p].tag;
-          word_grants++;
-          buffered_reads--;
-          if (root_held[p]) root_held[p] = 0;
-          else void'(other_entry[p].pop_front());
-        end else if (presented[p]) begin
-          word_refusals++;
+        bit held[Entries];
+        int freed;
+        int chosen;
+        int others_free;
+        bit root_free;
+
+        // the grant of the read in flight frees its entry
+        freed = flight_valid[p] && grant_q[p] ? flight_slot[p] : -1;
+        if (asks[p]) begin
+          if (granted[p]) word_grants++;
+          else word_refusals++;
         end
-      end
 
-      // reads written in this cycle, against the credit shown
-      for (int p = 0; p < Ports; p++) begin
+        // a read written in this cycle, against the credit shown
+        for (int e = 0; e < Entries; e++) held[e] = entry_valid[p][e] && e != freed;
         if (word_req_valid[p]) begin
-          buffered_reads++;
+          int free_entry;
+          free_entry = -1;
           note_word_read(p, word_req[p]);
-          if (word_req[p].root) begin
-            if (!word_credit[p].root) begin
-              $error("port %0d: root read written into a full root entry", p);
-              errors++;
-            end
-            root_held[p]  = 1;
-            root_entry[p] = word_req[p];
-          end else begin
-            if (word_credit[p].other == '0) begin
-              $error("port %0d: read written into a full buffer", p);
-              errors++;
-            end
-            other_entry[p].push_back(word_req[p]);
+          if (word_req[p].root ? !word_credit[p].root : word_credit[p].other == '0) begin
+            $error("port %0d: %s read written without a free entry in the credit", p,
+                   word_req[p].root ? "root" : "other");
+            errors++;
+          end
+          if (int'(word_req[p].leaf) >= FanIn) begin
+            $error("port %0d: read of leaf %0d beyond the fan-in", p, word_req[p].leaf);
+            errors++;
+          end
+          for (int e = 0; e < Entries; e++) begin
+            if (free_entry < 0 && !entry_valid[p][e] && word_req[p].root == (e < RootEntries))
+              free_entry = e;
+          end
+          if (free_entry >= 0) begin
+            entry[p][free_entry]       = word_req[p];
+            entry_valid[p][free_entry] = 1;
+            entry_order[p][free_entry] = write_count[p]++;
+            held[free_entry]           = 1;
+            buffered_reads++;
           end
         end
-        word_credit[p] <= '{
-            root: !root_held[p],
-            other: RhWordCreditW'(RhWordOtherEntries - other_entry[p].size())
-        };
+
+        // the present register takes its next read, and the read presented now goes in flight
+        // unless its entry was freed in this cycle
+        chosen = next_entry(p, held);
+        flight_valid[p] = present_valid[p] && present_entry[p] != freed;
+        flight_req[p] = present_req[p];
+        flight_slot[p] = present_entry[p];
+        present_again[p] = chosen >= 0 && present_valid[p] && present_entry[p] == chosen;
+        present_valid[p] = chosen >= 0;
+        present_entry[p] = chosen;
+        if (chosen >= 0) present_req[p] = entry[p][chosen];
+        grant_q[p] = granted[p];
+
+        if (freed >= 0) begin
+          entry_valid[p][freed] = 0;
+          buffered_reads--;
+        end
+
+        // credit from the entries after this cycle's grant and write
+        root_free   = 0;
+        others_free = 0;
+        for (int e = 0; e < Entries; e++) begin
+          if (!entry_valid[p][e]) begin
+            if (e < RootEntries) root_free = 1;
+            else others_free++;
+          end
+        end
+        word_credit[p] <= '{root: root_free, other: RhWordCreditW'(others_free)};
       end
     end
+    buffered_shown <= buffered_reads;
   end
 
   // root reads ahead dropped on unequal end prefixes, and slots of one context on one port
@@ -896,11 +971,10 @@ module tb_rh_mtree;
   always @(posedge clk) begin
     if (rst_n && checking_buffered_quiet && tie_quiet_valid) begin
       bit in_flight;
-      in_flight = buffered_reads > 0 || word_rsp_valid != '0;
-      for (int p = 0; p < Ports; p++) in_flight |= rsp_pipe_valid[p];
+      in_flight = buffered_shown > 0 || word_rsp_valid != '0;
       if (in_flight) begin
         $error("tiebreak quiet with %0d reads of the killed slot buffered or in flight",
-               buffered_reads);
+               buffered_shown);
         errors++;
       end
     end
@@ -1098,15 +1172,34 @@ module tb_rh_mtree;
 
   // abort one slot in mid-group, as rh_fetch would, and wait for both drain reports
   task automatic kill_group(int group_index, int after_records);
-    while (!(check_group == group_index && check_pos >= after_records)) @(posedge clk);
+    last_progress = cycle;
+    while (!(check_group == group_index && check_pos >= after_records)) begin
+      @(posedge clk);
+      wait_watchdog($sformatf("kill after %0d records of group %0d", after_records, group_index),
+                    group_index);
+    end
     kill_now(group_index);
   endtask
 
   // kill a given number of cycles after the root's next tie request is accepted
   task automatic kill_after_root_request(int group_index, int delay);
-    while (!(check_group == group_index && tie_req_valid[0] && tie_req_ready[0])) @(posedge clk);
+    last_progress = cycle;
+    while (!(check_group == group_index && tie_req_valid[0] && tie_req_ready[0])) begin
+      @(posedge clk);
+      wait_watchdog($sformatf("kill after a root request of group %0d", group_index), group_index);
+    end
     repeat (delay) @(posedge clk);
     kill_now(group_index);
+  endtask
+
+  // a kill point that the group passes without reaching, or a stalled root, ends the run
+  task automatic wait_watchdog(string name, int group_index);
+    if (cycle - last_progress > Watchdog || check_group > group_index) begin
+      $error("%s: the kill point was never reached", name);
+      errors++;
+      $display("FAIL: %0d errors", errors);
+      $finish;
+    end
   endtask
 
   task automatic kill_now(int group_index);
@@ -1341,6 +1434,7 @@ module tb_rh_mtree;
     word_reads = 0;
     word_refusals = 0;
     word_grants = 0;
+    word_repeats = 0;
     ahead_dropped = 0;
     shared_port_reads = 0;
     foreach (last_cycle_on_port[p, c]) last_cycle_on_port[p][c] = -1;
@@ -1564,8 +1658,9 @@ module tb_rh_mtree;
         set_slot(3, 24);
         add_group(3, 24, FanIn, 30, 2);
         drain("kill with reads buffered, next group exact");
-        $display("word ports: %0d reads presented, %0d granted, %0d refused", word_reads,
-                 word_grants, word_refusals);
+        $display(
+            "word ports: %0d reads presented, %0d granted, %0d refused, %0d again after a grant",
+            word_reads, word_grants, word_refusals, word_repeats);
       end
       "rate_short": begin
         set_slot(0, 8);
