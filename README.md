@@ -75,9 +75,9 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 127 mid-pass, 62 mid-gather, and 117 mid-gather with two other jobs running (`uc4_abort_gather_busy`) | `measure` |
 | Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, behind a tied pass of 40-byte keys, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 550, 16, 52, 45, 44 and 79 cycles (48, 19, 55, 65, 6,230 and 24 on 96837a4, see known issues) | `test-top` (the first five), `test-top-regress` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.999 | `test-mtree` |
-| Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready, engines on the testbench's model of the word ports (710 records) | at least 1.0 | 1.049 | `test-mtree` |
-| The same with 40-byte keys | | 1.032 | `test-mtree` |
-| Root round trip of the tie engines, 24-byte keys whose first suffix word ties, every word read granted in the cycle after it is written | | reply in cycle 10 at 2/4, 8/2 and 8/4, 10 to 14 at 8/8 | `test-mtree` (`word_port +free_banks`) |
+| Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready, engines on the testbench's model of the word ports with the registered grant (710 records) | at least 1.0 | 0.974, missed, on 2fbba48 (1.049 with the earlier model, which granted a read in the cycle in which it was presented, on dbb214d) | `test-mtree-rate-tied` |
+| The same with 40-byte keys | | 0.971 on 2fbba48 (1.032 with the earlier model) | `test-mtree-rate-tied-long` |
+| Root round trip of the tie engines, 24-byte keys whose first suffix word ties, no bank conflict and no write read, so every read is granted when first presented | | reply in cycle 10 at 2/4, 8/2 and 8/4, 10 to 11 at 32/4 and 10 to 13 at 8/8, on 2fbba48 (10 at 2/4, 10 to 11 at 8/2, 8/4 and 32/4, and 10 to 14 at 8/8 with the earlier model) | `test-mtree` and `test-mtree-wide` (`word_port +free_banks`) |
 | `rh_write` reads at LANES 4 in the steady state, intermediate and final pass, 16-, 32- and 48-byte records | 4.00, 2.00 and 1.33 records per cycle less 5 % | 4.00, 2.00 and 1.33 in both passes | `test-write` (`write_l4`) |
 | Run generation at LANES 4, records per cycle in the steady state of eight full runs of 16-, 32- and 48-byte records (4,096, 2,048 and 1,024 records a run) | at least 1.0 (16 bytes), 0.80 (32 and 48 bytes) | 0.994, 0.992 and 0.992; from the first key 0.870, 0.865 and 0.861 | `test-rungen` |
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
@@ -109,7 +109,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Layout of the merge node with the input store at FAN_IN 32, LANES 2, MAX_KEY 40 | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 30,149 cells, core 10,323 µm², utilisation 0.468; WC setup +49.3 ps, hold +145.0 ps; BC setup +584.9 ps, hold +34.8 ps, met (RTL and flow of 6820eac, whose node differs from this landing's only by the one line of `rh_mtree_window` that picks between two fixed rotations, the same function by construction and not checked by an equivalence tool; 442 hold buffers after the clock tree, 2 h 54 min of detailed routing at 9.4 GB) | `syn-unit-rh_mtree_node` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
-Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds (32 cases at the default and 34 at the small build), checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of d4ed053 described above, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework. The synthesis figures marked 61ecb15 are of the RTL of this landing before one expression of `rh_fetch_leaf` (the granules of the last beat of a run) was rewritten as a multiply cut to the lane index in place of a shift, for slang, the same function by construction and not checked by an equivalence tool.
+Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds (32 cases at the default and 34 at the small build), checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of d4ed053 described above, except the tied rates and the root round trip of the tree testbench, which name their commit, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework. The synthesis figures marked 61ecb15 are of the RTL of this landing before one expression of `rh_fetch_leaf` (the granules of the last beat of a run) was rewritten as a multiply cut to the lane index in place of a shift, for slang, the same function by construction and not checked by an equivalence tool.
 
 ## Known issues
 
@@ -119,7 +119,9 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,639 and 3,395 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` misses its target of 350,000 cells with 470,518 cells and 36,261 flops after two attempts (`make syn-unit-synth-rh_fetch` on 61ecb15; 1,095,861 on 2c39ec7). The 32 leaves take 339,618 of them, of which the word banks with their grants about 204,000, the word ports 84,018, the scheduler 20,075 and the granule ports 13,788. It meets 400 MHz before placement with +151.7 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, and +251.8 ps flop to flop. Hold at its ports is -18.9 ps before placement and is left to the hold repair of the layout. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
-- The port model of the tree testbench (`tb_rh_mtree`) grants an engine word read in the cycle in which it is presented, with one root entry and two others per port, as `rh_fetch` did before its grants were registered. `rh_fetch` now registers its grants, keeps two root entries and three others, and presents a read again in the next cycle when its port has nothing else of its kind. The tied rates of `make test-mtree` are therefore those of the earlier grant, and the grant path of the RTL is measured only at the top level (`make measure`, `make test-top`).
+- The tied rate of the 8-way tree at LANES 4 is 0.974 records per cycle against 1.0 (`make test-mtree-rate-tied` on 2fbba48, printed as KNOWN-FAIL), with the engines on the testbench's model of the registered word grant. It was 1.049 with the earlier model, which granted a read in the cycle in which it was presented. Which part of the registered grant costs the cycles (a granted root read presented once more, a refused read waiting behind another read of its port, or engine reads refused on a pair held by a write read at any row) has not been traced. At the top level use case 2 gives 1.56 (`make measure`).
+- The port model of the tree testbench (`tb_rh_mtree`) follows the registered grant of `rh_fetch` as the documents give it, with two differences. Write granule reads are not taken from `rh_write` but drawn at random as held bank pairs (8 % of the pairs of every leaf each cycle), and words are read from the testbench's own image of each stream buffer, with no bank macros or beat writes. The architecture manual (Word banks and read ports) still lets an engine read share a bank with a write read at the same row, while the rework (Word grant path, Leaf decision) refuses it at any row. The model follows the rework, as `rh_fetch` does.
+- In `make test-mtree-f2l4` the mixed case with the RTL engines on the seed `second` fails, printed as KNOWN-FAIL. The tree reports the quiet of a group killed in mid-group one cycle after the next group's first block has left the root, where the testbench wants the quiet first. The documents do not order the two. The earlier port model fails in the same way on simulator seed 39, which is not a named seed, and on seed 26 it waited for a kill point without end until the wait was given its own watchdog. Neither the check nor the tree was changed.
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
 - `synth-default` has not been run: its units add up to about 3.0 million cells, three times the small build, which took 39 minutes of Yosys, and OpenSTA would need about 18 GB for the netlists of the whole default build. The default build is timed by `make sta-linked-default`, with the merge nodes, `rh_rungen` and `rh_fetch` as timing models extracted from their netlists, so their inner paths are those of their own runs, and a model's slack was found good to about 65 ps against its netlist.
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
