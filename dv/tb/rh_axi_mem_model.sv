@@ -37,6 +37,7 @@ module rh_axi_mem_model
   burst_t responses[$];
   int read_current;
   longint unsigned now;
+  bit ar_held;
 
   function automatic int unsigned latency(int unsigned lo, int unsigned hi);
     if (hi <= lo) return lo;
@@ -84,6 +85,7 @@ module rh_axi_mem_model
       wdata.delete();
       responses.delete();
       read_current <= -1;
+      ar_held <= 1'b0;
       rsp_o <= '0;
       now <= 0;
     end else begin
@@ -115,6 +117,17 @@ module rh_axi_mem_model
         reads.push_back(item);
       end
       next.ar_ready = !stall(mem_cfg.stall_ar);
+
+      // ARREADY hold of the case script
+      if (ar_held && req_i.ar_valid) mem_cfg.ar_hold_waits++;
+      if (mem_cfg.ar_hold != 0) begin
+        next.ar_ready = 1'b0;
+        mem_cfg.ar_hold--;
+        ar_held <= 1'b1;
+      end else begin
+        if (ar_held) tb_note($sformatf("ARHOLD END %0d %0d", cycle, mem_cfg.ar_hold_waits));
+        ar_held <= 1'b0;
+      end
 
       // held reads go back to their own latency at a release
       if (mem_cfg.hold_release) begin

@@ -110,6 +110,29 @@ module rh_port_monitor
     logic [1:0] client = id[7:6];
     int slot = IdW > 8 ? int'(id >> 8) : -1;
     string where = $sformatf("%s id=%03h range=%012h..%012h", is_write ? "AW" : "AR", id, lo, hi);
+    // Once an aborted job's completion entry is written, its slot must stay silent until a
+    // request fits only the windows of another job in flight. Host requests always carry slot 0.
+    if (client != 2'd0 && slot >= 0 && env.quiet_job[slot] != null) begin
+      job_t quiet = env.quiet_job[slot];
+      bit   client_ok;
+      bit   other = 0;
+      foreach (env.jobs[j])
+      if (env.jobs[j].active && env.jobs[j] != quiet && job_fits(
+              env.jobs[j], is_write, client, lo, hi, client_ok, 0
+          ))
+        other = 1;
+      if (other && !job_fits(quiet, is_write, client, lo, hi, client_ok, 0)) begin
+        tb_note($sformatf("QUIETEND %0d %0d %0d", quiet.uid, slot, cycle));
+        env.quiet_job[slot] = null;
+      end else begin
+        quiet.quiet_requests++;
+        env.violation(
+            "VIOL_ABORTED_SLOT", $sformatf(
+            "%s in slot %0d after the completion entry of aborted job %0d", where, slot, quiet.uid
+            ));
+      end
+    end
+
     if (client == 2'd0) begin
       bit contained = 0;
       if (is_write) begin
@@ -132,6 +155,10 @@ module rh_port_monitor
       // the slot already names its job, so only that job's windows count
       job_t job = env.slot_job[slot];
       bit   client_ok;
+      if (!is_write) begin
+        job.slot_reads++;
+        if (job.aborted) job.reads_after_abort++;
+      end
       if (!job_fits(job, is_write, client, lo, hi, client_ok, 1))
         env.violation("VIOL_SLOT_WINDOW", $sformatf(
                       "%s outside the windows of job %0d in slot %0d%s",
@@ -170,6 +197,10 @@ module rh_port_monitor
             env.violation("VIOL_SLOT", $sformatf(
                           "%s job %0d already runs in slot %0d", where, owner.uid, s));
           env.slot_job[slot] = owner;
+          if (!is_write) begin
+            owner.slot_reads++;
+            if (owner.aborted) owner.reads_after_abort++;
+          end
         end
       end
     end
@@ -236,6 +267,13 @@ module rh_port_monitor
           if (env.cpl_tries.exists(tag)) env.cpl_tries[tag]++;
           else env.cpl_tries[tag] = 1;
           if (job != null) begin
+            foreach (env.slot_job[s])
+            if (job.aborted && env.slot_job[s] == job) begin
+              env.quiet_job[s] = job;
+              job.quiet_slot = s;
+              job.reads_at_done = job.slot_reads;
+              tb_note($sformatf("QUIETFROM %0d %0d %0d %0d", job.uid, s, cycle, job.slot_reads));
+            end
             env.release_job(job);
             job.active = 0;
             job.done = 1;
@@ -277,6 +315,7 @@ module rh_port_monitor
       aw_queue.delete();
       w_queue.delete();
       foreach (env.slot_job[s]) env.slot_job[s] = null;
+      foreach (env.quiet_job[s]) env.quiet_job[s] = null;
       foreach (outstanding[d, c, s]) outstanding[d][c][s] = 0;
     end else begin
       if (rsp_i.r_valid && req_i.r_ready && rsp_i.r.last) answer(0, rsp_i.r.id);

@@ -123,6 +123,9 @@ package rh_tb_pkg;
     longint unsigned hold_cycles = 0;
     int unsigned hold_taken = 0;
     bit hold_release = 0;
+    // ARREADY held low for a number of cycles, and the cycles an AR waited meanwhile
+    int unsigned ar_hold = 0;
+    int unsigned ar_hold_waits = 0;
 
     function bit holds(int unsigned slot, int unsigned client);
       return hold_on && slot == hold_slot && (hold_client < 0 || client == hold_client);
@@ -192,6 +195,12 @@ package rh_tb_pkg;
     // run-generation writes to scratch
     longint unsigned rungen_beats;
     longint unsigned rungen_last;
+    // reads under the job's slot, and the slot that must stay quiet after an aborted completion
+    longint unsigned slot_reads;
+    longint unsigned reads_after_abort;
+    longint unsigned reads_at_done;
+    int quiet_slot = -1;
+    longint unsigned quiet_requests;
   endclass
 
   class env_state;
@@ -214,6 +223,8 @@ package rh_tb_pkg;
     longint unsigned desc_read_cycle[2];
     // job bound to each slot of the AXI ID, from its first request to its completion entry
     job_t slot_job[4];
+    // aborted job whose completion entry is written, per slot, until a new job takes the slot
+    job_t quiet_job[4];
 
     function job_t find_uid(int uid);
       foreach (jobs[i]) if (jobs[i].uid == uid) return jobs[i];

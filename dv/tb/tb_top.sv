@@ -245,6 +245,34 @@ module tb_top;
         if (command == "RELEASE") mem_cfg.hold_release = 1;
         tb_note($sformatf("HOLD %s %0d %0d", command, cycle, mem_cfg.hold_taken));
       end
+      "ARHOLD": begin
+        code = $fscanf(case_fd, "%d", a);
+        mem_cfg.ar_hold = int'(a);
+        mem_cfg.ar_hold_waits = 0;
+        tb_note($sformatf("ARHOLD START %0d %0d", cycle, a));
+      end
+      "QUIET": begin
+        // the slot rule of an aborted job must have seen some of its reads to mean anything
+        job_t job;
+        code = $fscanf(case_fd, "%d", a);
+        job  = env.find_uid(int'(a));
+        if (job == null || !job.aborted || !job.done)
+          tb_error("QUIET", $sformatf("job %0d was not aborted and completed", a));
+        else if (job.quiet_slot < 0)
+          tb_error("QUIET", $sformatf("job %0d held no slot at its completion entry", a));
+        else if (job.reads_at_done == 0)
+          tb_error("QUIET", $sformatf("no AR of job %0d was seen before its completion entry", a));
+        if (job != null)
+          tb_note($sformatf(
+                  "QUIET %0d %0d %0d %0d %0d %0d",
+                  a,
+                  job.quiet_slot,
+                  job.reads_at_done,
+                  job.reads_after_abort,
+                  job.quiet_requests,
+                  cycle
+                  ));
+      end
       "SLOT": begin
         job_t job;
         code = $fscanf(case_fd, "%d %d", a, b);

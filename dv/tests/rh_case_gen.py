@@ -694,6 +694,11 @@ class CaseBuilder:
                 self.emit("HOLDEND")
             elif action == "release_reads":
                 self.emit("RELEASE")
+            elif action == "hold_ar":
+                # ARREADY low for the given cycles from the next clock edge
+                self.emit("ARHOLD", int(per_cfg(step["cycles"], self.cfg_name)))
+            elif action == "quiet":
+                self.emit("QUIET", step["job"])
             elif action == "slot":
                 self.emit("SLOT", step["job"], int(step["slot"]))
             elif action == "clear_errors":

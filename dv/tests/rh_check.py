@@ -89,7 +89,7 @@ class Results:
                 elif tag == "END":
                     self.ended = True
                 elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET", "POLL", "EVENTS", "HOLD", "RELEASE",
-                             "SLOT"):
+                             "SLOT", "ARHOLD", "QUIET", "QUIETFROM", "QUIETEND"):
                     pass
                 else:
                     self.unparsed.append(raw.strip())
