@@ -55,6 +55,12 @@ AXI4 lets a memory return the bursts of one ID long after those of other IDs, an
    * - ``{"do": "slot", "job": 2, "slot": 1}``
      - ``SLOT 2 1``
      - Error unless the port monitor has bound the slot to the job, that is, unless the job's requests carry that slot.
+   * - ``{"do": "hold_ar", "cycles": 64}``
+     - ``ARHOLD 64``
+     - Holds ARREADY low for that many cycles from the next clock edge, on top of the random AR stalls. The end of the hold is printed as an ``ARHOLD END`` line with the number of cycles in which an AR waited.
+   * - ``{"do": "quiet", "job": 1}``
+     - ``QUIET 1``
+     - Error unless the job was aborted and completed, held a slot at its completion entry, and issued at least one AR under that slot before the entry. The counts are printed as a ``QUIET`` line.
 
 A hold that has taken no burst by its end or release is an error (HOLD_EMPTY), and so is a release that finds no burst still held (HOLD_RELEASE), so a case cannot pass without the late data it is meant to exercise. Every held burst is printed as a ``HOLD`` line with its cycle, ID, address and the cycle it is held until, and a release as a ``RELEASE`` line with the number of bursts it released. An ``await`` step with ``"or_limit": true`` goes on to the next step at its limit instead of ending the case, so that a release still comes when the awaited writes are stuck behind a held burst of the same ID.
 
@@ -89,6 +95,8 @@ The testbench knows the windows of every job it submitted, computed by the refer
      - Every strobed byte lies inside the exact extent of a write window of a job in flight, or inside the exact completion ring area for client 0.
 
 The AXI ID carries the job's slot in bits 9:8 above the client and its tag. The monitor binds a slot to the job whose windows hold the slot's first request, and from then on checks every request of that slot against that job's windows alone. The binding ends when the job's completion entry is written, so a request of an aborted or failed job after its completion entry fails the check, because it either fits no job in flight or binds the slot to a job whose windows do not hold it. Such a request is reported with the number of the completed job whose windows hold it. A request that fits windows of two jobs, a job bound to two slots and a host request with a nonzero slot are errors too. Cases place the jobs of one case apart by at least 4 KiB, so the first request of a slot names exactly one job.
+
+The completion entry of an aborted job also makes its slot quiet. From then on every AR or AW whose ID carries that slot is an error (VIOL_ABORTED_SLOT), whatever its address, until a request of the slot fits the windows of another job in flight and none of the aborted job's windows. That request is the first of a new job in the slot, and the rule ends there. Host requests are not checked by this rule, because they always carry slot 0. The monitor counts the ARs under each job's slot up to its completion entry, and the ``quiet`` step fails a case in which the aborted job issued none, so the rule cannot pass a case that never exercised it.
 
 A copy of the monitor that took the slot of every write as the neighbouring slot failed ``slverr_write_index`` and ``multi_pass`` at the small build with VIOL_SLOT and VIOL_SLOT_WINDOW errors, so the slot checks do fire on a request under the wrong slot. A copy of the testbench that took the older job of ``abort_queued_behind_pass`` and ``abort_gather_queued_behind_gather`` as completed at the ABORT write failed both cases at the small build, with 314 and 1,498 of that job's later requests reported as requests after its completion, so a request of a job after its completion entry does fail these cases.
 
@@ -323,7 +331,7 @@ At the default build on 96837a4 the aborted job of ``abort_tied_queued_behind_ti
 Long cases
 ~~~~~~~~~~
 
-The list ``regress`` holds cases that take more than about 30 s of one core at the default build, which the CI budget cannot take. ``make test-top-regress`` runs it outside CI on the build of ``make tb-build-default``, and ``make regress`` includes it. A case can name its lists per build, and ``tied_groups_same_positions`` and the three cases of aborts with held read data run in ``top`` at the small build and in ``regress`` at the default.
+The list ``regress`` holds cases that take more than about 30 s of one core at the default build, which the CI budget cannot take. ``make test-top-regress`` runs it outside CI on the build of ``make tb-build-default``, and ``make regress`` includes it. A case can name its lists per build, and ``tied_groups_same_positions`` and the five cases of aborts with held read data run in ``top`` at the small build and in ``regress`` at the default.
 
 .. list-table::
    :header-rows: 1
@@ -430,6 +438,64 @@ The three cases were run on the RTL of commit dbb214d, each alone by ``rh_run.py
      - KNOWN-FAIL
      - 41,371
      - 32.1 s
+
+Aborts with the read address channel held
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read request that ``rh_fetch`` has taken before the kill of its job can still wait inside the block, and ARREADY low makes it wait longer. These cases check that no such request reaches the AR channel after the aborted job's completion entry. The first job is that of the cases with held read data. The second job holds 1,024 records in 32 runs of 32 with one 8-byte field, so it merges in one pass at the default build and in two at the small build, and the third holds 700 records in runs of 32 with one 4-byte field of 30 values. All three are submitted together. The fetch reads of slot 1 are held for 1,500 cycles, so the aborted job's merge bursts stay out past the ABORT. At the second job's fourth scratch read, with the first and third jobs in flight and both first slots checked by the SLOT step, the ``hold_ar`` step is followed at once by the ABORT write. The write is presented at the clock edge at which ARREADY goes low, so ARREADY is low before the register port accepts it, and in these runs the write's response came three cycles after the hold step. The abort must complete within 4,096 cycles, the other two jobs must be exact, the quiet rule of the port monitor applies to slot 1, and the ``quiet`` step requires at least one AR of the aborted job before its completion entry. The cases run in ``top`` at the small build and in ``regress`` at the default build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ARREADY held low
+   * - ``abort_mid_pass_ar_stall_16``
+     - 16 cycles
+   * - ``abort_mid_pass_ar_stall_64``
+     - 64 cycles
+
+The cases were run on the RTL of commit ff577b4, each alone by ``rh_run.py`` with the simulator seed 7 on the builds of ``make tb-build-small`` and ``make tb-build-default``. Both passed at both builds. The completion still waits there for every read burst of the aborted job, so it comes about 1,500 cycles after the ABORT, when the held bursts return. In every run one or two ARs of the aborted job were accepted after the ABORT write, once ARREADY was high again, and before the completion entry. The CPU time is that of ``rh_run.py`` for the one case, with generation and check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Build
+     - Cycles from ABORT to the completion
+     - ARs under the aborted job's slot before its completion, and of them after the ABORT
+     - Cycles with an AR waiting in the hold
+     - Cycles simulated
+     - CPU time
+   * - ``abort_mid_pass_ar_stall_16``
+     - small
+     - 1,854
+     - 23, 2
+     - 16
+     - 35,297
+     - 11.9 s
+   * - ``abort_mid_pass_ar_stall_64``
+     - small
+     - 2,459
+     - 23, 2
+     - 61
+     - 35,305
+     - 11.5 s
+   * - ``abort_mid_pass_ar_stall_16``
+     - default
+     - 1,566
+     - 22, 1
+     - 12
+     - 39,674
+     - 34.1 s
+   * - ``abort_mid_pass_ar_stall_64``
+     - default
+     - 1,619
+     - 22, 1
+     - 61
+     - 39,440
+     - 35.0 s
+
+A copy of the testbench that made the aborted job's slot quiet at the ABORT write, in place of its completion entry, failed both cases at the small build with VIOL_ABORTED_SLOT on the two fetch reads that had waited behind ARREADY, one and two cycles after the hold ended. The rule therefore fails a read of the aborted job that reaches the AR channel after the point at which the slot was made quiet.
 
 Random cases
 ~~~~~~~~~~~~
