@@ -89,6 +89,8 @@ The testbench knows the windows of every job it submitted, computed by the refer
      - Reads from client 0 lie inside a descriptor ring area and writes from client 0 inside the completion ring area, rounded to beats.
    * - Slot
      - A request of a bound slot lies inside a window of the slot's job. Host requests carry slot 0.
+   * - Aborted slot
+     - After the completion entry of an aborted job, no AR or AW of a block client carries that job's slot until a request of the slot fits only the windows of another job in flight.
    * - Slot order
      - A client issues a burst under one slot only while none of its bursts with the same tag under another slot is outstanding on the same channel pair. A burst is outstanding from its AR until its last R beat, or from its AW until its B. Every R last beat and B answers an outstanding burst of its ID.
    * - Write strobes
