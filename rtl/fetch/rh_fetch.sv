@@ -73,7 +73,6 @@ module rh_fetch
   // scheduler registers, then one cycle for the leaf to apply an issue
   localparam int unsigned SchedLatency = 2 + (LeafW + 1) / 2;
   localparam int unsigned CoolW = $clog2(SchedLatency + 1);
-  localparam int unsigned UnitFetch = 3;
 
   typedef struct packed {
     logic [RhSlotW-1:0]   slot;
@@ -119,131 +118,39 @@ module rh_fetch
     logic [1:0]                   phase;
   } rx_update_t;
 
-  typedef struct packed {
-    logic                 killed;
-    logic [RhSlotW-1:0]   slot;
-    logic [FanIn-1:0]     done;
-    logic [InflightW-1:0] bursts;
-    logic                 error;
-    logic [1:0]           resp;
-  } group_t;
+  logic  [RhSlots-1:0] killed;
+  logic  [RhSlots-1:0] killing;
+  logic                group_full;
+  logic  [ GroupW-1:0] alloc_group;
 
-  logic   [RhSlots-1:0] killed;
-  logic   [RhSlots-1:0] killing;
+  // dispatcher
+  logic                disp_busy;
+  logic  [RhSlotW-1:0] disp_slot;
+  logic  [ GroupW-1:0] disp_group;
+  logic  [  FanIn-1:0] desc_valid;
+  logic  [  FanIn-1:0] desc_ready;
+  desc_t               disp_desc;
 
-  // group table
-  group_t [ Groups-1:0] group_q;
-  logic   [   GroupW:0] alloc_ptr_q;
-  logic   [   GroupW:0] head_ptr_q;
-  logic                 group_full;
-  group_t               head_entry;
-  logic                 head_valid;
-
-  assign group_full = (alloc_ptr_q - head_ptr_q) == (GroupW + 1)'(Groups);
-  assign head_valid = alloc_ptr_q != head_ptr_q;
-  assign head_entry = group_q[head_ptr_q[GroupW-1:0]];
-
-  // dispatcher: one leaf descriptor per cycle
-  typedef enum logic [1:0] {
-    DispIdle,
-    DispSize,
-    DispBeats,
-    DispEmit
-  } disp_state_e;
-
-  disp_state_e                   disp_state_q;
-  // the command is held whole; total, key_len, final_pass and dst_base are rh_write's
-  // verilator lint_off UNUSEDSIGNAL
-  rh_group_cmd_t                 disp_cmd_q;
-  // verilator lint_on UNUSEDSIGNAL
-  logic          [   GroupW-1:0] disp_group_q;
-  logic          [    LeafW-1:0] disp_leaf_q;
-  logic          [BeatAddrW-1:0] disp_addr_q;
-  logic          [   BytesW-1:0] run_bytes_q;
-  logic          [   BytesW-1:0] last_bytes_q;
-  logic          [   BeatsW-1:0] run_beats_q;
-  logic          [   BeatsW-1:0] last_beats_q;
-  logic                          disp_killed;
-  logic                          disp_fire;
-  desc_t                         disp_desc;
-  logic          [    FanIn-1:0] desc_ready;
-
-  assign cmd_ready_o = disp_state_q == DispIdle && !group_full;
-  assign disp_killed = killed[disp_cmd_q.slot];
-
-  function automatic logic [BytesW-1:0] record_bytes(logic [RhCountW-1:0] count, logic [1:0] code);
-    case (code)
-      2'd1: return BytesW'(count) << 5;
-      2'd2: return (BytesW'(count) << 5) + (BytesW'(count) << 4);
-      default: return BytesW'(count) << 4;
-    endcase
-  endfunction
-
-  always_comb begin
-    logic [RhRunW:0] leaf;
-    leaf               = (RhRunW + 1)'(disp_leaf_q);
-    disp_desc          = '0;
-    disp_desc.slot     = disp_cmd_q.slot;
-    disp_desc.group    = disp_group_q;
-    disp_desc.addr     = disp_addr_q;
-    disp_desc.rec_code = disp_cmd_q.rec_code;
-    if (leaf + 1'b1 < disp_cmd_q.runs) begin
-      disp_desc.count = RhCountW'(1) << disp_cmd_q.run_log2;
-      disp_desc.beats = run_beats_q;
-    end else if (leaf + 1'b1 == disp_cmd_q.runs) begin
-      disp_desc.count = disp_cmd_q.last_count;
-      disp_desc.beats = last_beats_q;
-    end
-  end
-
-  assign disp_fire = disp_state_q == DispEmit && !disp_killed && desc_ready[disp_leaf_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      disp_state_q <= DispIdle;
-      disp_cmd_q   <= '0;
-      disp_group_q <= '0;
-      disp_leaf_q  <= '0;
-      disp_addr_q  <= '0;
-      run_bytes_q  <= '0;
-      last_bytes_q <= '0;
-      run_beats_q  <= '0;
-      last_beats_q <= '0;
-    end else begin
-      case (disp_state_q)
-        DispIdle: begin
-          if (cmd_valid_i && cmd_ready_o) begin
-            disp_state_q <= DispSize;
-            disp_cmd_q   <= cmd_i;
-            disp_group_q <= alloc_ptr_q[GroupW-1:0];
-            disp_leaf_q  <= '0;
-            disp_addr_q  <= cmd_i.src_base[RhAddrW-1:BeatLog2];
-          end
-        end
-        DispSize: begin
-          run_bytes_q  <= record_bytes(RhCountW'(1), disp_cmd_q.rec_code) << disp_cmd_q.run_log2;
-          last_bytes_q <= record_bytes(disp_cmd_q.last_count, disp_cmd_q.rec_code);
-          disp_state_q <= DispBeats;
-        end
-        DispBeats: begin
-          run_beats_q  <= BeatsW'(run_bytes_q >> BeatLog2);
-          last_beats_q <= BeatsW'((last_bytes_q + BytesW'((1 << BeatLog2) - 1)) >> BeatLog2);
-          disp_state_q <= DispEmit;
-        end
-        default: begin
-          if (disp_killed) begin
-            disp_state_q <= DispIdle;
-          end else if (disp_fire) begin
-            disp_leaf_q <= disp_leaf_q + 1'b1;
-            disp_addr_q <= disp_addr_q + BeatAddrW'(run_beats_q);
-            if (disp_leaf_q == LeafW'(FanIn - 1)) begin
-              disp_state_q <= DispIdle;
-            end
-          end
-        end
-      endcase
-    end
-  end
+  rh_fetch_dispatch #(
+      .Cfg   (Cfg),
+      .GroupW(GroupW),
+      .desc_t(desc_t)
+  ) u_dispatch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_valid_i  (cmd_valid_i),
+      .cmd_ready_o  (cmd_ready_o),
+      .cmd_i        (cmd_i),
+      .group_full_i (group_full),
+      .alloc_group_i(alloc_group),
+      .killed_i     (killed),
+      .busy_o       (disp_busy),
+      .busy_slot_o  (disp_slot),
+      .busy_group_o (disp_group),
+      .desc_valid_o (desc_valid),
+      .desc_ready_i (desc_ready),
+      .desc_o       (disp_desc)
+  );
 
   // leaves
   logic       [   FanIn-1:0]                       leaf_elig;
@@ -433,7 +340,7 @@ module rh_fetch
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .leaf_idx_i      (RhRunW'(i)),
-        .desc_valid_i    (disp_state_q == DispEmit && !disp_killed && disp_leaf_q == LeafW'(i)),
+        .desc_valid_i    (desc_valid[i]),
         .desc_ready_o    (desc_ready[i]),
         .desc_i          (disp_desc),
         .killing_i       (killing),
@@ -562,109 +469,46 @@ module rh_fetch
   assign rd_req_valid_o = ar_valid_q;
   assign rd_req_o       = ar_q;
 
-  // group bookkeeping
-  logic [GroupW-1:0] issue_group;
-  logic [GroupW-1:0] last_group;
-  logic              head_report;
-  logic              head_retire;
-
-  assign issue_group = pick_group;
-  assign last_group = leaf_rx_group[r_leaf];
-  assign head_report = head_valid && !head_entry.killed && head_entry.done == '1
-                       && head_entry.bursts == '0;
-  assign head_retire = head_report || head_valid && head_entry.killed && head_entry.bursts == '0
-                       && !(disp_state_q != DispIdle && disp_group_q == head_ptr_q[GroupW-1:0])
-                       && !issue;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_q     <= '0;
-      alloc_ptr_q <= '0;
-      head_ptr_q  <= '0;
-    end else begin
-      for (int unsigned g = 0; g < Groups; g++) begin
-        group_q[g].bursts <= group_q[g].bursts + InflightW'(issue && issue_group == GroupW'(g))
-                             - InflightW'(r_last && last_group == GroupW'(g));
-        for (int unsigned i = 0; i < FanIn; i++) begin
-          if (leaf_done_valid[i] && leaf_done_group[i] == GroupW'(g)) begin
-            group_q[g].done[i] <= 1'b1;
-          end
-        end
-        if (r_valid_q && last_group == GroupW'(g) && r_rsp_q.resp != AxiRespOkay && !group_q[g].error) begin
-          group_q[g].error <= 1'b1;
-          group_q[g].resp  <= r_rsp_q.resp;
-        end
-        if (kill_valid_i && group_q[g].slot == kill_slot_i) begin
-          group_q[g].killed <= 1'b1;
-        end
-      end
-      if (head_retire) begin
-        head_ptr_q <= head_ptr_q + 1'b1;
-      end
-      if (cmd_valid_i && cmd_ready_o) begin
-        group_q[alloc_ptr_q[GroupW-1:0]] <= '{
-            killed: killing[cmd_i.slot],
-            slot: cmd_i.slot,
-            done: '0,
-            bursts: '0,
-            error: 1'b0,
-            resp: '0
-        };
-        alloc_ptr_q <= alloc_ptr_q + 1'b1;
-      end
-    end
-  end
+  // group table, reports and quiet
+  logic [RhSlots-1:0] leaf_held;
 
   always_comb begin
-    rpt_valid_o  = head_report;
-    rpt_o        = '0;
-    rpt_o.slot   = head_entry.slot;
-    rpt_o.status = StatusOk;
-    if (head_entry.error) begin
-      rpt_o.status = StatusBusError;
-      rpt_o.detail = 24'({4'(UnitFetch), head_entry.resp});
-    end
-  end
-
-  // Kill and quiet. A killed group keeps its place in the queue and retires at the head, but it
-  // stops holding its slot as soon as its bursts are answered, so its quiet waits for no older group.
-  logic [RhSlots-1:0] slot_held;
-  logic [ Groups-1:0] group_live;
-  logic [ Groups-1:0] group_holds;
-  logic [ GroupW-1:0] group_offset;
-
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      group_offset   = GroupW'(g) - head_ptr_q[GroupW-1:0];
-      group_live[g]  = {1'b0, group_offset} < alloc_ptr_q - head_ptr_q;
-      group_holds[g] = group_live[g] && !(group_q[g].killed && group_q[g].bursts == '0);
-    end
-  end
-
-  always_comb begin
-    slot_held = '0;
+    leaf_held = '0;
     for (int unsigned i = 0; i < FanIn; i++) begin
-      slot_held = slot_held | leaf_holds[i];
-    end
-    for (int unsigned g = 0; g < Groups; g++) begin
-      if (group_holds[g]) begin
-        slot_held[group_q[g].slot] = 1'b1;
-      end
-    end
-    if (disp_state_q != DispIdle) begin
-      slot_held[disp_cmd_q.slot] = 1'b1;
-    end
-    if (ar_valid_q) begin
-      slot_held[ar_q.slot] = 1'b1;
+      leaf_held = leaf_held | leaf_holds[i];
     end
   end
 
-  rh_quiet_track u_quiet (
+  rh_fetch_groups #(
+      .Leaves(FanIn),
+      .Groups(Groups),
+      .GroupW(GroupW)
+  ) u_groups (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .cmd_valid_i  (cmd_valid_i),
+      .cmd_ready_i  (cmd_ready_o),
+      .cmd_slot_i   (cmd_i.slot),
+      .full_o       (group_full),
+      .alloc_group_o(alloc_group),
+      .issue_i      (issue),
+      .issue_group_i(pick_group),
+      .beat_valid_i (r_valid_q),
+      .beat_last_i  (r_rsp_q.last),
+      .beat_resp_i  (r_rsp_q.resp),
+      .beat_group_i (leaf_rx_group[r_leaf]),
+      .done_valid_i (leaf_done_valid),
+      .done_group_i (leaf_done_group),
+      .disp_busy_i  (disp_busy),
+      .disp_slot_i  (disp_slot),
+      .disp_group_i (disp_group),
+      .ar_valid_i   (ar_valid_q),
+      .ar_slot_i    (ar_q.slot),
+      .leaf_held_i  (leaf_held),
+      .rpt_valid_o  (rpt_valid_o),
+      .rpt_o        (rpt_o),
       .kill_valid_i (kill_valid_i),
       .kill_slot_i  (kill_slot_i),
-      .held_i       (slot_held),
       .killed_o     (killed),
       .killing_o    (killing),
       .quiet_valid_o(quiet_valid_o),
@@ -690,32 +534,6 @@ module rh_fetch
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_last |-> inflight_q != '0)
   else $error("rh_fetch: burst end without a burst in flight");
-
-  // a killed group gets no new burst, so its count only falls
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !group_q[issue_group].killed)
-  else $error("rh_fetch: burst issued for a killed group");
-
-  // a slot reported quiet has no burst in flight and nothing in any leaf
-  logic [RhSlots-1:0] slot_bursts;
-  logic [RhSlots-1:0] leaf_held;
-
-  always_comb begin
-    slot_bursts = '0;
-    leaf_held   = '0;
-    for (int unsigned g = 0; g < Groups; g++) begin
-      if (group_live[g] && group_q[g].bursts != '0) begin
-        slot_bursts[group_q[g].slot] = 1'b1;
-      end
-    end
-    for (int unsigned i = 0; i < FanIn; i++) begin
-      leaf_held = leaf_held | leaf_holds[i];
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    quiet_valid_o |-> !slot_bursts[quiet_slot_o] && !leaf_held[quiet_slot_o]
-    && !(ar_valid_q && ar_q.slot == quiet_slot_o))
-  else $error("rh_fetch: slot %0d quiet with a burst or a leaf entry left", quiet_slot_o);
 
   // after its quiet, a slot sees no request and no block until a command of it is taken again
   logic [RhSlots-1:0] slot_quiet_q;

@@ -90,7 +90,6 @@ module rh_fetch_leaf
   localparam int unsigned PageBeats = 4096 / BeatBytes;
   localparam int unsigned PageW = $clog2(PageBeats);
   localparam int unsigned RunIdxW = $clog2(RunDepth);
-  localparam int unsigned RunPtrW = RunIdxW + 1;
   localparam int unsigned BeatsW = $bits(desc_i.beats);
   localparam int unsigned InflightW = $clog2(RhRdBursts + 1);
 
@@ -110,29 +109,12 @@ module rh_fetch_leaf
     logic [RowPtrW-1:0]   end_row;
   } run_t;
 
-  // fields written once per run, when it starts
-  typedef struct packed {
-    logic [RhSlotW-1:0]  slot;
-    logic [GroupW-1:0]   group;
-    logic [1:0]          rec_code;
-    logic [LaneLog2-1:0] tail;
-    logic                empty;
-  } run_fixed_t;
-
   // fields written once per run, when it closes
   typedef struct packed {
     logic [RhSeqW-1:0]   end_seq;
     logic [LaneLog2-1:0] end_lane;
     logic [RqPtrW-1:0]   rq_end;
   } run_close_t;
-
-  typedef struct packed {
-    logic                 issued_all;
-    logic                 closed;
-    logic                 free_done;
-    logic [InflightW-1:0] bursts;
-    logic [RowPtrW-1:0]   end_row;
-  } run_state_t;
 
   function automatic logic [RqPtrW-1:0] rq_next(logic [RqPtrW-1:0] ptr);
     if (ptr[RqIdxW-1:0] == RqIdxW'(RqRows - 1)) begin
@@ -232,83 +214,40 @@ module rh_fetch_leaf
     end
   end
 
-  // run information, shared by the request, receive, output and free sides
-  run_t [RunDepth-1:0] ri_q;
-  run_fixed_t [RunDepth-1:0] run_fixed_q;
-  run_close_t [RunDepth-1:0] run_close_q;
-  run_state_t [RunDepth-1:0] run_state_q;
-  run_close_t run_close;
-  logic [RunDepth-1:0] fixed_write;
-  logic [RunDepth-1:0] close_write;
-
-  always_comb begin
-    for (int unsigned e = 0; e < RunDepth; e++) begin
-      ri_q[e] = '{
-          slot: run_fixed_q[e].slot,
-          group: run_fixed_q[e].group,
-          rec_code: run_fixed_q[e].rec_code,
-          tail: run_fixed_q[e].tail,
-          empty: run_fixed_q[e].empty,
-          issued_all: run_state_q[e].issued_all,
-          closed: run_state_q[e].closed,
-          free_done: run_state_q[e].free_done,
-          bursts: run_state_q[e].bursts,
-          end_seq: run_close_q[e].end_seq,
-          end_lane: run_close_q[e].end_lane,
-          rq_end: run_close_q[e].rq_end,
-          end_row: run_state_q[e].end_row
-      };
-    end
-  end
-  logic [ RunPtrW-1:0] ri_wr_q;
-  logic [ RunPtrW-1:0] ri_rx_q;
-  logic [ RunPtrW-1:0] ri_out_q;
-  logic [ RunPtrW-1:0] ri_free_q;
-  logic                ri_full;
-
-  // A run of a killed slot is marked dead and keeps the mark after the slot is reused, because it
-  // leaves the ring only behind older runs of this leaf, which may belong to another job.
-  logic [RunDepth-1:0] dead_q;
-  logic [RunDepth-1:0] entry_killed;
-
-  always_comb begin
-    for (int unsigned e = 0; e < RunDepth; e++) begin
-      entry_killed[e] = dead_q[e] || killed_q[ri_q[e].slot];
-    end
-  end
-
-  assign ri_full = (ri_wr_q - ri_free_q) == RunPtrW'(RunDepth);
-
-  function automatic logic ri_live(logic [RunPtrW-1:0] ptr, logic [RunPtrW-1:0] wr,
-                                   logic [RunPtrW-1:0] free);
-    return (ptr - free) < (wr - free);
-  endfunction
+  // run entries, shared by the request, receive, output and free sides
+  run_t       [ RunDepth-1:0] ri_q;
+  run_close_t                 run_close;
+  logic       [ RunDepth-1:0] entry_killed;
+  logic       [ RunDepth-1:0] dead;
+  logic                       ri_full;
+  logic       [  RunIdxW-1:0] ri_wr_idx;
+  logic       [  RhSlots-1:0] run_holds;
 
   // request side
-  logic                 iss_active_q;
-  logic [  RunIdxW-1:0] iss_entry_q;
-  logic [BeatAddrW-1:0] iss_addr_q;
-  logic [   BeatsW-1:0] iss_left_q;
-  logic [  RowPtrW-1:0] reserve_q;
-  logic [  RowPtrW-1:0] free_q;
-  logic                 iss_killed;
-  logic                 iss_stop;
-  logic                 iss_finish;
-  logic                 elig;
-  logic                 offer_q;
-  logic [   BurstW-1:0] offer_beats_q;
-  logic                 issue_q;
+  logic                       iss_active_q;
+  logic       [  RunIdxW-1:0] iss_entry_q;
+  logic       [BeatAddrW-1:0] iss_addr_q;
+  logic       [   BeatsW-1:0] iss_left_q;
+  logic       [  RowPtrW-1:0] reserve_q;
+  logic       [  RowPtrW-1:0] free_q;
+  logic                       iss_killed;
+  logic                       iss_stop;
+  logic                       iss_finish;
+  logic                       elig;
+  logic                       offer_q;
+  logic       [   BurstW-1:0] offer_beats_q;
+  logic                       issue_q;
 
-  logic [  RowPtrW-1:0] used;
-  logic [    RowPtrW:0] room;
-  logic [   BurstW-1:0] left_capped;
-  logic [      PageW:0] to_page;
-  logic [   BurstW-1:0] full_burst;
-  logic [   BurstW-1:0] burst;
-  logic                 starved;
-  logic                 fresh;
-  logic [  RhSlotW-1:0] flight_slot_q;
-  logic                 slot_clear;
+  logic       [  RowPtrW-1:0] used;
+  logic       [    RowPtrW:0] room;
+  logic       [   BurstW-1:0] left_capped;
+  logic       [      PageW:0] to_page;
+  logic       [   BurstW-1:0] full_burst;
+  logic       [   BurstW-1:0] burst;
+  logic                       starved;
+  logic                       fresh;
+  logic       [  RhSlotW-1:0] flight_slot_q;
+  logic                       slot_clear;
 
   assign iss_killed = entry_killed[iss_entry_q];
   assign start_run  = !iss_active_q && dq_valid_q != '0 && !killed_q[dq_head_desc.slot] && !ri_full;
@@ -358,27 +297,12 @@ module rh_fetch_leaf
   logic      [InflightW-1:0] inflight_q;
 
   logic                      rx_valid;
-  logic      [  RunPtrW-1:0] rx_ptr;
   logic      [  RunIdxW-1:0] rx_entry;
   logic                      rx_last_beat;
   logic                      rx_killed;
   logic                      rx_apply;
   logic                      rx_kill_close;
   rx_state_t                 rx_state;
-
-  always_comb begin
-    rx_valid = 1'b0;
-    rx_ptr   = ri_rx_q;
-    for (int k = RunDepth - 1; k >= 0; k--) begin
-      logic [RunPtrW-1:0] ptr;
-      ptr = ri_rx_q + RunPtrW'(k);
-      if (ri_live(ptr, ri_wr_q, ri_free_q) && !ri_q[ptr[RunIdxW-1:0]].closed) begin
-        rx_valid = 1'b1;
-        rx_ptr   = ptr;
-      end
-    end
-    rx_entry = rx_ptr[RunIdxW-1:0];
-  end
 
   // The last beat of the run's last burst closes the run. Its final burst has been counted and
   // marked by the time any beat of it arrives, because the issue is applied the cycle after it.
@@ -421,40 +345,10 @@ module rh_fetch_leaf
           rq_end: rx_apply ? update.rq_row : rq_lane_q != '0 ? rq_next(rq_row_q) : rq_row_q
       };
 
-  for (genvar e = 0; e < RunDepth; e++) begin : gen_run
-    assign fixed_write[e] = start_run && ri_wr_q[RunIdxW-1:0] == RunIdxW'(e);
-    assign close_write[e] = (rx_apply && update.close || rx_kill_close) && rx_entry == RunIdxW'(e);
-
-    rh_gated_reg #(
-        .T(run_fixed_t)
-    ) u_fixed (
-        .clk_i(clk_i),
-        .enable_i(fixed_write[e]),
-        .data_i(
-        '{
-            slot: dq_head_desc.slot,
-            group: dq_head_desc.group,
-            rec_code: dq_head_desc.rec_code,
-            tail: dq_head_desc.tail,
-            empty: dq_head_desc.beats == '0
-        }
-        ),
-        .data_o(run_fixed_q[e])
-    );
-
-    rh_gated_reg #(
-        .T(run_close_t)
-    ) u_close (
-        .clk_i   (clk_i),
-        .enable_i(close_write[e]),
-        .data_i  (run_close),
-        .data_o  (run_close_q[e])
-    );
-  end
-
   logic [ RqPtrW-1:0] commit_row;
   logic [ RqPtrW-1:0] rq_rd;
   logic               out_busy;
+  logic               out_valid;
   logic [RunIdxW-1:0] out_idx;
   logic               out_next;
   logic [RhSlots-1:0] out_holds;
@@ -465,8 +359,7 @@ module rh_fetch_leaf
   // verilator lint_on UNUSEDSIGNAL
 
   assign commit_row = rx_pending_q ? rx_pending_row_q : rq_row_q;
-  assign out_idx = ri_out_q[RunIdxW-1:0];
-  assign out_entry = ri_q[out_idx];
+  assign out_entry  = ri_q[out_idx];
 
   // record queue and output stage
   rh_fetch_leaf_output #(
@@ -481,7 +374,7 @@ module rh_fetch_leaf
       .rq_waddr_i    (rq_waddr_i),
       .rq_wdata_i    (rq_wdata_i),
       .commit_row_i  (commit_row),
-      .out_valid_i   (ri_out_q != ri_wr_q),
+      .out_valid_i   (out_valid),
       .out_dead_i    (entry_killed[out_idx]),
       .out_empty_i   (out_entry.empty),
       .out_closed_i  (out_entry.closed),
@@ -501,6 +394,7 @@ module rh_fetch_leaf
 
   // free side
   logic               head_valid;
+  logic [RunIdxW-1:0] head_idx;
   logic               head_killed;
   logic [  Lanes-1:0] free_match;
   logic               free_any;
@@ -508,9 +402,8 @@ module rh_fetch_leaf
   logic [RowPtrW-1:0] free_row;
   logic               head_advance;
 
-  assign head_valid  = ri_free_q != ri_wr_q;
-  assign head_entry  = ri_q[ri_free_q[RunIdxW-1:0]];
-  assign head_killed = entry_killed[ri_free_q[RunIdxW-1:0]];
+  assign head_entry  = ri_q[head_idx];
+  assign head_killed = entry_killed[head_idx];
 
   always_comb begin
     free_any  = 1'b0;
@@ -540,17 +433,50 @@ module rh_fetch_leaf
   assign urgent_o = starved || fresh;
   assign key_o = last_prefix_q;
 
-  assign head_advance = head_valid && ri_free_q != ri_out_q
-                        && (head_entry.empty || head_entry.free_done || head_killed && head_entry.closed);
+  // run entries and their ring
+  rh_fetch_leaf_runs #(
+      .Cfg        (Cfg),
+      .GroupW     (GroupW),
+      .RunDepth   (RunDepth),
+      .run_t      (run_t),
+      .run_close_t(run_close_t),
+      .dq_entry_t (dq_entry_t)
+  ) u_runs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .killed_i      (killed_q),
+      .start_i       (start_run),
+      .start_desc_i  (dq_head_desc),
+      .start_row_i   (reserve_q),
+      .full_o        (ri_full),
+      .wr_idx_o      (ri_wr_idx),
+      .iss_active_i  (iss_active_q),
+      .iss_entry_i   (iss_entry_q),
+      .issue_i       (issue_q),
+      .iss_end_i     (iss_finish || iss_stop),
+      .iss_end_row_i (reserve_q + (issue_q ? RowPtrW'(offer_beats_q) : '0)),
+      .beat_valid_i  (beat_valid_q),
+      .beat_last_i   (beat_last_q),
+      .close_i       (rx_apply && update.close || rx_kill_close),
+      .close_data_i  (run_close),
+      .rx_valid_o    (rx_valid),
+      .rx_entry_o    (rx_entry),
+      .out_next_i    (out_next),
+      .out_valid_o   (out_valid),
+      .out_idx_o     (out_idx),
+      .free_last_i   (free_last),
+      .head_valid_o  (head_valid),
+      .head_idx_o    (head_idx),
+      .head_advance_o(head_advance),
+      .runs_o        (ri_q),
+      .killed_o      (entry_killed),
+      .dead_o        (dead),
+      .holds_slot_o  (run_holds)
+  );
 
   // state updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_state_q      <= '0;
-      ri_wr_q          <= '0;
-      ri_rx_q          <= '0;
-      ri_out_q         <= '0;
-      ri_free_q        <= '0;
       iss_active_q     <= 1'b0;
       iss_entry_q      <= '0;
       iss_addr_q       <= '0;
@@ -570,14 +496,7 @@ module rh_fetch_leaf
       offer_q          <= 1'b0;
       offer_beats_q    <= '0;
       issue_q          <= 1'b0;
-      dead_q           <= '0;
     end else begin
-      // burst counts per run
-      for (int unsigned e = 0; e < RunDepth; e++) begin
-        run_state_q[e].bursts <= run_state_q[e].bursts
-                          + InflightW'(issue_q && iss_entry_q == RunIdxW'(e))
-                          - InflightW'(beat_valid_q && beat_last_q && rx_entry == RunIdxW'(e));
-      end
       inflight_q <= inflight_q + InflightW'(issue_q) - InflightW'(beat_valid_q && beat_last_q);
       if (issue_q) begin
         flight_slot_q <= ri_q[iss_entry_q].slot;
@@ -590,23 +509,11 @@ module rh_fetch_leaf
         offer_beats_q <= burst;
       end
 
-      // dead runs
-      dead_q <= dead_q | entry_killed;
-
       // new run
       if (start_run) begin
-        dead_q[ri_wr_q[RunIdxW-1:0]] <= 1'b0;
-        run_state_q[ri_wr_q[RunIdxW-1:0]] <= '{
-            issued_all: dq_head_desc.beats == '0,
-            closed: dq_head_desc.beats == '0,
-            free_done: 1'b0,
-            bursts: '0,
-            end_row: reserve_q
-        };
-        ri_wr_q <= ri_wr_q + 1'b1;
         if (dq_head_desc.beats != '0) begin
           iss_active_q <= 1'b1;
-          iss_entry_q  <= ri_wr_q[RunIdxW-1:0];
+          iss_entry_q  <= ri_wr_idx;
           iss_addr_q   <= dq_head_desc.addr;
           iss_left_q   <= dq_head_desc.beats;
         end
@@ -619,9 +526,7 @@ module rh_fetch_leaf
         reserve_q  <= reserve_q + RowPtrW'(offer_beats_q);
       end
       if (iss_finish || iss_stop) begin
-        iss_active_q                        <= 1'b0;
-        run_state_q[iss_entry_q].issued_all <= 1'b1;
-        run_state_q[iss_entry_q].end_row    <= reserve_q + (issue_q ? RowPtrW'(offer_beats_q) : '0);
+        iss_active_q <= 1'b0;
       end
 
       // received beat
@@ -639,39 +544,21 @@ module rh_fetch_leaf
           got_any_q     <= 1'b1;
         end
         if (update.close) begin
-          run_state_q[rx_entry].closed <= 1'b1;
-          got_any_q                    <= 1'b0;
+          got_any_q <= 1'b0;
         end
       end else if (rx_kill_close) begin
-        run_state_q[rx_entry].closed <= 1'b1;
-        rq_row_q                     <= run_close.rq_end;
-        rq_lane_q                    <= '0;
-        rx_phase_q                   <= '0;
-        rx_pending_q                 <= 1'b0;
-        got_any_q                    <= 1'b0;
-      end
-      if (!rx_valid) begin
-        ri_rx_q <= ri_wr_q;
-      end else if (rx_apply && update.close || rx_kill_close) begin
-        ri_rx_q <= rx_ptr + 1'b1;
-      end else begin
-        ri_rx_q <= rx_ptr;
-      end
-
-      // output side
-      if (out_next) begin
-        ri_out_q <= ri_out_q + 1'b1;
+        rq_row_q     <= run_close.rq_end;
+        rq_lane_q    <= '0;
+        rx_phase_q   <= '0;
+        rx_pending_q <= 1'b0;
+        got_any_q    <= 1'b0;
       end
 
       // free side
       if (free_any) begin
         free_q <= free_last ? head_entry.end_row : free_row;
-        if (free_last) begin
-          run_state_q[ri_free_q[RunIdxW-1:0]].free_done <= 1'b1;
-        end
       end
       if (head_advance) begin
-        ri_free_q <= ri_free_q + 1'b1;
         if (head_killed && !head_entry.empty) begin
           free_q <= head_entry.end_row;
         end
@@ -702,29 +589,12 @@ module rh_fetch_leaf
       .granule_data_o (granule_data_o)
   );
 
-  // Slots held. A dead run stops holding its slot once it issues nothing more and its bursts are
-  // answered, wherever it sits in the ring.
-  logic [RunDepth-1:0] entry_live;
-  logic [RunDepth-1:0] entry_released;
-
+  // slots held
   always_comb begin
-    for (int unsigned e = 0; e < RunDepth; e++) begin
-      entry_live[e] = RunPtrW'(RunIdxW'(e) - ri_free_q[RunIdxW-1:0]) < ri_wr_q - ri_free_q;
-      entry_released[e] = dead_q[e] && ri_q[e].bursts == '0
-                          && !(iss_active_q && iss_entry_q == RunIdxW'(e));
-    end
-  end
-
-  always_comb begin
-    holds_slot_o = out_holds;
+    holds_slot_o = out_holds | run_holds;
     for (int unsigned e = 0; e < 2; e++) begin
       if (dq_valid_q[e]) begin
         holds_slot_o[dq_q[e].slot] = 1'b1;
-      end
-    end
-    for (int unsigned e = 0; e < RunDepth; e++) begin
-      if (entry_live[e] && !entry_released[e]) begin
-        holds_slot_o[ri_q[e].slot] = 1'b1;
       end
     end
   end
@@ -764,7 +634,7 @@ module rh_fetch_leaf
         end
       end
       if (start_run) begin
-        check_count_q[ri_wr_q[RunIdxW-1:0]] <= check_dq_count_q[dq_head];
+        check_count_q[ri_wr_idx] <= check_dq_count_q[dq_head];
       end
       if (rx_apply) begin
         check_taken_q <= update.close ? '0 : check_taken;
@@ -796,15 +666,8 @@ module rh_fetch_leaf
 
   // a dead run still being issued keeps its slot killed, so the kill flag alone blocks its offer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    iss_active_q && dead_q[iss_entry_q] |-> killing_i[ri_q[iss_entry_q].slot])
+    iss_active_q && dead[iss_entry_q] |-> killing_i[ri_q[iss_entry_q].slot])
   else $error("rh_fetch_leaf %0d: dead run issuing after its slot was released", leaf_idx_i);
-
-  // a run that released its slot keeps it released until it leaves the ring
-  for (genvar e = 0; e < RunDepth; e++) begin : gen_released
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      entry_live[e] && entry_released[e] |=> !entry_live[e] || entry_released[e])
-    else $error("rh_fetch_leaf %0d: run %0d holds its slot again", leaf_idx_i, e);
-  end
 
   // The record queue never overruns unread rows, a row being filled counted as used. It has as many
   // rows as the buffer, because every row starts with a record whose first beat is still in the
