@@ -297,7 +297,7 @@ Merge phase
 
 The refill scheduler picks, among leaves with data left and room for a burst, the one whose last received record has the smallest prefix. The tree consumes keys in ascending order, so this prefix forecasts when the buffer will drain, and the rule is earliest deadline first ("An Efficient Packet Scheduling Algorithm With Deadline Guarantees for Input-Queued Switches", IEEE/ACM Transactions on Networking, 2007, Section I, where EDF is the baseline). Only the earliest-deadline-first rule is taken from it. A leaf that has received nothing for its run goes first, and ties rotate round robin. Each leaf registers its offer of a burst, and ``rh_fetch`` issues the picked leaf's offer and then waits for the scheduler pipeline and one more cycle, in which the leaf applies the issue, so the next pick already sees it.
 
-From the cycle of a kill no leaf offers a burst of the slot, although an offer registered in the cycle before can still be issued in it. The dispatcher drops the slot's command, each leaf drops its queued descriptors of the slot, the run being issued stops after the burst already taken, and a block of the slot on a leaf's output leaves without being offered. The leaf keeps its run entries, stream buffer and record queue in ring order, and it can hold the tail of an older job's run with the killed job's run behind its end marker. A killed run therefore stays in the ring and is freed in turn behind the older runs, but it is marked dead, and the mark stays set after the slot has been reused. A leaf's output holds one block at most, so a block of a killed slot leaves in the first cycle after the kill and needs no mark. A dead run holds its slot only while it is still being issued or has bursts in flight, and a block of a killed slot not at all. A killed group likewise keeps its place in the group queue and retires without a report when it reaches the head, but holds its slot only while it has bursts in flight. The quiet of a killed slot therefore waits for the slot's own bursts in flight and never for an older group or run.
+A kill in ``rh_fetch`` is described under Kills in ``rh_fetch`` below.
 
 Each merge node keeps a window of the next ``lanes`` records of each input. Its one-cycle select compares window A's record i with window B's record ``lanes`` - 1 - i, counts the records that A contributes (k), and advances A by k and B by ``lanes`` - k. Both windows then enter a ``lanes`` + ``lanes`` odd-even merge network that is pipelined outside the loop, and the lower ``lanes`` records go up to the parent's input FIFO.
 
@@ -306,6 +306,50 @@ When the key is longer than 8 bytes and prefixes tie, the node settles its order
 ``rh_write`` reads the whole record of each real root record through the write granule ports of ``rh_fetch``, joins it, frees its buffer entries in run order with slot and sequence, and packs records (intermediate pass) or 4-byte indexes (final pass) into bursts. It raises AWVALID only with the whole burst buffered, keeps up to 16 bursts outstanding, and opens each group with a short burst.
 
 A root block passes through a request stage, two wait stages and the join stage, and holds one of four block entries from the cycle it is taken until it leaves the join stage. The join stage reads its block's entry, and in a final pass it also drives the check port to ``rh_check`` directly. The block is offered to ``rh_check`` before or with its write step, and the step waits until the offer is taken, so the ready of the check port reaches the ready of the root port in the same cycle.
+
+Kills in ``rh_fetch``
+~~~~~~~~~~~~~~~~~~~~~
+
+From the cycle of a kill no leaf offers a burst of the slot, although an offer registered in the cycle before can still be issued in it. The dispatcher drops the slot's command, each leaf drops its queued descriptors of the slot, the run being issued stops after the burst already taken, and a block of the slot on a leaf's output leaves without being offered. The kill does not wait for the slot's read bursts in flight. AXI keeps order only within one ID, so the memory can hold a burst behind any number of bursts of other IDs, and a quiet that waited for it would have no bound.
+
+A leaf keeps its run entries, stream buffer and record queue in ring order, and it can hold the tail of an older job's run with the killed job's run behind its end marker. A killed run therefore stays in the ring and is freed in turn behind the older runs, but it is marked dead, and the mark stays set after the slot has been reused. The dead run keeps its burst count and the stream-buffer rows that its issued bursts reserved. Beats of its bursts still arrive, are written into those rows and are counted, but they are not decoded and write no record-queue row. The dead run closes in the cycle in which the last beat of its last burst arrives, or, when no burst of it is left, in the first cycle in which it is the oldest open run of the leaf and issues nothing more. Its rows are freed when it leaves the ring. A leaf's output holds one block at most, so a block of a killed slot leaves in the first cycle after the kill and needs no mark.
+
+A killed group keeps its place in the group table and its burst count, and it retires without a report when it is at the head and its count is zero. Its table entry is therefore not given to a new command while a beat of it can still arrive, because a beat finds its group through the group number of its run. A read error on a late beat marks the killed group and is never reported.
+
+The slot of a killed job is held in ``rh_fetch`` only by the items in the table below, each up to the cycle given, where k is the cycle in which ``kill_valid_i`` is asserted. A dead run holds its slot only while it is still being issued, and a killed group not at all, so bursts in flight never hold the slot. A read request that was presented before the kill stays presented until the read multiplexer takes it, as the request handshake requires, and holds the slot until then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item of the killed slot
+     - Last cycle in which it holds the slot
+   * - group in the group table
+     - k
+   * - block on a leaf's output
+     - k
+   * - command in the dispatcher (taken in cycle k at the latest)
+     - k + 3
+   * - descriptor in a leaf's queue
+     - k + 1
+   * - dead run that is not being issued
+     - k + 1
+   * - run being issued (its last burst issued in cycle k at the latest)
+     - k + 2
+   * - read request presented and not yet taken
+     - the cycle in which the multiplexer takes it
+
+``rh_fetch`` reports a killed slot quiet in the first cycle in which nothing holds it, no new kill of the slot arrives and no lower killed slot is ready, because one slot is reported per cycle. With its read requests taken when presented, a slot killed alone is reported quiet at most four cycles after its kill (cycle k + 4), whatever the memory does with the bursts in flight. Other slots reported quiet at about the same time can add one cycle each, three at most.
+
+A request that the read multiplexer has taken still passes its grant register, the window guard, the grant queue and the AR register before it is sent, and a request outside the slot's windows is answered locally only after every earlier burst of its client. The multiplexer therefore counts, per slot, the requests it has taken and not yet sent on AR or answered locally, and ``rh_jobseq`` completes a killed job only once every unit is quiet and that count has been zero for a cycle (see Errors and abort). What ``rh_fetch`` adds to an abort therefore ends at the later of cycle k + 4 and the second cycle after the slot's last read request has left the multiplexer (sent on AR or answered locally), whatever the read latency. No AR of the job is sent after its completion, and its window fault, if one of its requests was refused, always arrives before the completion.
+
+The read bursts of an aborted job can still be in flight when the job completes. They keep the read multiplexer busy, so STATUS bit 0 (idle) stays clear until they return, and a reset procedure that waits for idle also waits for them. Their data is dropped, and no request of the job is sent after the completion.
+
+Late beats and slot reuse
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A leaf issues a burst only when it has no burst in flight or its bursts in flight belong to the same slot, so all bursts in flight of one leaf carry one AXI ID (slot, client and leaf) and return in issue order. A read beat is taken by the oldest run of its leaf that is not closed. A new job in the killed slot can start a run in a leaf whose dead run still has bursts in flight, and issue at once. Its bursts return after those of the dead run, every late beat is therefore taken by the dead run, and the dead run closes in the cycle of its own last beat, so a beat of the new run that arrives in the next cycle already goes to the new run. The new run's records are exact, and no late beat lands in a live run. A new job in another slot issues in that leaf only once the dead run's bursts are answered.
+
+The late bursts still count against the 32 bursts in flight of ``rh_fetch`` and against the leaf's reserved rows, and a dead run at the output of its leaf holds back the blocks of the runs behind it until it closes. Killed groups with bursts in flight can fill the group table after the completion, and group commands then wait for them. A burst held by the memory can therefore delay later jobs, but it never changes their data and never holds the quiet of the killed slot. Its return can still delay the completion of any job while a request outside its windows waits in the read multiplexer, because a refused request is answered only after every earlier burst of its client and holds the shared grant queue meanwhile.
 
 Granule reads
 ~~~~~~~~~~~~~
@@ -611,7 +655,7 @@ The window guard acts where the multiplexer grants a request. A request outside 
 Errors and abort
 ----------------
 
-``rh_jobseq`` ends a job on any error report, on a window fault and on an abort. It pulses ``kill`` with the slot to every unit. Each unit drops that slot's commands and tokens, issues no new request for it, takes the responses of its bursts in flight and then pulses ``quiet``. The quiet of ``rh_fetch`` waits for the slot's own commands, runs and bursts, never for an older job's groups or runs ahead of them. In ``rh_mtree`` the blocks of a killed slot that wait in a window queue behind another job's blocks stop holding the slot at the kill and are dropped when they reach the head, even if the slot has been reused meanwhile, so the tree's quiet does not wait for an older job's pass either. Once all eight units are quiet, ``rh_jobseq`` completes the job and frees the slot. The abort is matched against the live slots in the same cycle in which completions are committed, so a job either completes normally or is aborted, never both.
+``rh_jobseq`` ends a job on any error report, on a window fault and on an abort. It pulses ``kill`` with the slot to every unit. Each unit drops that slot's commands and tokens, issues no new request for it, takes the responses of its bursts in flight (``rh_fetch`` excepted) and then pulses ``quiet``. The quiet of ``rh_fetch`` waits for the slot's own commands, runs and read requests, never for its read bursts in flight or for an older job's groups or runs ahead of them (Kills in ``rh_fetch``). In ``rh_mtree`` the blocks of a killed slot that wait in a window queue behind another job's blocks stop holding the slot at the kill and are dropped when they reach the head, even if the slot has been reused meanwhile, so the tree's quiet does not wait for an older job's pass either. Once all eight units are quiet and the read multiplexer has had no request of the slot taken and not yet sent or answered for a cycle, ``rh_jobseq`` completes the job and frees the slot. The abort is matched against the live slots in the same cycle in which completions are committed, so a job either completes normally or is aborted, never both.
 
 Budgets
 -------
@@ -636,7 +680,7 @@ Budgets
      - the next job's runs are buffered behind the current job's end markers and the tree does not flush
    * - use case 4
      - abort acknowledged within 4,096 cycles
-     - at most 32 read and 16 write bursts to drain
+     - ``rh_fetch`` quiet four cycles after the kill once its last read request is taken, the job completed two cycles after the last AR of the slot is sent, at most 16 write bursts and, mid-gather or mid-extraction, up to 32 read bursts of that unit drain
 
 Storage
 -------

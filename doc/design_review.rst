@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Tie path, stream-buffer ports and merge node rework, Word grant path) added P1 to P5, and a review of the leaf output design of ``rh_fetch`` added N1 to N5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Tie path, stream-buffer ports and merge node rework, Word grant path) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, and a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -95,8 +95,8 @@ The plan was reviewed before design work by reviewers who had not written it and
    * - S4
      - Aborting a job whose records wait behind another job's end marker in a tree FIFO waits for the older job.
      - high
-     - Every stream buffer drops the killed slot's blocks where they are queued. In a tree window queue they stop holding the slot at the kill and are dropped at the head, so the tree reports quiet without waiting for older jobs. A killed group in ``rh_fetch`` and ``rh_write`` keeps its place in the group queue but holds its slot only until its own bursts are answered, and a killed run in a leaf releases the slot wherever it sits in the ring.
-     - ``abort_behind_end_marker``, ``abort_queued_behind_pass``, ``abort_tied_queued_behind_tied_pass`` and ``abort_gather_queued_behind_gather`` (``make test-top``), ``abort_queued_behind_long_pass`` (``make regress``), the kill-behind scenarios of ``make test-fetch`` and ``make test-write``, the queued-group kill of ``make test-mtree``
+     - Every stream buffer drops the killed slot's blocks where they are queued. In a tree window queue they stop holding the slot at the kill and are dropped at the head, so the tree reports quiet without waiting for older jobs. A killed group in ``rh_write`` keeps its place in the group queue but holds its slot only until its own bursts are answered. A killed group in ``rh_fetch`` keeps its place and its burst count but does not hold its slot, and a killed run in a leaf holds it only while it is still being issued, wherever it sits in the ring, so the quiet of ``rh_fetch`` waits for none of the slot's read bursts (rows Q1 to Q5).
+     - ``abort_behind_end_marker``, ``abort_queued_behind_pass``, ``abort_tied_queued_behind_tied_pass`` and ``abort_gather_queued_behind_gather`` (``make test-top``), ``abort_queued_behind_long_pass`` (``make regress``), the kill-behind scenarios of ``make test-fetch`` and ``make test-write``, the kills of ``make test-fetch`` whose bursts the memory holds for 20,000 cycles (``fetch_f8_l4_kill_held``, ``fetch_f16_l2_kill_held``), the queued-group kill of ``make test-mtree``
    * - S5
      - Software that resets the block after the last completion can leave AXI transactions outstanding.
      - medium
@@ -385,3 +385,41 @@ The rows N1 to N5 were worked on the design of the leaf output (Leaf output stag
      - low
      - Both paragraphs rewritten for a single block on the output.
      - the record queue fill of ``fetch_f32_l4_small_run`` and ``fetch_f64_l8_small_run`` (``make test-fetch``) with the overrun assertion and the assertion on writes to the row on the output
+
+The rows Q1 to Q5 were worked on the design text of the ``rh_fetch`` abort that does not wait for its read bursts (Kills in ``rh_fetch``, in the architecture manual) before its RTL was written, against that text and the RTL of ``rh_fetch``, the leaf, the read multiplexer with its grant stage and guard, ``rh_quiet_track`` and ``rh_jobseq``. Nothing was simulated for the review. The text already closed a dead run on the last beat of its last burst, because with the slot reused the next beat, in the following cycle, can belong to the new run behind it, and the review found that rule sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - A request is taken by the read multiplexer well before it is sent. A fetch request of the aborted job taken in cycle t passes the grant register, the guard, the grant queue of 8 and the AR register, so ARVALID rises in cycle t + 5 at the earliest, and later behind a full queue or a low ARREADY. With the request taken at k + 3, ``rh_fetch`` quiet at k + 4 and the other units already quiet, the job completes at t + 3 and its AR goes out after the completion, and after a new job has taken the slot if the queue head is held longer.
+     - high
+     - ``rh_axi_rd_mux`` counts, per slot, the requests it has taken and not yet sent on AR or answered locally (``slot_pending_o``, set one cycle longer than the count), and ``rh_jobseq`` completes a killed slot only when all eight quiets are in and that flag is clear.
+     - the flag against a count of taken, sent and locally answered requests at the ports in every cycle of ``make test-host`` (``host-mux-2``, ``host-mux-4``, ``host-mux-8``), and in every second kill of ``make test-jobseq`` a flag held past the last quiet, with the completion checked to come after it. No top-level case holds ARREADY low around a kill.
+   * - Q2
+     - The window fault of a refused request reaches ``rh_jobseq`` through the fault register of the grant stage and the fault register of the report merge. A killed job whose refused fetch request was taken just before its quiet could complete before the fault arrived and end with BUS_ERROR in place of WINDOW_FAULT.
+     - medium
+     - The flag of Q1 also covers a refused request until its local answer ends, and it stays set one cycle after its count reaches zero, so the fault arrives while the slot is still being killed.
+     - the flag check of ``make test-host`` over the rejected bursts of its window-edge and rejected-then-allowed phases. No top-level case places a refused fetch request in a full grant queue at a kill.
+   * - Q3
+     - The text claimed that a late burst never delays a quiet. A refused request is answered only after every earlier burst of its client and holds the shared grant queue meanwhile, so a fetch burst held by the memory for 20,000 cycles ahead of a refused fetch request of another job stops the requests of every client for as long, and with them the quiet and completion of any job that has a request waiting.
+     - medium
+     - None in the multiplexer, which keeps its shared grant queue. The architecture manual says that a late burst can delay any job while a request outside its windows waits in the read multiplexer, and the case is listed in the known issues.
+     - none, listed in the known issues
+   * - Q4
+     - The use case 4 row of the budgets named only ``rh_fetch`` and the write bursts, although ``rh_gather`` and ``rh_extract`` still hold a killed slot for their own read bursts, so a mid-gather abort still waits for up to 32 read bursts at the memory's latency.
+     - low
+     - The row names the read bursts of ``rh_gather`` and ``rh_extract`` that still drain.
+     - ``abort_gather_queued_behind_gather`` (``make test-top``) and ``uc4_abort_gather_busy`` (``make measure``), measured against 4,096 cycles
+   * - Q5
+     - The interface manual said that the bursts of an aborted job are completed, which software reads as completed before its completion, while merge reads can now be outstanding after it.
+     - low
+     - The Abort section and the reset procedure of the interface manual say that such reads can be outstanding after the completion, that their data is discarded and that STATUS bit 0 stays clear until they are answered.
+     - STATUS bit 0 follows the idle output of the read multiplexer, which ``make test-host`` checks against the bursts outstanding in its memory model. No top-level case reads STATUS while a burst of an aborted job is held.
+

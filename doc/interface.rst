@@ -531,7 +531,7 @@ Abort
 
 Writing a tag to ABORT aborts the job in flight that carries that tag. A job is in flight from its acceptance into a slot, at the edge at which HEAD moves past its descriptor, until its completion is committed. A completion is committed when its entry is handed to the completion writer, before the first write attempt, and the slot is freed then. An ABORT is matched against the jobs in flight in the cycle after the edge that raises its write response. It therefore finds a job whose descriptor HEAD has passed at that edge or earlier. A completion committed in the matching cycle wins, so a job either ends normally or ends with status ABORTED, never both. An ABORT matched before the commit gives ABORTED to every job, a refused descriptor included. An abort that matches no job in flight sets IRQ_STATUS bit 2 and is otherwise ignored. When two jobs in flight carry the same tag, the abort applies to the older one.
 
-An aborted job stops issuing requests, its bursts already issued are completed, and its completion is written within 4,096 cycles of the ABORT write when the memory system answers in time. After the completion no request of that job is issued. Other jobs are not affected and their results are exact. Output already written by the aborted job stays in memory.
+An aborted job stops issuing requests, its bursts already issued are completed, and its completion is written within 4,096 cycles of the ABORT write when the memory system answers in time. After the completion no request of that job is issued. Read bursts of the job's merge reads can still be outstanding after its completion. Their data is discarded, and STATUS bit 0 stays clear until they are answered. Other jobs are not affected and their results are exact. Output already written by the aborted job stays in memory.
 
 Errors
 ------
@@ -588,6 +588,6 @@ STATUS bit 0 (idle) is set when no slot is busy, no descriptor is being read or 
 #. Write CTRL with bits 0 and 1 cleared and bit 2 set. No descriptor read starts after the edge that raises the write response. The request of a read that started before that edge can still reach the AXI port a few cycles after the response, because it passes the registers of the read multiplexer.
 #. Wait until STATUS bits 9 and 10 are clear. A descriptor read in progress at step 1 has then been accepted or has failed, and HEAD no longer moves.
 #. Read HEAD of both rings and write ABORT with the tag of every job whose descriptor HEAD has passed and whose completion has not arrived. An ABORT of a job whose completion is already committed misses with IRQ_STATUS bit 2, and that completion still arrives.
-#. Wait for the completions of those jobs, and then until STATUS bit 0 is set.
+#. Wait for the completions of those jobs, and then until STATUS bit 0 is set. Read bursts of an aborted job that are still outstanding after its completion keep bit 0 clear until they are answered.
 
 The completion ring must stay enabled throughout, and software must keep reading its entries and advancing CRING_HEAD. A finished or aborted job keeps its slot until its completion is committed, so with the completion ring disabled or full the block never becomes idle. If the completion ring stops after write errors (STATUS bit 8), software moves it to memory that takes the writes (CRING_BASE, CRING_SIZE, CRING_HEAD and CRING_TAIL) and sets CTRL bit 2 again. The held entry and the waiting completions are then written there. Otherwise the memory system must be reset with the block.

@@ -74,6 +74,7 @@ module rh_syn_host
     output logic [RhSlotW-1:0] rd_fault_slot_o,
     output logic [        3:0] rd_fault_unit_o,
     output logic               rd_idle_o,
+    output logic [RhSlots-1:0] rd_pending_o,
 
     // write multiplexer
     input  logic        [3:0] wr_req_valid_i,
@@ -152,21 +153,22 @@ module rh_syn_host
       .axi_req_t(syn_axi_req_t),
       .axi_rsp_t(syn_axi_rsp_t)
   ) u_rd_mux (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_valid_i  (rd_req_valid_i),
-      .req_ready_o  (rd_req_ready_o),
-      .req_i        (rd_req_i),
-      .rsp_valid_o  (rd_rsp_valid_o),
-      .rsp_o        (rd_rsp_o),
-      .rsp_data_o   (rd_rsp_data_o),
-      .windows_i    (windows_i),
-      .fault_valid_o(rd_fault_valid_o),
-      .fault_slot_o (rd_fault_slot_o),
-      .fault_unit_o (rd_fault_unit_o),
-      .axi_req_o    (rd_axi_req),
-      .axi_rsp_i    (axi_rsp_i),
-      .idle_o       (rd_idle_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (rd_req_valid_i),
+      .req_ready_o   (rd_req_ready_o),
+      .req_i         (rd_req_i),
+      .rsp_valid_o   (rd_rsp_valid_o),
+      .rsp_o         (rd_rsp_o),
+      .rsp_data_o    (rd_rsp_data_o),
+      .windows_i     (windows_i),
+      .fault_valid_o (rd_fault_valid_o),
+      .fault_slot_o  (rd_fault_slot_o),
+      .fault_unit_o  (rd_fault_unit_o),
+      .axi_req_o     (rd_axi_req),
+      .axi_rsp_i     (axi_rsp_i),
+      .idle_o        (rd_idle_o),
+      .slot_pending_o(rd_pending_o)
   );
 
   rh_axi_wr_mux #(

@@ -30,12 +30,14 @@ module rh_axi_rd_mux
     input  axi_rsp_t axi_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic idle_o
+    output logic               idle_o,
+    output logic [RhSlots-1:0] slot_pending_o
 );
 
   localparam int unsigned BeatLog2 = rh_beat_log2(Cfg);
   localparam int unsigned Clients = 4;
   localparam int unsigned OutstandingW = 9;
+  localparam int unsigned PendingW = 5;
   localparam logic [1:0] BurstIncr = 2'b01;
 
   typedef struct packed {
@@ -202,6 +204,51 @@ module rh_axi_rd_mux
 
   assign idle_o = !grant_busy && !ar_valid && outstanding_q == '0 && rsp_valid_o == '0;
 
+  // Requests per slot taken and not yet sent on AR or answered locally. A killed job completes only
+  // once its count is zero, so no AR of it follows its completion and its window fault is in time.
+  // The flag stays set one cycle after the count reaches zero, because the window fault of a
+  // rejected request reaches rh_jobseq through two registers and its local answer can end one
+  // cycle after the guard.
+  logic [RhSlots-1:0][PendingW-1:0] pending_q;
+  logic [RhSlots-1:0]               released_q;
+  logic [RhSlots-1:0]               pending_take;
+  // an AR and the last local beat of another request can leave in one cycle
+  logic [RhSlots-1:0][         1:0] pending_send;
+
+  always_comb begin
+    pending_take = '0;
+    pending_send = '0;
+    for (int c = 0; c < Clients; c++) begin
+      if (req_valid_i[c] && req_ready_o[c]) begin
+        pending_take[req_i[c].slot] = 1'b1;
+      end
+    end
+    if (ar_valid && axi_rsp_i.ar_ready) begin
+      pending_send[ar_out.id.slot] = pending_send[ar_out.id.slot] + 1'b1;
+    end
+    if (local_beat && local_last) begin
+      pending_send[head.req.slot] = pending_send[head.req.slot] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q  <= '0;
+      released_q <= '0;
+    end else begin
+      for (int s = 0; s < RhSlots; s++) begin
+        pending_q[s]  <= pending_q[s] + PendingW'(pending_take[s]) - PendingW'(pending_send[s]);
+        released_q[s] <= pending_send[s] != '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < RhSlots; s++) begin
+      slot_pending_o[s] = pending_q[s] != '0 || released_q[s];
+    end
+  end
+
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net
   // verilator lint_off SYNCASYNCNET
@@ -240,6 +287,19 @@ module rh_axi_rd_mux
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o))
   else $error("rh_axi_rd_mux: response to two clients");
+
+  // one request is taken per cycle, and no request is sent that was not taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(req_valid_i & req_ready_o))
+  else $error("rh_axi_rd_mux: two requests taken in one cycle");
+
+  for (genvar s = 0; s < RhSlots; s++) begin : gen_pending_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      PendingW'(pending_send[s]) > PendingW'(pending_take[s]) |-> pending_q[s] >= PendingW'(pending_send[s]))
+    else $error("rh_axi_rd_mux: slot %0d sends a request it never took", s);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q[s] != '1)
+    else $error("rh_axi_rd_mux: pending count of slot %0d overflows", s);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

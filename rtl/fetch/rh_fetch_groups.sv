@@ -128,8 +128,9 @@ module rh_fetch_groups
     end
   end
 
-  // Kill and quiet. A killed group keeps its place in the queue and retires at the head, but it
-  // stops holding its slot as soon as its bursts are answered, so its quiet waits for no older group.
+  // Kill and quiet. A killed group keeps its place and its burst count, and it retires at the head
+  // once its bursts are answered, so a late beat never finds its entry taken. It holds its slot
+  // from the kill on no longer, so the quiet waits neither for an older group nor for the memory.
   logic [RhSlots-1:0] slot_held;
   logic [ Groups-1:0] group_live;
   logic [ Groups-1:0] group_holds;
@@ -139,7 +140,7 @@ module rh_fetch_groups
     for (int unsigned g = 0; g < Groups; g++) begin
       group_offset   = GroupW'(g) - head_ptr_q[GroupW-1:0];
       group_live[g]  = {1'b0, group_offset} < alloc_ptr_q - head_ptr_q;
-      group_holds[g] = group_live[g] && !(group_q[g].killed && group_q[g].bursts == '0);
+      group_holds[g] = group_live[g] && !group_q[g].killed;
     end
   end
 
@@ -178,22 +179,26 @@ module rh_fetch_groups
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !group_q[issue_group_i].killed)
   else $error("rh_fetch: burst issued for a killed group");
 
-  // a slot reported quiet has no burst in flight and nothing in any leaf
-  logic [RhSlots-1:0] slot_bursts;
+  // a slot reported quiet has no live group and nothing in any leaf
+  logic [RhSlots-1:0] slot_live;
 
   always_comb begin
-    slot_bursts = '0;
+    slot_live = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      if (group_live[g] && group_q[g].bursts != '0) begin
-        slot_bursts[group_q[g].slot] = 1'b1;
+      if (group_live[g] && !group_q[g].killed) begin
+        slot_live[group_q[g].slot] = 1'b1;
       end
     end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    quiet_valid_o |-> !slot_bursts[quiet_slot_o] && !leaf_held_i[quiet_slot_o]
+    quiet_valid_o |-> !slot_live[quiet_slot_o] && !leaf_held_i[quiet_slot_o]
     && !(ar_valid_i && ar_slot_i == quiet_slot_o))
-  else $error("rh_fetch: slot %0d quiet with a burst or a leaf entry left", quiet_slot_o);
+  else $error("rh_fetch: slot %0d quiet with a live group or a leaf entry left", quiet_slot_o);
+
+  // a killed group is never retired while a beat of it can still arrive
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_retire |-> head_entry.bursts == '0)
+  else $error("rh_fetch: group retired with bursts in flight");
   // verilator lint_on SYNCASYNCNET
 `endif
 

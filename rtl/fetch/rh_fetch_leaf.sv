@@ -310,8 +310,11 @@ module rh_fetch_leaf
                         && ri_q[rx_entry].bursts == InflightW'(1);
   assign rx_killed = entry_killed[rx_entry];
   assign rx_apply = beat_valid_q && rx_valid && !rx_killed;
+  // A dead run closes on the last beat of its last burst, as a live one does, because the next
+  // beat can already belong to a run of the same slot behind it.
   assign rx_kill_close = rx_valid && rx_killed && ri_q[rx_entry].issued_all
-                         && ri_q[rx_entry].bursts == '0;
+                         && (ri_q[rx_entry].bursts == '0
+                             || beat_valid_q && beat_last_q && ri_q[rx_entry].bursts == InflightW'(1));
 
   always_comb begin
     rx_state              = '0;

@@ -267,16 +267,15 @@ module rh_fetch_leaf_runs
     end
   end
 
-  // Slots held. A dead run stops holding its slot once it issues nothing more and its bursts are
-  // answered, wherever it sits in the ring.
+  // Slots held. A dead run stops holding its slot once it issues nothing more, wherever it sits in
+  // the ring. Its bursts still in flight keep the run open, not the slot.
   logic [RunDepth-1:0] entry_live;
   logic [RunDepth-1:0] entry_released;
 
   always_comb begin
     for (int unsigned e = 0; e < RunDepth; e++) begin
       entry_live[e] = RunPtrW'(RunIdxW'(e) - ri_free_q[RunIdxW-1:0]) < ri_wr_q - ri_free_q;
-      entry_released[e] = dead_q[e] && ri_q[e].bursts == '0
-                          && !(iss_active_i && iss_entry_i == RunIdxW'(e));
+      entry_released[e] = dead_q[e] && !(iss_active_i && iss_entry_i == RunIdxW'(e));
     end
   end
 

@@ -69,7 +69,10 @@ module rh_jobseq
     output logic                            kill_valid_o,
     output logic [RhSlotW-1:0]              kill_slot_o,
     input  logic [        7:0]              quiet_valid_i,
-    input  logic [        7:0][RhSlotW-1:0] quiet_slot_i
+    input  logic [        7:0][RhSlotW-1:0] quiet_slot_i,
+
+    // read requests taken by the read multiplexer and not yet sent or answered, per slot
+    input logic [RhSlots-1:0] rd_pending_i
 );
 
   localparam int unsigned Units = 8;
@@ -457,7 +460,7 @@ module rh_jobseq
           end
         end
         SlotKill: begin
-          if (!kill_pending_q[s] && &quiet_q[s]) begin
+          if (!kill_pending_q[s] && &quiet_q[s] && !rd_pending_i[s]) begin
             state_d[s] = SlotDone;
           end
         end

@@ -69,6 +69,7 @@ module rh_top
   logic               [          1:0][      RhSlotW-1:0]              fault_slot;
   logic               [          1:0][              3:0]              fault_unit;
   logic                                                               rd_idle;
+  logic               [  RhSlots-1:0]                                 rd_pending;
   logic                                                               wr_idle;
 
   // host and sequencer
@@ -292,7 +293,8 @@ module rh_top
       .kill_valid_o       (kill_valid),
       .kill_slot_o        (kill_slot),
       .quiet_valid_i      (quiet_valid),
-      .quiet_slot_i       (quiet_slot)
+      .quiet_slot_i       (quiet_slot),
+      .rd_pending_i       (rd_pending)
   );
 
   rh_extract #(
@@ -553,21 +555,22 @@ module rh_top
       .axi_rsp_t(axi_rsp_t),
       .SlotHold (~(4'b0001 << RdClientFetch))
   ) u_rd_mux (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .req_valid_i  (rd_req_valid),
-      .req_ready_o  (rd_req_ready),
-      .req_i        (rd_req),
-      .rsp_valid_o  (rd_rsp_valid),
-      .rsp_o        (rd_rsp),
-      .rsp_data_o   (rd_data),
-      .windows_i    (windows),
-      .fault_valid_o(fault_valid[0]),
-      .fault_slot_o (fault_slot[0]),
-      .fault_unit_o (fault_unit[0]),
-      .axi_req_o    (rd_axi_req),
-      .axi_rsp_i    (axi_rsp_i),
-      .idle_o       (rd_idle)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .req_valid_i   (rd_req_valid),
+      .req_ready_o   (rd_req_ready),
+      .req_i         (rd_req),
+      .rsp_valid_o   (rd_rsp_valid),
+      .rsp_o         (rd_rsp),
+      .rsp_data_o    (rd_data),
+      .windows_i     (windows),
+      .fault_valid_o (fault_valid[0]),
+      .fault_slot_o  (fault_slot[0]),
+      .fault_unit_o  (fault_unit[0]),
+      .axi_req_o     (rd_axi_req),
+      .axi_rsp_i     (axi_rsp_i),
+      .idle_o        (rd_idle),
+      .slot_pending_o(rd_pending)
   );
 
   rh_axi_wr_mux #(

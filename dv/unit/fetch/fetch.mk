@@ -26,6 +26,8 @@ FETCH_TESTS := \
   fetch_f8_l4_kill:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=3,-GSeed=17 \
   fetch_f8_l4_kill_behind:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=4,-GSeed=18 \
   fetch_f16_l2_kill_behind:tb_rh_fetch:FETCH:-GFanIn=16,-GLanes=2,-GScenario=4,-GSeed=19 \
+  fetch_f8_l4_kill_held:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=8,-GSeed=20 \
+  fetch_f16_l2_kill_held:tb_rh_fetch:FETCH:-GFanIn=16,-GLanes=2,-GScenario=8,-GSeed=21 \
   fetch_f8_l2_granule_map:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=2,-GScenario=5,-GSeed=31 \
   fetch_f8_l4_granule_map:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=5,-GSeed=32 \
   fetch_f8_l4_port_priority:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=6,-GSeed=33 \

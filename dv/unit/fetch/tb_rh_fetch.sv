@@ -24,12 +24,21 @@ module tb_rh_fetch;
   localparam int unsigned ScenarioGranuleMap = 5;
   localparam int unsigned ScenarioPortPriority = 6;
   localparam int unsigned ScenarioGrantCases = 7;
+  localparam int unsigned ScenarioKillHeld = 8;
   localparam bit FullRate = Scenario == ScenarioGranuleMap || Scenario == ScenarioPortPriority;
 
   // Record queue fill, after the small run. The last leaf gets empty runs in three groups, and it is
   // held back while their end markers fill its output stage, so that no row leaves its record queue.
   // The fourth group gives it a run of 16-byte records as long as its stream buffer.
   localparam bit QueueFill = Scenario == ScenarioOneSmallRun;
+
+  // Killed bursts held by the memory. At the kill, the memory holds every burst of the killed group
+  // for HoldCycles, and the bursts behind them on the same AXI ID wait too. The quiet must come
+  // within QuietBound cycles of the kill, and the group that reuses the slot must read exactly.
+  localparam bit KillHeld = Scenario == ScenarioKillHeld;
+  localparam bit KillAhead = Scenario == ScenarioKillBehind || KillHeld;
+  localparam longint unsigned HoldCycles = 20000;
+  localparam longint unsigned QuietBound = 4;
   localparam int unsigned FillFirst = 1;
   localparam int unsigned FillGroup = FillFirst + 3;
   localparam int unsigned FillLeaf = FanIn - 1;
@@ -144,22 +153,22 @@ module tb_rh_fetch;
     longint unsigned beats;
   } run_t;
 
-  group_t          groups                                              [    $];
+  group_t          groups                         [    $];
   int unsigned     merge_group = 0;
-  int unsigned     kill_group = Scenario == ScenarioKillBehind ? 1 : 2;
+  int unsigned     kill_group = KillAhead ? 1 : 2;
   bit              kill_done = 1'b0;
   longint unsigned kill_cycle = 0;
   int unsigned     quiet_pulses = 0;
   longint unsigned quiet_cycle = 0;
   int unsigned     reports_at_kill = 0;
   bit              kill_slot_reused = 1'b0;
-  block_t          expect_blocks                                       [FanIn] [$];
+  block_t          expect_blocks                  [FanIn] [$];
   // the killed run's beats in each leaf, and those requested, which place the later runs
-  longint unsigned kill_run_beats                                      [FanIn];
-  longint unsigned kill_requested                                      [FanIn];
-  run_t            leaf_runs                                           [FanIn] [$];
-  longint unsigned leaf_granule                                        [FanIn];
-  longint unsigned run_requested                                       [FanIn];
+  longint unsigned kill_run_beats                 [FanIn];
+  longint unsigned kill_requested                 [FanIn];
+  run_t            leaf_runs                      [FanIn] [$];
+  longint unsigned leaf_granule                   [FanIn];
+  longint unsigned run_requested                  [FanIn];
 
   function automatic int unsigned granules_of(int unsigned rec_bytes);
     return rec_bytes / 16;
@@ -300,6 +309,20 @@ module tb_rh_fetch;
   bit              fill_released = 1'b0;
   longint unsigned fill_start = 0;
   longint unsigned fill_full_at = 0;
+  int unsigned     held_at_kill = 0;
+  int unsigned     reuse_behind_held = 0;
+  longint unsigned kill_seen_cycle = 0;
+  longint unsigned held_release = 0;
+
+  // bursts of the killed group not yet answered
+  function automatic int unsigned held_left();
+    int unsigned count;
+    count = 0;
+    for (int unsigned t = 0; t < FanIn; t++) begin
+      foreach (tag_queue[t][k]) if (tag_queue[t][k].group == kill_group) count++;
+    end
+    return count;
+  endfunction
 
   task automatic fail(string msg);
     $display("FAIL %0t: %s", $time, msg);
@@ -367,6 +390,15 @@ module tb_rh_fetch;
         b.beats = int'(rd_req_o.len) + 1;
         b.sent = 0;
         b.ready_at = cycle + longint'($urandom_range(2, Scenario == ScenarioOneSmallRun ? 40 : 80));
+        // the burst issued in the cycle of the kill is held as well
+        if (KillHeld && kill_done && b.group == kill_group) b.ready_at = kill_cycle + HoldCycles;
+        if (KillHeld && b.group == kill_group + 1) begin
+          foreach (tag_queue[leaf][k])
+          if (tag_queue[leaf][k].group == kill_group) begin
+            reuse_behind_held++;
+            break;
+          end
+        end
         b.error = Scenario == ScenarioBusError && !error_done && b.group == error_burst_group;
         if (b.error) error_done = 1'b1;
         tag_queue[leaf].push_back(b);
@@ -397,6 +429,7 @@ module tb_rh_fetch;
             data[8*j+:8] = mem_byte(b.addr + longint'(b.sent) * BeatBytes + j);
           end
           if (t == FillLeaf && b.group == FillGroup) fill_beats++;
+          if (KillHeld && b.group == kill_group) held_release = cycle;
           rd_rsp_valid_i <= 1'b1;
           rd_rsp_i.tag   <= RhTagW'(t);
           rd_rsp_i.resp  <= b.error ? AxiRespSlverr : AxiRespOkay;
@@ -1189,12 +1222,18 @@ module tb_rh_fetch;
   int unsigned reports = 0;
 
   always @(posedge clk_i) begin
+    if (rst_ni && kill_valid && !sweep_active) kill_seen_cycle = cycle;
     if (rst_ni && quiet_valid && !sweep_active) begin
       quiet_pulses++;
       quiet_cycle = cycle;
       if (!kill_done || quiet_slot != groups[kill_group].cmd.slot) fail("unexpected quiet pulse");
+      if (KillHeld && quiet_cycle - kill_seen_cycle > QuietBound)
+        fail($sformatf(
+             "quiet %0d cycles after the kill, bound %0d", quiet_cycle - kill_seen_cycle, QuietBound
+             ));
+      if (KillHeld && held_left() == 0) fail("quiet after the held bursts were answered");
       // the killed group sits behind a live one, whose report must not come first
-      if (Scenario == ScenarioKillBehind && (reports != reports_at_kill || rpt_valid_o))
+      if (KillAhead && (reports != reports_at_kill || rpt_valid_o))
         fail(
             $sformatf(
             "quiet of the killed group after %0d reports, at the kill %0d", reports, reports_at_kill
@@ -1331,6 +1370,17 @@ module tb_rh_fetch;
                   base + BeatBytes * $urandom_range(0, 4096 / BeatBytes - 1), 1'b0);
       end
       groups[4].after_quiet = 1'b1;
+    end else if (KillHeld) begin
+      // A long group ahead, the killed group in every leaf, then a group that reuses the killed slot
+      // in every leaf while the killed bursts are held, and one more job.
+      add_group(0, FanIn, 9, 6, 16, base, 1'b0);
+      for (int unsigned g = 1; g < 4; g++) begin
+        base += 64'h100_0000;
+        add_group(g == 3 ? 2 : 1, g == 3 ? $urandom_range(1, FanIn) : FanIn, g == 1 ? 6 : 5,
+                  $urandom_range(1, 32), 16 * $urandom_range(1, 3),
+                  base + BeatBytes * $urandom_range(0, 4096 / BeatBytes - 1), 1'b0);
+      end
+      groups[2].after_quiet = 1'b1;
     end else if (FullRate) begin
       // one run and two runs of every record size, at random start granules
       for (int unsigned g = 0; g < 6; g++) begin
@@ -1371,7 +1421,7 @@ module tb_rh_fetch;
       while (reports < groups.size() && groups[reports].killed) reports++;
       finished = reports == groups.size() && merge_group == groups.size() && write_queue.size() == 0
                  && batch.size() == 0
-                 && (Scenario != ScenarioKill && Scenario != ScenarioKillBehind || quiet_pulses == 1);
+                 && (Scenario != ScenarioKill && !KillAhead || quiet_pulses == 1);
 
       // Kill one group's slot once its command was taken and its merge has started. In the other
       // kill scenario the group is second in the queue, some of its data is in a leaf, and the group
@@ -1381,9 +1431,9 @@ module tb_rh_fetch;
               kill_group
           ) > 1 && in_flight_of(
               kill_group
-          ) != 0 || Scenario == ScenarioKillBehind && !kill_done && cmd_next > kill_group &&
-              merge_group == 0 && reports == 0 && !rpt_valid_o && records_merged > 40 &&
-              group_beats_done[kill_group] != 0) begin
+          ) != 0 || KillAhead && !kill_done && cmd_next > kill_group && merge_group == 0 &&
+              reports == 0 && !rpt_valid_o && records_merged > 40 &&
+              group_beats_done[kill_group] != 0 && (!KillHeld || held_left() != 0)) begin
         reports_at_kill = reports;
         kill_reads_in_flight = in_flight_of(kill_group);
         main_kill_valid <= 1'b1;
@@ -1391,6 +1441,13 @@ module tb_rh_fetch;
         kill_done    = 1'b1;
         kill_cycle   = cycle;
         groups[kill_group].killed = 1'b1;
+        if (KillHeld) begin
+          held_at_kill = held_left();
+          for (int unsigned t = 0; t < FanIn; t++) begin
+            foreach (tag_queue[t][k])
+            if (tag_queue[t][k].group == kill_group) tag_queue[t][k].ready_at = cycle + HoldCycles;
+          end
+        end
         for (int unsigned i = 0; i < FanIn; i++) begin
           block_t kept[$];
           kept.delete();
@@ -1445,8 +1502,20 @@ module tb_rh_fetch;
     end
     if (Scenario == ScenarioPortPriority && (word_refusals == 0 || granule_reads_checked == 0))
       fail("port priority: no word read met a write read");
-    if ((Scenario == ScenarioKill || Scenario == ScenarioKillBehind) && !kill_done)
-      fail("the kill was never issued");
+    if ((Scenario == ScenarioKill || KillAhead) && !kill_done) fail("the kill was never issued");
+    if (KillHeld && held_at_kill == 0) fail("no burst of the killed group in flight at the kill");
+    if (KillHeld && reuse_behind_held == 0)
+      fail("no burst of the reusing group issued behind a held burst of the same leaf");
+    if (KillHeld && held_release < kill_cycle + HoldCycles)
+      fail("a held burst was answered before its release");
+    if (KillHeld)
+      $display(
+          "kill held: quiet %0d cycles after the kill, %0d bursts held for %0d cycles, %0d bursts of the reusing group issued behind them",
+          quiet_cycle - kill_seen_cycle,
+          held_at_kill,
+          HoldCycles,
+          reuse_behind_held
+      );
     if (QueueFill && !fill_reached)
       fail($sformatf(
            "record queue fill: leaf %0d got %0d of %0d beats of its run while held",

@@ -38,6 +38,7 @@ module host_lint_top
   logic             [         1:0]                 fault_valid;
   logic             [         1:0][   RhSlotW-1:0] fault_slot;
   logic             [         1:0][           3:0] fault_unit;
+  logic             [ RhSlots-1:0]                 rd_pending;
   logic             [         1:0]                 idle;
   axi_req_t                                        rd_axi_req;
   axi_rsp_t                                        rd_axi_rsp;
@@ -111,21 +112,22 @@ module host_lint_top
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) i_rd_mux (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_valid_i  (rd_req_valid),
-      .req_ready_o  (rd_req_ready),
-      .req_i        (rd_req),
-      .rsp_valid_o  (rd_rsp_valid),
-      .rsp_o        (rd_rsp),
-      .rsp_data_o   (rd_data),
-      .windows_i    (windows),
-      .fault_valid_o(fault_valid[0]),
-      .fault_slot_o (fault_slot[0]),
-      .fault_unit_o (fault_unit[0]),
-      .axi_req_o    (rd_axi_req),
-      .axi_rsp_i    (rd_axi_rsp),
-      .idle_o       (idle[0])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (rd_req_valid),
+      .req_ready_o   (rd_req_ready),
+      .req_i         (rd_req),
+      .rsp_valid_o   (rd_rsp_valid),
+      .rsp_o         (rd_rsp),
+      .rsp_data_o    (rd_data),
+      .windows_i     (windows),
+      .fault_valid_o (fault_valid[0]),
+      .fault_slot_o  (fault_slot[0]),
+      .fault_unit_o  (fault_unit[0]),
+      .axi_req_o     (rd_axi_req),
+      .axi_rsp_i     (rd_axi_rsp),
+      .idle_o        (idle[0]),
+      .slot_pending_o(rd_pending)
   );
 
   rh_axi_wr_mux #(

@@ -87,6 +87,12 @@ module tb_rh_axi_mux
   axi_req_t                       wr_axi_req;
   axi_rsp_t                       wr_axi_rsp;
   logic                           wr_idle;
+  logic             [RhSlots-1:0] rd_slot_pending;
+
+  // read requests per slot taken and not yet on AR or answered locally, counted at the ports
+  int                             slot_model           [RhSlots];
+  bit                             slot_zero_q          [RhSlots];
+  int unsigned                    slot_pending_set = 0;
 
   rh_axi_rd_mux #(
       .Cfg      (Cfg),
@@ -94,21 +100,22 @@ module tb_rh_axi_mux
       .axi_rsp_t(axi_rsp_t),
       .SlotHold (RdHold)
   ) i_rd_mux (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .req_valid_i  (rd_req_valid),
-      .req_ready_o  (rd_req_ready),
-      .req_i        (rd_req),
-      .rsp_valid_o  (rd_rsp_valid),
-      .rsp_o        (rd_rsp),
-      .rsp_data_o   (rd_rsp_data),
-      .windows_i    (windows),
-      .fault_valid_o(rd_fault_valid),
-      .fault_slot_o (rd_fault_slot),
-      .fault_unit_o (rd_fault_unit),
-      .axi_req_o    (rd_axi_req),
-      .axi_rsp_i    (rd_axi_rsp),
-      .idle_o       (rd_idle)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .req_valid_i   (rd_req_valid),
+      .req_ready_o   (rd_req_ready),
+      .req_i         (rd_req),
+      .rsp_valid_o   (rd_rsp_valid),
+      .rsp_o         (rd_rsp),
+      .rsp_data_o    (rd_rsp_data),
+      .windows_i     (windows),
+      .fault_valid_o (rd_fault_valid),
+      .fault_slot_o  (rd_fault_slot),
+      .fault_unit_o  (rd_fault_unit),
+      .axi_req_o     (rd_axi_req),
+      .axi_rsp_i     (rd_axi_rsp),
+      .idle_o        (rd_idle),
+      .slot_pending_o(rd_slot_pending)
   );
 
   rh_axi_wr_mux #(
@@ -474,6 +481,7 @@ module tb_rh_axi_mux
           burst_c b;
           b = rd_pending[c].pop_front();
           rd_expect[c][b.tag].push_back(b);
+          slot_model[b.slot]++;
           if (b.allow) rd_port[c].push_back(b);
           else fault_expect[0][b.slot][unit_of(1'b0, c)]++;
         end
@@ -582,6 +590,8 @@ module tb_rh_axi_mux
               end
             end
             if (rd_rsp.last) begin
+              // a local answer reaches the client one cycle after it leaves the queue
+              if (!b.allow) slot_model[b.slot]--;
               void'(rd_expect[c][t].pop_front());
               rd_beat[c][t] = 0;
               rd_done_count++;
@@ -621,6 +631,28 @@ module tb_rh_axi_mux
     end
   end
 
+  // The pending flag of a slot is set whenever a request of it is counted, and clear once none has
+  // been counted for two cycles (the flag is held one cycle after the count falls to zero).
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < RhSlots; s++) begin
+        if (slot_model[s] < 0) fail($sformatf("slot %0d: more requests sent than taken", s));
+        if (slot_model[s] > 0 && !rd_slot_pending[s])
+          fail($sformatf("slot %0d: %0d requests taken and not sent, flag clear", s, slot_model[s]
+               ));
+        if (slot_model[s] == 0 && slot_zero_q[s] && rd_slot_pending[s])
+          fail($sformatf("slot %0d: flag set with no request taken and not sent", s));
+        if (rd_slot_pending[s]) slot_pending_set++;
+        slot_zero_q[s] = slot_model[s] == 0;
+      end
+    end else begin
+      for (int s = 0; s < RhSlots; s++) begin
+        slot_model[s]  = 0;
+        slot_zero_q[s] = 1'b0;
+      end
+    end
+  end
+
   // memory model: random latency, reordering across IDs, backpressure, SLVERR on bad pages
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -645,6 +677,7 @@ module tb_rh_axi_mux
         m.resp = bad_page(m.addr) ? AxiRespSlverr : AxiRespOkay;
         mem_rd.push_back(m);
         c = id_client(m.id);
+        slot_model[id_slot(m.id)]--;
         port_issue(1'b0, m.id);
         if (rd_axi_req.ar.size != 3'($clog2(BeatBytes)) || rd_axi_req.ar.burst != 2'b01)
           fail("AR size or burst wrong");
@@ -1052,13 +1085,14 @@ module tb_rh_axi_mux
     check_phase("straddling windows");
 
     if (!rd_idle || !wr_idle) fail("muxes not idle at the end");
+    if (slot_pending_set == 0) fail("no read request was ever pending");
     if (slot_changes < 20) fail($sformatf("only %0d slot changes at the port", slot_changes));
     if (slot_overlaps < 10)
       fail($sformatf("only %0d slot changes of unheld clients with bursts open", slot_overlaps));
     if (errors == 0 && checks > 100) begin
       $display(
-          "PASS tb_rh_axi_mux lanes %0d: %0d checks, %0d held and %0d open slot changes at the port",
-          Lanes, checks, slot_changes, slot_overlaps);
+          "PASS tb_rh_axi_mux lanes %0d: %0d checks, %0d held and %0d open slot changes at the port, %0d slot-cycles with read requests pending",
+          Lanes, checks, slot_changes, slot_overlaps, slot_pending_set);
     end else begin
       $display("FAIL tb_rh_axi_mux lanes %0d: %0d errors, %0d checks", Lanes, errors, checks);
     end

@@ -97,6 +97,7 @@ module tb_rh_jobseq;
   logic [RhSlotW-1:0] kill_slot;
   logic [Units-1:0] quiet_valid;
   logic [Units-1:0][RhSlotW-1:0] quiet_slot;
+  logic [RhSlots-1:0] rd_pending;
 
   rh_jobseq #(
       .Cfg(Cfg)
@@ -154,7 +155,8 @@ module tb_rh_jobseq;
       .kill_valid_o       (kill_valid),
       .kill_slot_o        (kill_slot),
       .quiet_valid_i      (quiet_valid),
-      .quiet_slot_i       (quiet_slot)
+      .quiet_slot_i       (quiet_slot),
+      .rd_pending_i       (rd_pending)
   );
 
   logic [7:0] write_group_q;
@@ -177,6 +179,13 @@ module tb_rh_jobseq;
   int global_held_cycles;
   logic [RhSlots-1:0] busy_prev;
   bit commit_pending;
+
+  // Read requests of a killed slot still in the read multiplexer. Every other kill keeps them past
+  // its last quiet, so that the completion must wait for them.
+  longint unsigned pending_until[RhSlots];
+  longint unsigned pending_last_high[RhSlots];
+  bit pending_seen[RhSlots];
+  int unsigned pending_gated = 0;
   rh_cpl_t commit_cpl;
   longint unsigned commit_cycle;
   bit abort_pending;
@@ -609,6 +618,7 @@ module tb_rh_jobseq;
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_prev <= '0;
+      rd_pending <= '0;
       desc_valid <= 1'b0;
       desc <= '0;
       cpl_ready <= 1'b0;
@@ -674,6 +684,13 @@ module tb_rh_jobseq;
                 fail($sformatf("completion tag %h from slot %0d of another job", commit_cpl.tag, s
                      ));
               end else begin
+                if (slot_job[s].killed && pending_seen[s] && pending_last_high[s] >= commit_cycle)
+                  fail($sformatf(
+                       "slot %0d completed with a read request pending in cycle %0d",
+                       s,
+                       pending_last_high[s]
+                       ));
+                pending_seen[s] = 1'b0;
                 slot_job[s].committed = 1'b1;
                 slot_job[s].commit_cycle = commit_cycle;
                 on_completion(slot_job[s], commit_cpl);
@@ -747,10 +764,24 @@ module tb_rh_jobseq;
         abort_cycle = cycle;
       end
 
+      // read requests pending
+      for (int s = 0; s < RhSlots; s++) begin
+        if (rd_pending[s]) begin
+          pending_last_high[s] = cycle;
+          pending_seen[s] = 1'b1;
+        end
+      end
+
       // kill pulse
       if (kill_valid) begin
         job_c job;
         kills++;
+        if (kills % 2 == 0) begin
+          pending_until[kill_slot] = cycle + quiet_delay_max + 2 + random_below(8);
+          pending_gated++;
+        end else begin
+          pending_until[kill_slot] = cycle + random_below(quiet_delay_max + 1);
+        end
         job = slot_job[kill_slot];
         if (job == null || !job.cause_set || job.killed || cycle <= job.cause_cycle) begin
           fail($sformatf("unexpected kill of slot %0d", kill_slot));
@@ -893,6 +924,8 @@ module tb_rh_jobseq;
           status: out[UnitGather].status,
           detail: out[UnitGather].detail
       };
+
+      for (int s = 0; s < RhSlots; s++) rd_pending[s] <= cycle < pending_until[s];
 
       // quiet after kill
       for (int unsigned u = 0; u < Units; u++) begin

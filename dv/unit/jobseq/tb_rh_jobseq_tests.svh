@@ -485,7 +485,7 @@ task automatic test_check_held();
   $display("test_check_held");
   defaults();
   ready_percent[UnitCheck] = 0;
-  first  = legal_job(200, 1'b0, 4, 8);
+  first = legal_job(200, 1'b0, 4, 8);
   second = legal_job(300, 1'b1, 4, MaxKey < 20 ? MaxKey : 20);
   submit(first);
   submit(second);
@@ -547,14 +547,14 @@ task automatic test_abort_accept();
       expect_status(job, StatusAborted, $sformatf("abort after acceptance offset %0d", offset));
       hits++;
     end else begin
-      expect_status(job, offset > 6 ? StatusBadFieldCount : StatusOk,
-                    $sformatf("abort before acceptance offset %0d", offset));
+      expect_status(job, offset > 6 ? StatusBadFieldCount : StatusOk, $sformatf(
+                    "abort before acceptance offset %0d", offset));
       missed++;
     end
   end
   if (hits == 0 || missed == 0) begin
-    fail($sformatf("abort at acceptance: %0d aborts after and %0d before, both needed", hits,
-                   missed));
+    fail($sformatf("abort at acceptance: %0d aborts after and %0d before, both needed", hits, missed
+         ));
   end
 endtask
 
@@ -916,8 +916,9 @@ initial begin
   end
   if (only == "" && max_busy != RhSlots) fail("never four jobs in flight");
 
-  $display("jobs %0d completions %0d kills %0d misses %0d known issues %0d cycles %0d",
-           jobs.size(), completions, kills, misses, known_issues, cycle);
+  $display(
+      "jobs %0d completions %0d kills %0d (%0d with read requests pending past the quiets) misses %0d known issues %0d cycles %0d",
+      jobs.size(), completions, kills, pending_gated, misses, known_issues, cycle);
   if (errors != 0) begin
     $fatal(1, "FAIL tb_rh_jobseq fan_in %0d lanes %0d max_key %0d: %0d errors", FanIn, Lanes,
            MaxKey, errors);
