@@ -386,7 +386,7 @@ The rows N1 to N5 were worked on the design of the leaf output (Leaf output stag
      - Both paragraphs rewritten for a single block on the output.
      - the record queue fill of ``fetch_f32_l4_small_run`` and ``fetch_f64_l8_small_run`` (``make test-fetch``) with the overrun assertion and the assertion on writes to the row on the output
 
-The rows Q1 to Q5 were worked on the design text of the ``rh_fetch`` abort that does not wait for its read bursts (Kills in ``rh_fetch``, in the architecture manual) before its RTL was written, against that text and the RTL of ``rh_fetch``, the leaf, the read multiplexer with its grant stage and guard, ``rh_quiet_track`` and ``rh_jobseq``. Nothing was simulated for the review. The text already closed a dead run on the last beat of its last burst, because with the slot reused the next beat, in the following cycle, can belong to the new run behind it, and the review found that rule sound.
+The rows Q1 to Q5 were worked on the design text of the ``rh_fetch`` abort that does not wait for its read bursts (Rhine-MSE architecture, Kills in ``rh_fetch``) before its RTL was written, against that text and the RTL of ``rh_fetch``, the leaf, the read multiplexer with its grant stage and guard, ``rh_quiet_track`` and ``rh_jobseq``. Nothing was simulated for the review. The text already closed a dead run on the last beat of its last burst, because with the slot reused the next beat, in the following cycle, can belong to the new run behind it, and the review found that rule sound.
 
 .. list-table::
    :header-rows: 1
@@ -410,7 +410,7 @@ The rows Q1 to Q5 were worked on the design text of the ``rh_fetch`` abort that 
    * - Q3
      - The text claimed that a late burst never delays a quiet. A refused request is answered only after every earlier burst of its client and holds the shared grant queue meanwhile, so a fetch burst held by the memory for 20,000 cycles ahead of a refused fetch request of another job stops the requests of every client for as long, and with them the quiet and completion of any job that has a request waiting.
      - medium
-     - None in the multiplexer, which keeps its shared grant queue. The architecture manual says that a late burst can delay any job while a request outside its windows waits in the read multiplexer, and the case is listed in the known issues.
+     - None in the multiplexer, which keeps its shared grant queue. The architecture document says that a late burst can delay any job while a request outside its windows waits in the read multiplexer, and the case is listed in the known issues.
      - none, listed in the known issues
    * - Q4
      - The use case 4 row of the budgets named only ``rh_fetch`` and the write bursts, although ``rh_gather`` and ``rh_extract`` still hold a killed slot for their own read bursts, so a mid-gather abort still waits for up to 32 read bursts at the memory's latency.

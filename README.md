@@ -72,8 +72,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same with the first suffix word tied and the second deciding, with 40-byte keys, and with prefixes tied in groups of about four records | at least 1.0 for the first | 1.26 when the second suffix word decides (`uc2_second_suffix_word_rate`), 1.29 with 40-byte keys, 0.87 with ties in groups of four (1.32, 1.29 and 0.95 before the word grants were registered) | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 74 (0 before the leaf output stages were removed) | `measure` |
 | Use case 3: the same with the second job still generating runs | at most 256 | 8,639 (3,395 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 127 mid-pass, 62 mid-gather, and 117 mid-gather with two other jobs running (`uc4_abort_gather_busy`) | `measure` |
-| Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, behind a tied pass of 40-byte keys, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 550, 16, 52, 45, 44 and 79 cycles (48, 19, 55, 65, 6,230 and 24 on 96837a4, see known issues) | `test-top` (the first five), `test-top-regress` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 19 mid-pass, 56 mid-gather, and 117 mid-gather with two other jobs running (`uc4_abort_gather_busy`), on 33a8c36 by `dv/tests/rh_run.py` with those cases on the default build of `make measure` (127, 62 and 117 before) | `measure` |
+| Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, behind a tied pass of 40-byte keys, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 14, 14, 14, 45, 14 and 14 cycles on 33a8c36, and over the seeds 1 to 10 14 to 15 behind the end marker and 14 to 17 during the merge (550, 16, 52, 45, 44 and 79 before; 48, 19, 55, 65, 6,230 and 24 on 96837a4). At the small build 14 behind the end marker and 33 during the merge, 14 behind the tied pass, 17 mid-pass and 71 mid-gather, and 510 for the tied 40-byte keys mid-pass (146 at the default) | `test-top` (the first five), `test-top-regress` |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.999 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready, engines on the testbench's model of the word ports (710 records) | at least 1.0 | 1.049 | `test-mtree` |
 | The same with 40-byte keys | | 1.032 | `test-mtree` |
@@ -115,7 +115,7 @@ Both builds pass `make lint` and `make elab`. Every top-level case of `make test
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- An abort is acknowledged only once every read burst of the aborted job has returned, because `rh_fetch` holds the slot while a burst of it is in flight, so the figure of use case 4 rests on the memory's read latency and order, which AXI does not bound across IDs. In `abort_behind_end_marker` (`make test-top`, default build) the abort comes just after the aborted job's first read, with 31 bursts of the older job ahead of it in a memory model that reorders, and the acknowledgement took 550 cycles on this landing against 48 on 96837a4, only because the one-cycle shift of the design changed the model's random picks. Over the simulator seeds 1 to 10 it took 27 to 550 cycles on this landing and 48 to 706 on 96837a4, every run within 4,096. Releasing a killed group's slot while its bursts are still in flight, with late beats dropped by their burst counts, is not built.
+- `rh_fetch` no longer holds a killed slot for its read bursts in flight (Rhine-MSE architecture, Kills in `rh_fetch`), but the abort still rests on the memory elsewhere. `rh_write` holds the slot for its granted write bursts until their responses, `rh_gather` and `rh_extract` for their own read bursts, and `rh_jobseq` completes the job only once the read multiplexer has sent or answered every request of the slot that it has taken, so an ARREADY held low delays the completion. No top-level case holds ARREADY low around a kill or places a refused fetch request in a full grant queue at a kill (review rows Q1 and Q2), and none reads STATUS while a burst of an aborted job is held (Q5). The unit cases `fetch_f8_l4_kill_held` and `fetch_f16_l2_kill_held` (`make test-fetch`) hold the killed group's bursts for 20,000 cycles and see the quiet 2 cycles after the kill. In `abort_behind_end_marker` (`make test-top`, default build, on 33a8c36) the acknowledgement took 14 cycles, against 550 before, and over the simulator seeds 1 to 10 it took 14 to 15 cycles, against 27 to 550. Behind the one-pass job of 65,536 records (`abort_queued_behind_long_pass`, `make test-top-regress`) it took 14 cycles, against 79.
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,639 and 3,395 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` misses its target of 350,000 cells with 470,518 cells and 36,261 flops after two attempts (`make syn-unit-synth-rh_fetch` on 61ecb15; 1,095,861 on 2c39ec7). The 32 leaves take 339,618 of them, of which the word banks with their grants about 204,000, the word ports 84,018, the scheduler 20,075 and the granule ports 13,788. It meets 400 MHz before placement with +151.7 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, and +251.8 ps flop to flop. Hold at its ports is -18.9 ps before placement and is left to the hold repair of the layout. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
@@ -136,6 +136,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
+- A read burst of an aborted job that the memory holds can still delay other jobs (review row Q3). A request outside its job's windows is answered locally only after every earlier burst of its client, and it holds the read multiplexer's shared grant queue meanwhile, so a fetch burst held for 20,000 cycles ahead of a refused fetch request of another job stops every client's reads, and the quiet and completion of any job with a request waiting, for as long. The grant queue is not rebuilt, and no test covers the case.
 - The clock gates (`rh_gated_reg`) are enable flops in RTL simulation and in the proofs. The gated rows run at gate level in `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` and in `make gate-reset` and `make gate-top` on the small netlist of 96837a4 (872 clock gates).
 - `make synth-small` took 39 min 14 s of Yosys on a loaded machine (2.9 GB). Yosys makes a module of every instance, so each of the leaves, word ports and merge nodes is optimized and mapped separately. `rh_fetch` alone at the default took 26 minutes.
 - The mutant rows M49, M50 and M51, drawn over `rh_tiebreak_context.sv`, survive `test-mtree-f8l4`. Each changes a flag that is written again before it is read (`last_q` at a new request) or a reset value that is cleared before any request can see it (`killed_q`, `check_q`), so each is equivalent by that argument. No formal equivalence check was run, and only one more waiver is allowed, so they are listed here and in `dv/unit/known_issues.txt`.
