@@ -14,7 +14,12 @@ PNR_UNITS := rh_syn_host rh_jobseq rh_extract rh_rungen rh_fetch rh_mtree_node r
 # default in build/syn/<unit> is never taken up by the layout. rh_gather depends on LANES alone.
 PNR_CFG_rh_gather := 8 2 24
 PNR_CFG_rh_mtree_node := 32 2 40
+PNR_CFG_rh_write := 8 2 24
 pnr_name = $(if $(PNR_CFG_$(1)),$(1)_reduced,$(1))
+
+# Flow settings of one unit. The register files of rh_gather get a 3 micron halo, because with 2
+# microns its global routing ended with 1,248 overflows, nearly all on the tracks between them.
+PNR_FLOW_rh_gather := MACRO_PLACE_HALO="3 3"
 
 # one flow target in build/syn/<name>: $(1) name, $(2) top, $(3) parameters, $(4) flow target,
 # $(5) a unit's reduced configuration
@@ -23,7 +28,7 @@ define syn_run
 	$(MAKE) -C $(SYN_BUILD)/$(1) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(REPO)/syn/config.mk FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(SYN_CORES) \
 	  WORK_HOME=$(SYN_BUILD)/$(1) RH_REPO=$(REPO) RH_TOP=$(2) RH_NICK=$(1) \
-	  RH_PARAMS="$(3)" RH_CFG="$(5)" RH_FILES="$(SYN_FILES)" $(4)
+	  RH_PARAMS="$(3)" RH_CFG="$(5)" RH_FILES="$(SYN_FILES)" $(PNR_FLOW_$(2)) $(4)
 endef
 
 # static timing of a synthesized netlist at the slow corner: $(1) name, $(2) top, $(3) netlists if
