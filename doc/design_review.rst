@@ -401,7 +401,7 @@ The rows Q1 to Q5 were worked on the design text of the ``rh_fetch`` abort that 
      - A request is taken by the read multiplexer well before it is sent. A fetch request of the aborted job taken in cycle t passes the grant register, the guard, the grant queue of 8 and the AR register, so ARVALID rises in cycle t + 5 at the earliest, and later behind a full queue or a low ARREADY. With the request taken at k + 3, ``rh_fetch`` quiet at k + 4 and the other units already quiet, the job completes at t + 3 and its AR goes out after the completion, and after a new job has taken the slot if the queue head is held longer.
      - high
      - ``rh_axi_rd_mux`` counts, per slot, the requests it has taken and not yet sent on AR or answered locally (``slot_pending_o``, set one cycle longer than the count), and ``rh_jobseq`` completes a killed slot only when all eight quiets are in and that flag is clear.
-     - the flag against a count of taken, sent and locally answered requests at the ports in every cycle of ``make test-host`` (``host-mux-2``, ``host-mux-4``, ``host-mux-8``), and in every second kill of ``make test-jobseq`` a flag held past the last quiet, with the completion checked to come after it. No top-level case holds ARREADY low around a kill.
+     - the flag against a count of taken, sent and locally answered requests at the ports in every cycle of ``make test-host`` (``host-mux-2``, ``host-mux-4``, ``host-mux-8``), and in every second kill of ``make test-jobseq`` a flag held past the last quiet, with the completion checked to come after it; ``abort_mid_pass_ar_stall_16`` and ``abort_mid_pass_ar_stall_64`` (``make test-top`` at the small build, ``make test-top-regress`` at the default), where ARREADY is held low from the ABORT write and the port monitor fails on any AR or AW of the aborted slot after its completion.
    * - Q2
      - The window fault of a refused request reaches ``rh_jobseq`` through the fault register of the grant stage and the fault register of the report merge. A killed job whose refused fetch request was taken just before its quiet could complete before the fault arrived and end with BUS_ERROR in place of WINDOW_FAULT.
      - medium

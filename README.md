@@ -74,6 +74,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Use case 3: the same with the second job still generating runs | at most 256 | 8,639 (3,395 in a second case) | `measure` |
 | Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 19 mid-pass, 56 mid-gather, and 117 mid-gather with two other jobs running (`uc4_abort_gather_busy`), on 33a8c36 by `dv/tests/rh_run.py` with those cases on the default build of `make measure` (127, 62 and 117 before) | `measure` |
 | Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, behind a tied pass of 40-byte keys, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 14, 14, 14, 45, 14 and 14 cycles on 33a8c36, and over the seeds 1 to 10 14 to 15 behind the end marker and 14 to 17 during the merge (550, 16, 52, 45, 44 and 79 before; 48, 19, 55, 65, 6,230 and 24 on 96837a4). At the small build 14 behind the end marker and 33 during the merge, 14 behind the tied pass, 17 mid-pass and 71 mid-gather, and 510 for the tied 40-byte keys mid-pass (146 at the default) | `test-top` (the first five), `test-top-regress` |
+| Abort at the small build with the memory holding the aborted job's scratch reads for 20,000 cycles: alone, with its slot reused by a new job, and with the held reads released while the new job runs; and mid-pass with ARREADY held low for 16 and 64 cycles from the ABORT write | at most 4,096 cycles from ABORT to the completion, other jobs exact, no request of the aborted slot after its completion | 46, 15 and 39 cycles with the reads held (about 20,000 before), 26 and 74 cycles with ARREADY held low, on e79327c | `test-top` (`abort_held_reads`, `abort_held_reads_slot_reuse`, `abort_held_reads_release_mid_pass`, `abort_mid_pass_ar_stall_16`, `abort_mid_pass_ar_stall_64`) |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.999 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready, engines on the testbench's model of the word ports with the registered grant (710 records) | at least 1.0 | 0.974, missed, on 2fbba48 (1.049 with the earlier model, which granted a read in the cycle in which it was presented, on dbb214d) | `test-mtree-rate-tied` |
 | The same with 40-byte keys | | 0.971 on 2fbba48 (1.032 with the earlier model) | `test-mtree-rate-tied-long` |
@@ -109,13 +110,13 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Layout of the merge node with the input store at FAN_IN 32, LANES 2, MAX_KEY 40 | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 30,149 cells, core 10,323 µm², utilisation 0.468; WC setup +49.3 ps, hold +145.0 ps; BC setup +584.9 ps, hold +34.8 ps, met (RTL and flow of 6820eac, whose node differs from this landing's only by the one line of `rh_mtree_window` that picks between two fixed rotations, the same function by construction and not checked by an equivalence tool; 442 hold buffers after the clock tree, 2 h 54 min of detailed routing at 9.4 GB) | `syn-unit-rh_mtree_node` |
 | Layout of `rh_gather` at LANES 2, `rh_jobseq`, the other units and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_gather` at LANES 2 is 40,638 cells in synthesis, `rh_jobseq` 62,602 at FAN_IN 8, LANES 2, MAX_KEY 24 (61,487 at the default), past the 40,000 cells a unit layout takes here at every size, and the whole small build is 1,511,263 cells | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
-Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds (32 cases at the default and 34 at the small build), checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of d4ed053 described above, except the tied rates and the root round trip of the tree testbench, which name their commit, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework. The synthesis figures marked 61ecb15 are of the RTL of this landing before one expression of `rh_fetch_leaf` (the granules of the last beat of a run) was rewritten as a multiply cut to the lane index in place of a shift, for slang, the same function by construction and not checked by an equivalence tool.
+Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds (32 cases at the default and 39 at the small build), checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of d4ed053 described above, except the tied rates and the root round trip of the tree testbench, which name their commit, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework. The synthesis figures marked 61ecb15 are of the RTL of this landing before one expression of `rh_fetch_leaf` (the granules of the last beat of a run) was rewritten as a multiply cut to the lane index in place of a shift, for slang, the same function by construction and not checked by an equivalence tool.
 
 ## Known issues
 
 Each line is a failing test that stays in the suite, a missed target or a feature not yet built. Failing tests are matched by `dv/tests/known_issues.txt` and `dv/unit/known_issues.txt`, so they print KNOWN-FAIL without failing CI.
 
-- `rh_fetch` no longer holds a killed slot for its read bursts in flight (Rhine-MSE architecture, Kills in `rh_fetch`), but the abort still rests on the memory elsewhere. `rh_write` holds the slot for its granted write bursts until their responses, `rh_gather` and `rh_extract` for their own read bursts, and `rh_jobseq` completes the job only once the read multiplexer has sent or answered every request of the slot that it has taken, so an ARREADY held low delays the completion. No top-level case holds ARREADY low around a kill or places a refused fetch request in a full grant queue at a kill (review rows Q1 and Q2), and none reads STATUS while a burst of an aborted job is held (Q5). The unit cases `fetch_f8_l4_kill_held` and `fetch_f16_l2_kill_held` (`make test-fetch`) hold the killed group's bursts for 20,000 cycles and see the quiet 2 cycles after the kill. In `abort_behind_end_marker` (`make test-top`, default build, on 33a8c36) the acknowledgement took 14 cycles, against 550 before, and over the simulator seeds 1 to 10 it took 14 to 15 cycles, against 27 to 550. Behind the one-pass job of 65,536 records (`abort_queued_behind_long_pass`, `make test-top-regress`) it took 14 cycles, against 79.
+- The abort still rests on the memory outside `rh_fetch`. `rh_write` holds a killed slot for its granted write bursts until their responses, `rh_gather` and `rh_extract` for their own read bursts, and `rh_jobseq` completes the job only once the read multiplexer has sent or answered every request of the slot that it has taken, so an ARREADY held low delays the completion (`abort_mid_pass_ar_stall_16` and `abort_mid_pass_ar_stall_64`, `make test-top` at the small build and `make test-top-regress` at the default). No top-level case places a refused fetch request in a full grant queue at a kill (review row Q2), and none reads STATUS while a burst of an aborted job is held (Q5).
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,639 and 3,395 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` misses its target of 350,000 cells with 470,518 cells and 36,261 flops after two attempts (`make syn-unit-synth-rh_fetch` on 61ecb15; 1,095,861 on 2c39ec7). The 32 leaves take 339,618 of them, of which the word banks with their grants about 204,000, the word ports 84,018, the scheduler 20,075 and the granule ports 13,788. It meets 400 MHz before placement with +151.7 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, and +251.8 ps flop to flop. Hold at its ports is -18.9 ps before placement and is left to the hold repair of the layout. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
