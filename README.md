@@ -84,10 +84,10 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Run generation at LANES 4, steady state of 16- and 32-record runs of 32- and 48-byte records | 0.80 | 0.84 and 0.91 (32 bytes), 0.84 and 0.91 (48 bytes) | `test-rungen` |
 | Extraction, header stride 16 and 240 at LANES 4, 30-cycle latency | 4 per cycle with dense headers | 4.00 and 0.80 | `test-extract` |
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
-| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on 057cbfb | `test-random` |
-| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on 057cbfb | `test-random` |
+| Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on e79327c | `test-random` |
+| The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on e79327c | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each, on 3741efc and bd28ea3, whose RTL is that of this landing | `test-range` |
-| Line and branch coverage of the RTL | 90 % | default 95.8 % and 96.6 %, small 94.8 % and 96.8 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress`, default 95.8 % and 96.6 %, 95 of 95 bins hit and WINDOW_FAULT excluded, on 3741efc | `coverage-default`, `coverage-small`, `coverage-regress` |
+| Line and branch coverage of the RTL | 90 % | default 95.8 % and 96.6 %, small 94.8 % and 96.8 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress` (8 cases), default 95.8 % and 96.7 %, 95 of 95 bins hit and WINDOW_FAULT excluded, on e79327c | `coverage-default`, `coverage-small`, `coverage-regress` |
 | Mutants killed | 30 rows, at most two waived | 38 of 43 rows killed; M01 and M57 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. M57 to M62 were drawn over the word ports, banks, granule ports, leaf and leaf output of `rh_fetch`; M16, M52, M53 and M54 left the table with their lines | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
@@ -98,10 +98,10 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | `rh_fetch` at the default | 350,000 cells, macro bits within 1.25 times the bits kept | 470,518 cells, 36,261 flops, 768 macros at 1.09 times the bits kept, on 61ecb15 (1,095,861 cells on 2c39ec7); the cells are missed after two attempts (see known issues) | `syn-unit-synth-rh_fetch` |
 | `rh_rungen` at the default | 500,000 cells, 115,000 flops | 538,134 cells, 121,883 flops, 85 macros at 1.003 times the bits kept, 462 clock gates, on 967550a, missed after two attempts (see known issues) | `syn-unit-synth-rh_rungen` |
 | `rh_tiebreak` at the default on 32 word ports, 400 MHz, slow corner, before placement | no negative slack, at most 200,000 cells | +83.2 ps setup (+921.5 ps flop to flop), 151,045 cells, 23,274 flops, 272 clock gates, on 5327042 (638,414 cells on row ports before the rework) | `syn-unit-synth-rh_tiebreak` |
-| Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +300.1 ps, also flop to flop (1,015,518 cells, 199,978 flops, 370 macros) on 61ecb15, met; worst hold -10.4 ps from `s_axil_rready`, before placement | `synth-small`, `sta-small` |
+| Timing of the whole block at FAN_IN 8, LANES 2, 400 MHz, slow corner, before placement | no negative slack | +300.1 ps, also flop to flop (1,017,443 cells, 200,002 flops, 370 macros) on e79327c, met; worst hold -10.4 ps from `s_axil_rready`, before placement; Yosys 32 min 54 s and 3.2 GB | `synth-small`, `sta-small` |
 | Timing of the whole block at the default, the unit netlists linked with the top level's own logic, 400 MHz, slow corner, before placement | no negative slack | +147.7 ps in `rh_gather`, +234.9 ps between units (`rh_jobseq` to `rh_tiebreak`), with the merge nodes, `rh_rungen` and `rh_fetch` as timing models whose own runs give +371.2, +583.6 and +151.7 ps; 3,037,429 cells, 622,425 flops, 983 macros, the 31 merge nodes counted 31 times; glue, `rh_fetch` and the node on 61ecb15, the other units on 96837a4, whose RTL of them is unchanged; `synth-default` itself not run | `sta-linked-default` |
-| Synthesized small build leaving reset from X in Icarus | every control output known | known from the second clock edge, on the netlist of 96837a4 (1,083,579 cells with 872 clock gates, whose `rh_fetch` precedes this landing's), 3.7 GB to compile and 1.1 GB to simulate | `gate-reset` |
-| Synthesized small build through one top-level case | passes | `odd_counts` passes on the netlist of 96837a4 in 25 min 49 s at 9.4 GB, run alone | `gate-top` |
+| Synthesized small build leaving reset from X in Icarus | every control output known | known from the second clock edge, on the netlist of e79327c (1,017,443 cells with 952 clock gates), 3.5 GB to compile and 1.1 GB to simulate | `gate-reset` |
+| Synthesized small build through one top-level case | passes | `odd_counts` passes on the netlist of e79327c, 23 min 32 s to build at 9.0 GB, run alone among the large jobs | `gate-top` |
 | Netlists of `rh_write`, `rh_jobseq` and `rh_check` (752d9bf) at the default inside the top-level testbench, cell models generated from the Liberty views | `odd_counts` passes | passes on 73d359c, 9 min 34 s to build, 2.6 GB | `gate-units-top` |
 | The same netlists each in its unit testbench | passes | all three pass on 73d359c | `gate-unit-tb` |
 | Netlist of `rh_mtree_node` with its 28 clock gates (48,884 cells, 73d359c) in the two-way tree testbench | passes | passes in all four runs, 22 min 39 s to build, 1.9 GB | `gate-unit-tb GATE_TB_UNIT=rh_mtree_node` |
@@ -129,20 +129,20 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
 - Layout: the unit runs time their ports against a virtual clock that carries 80 ps of launch latency, below the smallest routed clock tree latency of `rh_check` at BC (85.3 ps), so the figure has 5.3 ps of headroom there and a later layout may need a lower one. One figure serves both corners, and at WC the tree is about 1.7 times slower, so `rh_check` still takes 6,317 hold buffers (9,523 with the ports on an ideal clock edge). The layout of `rh_host` with the multiplexers showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair and its global routing did not converge (on ports timed against an ideal clock edge); it and the merge node have not been laid out with the virtual clock. `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. `rh_gather` at LANES 2 is missed after two attempts: with a 2 µm macro halo its global routing ended with 1,248 overflows between the register files, and with 3 µm global routing cleared but detailed routing grew to 16.3 GB at 40 % of its first pass, with 3,619 violations, and was stopped (`make syn-unit-rh_gather` on e79327c). Detailed routing of `rh_check` took 6.6 GB with two threads and that of the merge node 9.4 GB, so the layout of a unit near 40,000 cells may need a machine of its own. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak`, `rh_extract` or `rh_write` has been run.
 - In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
-- `make gate-reset` and `make gate-top` ran on the small netlist of 96837a4, whose `rh_fetch` precedes this landing's, and not on the netlist of this landing. `make gate-top` took 9.4 GB and must run alone on the shared machine. The netlist of `rh_rungen` does not fit in `make gate-units-top` (about 7.5 GB in the Verilator front end on top of the default build).
+- `make gate-top` took 9.0 GB on the small netlist of e79327c and must run alone among the large jobs of the shared machine. The netlist of `rh_rungen` does not fit in `make gate-units-top` (about 7.5 GB in the Verilator front end on top of the default build).
 - The platform's own cell models cannot be simulated in Verilator 5.052: a flop, a user-defined primitive there, does not load when its data input changes in the same time step as its clock edge, as it does behind another flop on the same clock. On them the netlists of `rh_write`, `rh_jobseq` and `rh_check` fail `odd_counts` (every job ends at once with a window fault of the extraction) and the `rh_check` netlist fails its unit testbench, while both pass with the generated models. Every Verilator gate-level run therefore uses the generated models, and the platform's models are used in Icarus only (`make gate-cells`, `make gate-unit`).
 - The merge node proof with the tie model (`make formal`) is bounded at 7 cycles, so it reaches neither a step that takes records settled by a tie reply (step 7) nor a second complete group (16 cycles); those are checked only by the Verilator run of the same properties (`make formal-sva`, 4,927 groups and 5,636 tie replies). The proof without tie replies reaches 10 cycles. Induction on the node (`make formal-induct`, outside `make formal`) fails: its induction step at depth 8 breaks the order of the taken records, and its base case was stopped undecided at step 8 after 20 minutes. Only the pointers of the input stores and the group's slot have invariants, and the stored records, ranks and the outstanding request are not yet tied to the harness's record of each group. A run of `node order` with a larger depth on the node with input stores passed 7 cycles in 92 s and left step 7 undecided after 1,401 s.
 - The refill bound is proven at four leaves only. Runs of the same proof at eight leaves were stopped undecided after 30 and 40 minutes. The caller of `rh_fetch_sched` is a model (`formal/refill/rh_fetch_issue_model.sv`) that restates the offer and cool-down registers of `rh_fetch` and `rh_fetch_leaf`, because those registers sit inside the state updates of the two modules, so a change to them must be made in the model too.
 - The refill bound is proven for starved leaves only. An eligible leaf that still holds records can be passed over while other leaves hold smaller keys, as earliest-deadline-first intends.
-- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records (`make test-mtree-bound`, in `make regress`) passed on 9bb71e8 in 24 min 25 s of simulation after a build of 5 min 52 s (552 CPU-s, 832 MB), but that run tested more than the case was written for: a static key list made every run carry the keys of all runs before it (106,240 records in place of 2,920). The key list now starts empty for each run, and on the RTL of this landing the case passed with 2,920 records at 1.213 records per cycle, about 13 minutes in all with its build. The build took about seven CPU hours before, because Verilator wrote the node code once per instance (63 copies at 64/8) with every loop unrolled and every operation wider than 64 bits expanded word by word. The tree testbench builds now keep loops of more than 100 statements as loops and wide operations as library calls (`-fno-expand --unroll-stmts 100`). On the top-level builds `--unroll-stmts 100` with the model cut into small functions is used, because with `-fno-expand` the cases took about twice the CPU time.
+- The stream-buffer bound with every prefix tied at FAN_IN 64, LANES 8 and 48-byte records (`make test-mtree-bound`, in `make regress`) passed on 9bb71e8 in 24 min 25 s of simulation after a build of 5 min 52 s (552 CPU-s, 832 MB), but that run tested more than the case was written for: a static key list made every run carry the keys of all runs before it (106,240 records in place of 2,920). The key list now starts empty for each run, and on e79327c, with the tree testbench's port model of the registered grant, the case passed with 2,920 records at 1.189 records per cycle (1.213 with the earlier model), 3 min 48 s in all with its build, after an earlier build of the same folder had filled the compiler cache (368 CPU-s, 867 MB). The build took about seven CPU hours before, because Verilator wrote the node code once per instance (63 copies at 64/8) with every loop unrolled and every operation wider than 64 bits expanded word by word. The tree testbench builds now keep loops of more than 100 statements as loops and wide operations as library calls (`-fno-expand --unroll-stmts 100`). On the top-level builds `--unroll-stmts 100` with the model cut into small functions is used, because with `-fno-expand` the cases took about twice the CPU time.
 - The multiplexers still hold the first request of the host, extract and gather clients (reads) and of the host, run generation and gather clients (writes) under a new slot until every earlier burst of that client is answered, because those clients reuse one tag across jobs. Each such slot change costs up to one memory round trip.
 - The 32-way tree testbench (`make test-mtree-wide`) is in `make regress`, not in CI. It takes about 6 CPU-minutes and passed 15 of 15 on the RTL of this landing. The 32-way tree runs in the top-level tests at the default build.
 - The stored node records in the tree grew to about 280 kbit over 31 nodes (about 220 kbit before), because each input now stages 2 x 3 x LANES + LANES - 1 records for the three-block tie requests, although each FIFO holds two blocks fewer.
 - Review row H8 (a descriptor read decided in the cycle of the CTRL write that disables its ring) is tested at the top level only at the distances that the register port allows (`descriptor_read_ctrl_race`, `make test-top`). The port answers two writes at least two cycles apart, so a CTRL response one cycle after the doorbell response cannot be placed, and two cycles after it the descriptor read has already started. With the CTRL response two to four cycles after the doorbell response, the read request reached the AXI port one to three cycles after the CTRL response. The reset procedure in `doc/interface.rst` allows this.
 - `rh_gather` accepts its next command only after the previous one reports, which costs about two read latencies per job.
 - A read burst of an aborted job that the memory holds can still delay other jobs (review row Q3). A request outside its job's windows is answered locally only after every earlier burst of its client, and it holds the read multiplexer's shared grant queue meanwhile, so a fetch burst held for 20,000 cycles ahead of a refused fetch request of another job stops every client's reads, and the quiet and completion of any job with a request waiting, for as long. The grant queue is not rebuilt, and no test covers the case.
-- The clock gates (`rh_gated_reg`) are enable flops in RTL simulation and in the proofs. The gated rows run at gate level in `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` and in `make gate-reset` and `make gate-top` on the small netlist of 96837a4 (872 clock gates).
-- `make synth-small` took 39 min 14 s of Yosys on a loaded machine (2.9 GB). Yosys makes a module of every instance, so each of the leaves, word ports and merge nodes is optimized and mapped separately. `rh_fetch` alone at the default took 26 minutes.
+- The clock gates (`rh_gated_reg`) are enable flops in RTL simulation and in the proofs. The gated rows run at gate level in `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` and in `make gate-reset` and `make gate-top` on the small netlist of e79327c (952 clock gates).
+- `make synth-small` took 32 min 54 s of Yosys on a loaded machine (3.2 GB, on e79327c). Yosys makes a module of every instance, so each of the leaves, word ports and merge nodes is optimized and mapped separately. `rh_fetch` alone at the default took 26 minutes.
 - The mutant rows M49, M50 and M51, drawn over `rh_tiebreak_context.sv`, survive `test-mtree-f8l4`. Each changes a flag that is written again before it is read (`last_q` at a new request) or a reset value that is cleared before any request can see it (`killed_q`, `check_q`), so each is equivalent by that argument. No formal equivalence check was run, and only one more waiver is allowed, so they are listed here and in `dv/unit/known_issues.txt`.
 - With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to 0.95 records per cycle with the word-serial engines, and to 0.87 with the registered word grants (`make measure`, `uc2_ties_of_four_rate`). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
 
