@@ -57,7 +57,7 @@ The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (F
 
 A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within the 120 minutes that CI allows on a two-core machine. `.ci/run` runs `make ci` with three quarters of the cores, or both of two, and every target sizes its own jobs from `nproc`. A proof (1,200 s per run), a case (900 s) or a mutant row (2,700 s) cut by its wall-clock limit fails.
 
-A clean `.ci/run` of d4ed053, whose RTL, tests and make files are those of this landing, passed with an empty HOME on all eight cores beside other runs (a synthesis, static timing, unit tests and mutant rows, a load of about ten) in 21 min 51 s (`make ci` 1,304 s), with 6,115 s of user and 385 s of system time, 108.3 core-minutes, and a largest resident process of 1.5 GB. A clean run of 752d9bf restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`) passed in 1 h 15 min 46 s with 141.6 core-minutes, and none has been restricted to two cores since. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
+A clean `.ci/run` of e79327c, whose RTL, tests and make files are those of this landing, restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`, empty HOME) while the other six cores ran a synthesis, a layout, gate-level simulation and the regression, passed in 1 h 0 min 7 s (`make ci` 3,606 s), with 5,359 s of user and 353 s of system time, 95.2 core-minutes, and a largest resident process of 1.5 GB. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
 `make regress` has run on the RTL of this landing one part at a time beside other runs, except `test-mtree-bound` and `test-units-all`. `test-random` passed 13 of 13 at each build (057cbfb, 14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). `coverage-regress` passed with the list `regress` 3 of 3 (3741efc, 3 min 56 s, 477 CPU-s). `test-range` passed 6 of 6 at 16/8/8 and at 64/2/16 (3741efc, 12 min 43 s, 1,157 CPU-s) and 6 of 6 at 64/8/40 (bd28ea3, 15 min 22 s, 1,972 CPU-s, 6.1 GB), and `test-mtree-wide` 15 of 15 (bd28ea3, 4 min 15 s, 335 CPU-s). Their RTL, testbenches and cases are those of the landing. `test-mtree-bound` last passed on 96837a4, before the registered word grants, and `test-units-all` last passed whole, with its one known failure, on 752d9bf.
 
@@ -72,8 +72,8 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same with the first suffix word tied and the second deciding, with 40-byte keys, and with prefixes tied in groups of about four records | at least 1.0 for the first | 1.26 when the second suffix word decides (`uc2_second_suffix_word_rate`), 1.29 with 40-byte keys, 0.87 with ties in groups of four (1.32, 1.29 and 0.95 before the word grants were registered) | `measure` |
 | Use case 3: idle write cycles between two jobs, second job's runs ready | at most 256 | 74 (0 before the leaf output stages were removed) | `measure` |
 | Use case 3: the same with the second job still generating runs | at most 256 | 8,639 (3,395 in a second case) | `measure` |
-| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 19 mid-pass, 56 mid-gather, and 117 mid-gather with two other jobs running (`uc4_abort_gather_busy`), on 33a8c36 by `dv/tests/rh_run.py` with those cases on the default build of `make measure` (127, 62 and 117 before) | `measure` |
-| Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, behind a tied pass of 40-byte keys, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 14, 14, 14, 45, 14 and 14 cycles on 33a8c36, and over the seeds 1 to 10 14 to 15 behind the end marker and 14 to 17 during the merge (550, 16, 52, 45, 44 and 79 before; 48, 19, 55, 65, 6,230 and 24 on 96837a4). At the small build 14 behind the end marker and 33 during the merge, 14 behind the tied pass, 17 mid-pass and 71 mid-gather, and 510 for the tied 40-byte keys mid-pass (146 at the default) | `test-top` (the first five), `test-top-regress` |
+| Use case 4: cycles from ABORT to the completion, mid-pass and mid-gather with two other jobs running | at most 4,096 | 19 mid-pass, 56 mid-gather, and 117 mid-gather with two other jobs running (`uc4_abort_gather_busy`); 127, 62 and 117 before the abort stopped waiting for read bursts | `measure` |
+| Abort of a job queued behind another job at the default: behind an end marker, during a merge, behind a pass, a gather behind a gather, behind a tied pass of 40-byte keys, and behind a one-pass job of 65,536 records | at most 4,096 cycles from ABORT to the completion, older job exact | 14, 14, 14, 45, 14 and 14 cycles (550, 16, 52, 45, 44 and 79 before the abort stopped waiting for read bursts); over the simulator seeds 1 to 10, 14 to 15 behind the end marker and 14 to 17 during the merge (27 to 550 and 14 to 491 before), on 33a8c36; at the small build 14, 33 and 14 for the first, second and fifth | `test-top` (the first five), `test-top-regress` |
 | Abort at the small build with the memory holding the aborted job's scratch reads for 20,000 cycles: alone, with its slot reused by a new job, and with the held reads released while the new job runs; and mid-pass with ARREADY held low for 16 and 64 cycles from the ABORT write | at most 4,096 cycles from ABORT to the completion, other jobs exact, no request of the aborted slot after its completion | 46, 15 and 39 cycles with the reads held (about 20,000 before), 26 and 74 cycles with ARREADY held low, on e79327c | `test-top` (`abort_held_reads`, `abort_held_reads_slot_reuse`, `abort_held_reads_release_mid_pass`, `abort_mid_pass_ar_stall_16`, `abort_mid_pass_ar_stall_64`) |
 | Root records per cycle of an 8-way tree at LANES 4, no ties, leaves always ready | LANES | 3.999 | `test-mtree` |
 | Root records per cycle of an 8-way tree at LANES 4, 24-byte keys with every prefix tied, leaves always ready, engines on the testbench's model of the word ports with the registered grant (710 records) | at least 1.0 | 0.974, missed, on 2fbba48 (1.049 with the earlier model, which granted a read in the cycle in which it was presented, on dbb214d) | `test-mtree-rate-tied` |
@@ -111,7 +111,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Layout of `rh_gather` at LANES 2 (40,638 cells in synthesis), ports timed against the virtual clock | routed, no DRC, no negative slack at WC and BC | not routed after two attempts, on e79327c: with a 2 µm macro halo global routing ended with 1,248 overflows between the register files; with 3 µm it ended with none, but detailed routing reached 16.3 GB at 40 % of its first pass (3,619 violations) and was stopped to leave memory for the other runs (see known issues) | `syn-unit-rh_gather` |
 | Layout of `rh_write`, `rh_jobseq`, `rh_tiebreak`, `rh_fetch`, `rh_rungen`, `rh_extract` and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_write` is 35,106 cells at FAN_IN 8, LANES 2, MAX_KEY 24 (`pnr-synth-rh_write` on dbb214d, whose `rh_write` and `rh_tiebreak` are those of e79327c), `rh_jobseq` 62,602 and `rh_tiebreak` 53,514 at that size, past the 40,000 cells a unit layout takes here; `rh_fetch`, `rh_rungen` and `rh_extract` are larger still. The whole small build is 1,015,518 cells in synthesis (61ecb15), and by the memory of the two routed layouts its detailed routing would need about 250 to 320 GB against the machine's 24 GB | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
-Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds (32 cases at the default and 39 at the small build), checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of d4ed053 described above, except the tied rates and the root round trip of the tree testbench, which name their commit, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework. The synthesis figures marked 61ecb15 are of the RTL of this landing before one expression of `rh_fetch_leaf` (the granules of the last beat of a run) was rewritten as a multiply cut to the lane index in place of a shift, for slang, the same function by construction and not checked by an equivalence tool.
+Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds (32 cases at the default and 39 at the small build), checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of e79327c described above, except the tied rates and the root round trip of the tree testbench, which name their commit, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework. The synthesis figures marked 61ecb15 are of the RTL of this landing before one expression of `rh_fetch_leaf` (the granules of the last beat of a run) was rewritten as a multiply cut to the lane index in place of a shift, for slang, the same function by construction and not checked by an equivalence tool.
 
 ## Known issues
 
