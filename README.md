@@ -59,7 +59,7 @@ A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passe
 
 A clean `.ci/run` of e79327c, whose RTL, tests and make files are those of this landing, restricted to two cores (`taskset -c 0,1 /usr/bin/time -v .ci/run`, empty HOME) while the other six cores ran a synthesis, a layout, gate-level simulation and the regression, passed in 1 h 0 min 7 s (`make ci` 3,606 s), with 5,359 s of user and 353 s of system time, 95.2 core-minutes, and a largest resident process of 1.5 GB. Each mutant row's wall and CPU time is in `build/mutants/results.tsv`.
 
-`make regress` has run on the RTL of this landing one part at a time beside other runs, except `test-mtree-bound` and `test-units-all`. `test-random` passed 13 of 13 at each build (057cbfb, 14 min 2 s with two jobs, 1,006 CPU-s, 0.9 GB). `coverage-regress` passed with the list `regress` 3 of 3 (3741efc, 3 min 56 s, 477 CPU-s). `test-range` passed 6 of 6 at 16/8/8 and at 64/2/16 (3741efc, 12 min 43 s, 1,157 CPU-s) and 6 of 6 at 64/8/40 (bd28ea3, 15 min 22 s, 1,972 CPU-s, 6.1 GB), and `test-mtree-wide` 15 of 15 (bd28ea3, 4 min 15 s, 335 CPU-s). Their RTL, testbenches and cases are those of the landing. `test-mtree-bound` last passed on 96837a4, before the registered word grants, and `test-units-all` last passed whole, with its one known failure, on 752d9bf.
+`make regress` ran on e79327c, whose RTL, testbenches and cases are those of this landing, one part at a time on six cores shared with the two-core CI run, a synthesis and gate-level simulation. `test-random` passed 13 of 13 at each build (7 min 10 s with three jobs, 1,049 CPU-s, 0.9 GB), `test-top-regress` 8 of 8 (2 min 13 s), `coverage-regress` with the list `regress` (4 min 14 s, 774 CPU-s), `test-mtree-wide` 15 of 15 (4 min 25 s, 385 CPU-s), `test-mtree-bound` (3 min 48 s), and `test-range` 6 of 6 at each of 64/8/40, 16/8/8 and 64/2/16 (29 min, 2,997 CPU-s, 6.1 GB). `test-units-all` passed whole on dbb214d with its known failure, and its targets of the units changed since then (`test-fetch`, `test-jobseq`, `test-host`, `test-mtree`) passed again on e79327c, 90 runs with the two known failures of the tree testbench (27 min 11 s, 2,291 CPU-s).
 
 ## Results
 
@@ -86,7 +86,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Gather, 4,097-byte traces at LANES 4, 200-cycle latency | | 54.6 bytes per cycle per command, 63.1 while writing | `test-gather` |
 | Random multi-job cases (random schemas, counts, trace lengths, GLOBAL, latency, reordering, interleaved reads, backpressure, bus errors, aborts), small build | every job exact or ended as specified | 13 of 13, on e79327c | `test-random` |
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on e79327c | `test-random` |
-| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each, on 3741efc and bd28ea3, whose RTL is that of this landing | `test-range` |
+| Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each, on e79327c | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 95.8 % and 96.6 %, small 94.8 % and 96.8 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress` (8 cases), default 95.8 % and 96.7 %, 95 of 95 bins hit and WINDOW_FAULT excluded, on e79327c | `coverage-default`, `coverage-small`, `coverage-regress` |
 | Mutants killed | 30 rows, at most two waived | 38 of 43 rows killed; M01 and M57 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. M57 to M62 were drawn over the word ports, banks, granule ports, leaf and leaf output of `rh_fetch`; M16, M52, M53 and M54 left the table with their lines | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
