@@ -185,7 +185,7 @@ module rh_fetch_groups
   always_comb begin
     slot_live = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      if (group_live[g] && !group_q[g].killed) begin
+      if (group_holds[g]) begin
         slot_live[group_q[g].slot] = 1'b1;
       end
     end
