@@ -293,11 +293,9 @@ Write backpressure stops the drain, then the fill once both halves hold runs, th
 Merge phase
 -----------
 
-``rh_fetch`` gives each run of a group one leaf, one stream buffer and one AXI ID. As soon as a leaf has issued the last burst of its current run it may start the same leaf's run of the next group, behind an end marker. Records are decoded as their beats arrive: the prefix goes into the leaf's record queue and the whole record stays in the stream buffer. A read beat is registered once for all leaves, because only one leaf takes a beat in any cycle. The leaf that owns its AXI ID writes it into its word banks from that register. One decode in ``rh_fetch`` serves every leaf: it takes the register and the receive state of the beat's leaf, and gives that leaf its next receive state and its record queue writes. The writes pass through one register stage shared by all leaves, so a row of prefixes can be read one cycle after it is complete. A run closes on the last beat of its last burst, which it fills up to a tail worked out from its record count when the run is queued, so the leaf keeps no count of remaining records. The leaf emits blocks of ``lanes`` records straight from the read data of its record queue. It reads a row only when its output is empty or the block on it leaves, and it reads the row again while the node refuses the block, because a register file need not keep its read data without a read. It closes a run that is not a multiple of ``lanes`` with pad records, as in the padded frames scheme ("Padded Frames: A Novel Algorithm for Stable Scheduling in Load-Balanced Switches", IEEE/ACM Transactions on Networking, 2008, Section IV). Only the idea of closing a short frame with flagged filler is taken from it.
+``rh_fetch`` gives each run of a group one leaf, one stream buffer and one AXI ID. As soon as a leaf has issued the last burst of its current run it may start the same leaf's run of the next group, behind an end marker. Records are decoded as their beats arrive: the prefix goes into the leaf's record queue and the whole record stays in the stream buffer. A read beat is registered once for all leaves, because only one leaf takes a beat in any cycle. The leaf that owns its AXI ID writes it into its word banks from that register. One decode in ``rh_fetch`` serves every leaf: it takes the register and the receive state of the beat's leaf, and gives that leaf its next receive state and its record queue writes. The writes pass through one register stage shared by all leaves, so a row of prefixes can be read one cycle after it is complete. A run closes on the last beat of its last burst, which it fills up to a tail worked out from its record count when the run is queued, so the leaf keeps no count of remaining records. The leaf emits blocks of ``lanes`` records straight from the read data of its record queue (Leaves). It closes a run that is not a multiple of ``lanes`` with pad records, as in the padded frames scheme ("Padded Frames: A Novel Algorithm for Stable Scheduling in Load-Balanced Switches", IEEE/ACM Transactions on Networking, 2008, Section IV). Only the idea of closing a short frame with flagged filler is taken from it.
 
 The refill scheduler picks, among leaves with data left and room for a burst, the one whose last received record has the smallest prefix. The tree consumes keys in ascending order, so this prefix forecasts when the buffer will drain, and the rule is earliest deadline first ("An Efficient Packet Scheduling Algorithm With Deadline Guarantees for Input-Queued Switches", IEEE/ACM Transactions on Networking, 2007, Section I, where EDF is the baseline). Only the earliest-deadline-first rule is taken from it. A leaf that has received nothing for its run goes first, and ties rotate round robin. Each leaf registers its offer of a burst, and ``rh_fetch`` issues the picked leaf's offer and then waits for the scheduler pipeline and one more cycle, in which the leaf applies the issue, so the next pick already sees it.
-
-A kill in ``rh_fetch`` is described under Kills in ``rh_fetch`` below.
 
 Each merge node keeps a window of the next ``lanes`` records of each input. Its one-cycle select compares window A's record i with window B's record ``lanes`` - 1 - i, counts the records that A contributes (k), and advances A by k and B by ``lanes`` - k. Both windows then enter a ``lanes`` + ``lanes`` odd-even merge network that is pipelined outside the loop, and the lower ``lanes`` records go up to the parent's input FIFO.
 
@@ -306,6 +304,87 @@ When the key is longer than 8 bytes and prefixes tie, the node settles its order
 ``rh_write`` reads the whole record of each real root record through the write granule ports of ``rh_fetch``, joins it, frees its buffer entries in run order with slot and sequence, and packs records (intermediate pass) or 4-byte indexes (final pass) into bursts. It raises AWVALID only with the whole burst buffered, keeps up to 16 bursts outstanding, and opens each group with a short burst.
 
 A root block passes through a request stage, two wait stages and the join stage, and holds one of four block entries from the cycle it is taken until it leaves the join stage. The join stage reads its block's entry, and in a final pass it also drives the check port to ``rh_check`` directly. The block is offered to ``rh_check`` before or with its write step, and the step waits until the offer is taken, so the ready of the check port reaches the ready of the root port in the same cycle.
+
+Leaves
+~~~~~~
+
+A leaf keeps two descriptors of the runs it is to read, written in place through ``rh_gated_reg`` with the older one leading, and a ring of run entries. A run entry holds the slot, the group, the record size, the tail of the record count and an empty flag, written when the run starts, and ``end_seq``, ``end_lane`` and ``rq_end``, written when it closes. Each of the two groups of fields is written through ``rh_gated_reg``. A run starts at the first granule of a beat, and its beat count is the length of its records rounded up to beats, so the run fills its last beat up to (count x granules per record) mod ``lanes`` granules, or entirely when that is zero. That tail is all the leaf keeps of the count. The issue of a burst is applied in the cycle after it, before any of its beats can arrive, so the last burst is counted and marked by the time its last beat is decoded. A simulation check in ``rh_fetch_leaf`` keeps the descriptor's count and compares it with the records taken when the run closes.
+
+The record queue is one ``rh_ram_1r1w`` per lane, and a block is presented to the leaf node straight from its read data. The leaf reads a row in the cycle before its block appears at the output, and it reads the row again in every cycle in which the node refuses the block, because a register file need not keep its read data in a cycle without a read (the platform's model of the macro loses it). No further output stage is needed. ``leaf_ready_o`` of ``rh_mtree`` is the registered ready of the leaf node's input FIFO, set when the FIFO will not be full in the next cycle, so the leaf knows at the start of a cycle whether the block on its output leaves, and the only block between the record queue and the node is the one on the output. Its control is held in the registers below, all of them reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width at the default
+     - Meaning
+   * - ``block_valid_q``
+     - 1
+     - A block is on the output.
+   * - ``block_end_q``
+     - 1
+     - The block is an end marker.
+   * - ``block_slot_q``
+     - 2
+     - Slot of the block's run.
+   * - ``block_pad_q``
+     - ``lanes``
+     - Lanes of the block that are pad records.
+   * - ``block_row_q``
+     - 6
+     - Queue row of a data block.
+
+Lane l of a data block carries the pad flag, the leaf index as run id, and the prefix and sequence of lane l of the queue's read data, with prefix and sequence forced to zero for a pad. An end marker carries all-zero records.
+
+Every cycle the leaf works out whether its output is free and takes at most one action for the run entry at its output pointer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Condition
+   * - leaves
+     - ``block_valid_q``, and either ``leaf_ready_i`` or the block's slot is killed (``killed_q``)
+   * - stays
+     - ``block_valid_q`` and the block does not leave
+   * - free
+     - ``block_valid_q`` is clear, or the block leaves
+   * - read
+     - free, the entry is valid, not dead and not empty, the run has rows left (it is not closed with the read pointer at ``rq_end``), and the read pointer has not reached the committed row
+   * - end push
+     - free, the entry is valid and not dead, and it is empty or closed with every row read
+   * - skip
+     - the entry is dead and closed, whatever the output holds
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Queue read
+     - Output registers
+   * - read
+     - every lane at the read pointer, which then advances
+     - ``block_valid_q`` set, ``block_end_q`` cleared, ``block_slot_q`` from the entry, ``block_pad_q`` set for the lanes at or above ``end_lane`` in the row before ``rq_end`` when ``end_lane`` is not zero, ``block_row_q`` from the read pointer
+   * - end push
+     - none
+     - ``block_valid_q`` and ``block_end_q`` set, ``block_slot_q`` from the entry, ``block_pad_q`` cleared, and the output pointer of the run ring advances
+   * - skip
+     - none
+     - unchanged, the read pointer moves to the entry's ``rq_end`` and the output pointer advances
+   * - data block stays
+     - every lane at ``block_row_q``
+     - unchanged
+   * - block leaves, nothing loaded
+     - none
+     - ``block_valid_q`` cleared
+
+A read and an end push never meet in one cycle, because one needs rows left and the other none. The output therefore holds at most one block, and a block of a live slot never changes while it is refused. The read address is ``block_row_q`` while a data block stays and the read pointer otherwise, so ``leaf_ready_i`` reaches the read address and enables of the queue through a few gates. The committed row is delayed as the queue writes are, so a row is read at the earliest in the cycle after it is written, and its block is on the output in the cycle after the read.
+
+A block of a killed slot leaves in the first cycle in which ``killed_q`` shows its slot, without being offered, so it needs no dead mark that outlives the kill. The run entry is dead from that cycle as well, and no further row of it is read. The entry at the output pointer is always the run of the block on the output, because an end marker is pushed only once the last row of its run has left the output. The output holds the slot of its block while ``block_valid_q`` is set and the slot is not killed. A leaf is starved when its read pointer is at the committed row of the receive side, no block is on its output and no burst of it is in flight, and a starved leaf is urgent for the refill scheduler.
+
+The row on the output is never written while its block is there. None of its records has reached ``rh_write``, so its first beat is still in the stream buffer, and the unread rows, the row on the output and the row being filled start in distinct beats of the buffer, of which there are as many as the queue has rows. Assertions in ``rh_fetch_leaf_output`` check that no queue write reaches the row of a data block on the output and that a refused block of a live slot does not change. An assertion in ``rh_fetch_leaf`` checks that the queue never overruns its unread rows.
+
+The longest path of the leaves runs from a leaf's ring pointers through its receive state, the ``fan_in``:1 state select and the shared decode to the receive registers of every leaf. It spans all leaves, so it is the path of the unit most exposed to wire delay after placement.
 
 Kills in ``rh_fetch``
 ~~~~~~~~~~~~~~~~~~~~~
@@ -412,6 +491,8 @@ In the join stage real record i of the block holds granules i x r to i x r + r -
 
 The rates are records read per cycle, measured by ``fetch-run-write_l4`` (``make test-write``) over the middle 90 % of the granule reads of a group of full root blocks, with the write channel always ready. The intermediate pass then writes 64 bytes a cycle, the width of the bus.
 
+The write reads of one leaf in one cycle belong to one run, and because a block is read in record order they are at most ``lanes`` consecutive granules, which the bank map places in different pairs (Word banks and read ports). At ``lanes`` 2 and 4 no write read is therefore refused, whatever the mix of runs, and the rates of the table hold exactly. At ``lanes`` 8 the eight granules of one cycle can span two rows of a bank and lose a cycle. Use case 1 needs 3.6 records per cycle of 16-byte records and gets 4.0, and the final pass of 32-byte records reads 2.0 records per cycle, above the 1.25 of the read budget at use case 2.
+
 Group queue and kills
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -422,7 +503,33 @@ The tree can still deliver blocks of a killed slot after that quiet, from behind
 Word banks and read ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each leaf keeps its stream buffer in eight word banks. Word w of the buffer, with granule g = w div 2 and half h = w mod 2, lies in entry e = w div 8 of bank 2 x (g mod 4) + (h xor (e mod 2)). A granule therefore stays in one bank pair, four consecutive granules lie in four different pairs, and the same key word of consecutive records is spread over at least four banks. At ``lanes`` 2 and 4 a bank holds 64 entries of 64 bits. At ``lanes`` 8 a bank row holds entries e and e + 1, and two reads of one bank conflict or share by row. A read beat is registered once in ``rh_fetch``, with the leaf of its AXI ID, and written into the banks of that leaf in the next cycle.
+Each leaf keeps its 4 KiB stream buffer in eight word banks, each with one write port and one read port. Word w of the buffer, with granule g = w div 2 and half h = w mod 2, lies in entry e = w div 8 of bank 2 x (g mod 4) + (h xor (e mod 2)). A granule therefore stays in one bank pair (banks 2q and 2q + 1, q = g mod 4), and any four consecutive granules lie in four different pairs, so at ``lanes`` 2 and 4 the write granule reads of one cycle never collide. The swap of the two halves in odd entries spreads the same key word of consecutive records over at least four banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lanes``
+     - Bank width x depth
+     - Banks written by one beat
+     - Macro per bank
+     - Ratio
+   * - 2
+     - 64 x 64
+     - 4
+     - ``fakeregfile_64x64``
+     - 1.000
+   * - 4 (default)
+     - 64 x 64
+     - 8
+     - ``fakeregfile_64x64``
+     - 1.000
+   * - 8
+     - 128 x 32, entries e and e + 1 in one row
+     - 8
+     - ``fakeregfile_32x46``, 1 x 3
+     - 1.078
+
+At ``lanes`` 8 two reads of one bank conflict or share by row. A read beat is registered once in ``rh_fetch``, together with the leaf that owns its AXI ID and the buffer row it fills, because only one leaf takes a beat in any cycle, and it is written into the banks of that leaf in the next cycle. The bank of each word of a beat depends only on the low bits of the row, so each bank takes its word through a small select driven by a table formed at elaboration.
 
 .. list-table::
    :header-rows: 1
@@ -440,16 +547,99 @@ Each leaf keeps its stream buffer in eight word banks. Word w of the buffer, wit
      - ``rh_granule_req_t``: leaf, granule
      - 16 bytes, byte 0 in bits 7 to 0
 
-An engine port writes its reads into a request buffer with two entries for root reads and three for the reads of other nodes. ``word_credit_o`` shows from a register whether a root entry is free and how many other entries are free, so a read written in cycle t is counted in the credit of cycle t + 1, and an entry whose grant the port sees in cycle t is free in the credit of cycle t + 1. A port must not write a read for which the credit shows no free entry. Every cycle the buffer presents one read from a register, root reads first, then the oldest other read, and a leaf registers its grant, which the port sees in the next cycle. A refused read is presented again in the next cycle when its port has nothing else of its kind to present, and the leaf that granted a read presented again does not grant it twice (Tie path, stream-buffer ports and merge node rework, Word grant path). A read is therefore granted at the earliest in the cycle after it is written, its word comes two cycles after the grant, and the two root entries take two reads every three cycles while the other entries keep a port at one read a cycle. ``rh_fetch`` does not see kills, so reads of a killed context that wait in a buffer are granted and answered like any other, and ``rh_tiebreak`` drops them by their tag.
+Inside each leaf four leaf word outputs (``RhLeafWordOutputs``) serve the engine ports. Output c serves the ports p with p mod 4 = c, its class, and reads any of the eight banks of its leaf. A leaf therefore gives up to four engine words and the write granules of its free bank pairs in one cycle. The word select has two levels, eight banks to each class output in the leaves and the 32 leaves to each engine port, 2,048 AND-OR inputs of 64 bits at the default. A select of each port straight from the 256 banks would take 8,192, and one output per bank pair in each leaf 4,352.
 
-A write granule read at ``lanes`` 2 and 4 is presented straight from the port and is always granted in the cycle in which it is presented, because the reads of one cycle at one leaf are consecutive granules and lie in different pairs. ``granule_credit_o`` then stays at 2. At ``lanes`` 8 a refused write read waits in an ordered two-entry buffer, later reads of the port queue behind it, and ``rh_write`` must present a read only while ``granule_credit_o`` is not zero. The granules of a port return in the order of its reads.
+Engine word reads
+^^^^^^^^^^^^^^^^^
 
-Each leaf grants its banks in this order in every cycle:
+An engine port writes its reads into a request buffer in ``rh_fetch`` (``rh_fetch_word_port``) with two entries for root reads (``RhWordRootEntries``) and three for the reads of other nodes (``RhWordPortEntries``). ``word_credit_o`` shows from a register whether a root entry is free and how many other entries are free, so a read written in cycle t is counted in the credit of cycle t + 1, and an entry whose grant the port sees in cycle t is free in the credit of cycle t + 1. A port must not write a read for which the credit shows no free entry. The banks are granted from the buffer entries, so the loop from a read to its grant stays inside ``rh_fetch`` and never runs through ``rh_tiebreak``.
 
-#. Write granule reads. For each bank pair the lowest write port that asks for it wins, and every write port that asks for the same pair and row shares the read.
-#. Engine word reads. Leaf word output c serves the ports p with p mod 4 = c. Among the reads presented to this leaf whose bank is not held by a write read at another row, it picks a root read first and then the lowest port. If a lower output has taken that bank at another row, the output grants nothing in this cycle. Every port of the class that presents the same word address shares the grant.
+The grant is a two-stage pipeline. A port presents one read from a register, every leaf decides its grants from those registers alone and registers them, and the port sees the grant in the next cycle. No path runs from an engine port through the leaves and back within one cycle.
 
-A refused read is presented again in the next cycle. The grant cycle registers the bank pick of each leaf output and the leaf pick of each port, so the read cycle holds the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port. Assertions in ``rh_fetch_bank`` check that no engine read is granted on a bank that a write read holds at another row (``write_first``), that no bank is read at two rows in one cycle, and that at ``lanes`` 2 and 4 every write read is granted when presented. At ``lanes`` 8 ``rh_fetch_granule_port`` checks that a write read waits fewer than 3 x ``lanes`` cycles (``write_bound``), and ``rh_fetch_word_port`` checks the credit against its buffer and that a refused read is presented again unchanged.
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Port
+     - Leaf
+   * - w
+     - The engine writes read R into a free entry. If R is the read chosen for presentation, it is loaded into the present register at the same edge.
+     -
+   * - t (t >= w + 1)
+     - The present register holds R, its leaf one-hot and its bank one-hot.
+     - The leaf named by the one-hot decides. Its grants, bank rows (into the macros), column picks and granule picks are registered at the end of t.
+   * - t + 1
+     - The port sees the grant of R, the OR of the leaves' grant registers. A granted R leaves its entry, and a refused R waits. The present register holds another read, or R again.
+     - The macros give the rows read, and leaf word output c takes its column pick.
+   * - t + 2
+     - The word and the tag of R are on the port.
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register, per port
+     - Width at the default
+     - Meaning
+   * - root entries
+     - 2 x 26
+     - The root's reads. The root credit is set while one of them is free.
+   * - other entries
+     - 3 x 26
+     - Reads of other nodes. The credit counts their free entries.
+   * - age order
+     - 5 x 5
+     - Which entry was written first.
+   * - present register
+     - valid, entry (5), ``again``, leaf one-hot (32), bank one-hot (8), word address (9), root, leaf (6), tag (10)
+     - The read presented to the leaves in this cycle and the entry it came from.
+   * - in-flight register
+     - valid, entry, leaf (6), tag (10)
+     - The read presented in the last cycle, whose grant arrives in this cycle. Its leaf selects the word in the next cycle.
+
+At the end of every cycle the port chooses the read to present next among its held entries, after the grant seen in this cycle has freed its entry, and a read written in this cycle can be chosen at once. Root reads go before the others. Within each kind a read other than the one in the present register goes first, the oldest of them, and the read in the present register, whose grant is not yet known, is chosen again only when no other read of its kind waits. It is then presented with ``again`` set. A leaf takes a read marked ``again`` only if its own grant register for that port is clear, that is, if it refused the same read in the cycle before, so a read is never granted twice. A read presented again after its grant reads no bank, and its entry is freed in that cycle. Exactly one word with its tag returns for every read written.
+
+An entry freed by a grant seen in cycle t + 1 can be written again in cycle t + 2 and presented in t + 3, so an entry serves one read every three cycles. The three other entries keep a port at one read a cycle, and the two root entries take two root reads every three cycles. ``rh_fetch`` does not see kills, so reads of a killed context that wait in a buffer are granted and answered like any other, whether or not the leaf still holds the run, and ``rh_tiebreak`` drops them by their tag. Banks have no reset and no kill, so such a word may be stale. Entries, present, in-flight and grant registers are reset empty, and no grant is registered in the first cycle after reset, because no read is presented in it.
+
+Write granule reads
+^^^^^^^^^^^^^^^^^^^
+
+A write granule read at ``lanes`` 2 and 4 is presented straight from the port and is always granted in the cycle in which it is presented, because the reads of one cycle at one leaf are consecutive granules of one run and lie in different pairs. ``granule_credit_o`` then stays at 2. At ``lanes`` 8 a refused write read waits in an ordered two-entry buffer (``rh_fetch_granule_port``), later reads of the port queue behind it, and ``rh_write`` must present a read only while ``granule_credit_o`` is not zero. The buffer still takes its grant in the cycle in which it presents, a path through the leaves that the shipped builds (``lanes`` 2 and 4) do not contain. The granules of a port return in the order of its reads. The port swaps the halves of a granule that lies in an odd entry, once for all leaves.
+
+Leaf decision
+^^^^^^^^^^^^^
+
+Every input of the decision is a register: the present registers of the engine ports and, for write reads, the request register of ``rh_write`` at ``lanes`` 2 and 4 or the head of the granule port buffer at ``lanes`` 8. In every cycle each leaf decides as follows:
+
+#. Write granule reads. The lowest write port that asks for a bank pair wins it, and every write port that asks for the same pair and bank row shares the read. Each leaf takes the write reads whose leaf field ``rh_fetch`` has decoded to its index.
+#. Port p asks this leaf when its present register is valid, its leaf one-hot has this leaf's bit, and it is not a read marked ``again`` that this leaf granted in the cycle before. A word read is open when it asks and no write read holds its bank pair in this cycle, at any row.
+#. Each of the four classes picks among its eight open reads, the root's read first and then the lowest port number. The four picks are made at once and do not depend on each other.
+#. For every bank the lowest class whose pick lies in that bank sets the bank row. A higher class whose pick lies in the same bank is granted when its row is that row and refused otherwise. The six pairwise compares of the picks' one-hot banks are formed in parallel.
+#. A granted class grants every open read of its class in this leaf whose word address equals that of its pick. Reads of other classes on the same bank and row are granted by their own class picks, and the bank serves them with one read.
+
+The grant registers of the 32 ports, the bank rows at the macro inputs, the column picks of the four outputs and the granule picks are loaded at the end of the decision cycle, so the read cycle holds the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port. The write reads are the only input of the decision that comes from outside the unit, so the input path of ``rh_fetch`` runs from the granule request through the leaf compare, the pair pick and the open check into the class picks and a bank address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - Refused read
+     - R is presented in t and refused. If no other read of its kind waits, R is presented again in t + 1, marked ``again``, and its leaf, whose grant register for the port is clear, decides it afresh. Otherwise the port presents the other read in t + 1, and R is presented again in t + 2 at the earliest.
+   * - Read presented again after its grant
+     - R is granted in t and presented again in t + 1, because nothing else of its kind waits. Its leaf sees its own grant register for the port set and does not take R, so R is neither granted nor read twice. The port sees the grant in t + 1 and frees the entry, and R is not in flight in t + 2. A root read granted on its first presentation is presented once more in this way when no other root read waits, which costs its port one cycle.
+   * - Two reads of one class in one leaf at two words
+     - The class takes the lower port in t. The other read is refused, presented again in t + 1 if its port has nothing else, and granted then, so the class serves k such reads in k cycles.
+   * - Two ports on one word, same class
+     - Both present in t. The class pick takes the lower port (or the root's read), the other read has the same address, so both are granted in t, the bank reads once in t + 1, and both ports receive the word in t + 2 with their own tags.
+   * - Two ports on one word, different classes
+     - Each class picks its own read. The bank and row agree, so neither is refused, and the bank serves both with one read. A read that its class does not pick is refused like any other.
+   * - Two classes on one bank, different rows
+     - The lower class is granted and sets the bank row. The higher class is refused in t, and its output is idle in t + 1.
+   * - Word read on a pair held by a write read
+     - Not open in that cycle, at any row, so it never takes part in a class pick. The check needs no row compare per port, only the AND of the port's pair one-hot with the held pairs. At ``lanes`` 8 a pair row holds granules g and g + 4, so an engine read of the record after the one being written can be refused.
+
+Assertions in ``rh_fetch_bank`` check that no engine read is granted on a bank whose pair a write read holds (``write_first``), that no bank is read at two rows in one cycle, that no read is granted twice, and that at ``lanes`` 2 and 4 every write read is granted when presented (``write_bound``). At ``lanes`` 8 ``rh_fetch_granule_port`` checks that a write read waits fewer than 3 x ``lanes`` cycles (``write_bound``), and ``rh_fetch_word_port`` checks the credit against its buffer, that a port with a waiting read presents one, and that no read of another node is presented while a root read waits.
 
 Tie path
 ~~~~~~~~
@@ -521,7 +711,7 @@ Engines
 
 ``rh_tiebreak`` has four engines. Each engine has one array of 32-bit cross compares and two request contexts, so eight contexts in all. Context 0 of engine 0 takes every request of the root and no other, because the root never has two requests outstanding. The other seven contexts take the requests of the other nodes, at most one per cycle, from the highest tree level that asks and round robin inside a level, into a context of an idle engine if there is one and otherwise into any free context. A root request can be accepted in the same cycle. A request of a slot killed in the same cycle takes no part in the choice and is not accepted.
 
-A context has S = 2 x ``w`` + 4 slots, 28 at the default: one per item and four end slots, which read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0] in this order. Each slot has one 64-bit word register, which holds the word of the step in progress, and the root context has two per item slot. The request register and the word registers are written through ``rh_gated_reg``.
+A context has S = 2 x ``w`` + 4 slots, 28 at the default: one per item and four end slots, which read word 0 of A[NA - 1], A[0], B[NB - 1] and B[0] in this order, so that in a full request an end slot and its item use different leaf word outputs. Each slot has one 64-bit word register, which holds the word of the step in progress, and the root context has two per item slot. The request register and the word registers are written through ``rh_gated_reg``.
 
 A context compares word by word, most significant word first, and reads a word of an item only while the item is in a cross pair whose order is still open.
 
@@ -532,7 +722,7 @@ A context compares word by word, most significant word first, and reads a word o
 
 The run order of every cross pair is formed once for each accepted request, by one array of 6-bit run id compares for the root and one for the other seven contexts, and loaded into the pair's less flag. A word compare overwrites the flag only when it decides the pair, so a pair that ties on every word still holds its run order at the reply, and the engines need no run id compare of their own. The restart from word 0 leaves the flags as loaded, because it follows the first compare of the request.
 
-The array compares the high 32 bits of a word in one cycle and the low 32 bits in the next. It passes to the other context of its engine only between words, and when both are ready the context whose node is at the higher level goes first. Each cross pair keeps a decided and a less flag per context. The words leave the context unmasked. The engine selects each 32-bit operand by an AND-OR over the context, the word register and the half, and the byte enables of that select carry the mask of the last word, so neither the mask nor the register select is repeated in every context. In the cycle after the last low half the co-ranks, positions and settled counts are formed from the flags, and the reply register is loaded. The co-rank of A[i] is the count of B items before it, A[i] is at position i plus its co-rank, and the settled counts follow from the last items of both halves and the two ended flags.
+The array compares the high 32 bits of a word in one cycle and the low 32 bits in the next. It passes to the other context of its engine only between words, and when both are ready the context whose node is at the higher level goes first, so its compare waits at most the one cycle in which the other finishes a word. The array holds ``w`` x ``w`` cross pairs (36 at ``lanes`` 2, 144 at the default and 576 at ``lanes`` 8), and each pair keeps a decided and a less flag per context. The words leave the context unmasked. The engine selects each 32-bit operand by an AND-OR over the context, the word register and the half, and the byte enables of that select carry the mask of the last word, so neither the mask nor the register select is repeated in every context. In the cycle after the last low half the co-ranks, positions and settled counts are formed from the flags, and the reply register is loaded. The co-rank of A[i] is the count of B items before it, A[i] is at position i plus its co-rank, and the settled counts follow from the last items of both halves and the two ended flags.
 
 A word register takes a new read once the high half of the word it holds is compared, because a word returns at the earliest three cycles after its read is written. A context with one register per slot therefore takes five cycles per word step without conflicts: the write into the request buffer, the grant, the bank read, the word into the register and the high half. The root context reads ahead. Word n of a slot goes into register n mod 2, so the root writes the read of a slot's next word as soon as that register and the port's root entry are free, without waiting for the compare. A restart from word 0 and a new request mark the reads still outstanding as dropped, and their words are discarded when they return. A register with a read outstanding takes no new read, so a word never lands in a register that waits for another.
 
@@ -565,7 +755,7 @@ Each port writes at most one read per cycle into its request buffer in ``rh_fetc
 
 The tag (``rh_word_tag_t``) names the context (3 bits), the slot (6 bits) and the word register (1 bit). Word k of an item lies at word address 2 x g + k modulo 512, where g is the low 8 bits of the item's sequence. The engines take the request and response types as the type parameters ``word_req_t`` and ``word_rsp_t``.
 
-``rh_fetch`` must grant every read written into a buffer, the ordered entries of a port in order, at the earliest in the cycle after it is written, and return each word exactly once with its tag. A port carries at most one word per cycle. The engines never write a read without a free entry and keep no timer on a read, so they wait for refused reads without limit.
+``rh_fetch`` must grant every read written into a buffer, at the earliest in the cycle after it is written, and return each word exactly once with its tag. The reads of a port can be answered in another order than they were written, because a refused read waits while another read of its kind is presented. A port carries at most one word per cycle. The engines never write a read without a free entry and keep no timer on a read, so they wait for refused reads without limit.
 
 Kill and changes of job
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -575,43 +765,165 @@ A kill marks the slot's contexts. They write no further reads and start no furth
 Write progress
 ^^^^^^^^^^^^^^
 
-The engines read through the word ports and ``rh_write`` through the write granule ports of the same banks, and the top level connects both to ``rh_fetch``. Write reads never wait for the engines, because every leaf grants them first (Word banks and read ports). At ``lanes`` 2 and 4 each is therefore granted when presented, and at ``lanes`` 8 within ``write_bound``. The engines make progress as well. A refused engine read stays in its request buffer, write reads stop once the root FIFO is empty, and the reads that can pass a refused one belong to requests in flight, which end because no new request comes once the tree above the waiting node stalls. Tie path, stream-buffer ports and merge node rework (Write progress) works the argument in full. The case ``suffix_port_progress`` (``make test-top``, default build) puts the engines' word reads and the write reads on the same bank pairs under write backpressure, and it must end with exact output within its cycle watchdog.
+The engines read through the word ports and ``rh_write`` through the write granule ports of the same banks, and the top level connects both to ``rh_fetch``. Write progress never depends on the engines. In every leaf a write granule read is granted before any engine read, and an engine read is granted on a bank only when no write read holds its bank pair (Word banks and read ports). A write read therefore loses only to a lower write port on the same bank pair at another row, which the bank map rules out at ``lanes`` 2 and 4, so there every write read is granted in the cycle in which it is presented. At ``lanes`` 8 the lowest pending write port is granted in every cycle, and a block holds at most 3 x ``lanes`` granules, so its reads end within 3 x ``lanes`` cycles of its first read (``write_bound``). ``rh_write`` then waits only for the root, its four block entries and the write channel.
+
+The engines make progress as well. A refused engine read stays in its request buffer and is presented again, and a leaf word output grants a read in every cycle in which one of its class is open and its bank is free. A bank is held against the engines only by write reads, which stop once the root FIFO is empty. A read can be passed over by reads of the root and of lower-numbered ports. Each of those belongs to a request in flight, and new requests come only from nodes that receive records. While a node waits on the refused read, its parent and every node above it run out of records from that side and stop, the other subtrees stop once the FIFOs above them are full, and the requests in flight end, so every engine read is granted. No cycle of waits can form, because write reads wait for nothing that the engines hold.
 
 Budget at use case 2
 ^^^^^^^^^^^^^^^^^^^^
 
-With random suffixes each next record of the merge comes from A or B with equal chance, and a full request settles records until one input reaches its last item. The expected settled count is the sum over x = 0 to ``w`` - 1 of 2 C(``w`` - 1 + x, x) 2^-(``w`` + x) (``w`` + x), which is 20.1 for ``w`` = 12. A request is never smaller than ``w`` settled records when both inputs hold ``w`` unsettled records. The read budget of the word ports at use case 2 is worked from this count in Tie path, stream-buffer ports and merge node rework (Read budget at use case 2).
+With random suffixes each next record of the merge comes from A or B with equal chance, and a full request settles records until one input reaches its last item. The expected settled count is the sum over x = 0 to ``w`` - 1 of 2 C(``w`` - 1 + x, x) 2^-(``w`` + x) (``w`` + x), which is 20.13 for ``w`` = 12. A request is never smaller than ``w`` settled records when both inputs hold ``w`` unsettled records.
 
-The 8-way tree at ``lanes`` 4 measures the root rate against the word-port model of the tree testbench, with the leaves always full, the root never stalled, and 8 % of the bank pairs held by write reads in every cycle.
+The read budget is worked at the default (``lanes`` 4, ``w`` 12) with 24-byte keys in 32-byte records, every prefix tied, five levels and a root rate of 1.25 records per cycle, a quarter above the target. Each level then moves 1.25 records per cycle and sends 1.25 / 20.13 = 0.0621 requests per cycle. A request reads 24 + 4 + 24 = 52 words when the first suffix word ties and the second differs, as the use case states, and 24 + 4 = 28 words when the first suffix word already differs. With 52 words each level needs 0.0621 x 52 = 3.23 words per cycle.
+
+The issue cycles and port cycles come from a bank model of one request, which was run outside the project: the runs of each item drawn among the node's runs, consecutive records of one run at consecutive positions, the bank and output rules of Word banks and read ports, and 2.5 granule reads per cycle of ``rh_write`` at random places, over 20,000 requests per level. A port cycle is a cycle in which a port presents a read, granted or refused. The table was worked with granule g placed in pair (g + e) mod 4. A second run of the model with the bank map as built gives the root 2.15 and 1.95 issue cycles, against 2.08 and 1.95 for that placement, so the table is kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Runs per input
+     - Words per cycle needed
+     - Issue cycles, step 1 and step 2
+     - Port cycles per word
+     - Port cycles per cycle needed
+     - Port cycles per cycle supplied
+   * - 0 (root)
+     - 16
+     - 3.23
+     - 2.03, 1.89
+     - 1.08
+     - 3.50
+     - 32.00
+   * - 1
+     - 8
+     - 3.23
+     - 2.30, 2.13
+     - 1.16
+     - 3.75
+     - 28.50
+   * - 2
+     - 4
+     - 3.23
+     - 2.81, 2.49
+     - 1.33
+     - 4.30
+     - 24.75
+   * - 3
+     - 2
+     - 3.23
+     - 3.49, 3.04
+     - 1.66
+     - 5.38
+     - 20.45
+   * - 4
+     - 1
+     - 3.23
+     - 4.54, 3.84
+     - 2.21
+     - 7.14
+     - 15.07
+   * - total
+     -
+     - 16.15
+     -
+     -
+     - 24.07
+     - 32.00
+
+The supply of a level is what the 32 ports leave after the levels above it. Every port serves the higher level first, but a leaf output ranks only the root first and then the port number, so below the root the column is an upper bound. The deep levels need more port cycles per word, because their items crowd few leaves: at level 4 the 12 items of an input come from one run, so four leaf word outputs take at least three cycles. The 128 leaf word outputs carry the 16.15 words per cycle at 13 % each, and the 256 banks, with the 5 bank reads per cycle of ``rh_write``, are 8 % busy. A granted root read is presented once more when no other root read of its port waits, one port cycle for each root read, at most 3.23 per cycle at level 0. The ports therefore need at most 24.07 + 3.23 = 27.30 of the 32 port cycles they supply, 85 %. With the first suffix word drawn at random the need is 13.34 port cycles per cycle, 42 %, and about 15 with the 24 reads of word 2 that the root then makes ahead in vain.
+
+The root bounds the rate. Its round trip with 24-byte keys whose first suffix word ties, without conflicts, is as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - Request valid at the root, accepted into the root context.
+   * - 1
+     - 28 reads into the root entries of the request buffers: word 1 of every item, word 0 of the end items.
+   * - 2
+     - Those reads presented and granted.
+   * - 3
+     - Bank reads of word 1. The 24 reads of word 2 into the second root entries.
+   * - 4
+     - Words 1 on the ports, loaded into the first slot registers. Reads of word 2 presented and granted.
+   * - 5
+     - High half of word 1 compared, end prefixes compared. Bank reads of word 2.
+   * - 6
+     - Low half of word 1 compared. Words 2 loaded into the second slot registers.
+   * - 7, 8
+     - High and low half of word 2 compared.
+   * - 9
+     - Co-ranks, positions and settled counts into the reply register.
+   * - 10
+     - Reply at the root, ranks applied.
+   * - 11
+     - Next request valid.
+
+When word 1 decides every pair, the reply is loaded in cycle 7 and the round trip takes 9 cycles. At ``lanes`` 8 two root slots share 20 of the ports, and a port carries up to four root reads of one request (slots i and i + 32, words 1 and 2), which its two root entries take in cycles 1, 2, 4 and 5. The directed case ``word_port`` with ``+free_banks`` (``make test-mtree``) checks the root round trip on free banks.
+
+With the conflicts of its reads the bank model gives the root a round trip of 12.4 cycles, and the array adds about 0.4 cycles on average, because the other context of engine 0 holds it in about 18 % of the cycles (one seventh of the 0.25 requests per cycle below the root, five array cycles each) and can delay each of the two words by one cycle. The root therefore settles 20.13 / 12.8 = 1.58 records per cycle against the 1.25 of the budget. Without the reads ahead each word step of the root would take the five cycles of the other contexts, the round trip would be 16.4 cycles with conflicts, and the root would settle only 1.23 records per cycle. With the first suffix word at random the round trip is 9 cycles and about 1.5 for conflicts and the array, 1.9 records per cycle.
+
+The levels share ports, leaf outputs, banks, arrays and contexts, so a cycle model of all five levels at once was run as well, outside the project. It follows the rules above with the request buffers, the reads ahead of the root and the bank map as built, and has the other levels send 0.0621 requests per cycle each at random and ``rh_write`` make 2.5 granule reads per cycle. It gives the root 1.58 records per cycle, with 7.4 of the 8 contexts busy on average. A node at level l moves 1.25 / 2^l records per cycle and settles 20.13 records per request, so it may take 20.13 x 2^l / 1.25 cycles per request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Cycles a request may take
+     - Mean cycles from request to reply
+     - 99th percentile
+   * - 1
+     - 32.2
+     - 24
+     - 37
+   * - 2
+     - 64.4
+     - 27
+     - 49
+   * - 3
+     - 128.8
+     - 35
+     - 77
+   * - 4
+     - 257.7
+     - 90
+     - 368
+
+The contexts saturate at 1.1 times the request rate of the budget, so they are its smallest margin. Neither model has the registered grant: in both a port sees its grant in the cycle of the decision, and the second presentation of a granted root read is not counted. The rates that ``make measure`` gives at the top level are lower than these models give, and which rule costs the cycles (a granted root read presented once more, a refused read of another node that waits behind another read of its port, or an engine read refused on a pair that a write read holds at another row) has not been traced.
+
+With 40-byte keys whose suffix words all tie but the last, a request needs four word steps, and the root reads words 3 and 4 as its registers free up. With prefixes tied in groups of about four, the end prefixes of a request mostly differ, so the context reads word 0 of every item and then word 1 of the tied items, one word step more than a request of fully tied prefixes. No target applies to either case.
+
+The rates of the tree alone are measured on the 8-way tree at ``lanes`` 4 against the word-port model of the tree testbench, with the leaves always full, the root never stalled, and 8 % of the bank pairs held by write reads in every cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Records per cycle at the root
-     - Target
+     - Target, records per cycle at the root
      - Make target
    * - 8-byte keys
-     - 3.999
      - 3.6
      - ``test-mtree-rate-short``
    * - 24-byte keys, every prefix tied
-     - 1.013
      - 1.0
      - ``test-mtree-rate-tied``
    * - 40-byte keys, every prefix tied
-     - 1.000
      - none
      - ``test-mtree-rate-tied-long``
 
-With 24-byte keys whose first suffix word ties and every read granted in the cycle after it is written (``word_port`` with ``+free_banks``, ``make test-mtree``), the root's reply comes 10 cycles after its request is accepted, so its next request can be accepted in cycle 11. At ``lanes`` 8 two root slots share 20 of the ports, and a root entry takes one read every second cycle, so a full request replies in cycle 14. With the bank and output conflicts of the 8-way tree and the write reads of the model, the same case takes 13 to 19 cycles, 15.6 on average. In the 8-way tree each leaf holds about three of the root's items, so its reads meet more conflicts than the budget assumes for 32 leaves. These figures come from the port model of the tree testbench, which grants a read in the cycle in which it is presented and has one root entry, as ``rh_fetch`` did before its grants were registered.
+In the 8-way tree each leaf holds about three of the root's items, so its reads meet more conflicts than the budget assumes for 32 leaves.
 
-Comparators and storage of the tie path at the default:
+Comparators and storage
+^^^^^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
 
-   * - Item
+   * - Item, at the default
      - Size
    * - cross compares
      - 4 arrays x 144 pairs x 32 bits
@@ -625,6 +937,8 @@ Comparators and storage of the tie path at the default:
      - 8 x 404 bits
    * - reply registers
      - 4 x 143 bits (positions of 5 bits)
+   * - engine request buffers in ``rh_fetch``
+     - 32 ports x 5 entries x 26 bits
    * - request register per node
      - 24 items x 16 bits and the header, about 0.4 kbit
    * - node input FIFOs
@@ -636,9 +950,108 @@ Comparators and storage of the tie path at the default:
 
 The word registers are flops, because each is written by its own port and the array reads the word of every item of a context at once.
 
-The input FIFO covers the blocks in the child's merge network when room drops: the child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default (eight before). The store of two request windows per input is the node's elasticity and what the overlap of requests needs, so the node storage grows from about 220 kbit to about 280 kbit although each FIFO loses two blocks. The tree rate tests in ``make test-mtree`` check that both the untied and the tied rate hold with these sizes.
+Merge node input store
+~~~~~~~~~~~~~~~~~~~~~~
 
-The input store (``rh_mtree_window``) has 7 rows of ``lanes`` records, one record more than 2 x ``w`` + ``lanes`` - 1, and record r of the input sits in bank r mod ``lanes``. It replaces the staging of earlier versions, which shifted whole records in log2 steps on every append, step and request and held most of the node's logic. A block leaves the input FIFO into the tail row, lane i into bank i, and no record moves after that. A one-hot head pointer (row and lane) marks the first held record and a one-hot settle pointer the first unsettled one, always ``settled`` records after the head. Each pointer keeps, per bank, the row of the first record at or after it. The window is read through the head pointer: every bank reads its row, and window lane i takes bank head lane + i. A step advances the head by k, so the select loop ends in a rotate of the one-hot head lane and a carry into the head row, not in a shift of the records. The request handles are read, and the ranks of a reply written, through the settle pointer, at the bank's row and the two rows after it. A killed group moves both pointers to the tail and leaves the store as it is. ``count`` and ``settled`` keep every decision, so no pointer difference is ever formed. The rows of the store, the entries of the input FIFO (``rh_fifo_gated``) and the node's request register are written through ``rh_gated_reg`` (see Clock gates). The ranks are written record by record and keep their hold path. ``make syn-unit-synth-rh_mtree_node`` gives 48,884 cells for the node at the default against its target of 50,000.
+Each input of a merge node has an input FIFO and, behind it, an input store (``rh_mtree_window``). The FIFO covers the blocks in the child's merge network when room drops. The child steps only while the FIFO holds at most depth minus ``Reserve`` blocks, and up to ``Reserve`` = log2(2 x ``lanes``) + 2 blocks can still arrive (the log2(2 x ``lanes``) + 1 blocks in the network registers and the block of the step taken in that cycle). One more block lets the child keep stepping while the parent drains, so the depth is ``Reserve`` + 1, six blocks at the default. The store holds two request windows per input, and it is the node's elasticity and what the overlap of requests needs. The tree rate tests of ``make test-mtree`` check the untied and the tied rate with these sizes.
+
+The store holds up to s = 2 x ``w`` + ``lanes`` - 1 records (27 at the default) in 7 rows of ``lanes`` records, one record more than s, at every ``lanes``. Record r of the input sits in bank r mod ``lanes``. A block leaves the input FIFO into the tail row, lane i into bank i, and no record moves after that. A one-hot head pointer (row and lane) marks the first held record and a one-hot settle pointer the first unsettled one, always ``settled`` records after the head. Each pointer keeps, per bank, the row of the first record at or after it. An end marker is taken from the FIFO head into ``ended`` and is never written into the store, and no block behind it is appended until the group closes. The store therefore holds one group, and a request never reaches past the marker. ``count``, ``settled``, ``ended``, the ranks, the request rules and the replies have the meaning given under Node side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width at the default
+     - Meaning
+   * - head row, head lane
+     - 7 and 4, one-hot
+     - Place of the first held record.
+   * - head row selects
+     - 4 x 7, one-hot
+     - For each bank, the row that holds its window record: the head row for banks at or above the head lane, the next row for the others.
+   * - settle row, settle lane, settle row selects
+     - 7, 4 and 4 x 7, one-hot
+     - The same for the first unsettled record, which is always ``settled`` records after the head.
+   * - tail row
+     - 7, one-hot
+     - Row of the next block.
+
+The tail is always at the start of a row, because every block is ``lanes`` records and a group closes only with ``count`` = 0. Pointers are one-hot, so a wrap from row 6 to row 0 is a rotate and needs no compare. Every decision uses ``count`` and ``settled``, never a difference of pointers.
+
+The four operations below can happen in the same cycle, and none of them moves stored data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Condition
+     - Action
+   * - append
+     - The FIFO head is a live block, not an end marker, ``ended`` is clear and ``count`` <= s - ``lanes``.
+     - The block is written into the tail row, which then advances by one. ``count`` grows by ``lanes``.
+   * - step
+     - As under Node side.
+     - The head lane advances by k, with the carry into the head row, and the head row selects are set for the new head. The settle pointer moves with the head only when k exceeds ``settled``, which needs no request outstanding.
+   * - reply
+     - As under Node side (apply a reply).
+     - Item j below ``settled_a`` (or ``settled_b``) writes ``next`` + its rank into the rank store at bank (settle lane + j) mod ``lanes``, in the row j div ``lanes`` after that bank's settle row select. The settle pointer then advances by the settled count.
+   * - request
+     - As under Node side.
+     - Item j of the input is read from the same place as a rank write of item j, so each bank serves three handle reads (pad, run, sequence) at its settle row select and the two rows after it. Items at or past ``count`` - ``settled`` are invalid.
+
+The window read is the only wide read. Each bank reads one record and its rank, 86 bits, from its head row select through a 7:1 AND-OR, and window lane i takes bank (head lane + i) mod ``lanes``. A window lane past ``count`` shows a stale entry, which the compare key already marks as beyond the held records. A killed group clears ``count``, ``settled`` and ``ended``, moves the head and the settle pointer to the tail and leaves the store as it is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rule
+   * - Append and step in one cycle
+     - The append needs ``count`` <= s - ``lanes``, so at most six rows hold records and the tail row is free. The window reads the old contents, ``count`` becomes ``count`` + ``lanes`` - k, and the new records are read from the next cycle. With ``count`` = 0 the head is the tail row, and no step is taken in that cycle, because the window is not full.
+   * - Rank write for records being taken
+     - With a request outstanding a step takes only settled records, which lie below the settle pointer, and a reply writes from the settle pointer onwards, so the two never meet. A step in the cycle of a reply uses the old ranks and ``settled``. A step that takes past ``settled`` has no request outstanding, so no reply is applied in that cycle.
+   * - Pointer wrap
+     - The rows form a ring of 7, and the append rule keeps the tail off every row that holds records. Ranks wrap modulo 2^``RankW``, and the compare uses the rank minus ``consumed``.
+   * - Kill during a tie request
+     - Rank writes are enabled only by an applied reply, which needs a live group and a matching slot and tag, so a late reply writes nothing. The FIFO drops the slot's blocks at its head.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store, per input
+     - ``lanes`` 2
+     - ``lanes`` 4 (default)
+     - ``lanes`` 8
+     - Kind
+   * - input FIFO
+     - 5 x 163
+     - 6 x 323
+     - 7 x 643
+     - flops, one clock gate per entry
+   * - store records
+     - 14 x 80 (7 rows of 2)
+     - 28 x 80 (7 rows of 4)
+     - 56 x 80 (7 rows of 8)
+     - flops, one clock gate per row
+   * - store ranks
+     - 14 x 5
+     - 28 x 6
+     - 56 x 7
+     - flops
+   * - pointers
+     - 53
+     - 85
+     - 149
+     - flops
+   * - request register (per node)
+     - 12 x 16 + 20
+     - 24 x 16 + 20
+     - 48 x 16 + 20
+     - flops, one clock gate
+
+The rows of the store, the entries of the input FIFO (``rh_fifo_gated``) and the node's request register are written through ``rh_gated_reg`` (Clock gates). The ranks are written record by record and keep their hold path.
+
+The select loop runs from the head registers through the window read, the compare keys, one rank of ``lanes`` compares of the 76-bit keys and the priority encode of k, to the pointer add that sets the next head lane, head row and head row selects. ``count`` and ``consumed`` are in the loop as well. The loop ends in a rotate of the one-hot head lane by k, the carry into the one-hot head row and the per-bank row select, about five levels that drive 40 flops. It begins with the window read, a buffer tree of about three levels from each row select to its 86 gate inputs, a 7:1 AND-OR of three levels and a 4:1 rotate of two levels. Assertions in ``rh_mtree_window`` check that the pointers are one-hot, that the row selects follow their pointers, that the head and the tail span ``count`` records and the settle pointer lies ``settled`` records after the head, and that the store never holds more than s records. The node's cells and timing at the default, against its target of 50,000 cells, are given in Synthesis and layout (Units).
 
 Stream-buffer bound
 ~~~~~~~~~~~~~~~~~~~
@@ -674,7 +1087,7 @@ Budgets
      - the read bus carries four 16-byte records per beat, so it must be 90 % busy; 12.8 KB in flight is 13 of the 32 bursts
    * - use case 2
      - 1.0 record per cycle with every prefix tied
-     - requests settle up to three blocks per input and overlap the node's steps, 1.68 to 2.0 records per cycle at the root by the tie path budget
+     - requests settle up to three blocks per input and overlap the node's steps, 1.58 records per cycle at the root by the read budget of the word ports (Budget at use case 2)
    * - use case 3
      - at most 256 idle write cycles between jobs
      - the next job's runs are buffered behind the current job's end markers and the tree does not flush
@@ -872,6 +1285,6 @@ Clock gates
 
 ``rh_gated_reg`` is the only wrapper for clock gating. It is a register of a parameter type (``T``) with an enable (``enable_i``), data in and out and no reset. In the macro build it places the platform's integrated clock gate (``ICGx1_ASAP7_75t_R``) in front of plain flops. Everywhere else, in simulation, lint and the proofs, it is an enable flop, so no testbench or proof sees a gated clock.
 
-It is used for wide data that are written in one cycle and then held for many: the 7 rows of each input store, the entries of each node input FIFO (6 at the default) and the two halves of a node's request register, 28 gates per node at the default, and in run generation the cascade stores of stages 0 to 2, the windows, the group registers, the group assembly and the queues, 462 gates at the default. In ``rh_tiebreak`` the word registers of every context, the request registers and the reply registers are written through it, 272 gates at the default. The FIFOs of the node and of run generation are ``rh_fifo`` with ``GatedEntries`` set (``rh_fifo_gated``), which writes each entry in place through its own gate and shares the pointer and count logic of the plain FIFO. A gated flop needs no hold path, so a stored bit costs about 1.75 cells instead of 3.78, and without the gates the node would come to about 65,000 cells by the estimate in Tie path, stream-buffer ports and merge node rework (``rh_mtree_node``), over its target. Control state is never placed behind it, because the wrapper has no reset.
+It is used for wide data that are written in one cycle and then held for many: the 7 rows of each input store, the entries of each node input FIFO (6 at the default) and the two halves of a node's request register, 28 gates per node at the default, and in run generation the cascade stores of stages 0 to 2, the windows, the group registers, the group assembly and the queues, 462 gates at the default. In ``rh_tiebreak`` the word registers of every context, the request registers and the reply registers are written through it, 272 gates at the default. The FIFOs of the node and of run generation are ``rh_fifo`` with ``GatedEntries`` set (``rh_fifo_gated``), which writes each entry in place through its own gate and shares the pointer and count logic of the plain FIFO. A gated flop needs no hold path, so a stored bit costs about 1.75 cells instead of 3.78 (the rates of a node input FIFO at the default), and without the gates the node would come to about 65,000 cells by that count, over its target of 50,000. Control state is never placed behind it, because the wrapper has no reset.
 
 The platform's dont-use list names the integrated gates, which keeps synthesis from choosing one on its own but leaves the instances of the wrapper in place, so the flow needs no setting for them. The gate-level cell models include the integrated gate from its state table, and the node netlist with its gates passes the two-way tree testbench (``make gate-unit-tb GATE_TB_UNIT=rh_mtree_node``).

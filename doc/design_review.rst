@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Tie path, stream-buffer ports and merge node rework, Word grant path) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, and a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, and a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +349,7 @@ The rows P1 to P5 were worked on the design text of the registered word grant pa
      - The claim is limited to the engine ports (the granule port buffer at ``lanes`` 8 keeps its path), write reads share a bank row, and the refused-read case says when the read is presented again.
      - ``fetch_f8_l8_random`` and ``fetch_f64_l8_small_run`` (``make test-fetch``, write granule grants by bank row against the testbench's model)
 
-The rows N1 to N5 were worked on the design of the leaf output (Leaf output stages, in the notes of the tie path, stream-buffer and merge node rework) before its RTL was written, against the RTL of the leaf, the leaf side of ``rh_mtree``, the RAM wrapper and the platform's views of the register files. Nothing was simulated or synthesized for the review. The shared decode, the end of a run without a record count and the clock-gated descriptor and run entries were added to the leaf after this review and were not part of it.
+The rows N1 to N5 were worked on the design of the leaf output (Rhine-MSE architecture, Leaves) before its RTL was written, against the RTL of the leaf, the leaf side of ``rh_mtree``, the RAM wrapper and the platform's views of the register files. Nothing was simulated or synthesized for the review. The shared decode, the end of a run without a record count and the clock-gated descriptor and run entries were added to the leaf after this review and were not part of it.
 
 .. list-table::
    :header-rows: 1
