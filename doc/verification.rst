@@ -100,8 +100,6 @@ The AXI ID carries the job's slot in bits 9:8 above the client and its tag. The 
 
 The completion entry of an aborted job also makes its slot quiet. From then on every AR or AW whose ID carries that slot is an error (VIOL_ABORTED_SLOT), whatever its address, until a request of the slot fits the windows of another job in flight and none of the aborted job's windows. That request is the first of a new job in the slot, and the rule ends there. Host requests are not checked by this rule, because they always carry slot 0. The monitor counts the ARs under each job's slot up to its completion entry, and the ``quiet`` step fails a case in which the aborted job issued none, so the rule cannot pass a case that never exercised it.
 
-A copy of the monitor that took the slot of every write as the neighbouring slot failed ``slverr_write_index`` and ``multi_pass`` at the small build with VIOL_SLOT and VIOL_SLOT_WINDOW errors, so the slot checks do fire on a request under the wrong slot. A copy of the testbench that took the older job of ``abort_queued_behind_pass`` and ``abort_gather_queued_behind_gather`` as completed at the ABORT write failed both cases at the small build, with 314 and 1,498 of that job's later requests reported as requests after its completion, so a request of a job after its completion entry does fail these cases.
-
 Reference model and independent check
 -------------------------------------
 
@@ -132,8 +130,8 @@ A test fails when any of the following holds.
 
 Aborted jobs must complete with ABORTED, count 0 and checksum 0, unless their completion was written before the ABORT write. The detail field of ABORTED is not checked, because the specification does not define it. A bus error must give BUS_ERROR with the unit and AXI response in the detail field. A job whose region 0 the memory altered between run generation and the first merge pass is predicted by merging the altered runs group by group, each merge keeping the order of its inputs and taking the lower run on equal keys. The detail bits follow from that output: bit 0 when a key is smaller than the one before it, bit 1 when the number of indexes differs from count, and bit 2 when the index checksum differs from that of 0 to count - 1. The completion, the index list and region 0 must match the prediction, and every patch must have been applied.
 
-Test plan
----------
+Top-level cases
+---------------
 
 ``make test-top`` builds the testbench at the default configuration (FAN_IN 32, LANES 4, MAX_KEY 40) and the small one (FAN_IN 8, LANES 2, MAX_KEY 24) and runs every case of the list ``top`` on both. Jobs whose key is longer than MAX_KEY are expected to complete with KEY_TOO_LONG. Unless a case says otherwise, the memory answers reads after 1 to 40 cycles and writes after 1 to 20 cycles, reorders across IDs and stalls each channel 15% of the time.
 
@@ -195,11 +193,11 @@ Test plan
    * - ``reset_procedure_failing_completion``
      - The reset procedure while every write to the completion ring fails, with SLVERR at the default build and DECERR at the small one. A short job and two long jobs run. The port monitor counts the write attempts of each entry. The short job's entry must be sent exactly 16 times before the ring stops, and then CTRL bit 2 must be clear, STATUS bit 8 and IRQ_STATUS bit 3 set, ``irq_o`` high, the idle bit clear and TAIL and PERF_JOBS at 0. The procedure then writes CTRL with bit 2 set and both descriptor rings disabled, which sends the held entry again with a fresh count of 16, and aborts the two long jobs. The ring must stop again after 32 attempts in all, the block must stay busy, and nothing may be written for the aborted jobs. The ring is moved to 16 entries at a new base with HEAD and TAIL at 13, and the four registers must read back. Once CTRL bit 2 is set again, the three completions must arrive at entries 13, 14 and 15 of the new ring with one attempt each, TAIL must wrap to 0 and the idle bit must be set. The block is then reset alone, and two more jobs, with the completion ring at a third base, must be exact.
    * - ``descriptor_read_ctrl_race``
-     - A doorbell and a CTRL write that disables both descriptor rings, presented 0 to 24 cycles apart in either order. The host presents the second write before the first is answered, and records the clock edge of each write response. Each of 18 points publishes one small job on the high or the normal ring, waits until STATUS bits 9 and 10 are clear, and reads HEAD then and 64 cycles later. With the CTRL response before the doorbell response, the descriptor must not be read. With the CTRL response after it, the specification gives no read latency, so the read may or may not happen, but a read must be accepted. HEAD must move by at most one entry and by as many entries as the port monitor saw descriptor reads, and neither may change once the two bits are clear. The sweep must hold points of both outcomes. The rings are then enabled again, and every job must complete once and be exact. The register port answers two writes at least two cycles apart, so the two responses never land on neighbouring edges. At both builds the descriptor was not read at CTRL responses two and three cycles before the doorbell response and was read at every distance after it, and at two to four cycles after it the read request reached the AXI port one to three cycles after the CTRL response.
+     - A doorbell and a CTRL write that disables both descriptor rings, presented 0 to 24 cycles apart in either order. The host presents the second write before the first is answered, and records the clock edge of each write response. Each of 18 points publishes one small job on the high or the normal ring, waits until STATUS bits 9 and 10 are clear, and reads HEAD then and 64 cycles later. With the CTRL response before the doorbell response, the descriptor must not be read. With the CTRL response after it, the specification gives no read latency, so the read may or may not happen, but a read must be accepted. HEAD must move by at most one entry and by as many entries as the port monitor saw descriptor reads, and neither may change once the two bits are clear. The sweep must hold points of both outcomes. The rings are then enabled again, and every job must complete once and be exact. The register port answers two writes at least two cycles apart, so the two responses never land on neighbouring edges.
    * - ``random_amber``, ``random_basalt``, ``random_cobalt``
      - Random multi-job cases at the small configuration, described below.
    * - ``fetch_error_beside_three_pass``
-     - A batch drawn by an earlier version of the random case generator, kept at the small configuration with its memory settings: GLOBAL 0x400 (run cap 16, output check off), a DECERR on a run generation write, an SLVERR on a region 0 read by fetch, and two exact jobs, one of them in three passes.
+     - A fixed random batch at the small configuration with its own memory settings: GLOBAL 0x400 (run cap 16, output check off), a DECERR on a run generation write, an SLVERR on a region 0 read by fetch, and two exact jobs, one of them in three passes.
    * - ``tied_write_backpressure``
      - A job of 3,000 records with 24-byte keys whose 8-byte prefix is the same for every record, in runs of 128, and a job of 1,200 records with 16-byte keys of the same kind, in runs of 64. The memory holds AWREADY and WREADY low in 70 % of the cycles, withholds write responses in 60 % and stalls AR and R in 10 %.
    * - ``suffix_port_progress``
@@ -210,125 +208,6 @@ Test plan
      - A job of 4,096 records in runs of 128 (2,048 in runs of 256) with 40-byte keys (24-byte) in three prefix classes, and a job of 2,000 records in runs of 64 (1,000 in runs of 128) with 36-byte keys (20-byte) in two. Within a class the keys are equal in every byte but the last, so every tied request compares every key word of every item, and the last word of the second job is half masked. The later key words are a hash of the prefix, so the classes differ in every word. The read latency is 1 to 4 cycles until the first scratch read of each job and then changes twice during each job's pass, through 200 to 260, 1 to 300, 1 to 4 and 120 to 200 cycles.
    * - ``abort_tied_queued_behind_tied_pass``
      - A one-pass job of 2,048 records in 32 runs of 64 (8 runs of 256 at the small build) with 40-byte keys (24-byte) that are equal in every word but the last, whose values lie in a separate range for each run. The order therefore passes through the leaves one after another, and every tied request compares every key word. Behind it comes a job of 512 records in 32 runs of 16 (256 in 8 runs of 32) with 24-byte keys (16-byte) that share one prefix. Once the first job has written its first index-list burst and the second has made four scratch reads, the second job is aborted. The first job must then be in flight with at most 6 index-list bursts written. The abort must complete within 4,096 cycles, the first job must be exact, and no request of the aborted job may follow its completion entry.
-
-On the RTL of commit 20f8e51, ``make test-top-default`` passed ``suffix_port_progress`` in 37,458 cycles, and 12 index-list bursts had been written when the write channel was released. On the RTL of commit 6820eac, before the word ports, the same case passed in 32,617 cycles with 15 bursts written at the release, run alone by ``rh_run.py`` on that commit's ``make tb-build-default``. The testbench does not see the word and granule ports inside ``rh_top``, so how often the engines' reads lost a bank to a write read in this case was not measured.
-
-The tie and abort cases from ``abort_tied_long_keys_mid_pass`` on, and ``tied_groups_same_positions`` of the list ``regress``, were run on the RTL of commit 96837a4, each alone by ``rh_run.py`` on the builds of ``make tb-build-small`` and ``make tb-build-default``. The CPU time is that of ``rh_run.py`` for the one case, with generation and check.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Build
-     - Result
-     - Cycles
-     - CPU time
-   * - ``abort_tied_long_keys_mid_pass``
-     - small
-     - passed, ABORT to completion 509 cycles
-     - 33,914
-     - 6.7 s
-   * - ``abort_tied_long_keys_mid_pass``
-     - default
-     - passed, ABORT to completion 265 cycles
-     - 26,908
-     - 21.9 s
-   * - ``ties_last_byte_latency_steps``
-     - small
-     - passed
-     - 10,844
-     - 2.9 s
-   * - ``ties_last_byte_latency_steps``
-     - default
-     - passed
-     - 15,387
-     - 14.1 s
-   * - ``abort_tied_queued_behind_tied_pass``
-     - small
-     - passed, ABORT to completion 66 cycles
-     - 11,032
-     - 3.6 s
-   * - ``abort_tied_queued_behind_tied_pass``
-     - default
-     - failed, ABORT to completion 6,230 cycles
-     - 11,409
-     - 11.1 s
-   * - ``tied_groups_same_positions``
-     - small
-     - passed, index lists at 0.433 and 0.298 records per cycle
-     - 14,476
-     - 3.5 s
-   * - ``tied_groups_same_positions``
-     - default
-     - passed, index lists at 0.558 and 0.583 records per cycle
-     - 59,153
-     - 46.0 s
-
-At the default build on 96837a4 the aborted job of ``abort_tied_queued_behind_tied_pass`` completed 181 cycles before the older job. Its blocks waited in the window queues of the leaf nodes behind blocks of the older job, and ``rh_mtree`` counted them as holding the slot until the older job's tied pass had drained them. Queued blocks of a killed slot now stop holding it at the kill (Rhine-MSE architecture, Errors and abort). The abort cases were run again, each alone by ``rh_run.py`` with the simulator seed 7 unless a seed is given, on the builds of ``make tb-build-default`` and ``make tb-build-small`` of commit 692a01e, and at the default build also on 9793983, the commit before the change. Every case passed on 692a01e and every other job was exact. The small build was not run on 9793983.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Build
-     - ABORT to completion on 9793983 (cycles)
-     - ABORT to completion on 692a01e (cycles)
-   * - ``abort_tied_queued_behind_tied_pass``
-     - default
-     - 6,230, failed
-     - 59
-   * - ``abort_tied_queued_behind_tied_pass``, seed 1
-     - default
-     - 6,178, failed
-     - 35
-   * - ``abort_tied_queued_behind_tied_pass``, seed 3
-     - default
-     - 1,332
-     - 208
-   * - ``abort_queued_behind_pass``
-     - default
-     - 55
-     - 55
-   * - ``abort_queued_behind_long_pass``
-     - default
-     - 24
-     - 24
-   * - ``abort_behind_end_marker``
-     - default
-     - 48 and 19
-     - 48 and 19
-   * - ``abort_gather_queued_behind_gather``
-     - default
-     - 65
-     - 65
-   * - ``abort_mid_pass``
-     - default
-     - 127 and 69
-     - 127 and 69
-   * - ``abort_tied_long_keys_mid_pass``
-     - default
-     - 265
-     - 265
-   * - ``uc4_abort_gather_busy``
-     - default
-     - 153
-     - 153
-   * - ``abort_tied_queued_behind_tied_pass``
-     - small
-     - not run
-     - 66
-   * - ``abort_behind_end_marker``
-     - small
-     - not run
-     - 53 and 36
-   * - ``abort_mid_pass``
-     - small
-     - not run
-     - 308 and 89
-   * - ``abort_tied_long_keys_mid_pass``
-     - small
-     - not run
-     - 509
 
 Long cases
 ~~~~~~~~~~
@@ -347,35 +226,6 @@ The list ``regress`` holds cases that take more than about 30 s of one core at t
    * - ``tied_groups_same_positions``
      - Two one-pass jobs of 8,192 records in 32 runs of 256 with 40-byte keys (1,024 records in 8 runs of 128 with 24-byte keys at the small build). As in ``suffix_port_progress``, every run starts at the start of its stream buffer and holds group j at the same positions, one record per run in the first job and eight in the second. A group ties in every key byte but the last, and the later key words are a hash of the group, so neighbouring records of a run differ in every word and a word read for the wrong item changes the order. Every leaf then holds the records of one group at the same buffer positions, and the nodes of one level ask for the same word addresses on different leaves. AWREADY and WREADY are low in 70 % of the cycles until the second job's first index-list burst, then for three periods of 1,400 cycles with 600 free cycles between. The output must be exact within a watchdog of 250,000 cycles, and generation fails unless the model's runs hold every group at its positions. The index-list rate of each job is printed.
 
-The abort cases were run at the default build on commit a5cd3e9: the list ``top`` in a clean ``.ci/run`` (``make test-top-default`` and ``make measure``) and the list ``regress`` by ``make test-top-regress``. Every case passed and its older job was exact. The same figures came from both lists on 752d9bf.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - List
-     - ABORT to completion (cycles)
-   * - ``abort_queued_behind_pass``
-     - ``top``
-     - 43
-   * - ``abort_gather_queued_behind_gather``
-     - ``top``
-     - 33
-   * - ``abort_behind_end_marker``
-     - ``top``
-     - 54 and 17
-   * - ``abort_mid_pass``
-     - ``top``, ``measure``
-     - 201 and 124
-   * - ``uc4_abort_gather_busy``
-     - ``measure``
-     - 208
-   * - ``abort_queued_behind_long_pass``
-     - ``regress``
-     - 35 (95,093 cycles in all)
-
-``three_pass_short_runs`` passed in 39,832 cycles in the same run of the list ``regress``. On the RTL of commit e972247, before ``rh_fetch`` and ``rh_write`` released a killed group in place, the aborted job's completion was written only 17 to 28 cycles after that of the older job: 5,335 cycles after the ABORT in ``abort_queued_behind_pass``, 20,771 in ``abort_queued_behind_long_pass`` and 2,820 and 1,667 in ``abort_behind_end_marker``.
-
 Aborts with held read data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -393,58 +243,10 @@ These cases hold the read bursts of the aborted job in the memory with the read 
    * - ``abort_held_reads_release_mid_pass``
      - As ``abort_held_reads_slot_reuse``, with the release once the new job has written half of its index list (8 of 16 bursts, 4 of 8 at the small build). The await goes on after 10,000 cycles without them, so that the release still comes if the new job's reads wait behind a held burst of the same ID. The new job's index-list bursts at the release are printed as an ``EVENTS`` line.
 
-The three cases were run on the RTL of commit dbb214d, each alone by ``rh_run.py`` on the builds of ``make tb-build-small`` and ``make tb-build-default``. Every one fails there only because the abort is acknowledged late, and is listed in ``dv/tests/known_issues.txt``, so it prints KNOWN-FAIL. The acknowledgement waits until every read burst of the aborted job has returned, which here is the one fetch burst held for 20,000 cycles. In the two cases with a new job that burst has therefore returned before the new job exists, so their release finds nothing held and reports HOLD_RELEASE, and the slot reuse with late read data is not reached on this RTL. Every other job was exact, no request of the aborted job followed its completion entry, and each new job took slot 1. A copy of ``abort_held_reads`` whose hold had no cycle limit and was released 3,000 cycles after the ABORT was run once at the small build, and the completion came 3,036 cycles after the ABORT, so a release does return the held bursts. The CPU time is that of ``rh_run.py`` for the one case, with generation and check.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Build
-     - Cycles from ABORT to the completion
-     - Result
-     - Cycles simulated
-     - CPU time
-   * - ``abort_held_reads``
-     - small
-     - 20,153
-     - KNOWN-FAIL
-     - 34,222
-     - 11.3 s
-   * - ``abort_held_reads``
-     - default
-     - 20,020
-     - KNOWN-FAIL
-     - 39,964
-     - 32.4 s
-   * - ``abort_held_reads_slot_reuse``
-     - small
-     - 20,079
-     - KNOWN-FAIL
-     - 37,105
-     - 11.6 s
-   * - ``abort_held_reads_slot_reuse``
-     - default
-     - 20,039
-     - KNOWN-FAIL
-     - 41,542
-     - 32.9 s
-   * - ``abort_held_reads_release_mid_pass``
-     - small
-     - 20,332
-     - KNOWN-FAIL
-     - 36,614
-     - 10.9 s
-   * - ``abort_held_reads_release_mid_pass``
-     - default
-     - 20,062
-     - KNOWN-FAIL
-     - 41,371
-     - 32.1 s
-
 Aborts with the read address channel held
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A read request that ``rh_fetch`` has taken before the kill of its job can still wait inside the block, and ARREADY low makes it wait longer. These cases check that no such request reaches the AR channel after the aborted job's completion entry. The first job is that of the cases with held read data. The second job holds 1,024 records in 32 runs of 32 with one 8-byte field, so it merges in one pass at the default build and in two at the small build, and the third holds 700 records in runs of 32 with one 4-byte field of 30 values. All three are submitted together. The fetch reads of slot 1 are held for 1,500 cycles, so the aborted job's merge bursts stay out past the ABORT. At the second job's fourth scratch read, with the first and third jobs in flight and both first slots checked by the SLOT step, the ``hold_ar`` step is followed at once by the ABORT write. The write is presented at the clock edge at which ARREADY goes low, so ARREADY is low before the register port accepts it, and in these runs the write's response came three cycles after the hold step. The abort must complete within 4,096 cycles, the other two jobs must be exact, the quiet rule of the port monitor applies to slot 1, and the ``quiet`` step requires at least one AR of the aborted job before its completion entry. The cases run in ``top`` at the small build and in ``regress`` at the default build.
+A read request that ``rh_fetch`` has taken before the kill of its job can still wait inside the block, and ARREADY low makes it wait longer. These cases check that no such request reaches the AR channel after the aborted job's completion entry. The first job is that of the cases with held read data. The second job holds 1,024 records in 32 runs of 32 with one 8-byte field, so it merges in one pass at the default build and in two at the small build, and the third holds 700 records in runs of 32 with one 4-byte field of 30 values. All three are submitted together. The fetch reads of slot 1 are held for 1,500 cycles, so the aborted job's merge bursts stay out past the ABORT. At the second job's fourth scratch read, with the first and third jobs in flight and both first slots checked by the SLOT step, the ``hold_ar`` step is followed at once by the ABORT write. The write is presented at the clock edge at which ARREADY goes low, so ARREADY is low before the register port accepts it. The abort must complete within 4,096 cycles, the other two jobs must be exact, the quiet rule of the port monitor applies to slot 1, and the ``quiet`` step requires at least one AR of the aborted job before its completion entry. The cases run in ``top`` at the small build and in ``regress`` at the default build.
 
 .. list-table::
    :header-rows: 1
@@ -456,48 +258,7 @@ A read request that ``rh_fetch`` has taken before the kill of its job can still 
    * - ``abort_mid_pass_ar_stall_64``
      - 64 cycles
 
-The cases were run on the RTL of commit ff577b4, each alone by ``rh_run.py`` with the simulator seed 7 on the builds of ``make tb-build-small`` and ``make tb-build-default``. Both passed at both builds. The completion still waits there for every read burst of the aborted job, so it comes about 1,500 cycles after the ABORT, when the held bursts return. In every run one or two ARs of the aborted job were accepted after the ABORT write, once ARREADY was high again, and before the completion entry. The CPU time is that of ``rh_run.py`` for the one case, with generation and check.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Build
-     - Cycles from ABORT to the completion
-     - ARs under the aborted job's slot before its completion, and of them after the ABORT
-     - Cycles with an AR waiting in the hold
-     - Cycles simulated
-     - CPU time
-   * - ``abort_mid_pass_ar_stall_16``
-     - small
-     - 1,854
-     - 23, 2
-     - 16
-     - 35,297
-     - 11.9 s
-   * - ``abort_mid_pass_ar_stall_64``
-     - small
-     - 2,459
-     - 23, 2
-     - 61
-     - 35,305
-     - 11.5 s
-   * - ``abort_mid_pass_ar_stall_16``
-     - default
-     - 1,566
-     - 22, 1
-     - 12
-     - 39,674
-     - 34.1 s
-   * - ``abort_mid_pass_ar_stall_64``
-     - default
-     - 1,619
-     - 22, 1
-     - 61
-     - 39,440
-     - 35.0 s
-
-A copy of the testbench that made the aborted job's slot quiet at the ABORT write, in place of its completion entry, failed both cases at the small build with VIOL_ABORTED_SLOT on the two fetch reads that had waited behind ARREADY, one and two cycles after the hold ended. The rule therefore fails a read of the aborted job that reaches the AR channel after the point at which the slot was made quiet.
+``abort_beside_held_read`` puts the ARREADY hold beside a held read of another job. The memory holds the fetch reads of slot 0 for 20,000 cycles from the start of the case until the first scratch read of a job of 256 records in runs of 32, so that read stays out while a job of 2,048 records in runs of 256 in slot 1 fills its stream buffers behind it in ``rh_fetch``. At the second job's fourth scratch read ARREADY is held low for 64 cycles and the second job is aborted, so its fetch requests are still in the read multiplexer at the abort. The abort must complete within 4,096 cycles, the quiet rule of the port monitor applies to slot 1, the first job must be exact, and STATUS must read idle within 40,000 cycles of the second completion. The aborted job's windows stay open until its completion, so its waiting requests are sent and none is refused, and the ``QUIET`` line counts the reads of slot 1 sent after the ABORT. The case runs in ``top`` at the small build and in ``regress`` at the default build.
 
 Random cases
 ~~~~~~~~~~~~
@@ -508,28 +269,7 @@ About a fifth of the jobs get one SLVERR or DECERR on a beat they must access (a
 
 ``random_tied_pumice``, ``random_tied_rowan`` and ``random_tied_sienna`` run at the default configuration only and weight the draw towards the tie path. Their keys are 24 to 40 bytes long, with the fields placed back to back, and the first 8 key bytes of a job tie in groups of about 2, 4, 8 or 32 records, while the later fields are drawn as above. About 70 % of their jobs gather when the traces take at most 1,000,000 bytes. Most of their aborts come at a drawn index-list write, a quarter to three quarters of the way through the final pass, because only the final pass writes the index list.
 
-``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations. At the default build it holds 13 cases, the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. Both lists were run by ``make test-random`` on commit 752d9bf, each on its own (``RANDOM_CFGS``), two cases at a time on the shared machine at a load of about 8 to 13, and again on commit a5cd3e9, which holds the fix below, together with ``make test-top-regress`` at a low priority beside a clean ``.ci/run``, where every case of both lists passed. The cases ran on the builds of ``make tb-build-small`` and ``make tb-build-default``, at ``-O1``. The times in the table are those of 752d9bf.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Configuration
-     - Cases
-     - Result
-     - CPU time
-     - Wall time
-   * - small
-     - 13
-     - 13 passed on a5cd3e9; on 752d9bf, before a drain leaf that moves on from a killed run stopped ending the next job's block unread, ``random_lagoon`` hung and the other 12 passed
-     - 11.7 minutes
-     - 11.1 minutes, the longest case 598 s
-   * - default
-     - 13
-     - 13 passed on 752d9bf and on a5cd3e9
-     - 13.1 minutes
-     - 12.4 minutes, the longest case 389 s (``random_tied_pumice``)
-
-On 752d9bf ``random_lagoon`` hung at the small build. Its job 0x101, four records with SLVERR on a run generation write, never completed, and the watchdog ended the case at 3,000,000 cycles. Job 0x100 was killed at cycle 7,487 while the drain of run generation read its run. The drain leaves that moved on to job 0x101's half still held the kill of the half they left for one cycle and queued the end marker of their new block unread, so job 0x101's run reached the run writer without records and was never written or reported. A moving leaf now takes the kill of its new half, an assertion in ``rh_rungen_merge`` checks that a leaf ends a block early only while its own half's slot is killed, and ``rungen_kill_leaf_move`` in ``make test-rungen`` fails without the fix.
+``random_amber``, ``random_basalt`` and ``random_cobalt`` run in ``make test-top`` at the small configuration. ``make test-random`` runs every case of the list ``random`` at the small and default configurations (``RANDOM_CFGS``) on the builds of ``make tb-build-small`` and ``make tb-build-default``. At the small build the list holds the 13 seeds from ``random_amber`` to ``random_meadow``, and at the default build the ten seeds from ``random_dune`` to ``random_meadow`` and the three tied seeds. ``random_lagoon`` at the small build kills a job while the drain leaves of run generation move to the next job's half, which ``rungen_kill_leaf_move`` of ``make test-rungen`` also covers at the unit.
 
 Configuration range
 ~~~~~~~~~~~~~~~~~~~
@@ -574,29 +314,7 @@ Configuration range
    * - ``range_bus_error``
      - SLVERR on an index-list write, DECERR on a run generation write and SLVERR on a header read, while a fourth job runs.
 
-The range builds split the model into functions of at most 400 statements, group them into 64 files (``RANGE_GROUPS``) and compile those at ``-O0`` with two jobs (``RANGE_BUILD_JOBS``) after Verilator has exited. Verilator otherwise puts the model into as many files as it has build jobs. At 64/8/40 with one job, that single file had taken 5.9 GB in gcc after four minutes, while Verilator still held 6.5 GB. The earlier range builds were compiled with one job in that way.
-
-The three builds and lists were run on the RTL of commit 752d9bf, each by its ``make tb-build-NAME`` and then ``make test-range`` with ``RANGE_CFGS`` naming the build, two cases at a time at a load of about 6 to 13. The peaks are the largest process as reported by GNU ``time``. At the ``narrow`` build the whole process tree, sampled every two seconds, peaked at 1.26 GB during Verilator, so its compile stayed below that. ``test-range`` is not part of CI for its build time. The ``shortkey`` and ``narrow`` builds and lists were run again on commit a5cd3e9, which holds the fix of the drain leaf kill, one build at a time beside a clean ``.ci/run``, and the times in the table are those of 752d9bf.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Build
-     - Run time of the list
-     - Result
-   * - ``wide``
-     - 34 minutes of wall time, 38.0 minutes of CPU time, 6.48 GB peak (Verilator), 127 grouped files of C++
-     - 8.2 minutes, 14.5 minutes of CPU time
-     - 6 passed on 752d9bf
-   * - ``shortkey``
-     - 8 minutes of wall time, 11.5 minutes of CPU time, 1.91 GB peak (Verilator)
-     - 1.8 minutes, 3.0 minutes of CPU time
-     - 6 passed on 752d9bf and on a5cd3e9
-   * - ``narrow``
-     - 5.5 minutes of wall time, 7.5 minutes of CPU time, 1.24 GB peak (Verilator)
-     - 3.0 minutes, 5.6 minutes of CPU time
-     - 6 passed on 752d9bf and on a5cd3e9
+The range builds split the model into functions of at most 400 statements, group them into 64 files (``RANGE_GROUPS``) and compile those at ``-O0`` with two jobs (``RANGE_BUILD_JOBS``) after Verilator has exited. Verilator otherwise puts the model into as many files as it has build jobs, and at 64/8/40 a single file does not compile in the memory of a shared machine. ``test-range`` is not part of CI, because of its build time.
 
 Unit testbenches
 ----------------
@@ -632,7 +350,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - output byte-exact with strobes and burst rules; the granule ports served from a model of the stream buffers with the order, credit and latency of ``rh_fetch_granule_port`` (at LANES 8 a two-entry buffer per port, 40 % of grants refused at random up to the port's wait bound, credits down to 0), every read checked against its credit and the live records of its leaf; frees in run order and only once every granule of the record has been answered; kills at eight points of a group with exactly one quiet each and no write outstanding at quiet; kills in a cycle in which the group presents granule reads, with every port holding its grants for 16 cycles at LANES 8, and quiet only after every read of the slot is answered; at LANES 8 late granules, one port and later every port holding its grants for 16 and 12 cycles while a group of 48-byte records is read; the read rate of each record size in both passes over a group of full blocks, which must reach the table value of the architecture manual (Granule reads) less 5 % at LANES 4; check details for corrupted streams
    * - ``test-mtree``
      - ``rh_mtree``, ``rh_tiebreak``
-     - a node and 8-way trees at LANES 2, 4 and 8 against a stable merge model, with a behavioral engine of random latency (2 to 12 and 2 to 60 cycles) and with ``rh_tiebreak`` behind a cycle model of the ``rh_fetch`` word ports (two root entries and three others per port with a registered credit, one read presented a cycle from a register, the leaf's grant seen a cycle later, a read presented again when its port has nothing else of its kind and never granted twice, the bank map of the rework, four leaf word outputs per leaf granted root first and then by port number, one read per bank and cycle with reads of one word sharing, words two cycles after the grant, and bank pairs held at any row by write reads at random, 8 % a cycle unless ``+refuse`` sets it); the directed case ``word_port`` at LANES 4 and 8: the root round trip on free banks, the root's reads ahead dropped when its end prefixes differ, slots of one context sharing a port only at LANES 8, and a kill while the root's reads are held in the request buffers, with quiet only after every one of them has returned; every reply checked against positions and settled counts computed from the full keys; requests checked for a cross prefix tie or a tied previous reply, no gap in their items and ended flags only at an input's last record; duplicates across a buffer wrap, the review cases S1, T2 and T3, back-to-back groups of different key lengths with the root stalled 70 % of the time, kills of tied groups at three points and at each cycle of a root round trip, a second kill one cycle before, in and after each unit's quiet cycle, the kill of a group whose first block waits in the last leaf's queue behind blocks of an older group while the root is held, which must be reported before the root is let go (``kill_queued``); root rates untied, tied with 24-byte and with 40-byte keys; outside ``make test-mtree``, the 32-way tree at LANES 4 (``make test-mtree-wide``) and one run holding the smallest tied 48-byte keys at 64/8 against a modeled 4 KiB buffer (``buffer_bound``, ``make test-mtree-bound``)
+     - a node and 8-way trees at LANES 2, 4 and 8 against a stable merge model, with a behavioral engine of random latency (2 to 12 and 2 to 60 cycles) and with ``rh_tiebreak`` behind a cycle model of the ``rh_fetch`` word ports (two root entries and three others per port with a registered credit, one read presented a cycle from a register, the leaf's grant seen a cycle later, a read presented again when its port has nothing else of its kind and never granted twice, the bank map of the architecture manual (Word banks and read ports), four leaf word outputs per leaf granted root first and then by port number, one read per bank and cycle with reads of one word sharing, words two cycles after the grant, and bank pairs held at any row by write reads at random, 8 % a cycle unless ``+refuse`` sets it); the directed case ``word_port`` at LANES 4 and 8: the root round trip on free banks, the root's reads ahead dropped when its end prefixes differ, slots of one context sharing a port only at LANES 8, and a kill while the root's reads are held in the request buffers, with quiet only after every one of them has returned; every reply checked against positions and settled counts computed from the full keys; requests checked for a cross prefix tie or a tied previous reply, no gap in their items and ended flags only at an input's last record; duplicates across a buffer wrap, the review cases S1, T2 and T3, back-to-back groups of different key lengths with the root stalled 70 % of the time, kills of tied groups at three points and at each cycle of a root round trip, a second kill one cycle before, in and after each unit's quiet cycle, the kill of a group whose first block waits in the last leaf's queue behind blocks of an older group while the root is held, which must be reported before the root is let go (``kill_queued``); root rates untied, tied with 24-byte and with 40-byte keys; outside ``make test-mtree``, the 32-way tree at LANES 4 (``make test-mtree-wide``) and one run holding the smallest tied 48-byte keys at 64/8 against a modeled 4 KiB buffer (``buffer_bound``, ``make test-mtree-bound``)
    * - ``test-gather``
      - ``rh_gather``
      - trace lengths 240 to 65,536 at unaligned bases, reordered reads, errors, kills, reset, gather rate
@@ -641,9 +359,9 @@ The record queue fill runs after the small run in ``fetch_f32_l4_small_run`` and
 
 ``fetch_f8_l2_macro_read`` and ``fetch_f8_l4_macro_read`` build ``rh_fetch`` as synthesis does, with ``RH_ASAP7_MACROS``, the register-file models of ``syn/models`` and a model of the clock gate, and define ``RH_MACRO_READ_LOST``, which makes the models invert their read data in every cycle without a read. The platform's own model of the register files loads unknown data instead, and neither Liberty view promises to keep the word. A leaf block refused by the testbench's leaf nodes must therefore be read again from the record queue while it waits, or the block check against the model and the assertion that a refused block does not change fail. The word banks are read in the same build.
 
-The tree testbench is built with ``-fno-expand --unroll-stmts 100``. Verilator writes the code of each merge node once per instance, so every loop that it unrolls and every wide operation that it spells out word by word is repeated in every node. With loops of more than 100 statements kept as loops and wide operations left to library calls, the 64/8 build of ``make test-mtree-bound`` takes about 6 minutes (552 CPU seconds), where the build without them was estimated at seven CPU hours and never finished, and the 32/4 build of ``make test-mtree-wide`` about 3 minutes where it took about an hour. Both targets are part of ``make regress``.
+The tree testbench is built with ``-fno-expand --unroll-stmts 100``. Verilator writes the code of each merge node once per instance, so every loop that it unrolls and every wide operation that it spells out word by word is repeated in every node. Loops of more than 100 statements are therefore kept as loops and wide operations left to library calls, which keeps the 64/8 build of ``make test-mtree-bound`` and the 32/4 build of ``make test-mtree-wide`` within minutes. Both targets are part of ``make regress``.
 
-``buffer_bound`` gives run 0 400 records and each other run 40, and it starts every run with an empty key list, so run 0 alone holds the smallest tied keys and the case has 2,920 records. A key list kept from run to run had given every run the keys of all runs before it, 106,240 records in all. In that form the case passed at 64/8 on 2999203 in about 24 minutes. It has not been run with the empty key list.
+``buffer_bound`` gives run 0 400 records and each other run 40, and it starts every run with an empty key list, so run 0 alone holds the smallest tied keys and the case has 2,920 records.
 
 Failures that stay in the unit suite are listed in ``dv/unit/known_issues.txt``.
 
@@ -727,113 +445,15 @@ Changeover timeline
 
 The probe ``rh_tb_timeline`` (``dv/tb/rh_tb_timeline.sv``) is bound to ``rh_top`` in every top-level build and needs no change to ``tb_top``. When a job's first index-list beat leaves ``rh_write`` after the final pass of another job, the probe prints a block of ``TIMELINE`` lines to the simulator log of the case (``sim.log`` in the case folder). Each line gives the cycle of one event and its distance in cycles from the previous job's last index-list beat at ``rh_write``, negative when the event came first. The events are the new job's first token at each unit and, for reference, the last read burst, the root end marker, the last AW and the last write response of the previous job. A read burst or an AW is counted once when the unit raises it and again when the multiplexer grants it, because a multiplexer holds a client's first request under a new slot until all earlier bursts of that client are answered. The last line is the longest wait at any one leaf from the previous job's last burst there to the new job's first burst there.
 
-The table shows ``uc3_changeover_ready`` before and after the cause was fixed. In the first column the issuer of ``rh_jobseq`` still waited for ``rh_check`` to take the second job's check command before it sent that job's final-pass group commands. ``rh_check`` takes a command only when it has checked the previous job's output, so the group commands reached ``rh_fetch`` and ``rh_write`` 9 cycles before the first job's last beat, and the full fill of the new pass (read latency, one 1 KiB burst per leaf, tree and writer) showed as idle write cycles. The second column was measured after the issuer stopped waiting, with the slot in the AXI ID, the multiplexers' hold and the current run generation.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Before (cycles)
-     - After (cycles)
-   * - last read burst of the first job
-     - -1,438
-     - -796
-   * - end marker of the first job at the root
-     - -24
-     - -24
-   * - last AW of the first job
-     - -19
-     - -19
-   * - last write response of the first job
-     - not printed
-     - +23
-   * - group command taken by ``rh_fetch`` and ``rh_write``
-     - -9
-     - -9,659
-   * - check command taken by ``rh_check``
-     - -15
-     - -15
-   * - first read burst requested, granted
-     - +1
-     - -5,273, -4,779
-   * - first beat into a stream buffer
-     - +208
-     - -4,572
-   * - first record at the root
-     - +740
-     - -22
-   * - first AW of ``rh_write`` requested, granted
-     - +748
-     - -12, +24
-   * - first W beat of ``rh_write``
-     - +753
-     - +29
-   * - longest wait at one leaf for the first burst
-     - 2,309
-     - 5,196
-
-After the fix the second job's group commands are taken while the first job's final pass runs, its records wait in the stream buffers and reach the root two cycles after the first job's end marker, and ``rh_check`` takes the new check command 15 cycles before the first job's last beat, without a drain. The remaining 28 idle cycles (``make measure``) are the writer's first AW, which the write multiplexer holds until the first job's last write response arrives 23 cycles after its last beat. The read multiplexer's hold costs more in throughput than in idle time: the second job's first read waited 494 cycles, the first job's later reads queued behind it in ``rh_fetch``, and every change of slot on the fetch client then waited for a full read round trip. In the same case measured just before the hold was added, the first job's last index-list beat came 4,812 cycles earlier. The wait at one leaf is the time until its stream buffer has room for a full burst, which only the first job's frees provide.
-
-In ``uc3_changeover_idle`` and ``uc3_changeover_generating`` the second job's group commands are taken 34 cycles after its last run-generation beat, and its first W beat follows 759 and 762 cycles later: 207 cycles to the first read data, 532 cycles until every leaf has received its first 1 KiB burst and the root has a record, and the writer. The rest of the idle time is run generation, which ends 5,096 and 15,537 cycles after the first job's output.
-
-Results
-~~~~~~~
-
-The figures below were measured by ``make measure``. The data of a case are generated from its name, and the simulator ran with ``+verilator+seed+7``. A figure that misses its target is listed in ``dv/tests/known_issues.txt``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Target
-     - Result
-     - Outcome
-   * - ``uc1_root_records_per_cycle``
-     - at least 3.6
-     - 3.8947 (65,536 indexes in 16,827 cycles)
-     - met
-   * - ``uc2_root_records_per_cycle``
-     - at least 1.0
-     - 0.1967 (32,768 indexes in 166,566 cycles)
-     - missed
-   * - ``uc3_ready_idle_cycles``
-     - at most 256
-     - 28 (gap 28, lead 9,693)
-     - met
-   * - ``uc3_changeover_idle_cycles``
-     - at most 256
-     - 3,359 (gap 5,888, lead -5,096)
-     - missed
-   * - ``uc3_generating_idle_cycles``
-     - at most 256
-     - 8,651 (gap 16,332, lead -15,537)
-     - missed
-   * - ``abort_mid_pass_cycles``
-     - at most 4,096
-     - 189
-     - met
-   * - ``abort_mid_gather_cycles``
-     - at most 4,096
-     - 79
-     - met
-   * - ``uc4_abort_gather_busy_cycles``
-     - at most 4,096
-     - 158
-     - met
-
-Every index list, completion and scratch region of these cases matched the model, and no design assertion fired. Both other jobs of ``uc4_abort_gather_busy`` completed after the aborted one and were exact. In ``abort_mid_pass`` the gather abort is taken with no other job in flight, so the mid-gather part of use case 4 rests on ``uc4_abort_gather_busy``.
-
 Known issues
 ------------
 
 ``dv/tests/known_issues.txt`` lists failures that stay in the suite. Each line gives a case (or ``*``), a configuration (or ``*``), a pattern and the reason. A failing case is reported as KNOWN-FAIL, and does not fail the target, only when every one of its failure lines matches a pattern listed for it, so a new failure in the same case still fails.
 
-Build and run time
-------------------
+Builds
+------
 
-The test builds are compiled with ``-O0`` (``TB_OPT``), because the generated model of the default configuration is about 80 MB of C++. ``TOP_JOBS`` (cases run at once) and ``TB_BUILD_JOBS`` (compile jobs per build) default to a quarter of the cores reported by ``nproc``, and at least one, because CI runs several targets at once. ``.ci/run`` runs make with three quarters of the cores. On a shared machine with a load of about 18, the default build took 11.5 minutes and the small build 4 minutes, and ``survey_shot_order`` ran for about 250 seconds at the default configuration. The ``test-top`` list therefore runs well past five minutes at the default configuration.
-
-The measurement build splits the C++ into up to 24 groups and compiles them with 6 jobs. At ``-O1`` it took about three minutes. At ``-O2``, gcc ran for more than 25 minutes on one generated file without finishing, which is why ``-O1`` is the default. ``make measure`` then ran its seven cases in 81 seconds, two at a time. The longest, ``uc2_long_keys_rate`` (204,924 cycles), took 64 seconds with its generation and check, and ``uc1_survey_resort_rate`` (89,384 cycles) took 34 seconds.
+The test builds are compiled with ``-O0`` (``TB_OPT``), because the generated model of the default configuration is about 80 MB of C++. ``TOP_JOBS`` (cases run at once) and ``TB_BUILD_JOBS`` (compile jobs per build) default to a quarter of the cores reported by ``nproc``, and at least one, because CI runs several targets at once. The measurement build splits the C++ into up to 24 groups, compiles them with 6 jobs and uses ``-O1``, because at ``-O2`` gcc does not finish the largest generated file in a usable time.
 
 Formal verification
 -------------------
@@ -917,150 +537,92 @@ A leaf waits while it is eligible and urgent (its buffer holds no unconsumed rec
    * - Bound in cycles
      - While steady, a waiting leaf waits fewer than 16 cycles, so it is issued no later than the 16th cycle of its wait.
 
-The cover run reaches 3 issues to other leaves at step 12 and, while steady, 15 cycles of waiting at step 19, so both bounds are exact. The bound of four decisions is the one proven for the caller before the fetch timing rework. Decisions are now at least ``SchedLatency`` + 1 cycles apart, one cycle more than before: 4 cycles at four leaves, 5 at FAN_IN 8 and 6 at FAN_IN 32. The cycle bound at four leaves is the four decisions at that spacing. The same count gives 40 cycles at FAN_IN 8 and 192 at FAN_IN 32, which were not proven. A ``prove`` run of the harness at eight leaves, started by hand with ``sby``, was stopped undecided after 30 minutes of wall time, with abc pdr at frame 33, so ``make formal`` proves the four-leaf harness only.
+The cover task must reach a waiting leaf that has seen 3 issues to other leaves and, while steady, one that has waited 15 cycles, which shows that both bounds are exact. Decisions are at least ``SchedLatency`` + 1 cycles apart: 4 cycles at four leaves, 5 at FAN_IN 8 and 6 at FAN_IN 32. The cycle bound at four leaves is the four decisions at that spacing. The same count gives 40 cycles at FAN_IN 8 and 192 at FAN_IN 32, which are not proven, because ``make formal`` proves the four-leaf harness only.
 
-Each kind of fault was planted in a copy of the files and the ``prove`` run repeated on the copy, with the following results:
+Three faults, each planted in a copy of the files, show that the properties can fail. Each must fail the ``prove`` run and ``make formal-sva`` on the assertion given.
 
 .. list-table::
    :header-rows: 1
 
    * - Fault
-     - Failed assertion
+     - Assertion that fails
    * - Cool-down one cycle longer
-     - Bound in cycles, at step 24
-   * - Cool-down one cycle shorter, as before the rework
-     - Exact picks, at step 6
+     - Bound in cycles
+   * - Cool-down one cycle shorter
+     - Exact picks
    * - Rank without the round-robin offset, so the leaf issued last wins ties
-     - Bounds in decisions and in cycles, at step 18
+     - Bounds in decisions and in cycles
 
-``make formal-sva`` also failed on each of the three copies, on the cycle bound, on exact picks and on the decision bound in that order. A cool-down one cycle shorter keeps both bounds. The extra cycle only makes the picks exact, as the leaf needs that cycle to apply its issue.
+A cool-down one cycle shorter keeps both bounds. The extra cycle only makes the picks exact, as the leaf needs that cycle to apply its issue.
 
 The bounds apply to waiting leaves only. An eligible leaf that still holds records can be passed over for as long as other leaves report smaller keys, since the rule serves the earliest deadline first.
 
-Results
-~~~~~~~
+Proof runs
+~~~~~~~~~~
 
-The figures below were measured by ``make formal FORMAL_JOBS=2`` on a shared machine with a load average of 13 to 17 on 8 cores. CPU time is the process time that ``sby`` reports for the run and its solvers. The ten runs took 189 s of wall time and 299 s of CPU time, the Verilator run included. Depths count the reset cycle as step 0.
+``make formal`` runs the ten tasks below. Depths are those of the ``.sby`` files and count the reset cycle as step 0. A bounded task must pass every step up to its depth, an unbounded one must be proven, and a cover task must reach every cover point within its depth.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Engine
-     - Result
+     - Method
      - Depth
-     - CPU time
-     - Wall time
    * - ``node order``
      - smtbmc yices
-     - PASS, bounded
+     - bounded
      - 7 cycles
-     - 93 s
-     - 109 s
    * - ``node select``
      - smtbmc yices
-     - PASS, bounded
+     - bounded
      - 7 cycles
-     - 15 s
-     - 20 s
    * - ``node count``
      - smtbmc yices
-     - PASS, bounded
+     - bounded
      - 7 cycles
-     - 26 s
-     - 29 s
    * - ``node network``
      - smtbmc yices
-     - PASS, unbounded (induction)
+     - unbounded, by induction
      - 5 cycles
-     - 5 s
-     - 4 s
    * - ``node cover``
      - smtbmc yices
-     - PASS
+     - cover
      - 20 cycles
-     - 43 s
-     - 47 s
    * - ``untied order``
      - smtbmc yices
-     - PASS, bounded
+     - bounded
      - 10 cycles
-     - 18 s
-     - 19 s
    * - ``untied count``
      - smtbmc yices
-     - PASS, bounded
+     - bounded
      - 9 cycles
-     - 16 s
-     - 17 s
    * - ``untied cover``
      - smtbmc yices
-     - PASS
+     - cover
      - 12 cycles
-     - 13 s
-     - 15 s
    * - ``refill prove``
      - abc pdr
-     - PASS, unbounded
+     - unbounded
      - none
-     - 29 s
-     - 31 s
    * - ``refill cover``
      - smtbmc yices
-     - PASS
+     - cover
      - 30 cycles
-     - 2 s
-     - 3 s
 
-The first step of the select can come in step 4, and a group can close in step 5. The node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply: a reply can be applied in step 6 at the earliest and its records taken in step 7. On this design the solvers slow down sharply with depth. abc bmc3 reached step 8 of an earlier version of ``order``, checked at the node output, after 240 s for that step alone. Two complete groups with a tie reply need 16 cycles, as the cover run shows, so they are left to the Verilator run of the same properties.
+The first step of the select can come in step 4, and a group can close in step 5. At 7 cycles the node proofs therefore cover the first three steps and closes after reset, which includes one group that closes and the next one starting, and tie requests that are raised and accepted. They do not cover a step that takes records settled by a tie reply, because a reply can be applied in step 6 at the earliest and its records taken in step 7. Two complete groups with a tie reply need 16 cycles, so they are left to the Verilator run of the same properties (Concurrent SVA).
 
-Each bounded task was also run once with ``sby`` on a copy of its ``.sby`` file with a larger depth, at a load average of about 20, and stopped by a wall-clock limit. This was not done by a make target. The table gives the deepest depth reached within about ten minutes of CPU time and the CPU time of ``sby`` and its solver when it was reached.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Depth reached
-     - CPU time
-     - Next depth
-   * - ``node order``
-     - 7 cycles
-     - 116 s
-     - not reached after 611 s
-   * - ``node select``
-     - 8 cycles
-     - 171 s
-     - not reached after 522 s, when the run was stopped
-   * - ``node count``
-     - 8 cycles
-     - 221 s
-     - not reached after 981 s
-   * - ``untied order``
-     - 11 cycles
-     - 72 s
-     - not reached after 767 s
-   * - ``untied count``
-     - 10 cycles
-     - 86 s
-     - not reached after 748 s
-
-These depths were reached on the node with shifted stagings. On the node with input stores, ``make formal-proofs FORMAL_JOBS=2`` passed all ten runs at the depths of the first table (``node order`` in 113 s of wall time), and ``node order`` was run once more in the same way with a depth of 10 under a wall-clock limit of 1,500 s. It passed steps 0 to 6 (7 cycles) after 92 s, and step 7 was still undecided when the limit stopped it 1,401 s later, so the bounded proof of the new node reaches 7 cycles, as before.
-
-The cover run reaches the following points:
+The node cover task must reach these points:
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Step
-   * - The end marker of the second group leaves the node after a tie reply was taken, and both groups carried real records
-     - 15
-   * - The second group closes at the select after a tie reply was taken
-     - 11
-   * - A step takes two real records with equal full keys after a tie reply
-     - 7
+   * - The end marker of the second group leaves the node after a tie reply was taken, and both groups carried real records.
+   * - The second group closes at the select after a tie reply was taken.
+   * - A step takes two real records with equal full keys after a tie reply.
 
-Induction on the node with the tie model is the task ``induct`` of the node proof (``make formal-induct``, outside ``make formal``). It asserts the properties of the order, select and count tasks together, and invariants of both input stores: one-hot pointers, per-bank row selects that follow their pointer, the head ``count`` records before the tail and ``settled`` records before the settle pointer, at most 2 x ``w`` + ``lanes`` - 1 records held, and the group's slot and key length in every started store and in every block of the input queue. At depth 8 the induction step fails in about a minute, on the order of a taken record against the last record taken, and the base case was stopped undecided at step 8 by the 20-minute limit after passing steps 1 to 7. The store reduces the pointer part of an unbounded proof to these few lines, because every record keeps one bank and row while it is held. The rest is still missing: invariants that tie the stored records to the harness books (group numbers, consecutive sequences, sorted full keys), the ranks of settled records to their positions in the true merge counted from ``consumed``, the items of an outstanding request and the held reply of the tie model to the unsettled records at the same store positions, and the taken records in the network to the output books.
+Induction on the node with the tie model is the task ``induct`` of the node proof (``make formal-induct``, depth 8), outside ``make formal``. It asserts the properties of the order, select and count tasks together, and invariants of both input stores: one-hot pointers, per-bank row selects that follow their pointer, the head ``count`` records before the tail and ``settled`` records before the settle pointer, at most 2 x ``w`` + ``lanes`` - 1 records held, and the group's slot and key length in every started store and in every block of the input queue. Every record keeps one bank and row while it is held, so these lines cover the pointers of the store. An unbounded proof also needs invariants that tie the stored records to the harness books (group numbers, consecutive sequences, sorted full keys), the ranks of settled records to their positions in the true merge counted from ``consumed``, the items of an outstanding request and the held reply of the tie model to the unsettled records at the same store positions, and the taken records in the network to the output books. These are not written, so the task is not part of ``make formal``.
 
 Concurrent SVA
 ~~~~~~~~~~~~~~
@@ -1078,154 +640,56 @@ Concurrent SVA
      - ``rh_fetch_sched`` with ``rh_fetch_issue_model``
      - The four assertions of the refill harness, on the same books (``rh_fetch_sched_books``): pipeline latency, exact picks, the bound in decisions, and the bound in cycles while steady.
 
-Both checkers are instantiated in the testbench. The node checker needs the suffix of each output record for the order of tied keys, which only the testbench knows, and the scheduler checker needs the bus readiness of the issue model. The testbench ``formal/sva/tb_rh_formal_props.sv`` drives one node at the harness configuration (queue depth 5) and two four-leaf schedulers, each with its own issue model, for 100,000 cycles. Groups alternate between a slot with 8-byte keys and a slot with 16-byte keys, whose 4-bit prefixes tie often and carry a 2-bit suffix, and sequences run on across groups. A behavioral tiebreak engine answers each request from the testbench's key table after 1 to 8 cycles on a random engine, and the other engines carry random replies to other nodes. Output room is random. The leaf states and the bus of the first scheduler are random, and leaf states change slowly, so that waiting leaves often see several decisions. The second scheduler is steady: its bus takes every issue, and a leaf drops its eligibility only in the cycle after its issue, so its cycle bound is checked for the whole run. The run fails unless at least 100 groups, 1,000 records, 1,000 tie replies and 1,000 decisions of each scheduler pass, and unless the steady scheduler stayed steady. The last run gave 4,927 groups, 91,296 records, 5,636 tie replies settling 36,413 records, 21,366 decisions of the random scheduler, and 24,941 decisions of the steady one, with waits of up to 15 cycles.
+Both checkers are instantiated in the testbench. The node checker needs the suffix of each output record for the order of tied keys, which only the testbench knows, and the scheduler checker needs the bus readiness of the issue model. The testbench ``formal/sva/tb_rh_formal_props.sv`` drives one node at the harness configuration (queue depth 5) and two four-leaf schedulers, each with its own issue model, for 100,000 cycles. Groups alternate between a slot with 8-byte keys and a slot with 16-byte keys, whose 4-bit prefixes tie often and carry a 2-bit suffix, and sequences run on across groups. A behavioral tiebreak engine answers each request from the testbench's key table after 1 to 8 cycles on a random engine, and the other engines carry random replies to other nodes. Output room is random. The leaf states and the bus of the first scheduler are random, and leaf states change slowly, so that waiting leaves often see several decisions. The second scheduler is steady: its bus takes every issue, and a leaf drops its eligibility only in the cycle after its issue, so its cycle bound is checked for the whole run. The run fails unless at least 100 groups, 1,000 records, 1,000 tie replies and 1,000 decisions of each scheduler pass, and unless the steady scheduler stayed steady.
 
 Coverage
 --------
 
 ``make coverage`` measures both shipped builds, small (FAN_IN 8, LANES 2, MAX_KEY 24) and default (FAN_IN 32, LANES 4, MAX_KEY 40), each on its own (``make coverage-small``, ``make coverage-default``). For each build it compiles the top-level testbench with Verilator line and user coverage, runs the ``top`` list, merges the coverage files and reports line and branch points per RTL file. A build fails below 90 % of lines or of branches, and on any cover bin of ``dv/tb/rh_tb_cover.sv`` that no case hits, unless the bin is excluded or the miss is listed in ``dv/tests/known_issues.txt``. It always fails when a step cannot run or its output cannot be parsed. Unit testbenches are not part of the figure.
 
-Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``, by function for RTL lines and by bin, optionally for named builds only, for cover bins. Every exclusion must match a point, or the report fails.
+Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``, by function for RTL lines and by bin, optionally for named builds only, for cover bins. Every exclusion must match a point, or the report fails. The RTL exclusions are three functions of ``rh_rungen_sort16`` that run only at elaboration. Two cover bins are excluded. WINDOW_FAULT only follows a request outside the job's windows, which the design never issues, and the guard's rejection path is run in ``make test-host``. At FAN_IN 32 a third merge pass needs more than 1,024 runs, which no case of the list ``top`` reaches, so the three-pass bin is excluded at the default build.
+
+``make coverage-regress``, part of ``make regress``, counts the ``top`` cases of the default build together with the list ``regress``, whose ``three_pass_short_runs`` hits the three-pass bin, so that bin is not excluded there. Both builds of ``make coverage`` run side by side under ``make -j``, each with half of ``nproc`` jobs for compiling and for cases (``COV_JOBS``).
+
+Cover points
+~~~~~~~~~~~~
+
+The cover bins are sampled in ``rh_tb_cover`` (``dv/tb/rh_tb_cover.sv``), which is bound to ``tb_top`` in every top-level build. Each bin must be hit at each build unless it is excluded.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
-     - Lines
-     - Branches
-     - Cover bins
-   * - default
-     - 96.4 %
-     - 96.1 %
-     - 94 of 94 hit, 2 excluded
-   * - small
-     - 95.3 %
-     - 96.6 %
-     - 94 of 94 hit, 1 excluded
-
-The figures were measured by ``make coverage-default`` and ``make coverage-small`` in a clean run of ``.ci/run`` on the current tree. Two cover bins are excluded. WINDOW_FAULT only follows a request outside the job's windows, which the design never issues, and the guard's rejection path is run in ``make test-host``. At FAN_IN 32 a third merge pass needs more than 1,024 runs, which no case of the list ``top`` reaches at the default build.
-
-``make coverage-regress``, part of ``make regress``, counts the ``top`` cases of the default build together with the list ``regress``, whose ``three_pass_short_runs`` hits the three-pass bin, so that bin is not excluded there. On the RTL of commit 752d9bf it gave 97.1 % of lines and 96.7 % of branches, with 95 of 95 bins hit and WINDOW_FAULT excluded. ``make coverage-default`` on the ``top`` cases of the same run gave 97.1 % and 96.5 %.
-
-The coverage build of the default configuration is the heaviest step of CI. On this machine, shared with other runs at a load of about 14 on 8 cores, its Verilator build took 205 s with two jobs, and its 22 cases took 1,348 s one at a time, the longest 178 s (``abort_behind_end_marker``), and 842 s two at a time. The small build took 146 s to compile and 441 s in all with two jobs. Both builds run side by side under ``make -j``, each with half of ``nproc`` jobs for compiling and for cases (``COV_JOBS``).
+   * - Group
+     - Sampled at
+     - Bins
+   * - ``cg_status``
+     - every completion entry taken from ``rh_jobseq``
+     - every status: OK, BAD_FIELD_COUNT, BAD_FIELD, FIELD_OUTSIDE, KEY_TOO_LONG, BAD_TRACE_LEN, BAD_RUN_LEN, SCRATCH_SMALL, ADDRESS_WRAP, WINDOW_OVERLAP, BAD_ALIGN, BUS_ERROR, WINDOW_FAULT, CHECK_ERROR, ABORTED
+   * - ``cg_field``
+     - every field of an extraction command
+     - the ten field kinds (unsigned and two's complement of 1, 2, 4 and 8 bytes, binary32, binary64), crossed with ascending and descending
+   * - ``cg_field_order``
+     - every field of more than one byte
+     - the eight kinds of 2 to 8 bytes, crossed with little- and big-endian
+   * - ``cg_job``
+     - every extraction command
+     - one field, two to seven fields, eight fields
+   * - ``cg_record``, ``cg_record_long``
+     - every run generation command
+     - 16- and 32-byte records, and 48-byte records where MAX_KEY exceeds 28
+   * - ``cg_pass``
+     - every final-pass group command
+     - one, two and three merge passes
+   * - ``cg_bus_error``
+     - every R beat and B response with an error
+     - read and write, crossed with SLVERR and DECERR
+   * - ``cg_event``
+     - aborts, commands and resets
+     - an abort of a job in flight, an unmatched abort, an abort while a gather is open, a gather command, a reset with no job active and a reset in traffic
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` is a table of deliberate test bugs. ``dv/mutants/draw.py`` drew each row's line with ``shuf`` from a fixed random source, half from control lines, and picked its fault from a fixed list of operators. Each row names the test that must catch it. ``make mutants`` applies every row to its own copy of the committed tree and runs that test. A build error is no kill, and a survivor fails the target unless it is waived (at most two, with reasons, in ``dv/mutants/waivers.tsv``) or listed in ``dv/unit/known_issues.txt``.
+``dv/mutants/mutants.tsv`` is a table of deliberate test bugs, each a one-line fault given as old text, new text and the test that must catch it. ``dv/mutants/draw.py`` draws the lines of a unit's files with ``shuf`` from a fixed random source (the seed name ``rhine-mutant-draw``), half of them (rounded up) from control lines, that is lines that name a condition, a handshake, a count or a kill, and the rest from data lines. Lines inside assertions, declarations and loops are not drawn. The fault of each line is the first operator of a fixed list that applies to it (``==`` to ``!=``, ``&&`` to ``||``, ``<=`` to ``<``, ``+ 1`` to ``+ 2``, ``1'b1`` to ``1'b0``, a dropped ``~`` or ``!``, and the like). Draws only add rows. The table is committed before a row is run, and a row leaves it only when its line is gone or it does not build. A row whose line moves with a change to its file follows the line.
 
-A row whose line moves with a change to its file follows the line, and a row whose line is gone leaves the table. When the input store replaced the shifted staging of ``rh_mtree_window``, M19 followed its line, and a draw over ``rh_mtree_window.sv`` and ``rh_mtree_queue.sv`` added M45 to M48. They ran through ``dv/mutants/run.sh`` against ``test-mtree-f2l4``, one row at a time on a loaded machine:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Line
-     - Result
-     - Wall time
-     - CPU time
-   * - M45
-     - elaboration check of the queue depth
-     - survived
-     - 61 s
-     - 90 s
-   * - M46
-     - ``group_dead`` of the input store
-     - killed, wrong record order at the tree output
-     - 55 s
-     - 84 s
-   * - M47
-     - carry of the pointer advance into the head row
-     - killed, pointer assertion of the input store
-     - 54 s
-     - 90 s
-   * - M48
-     - enable of a store row's gated register
-     - killed, monotone assertion of the select
-     - 84 s
-     - 103 s
-
-M45 moved the check from ``Depth < 2`` to ``Depth <= 2``. Every queue in the tree has a depth of 5 to 7, where neither version elaborates the check, and at a depth of 2 the copy would not build, so no test could kill it. It left the table when the node's queue and the run generation queue, which were the same clock-gated FIFO, became one module, ``rh_fifo_gated`` (now ``rh_fifo`` with ``GatedEntries`` set), because its line is gone. The rows M19, M21, M33 and M34 of the tree were run again in the same way on the input store and were killed in 57 to 84 s each.
-
-When the engines moved to word ports and ``rh_fetch`` and ``rh_write`` to word banks, word ports and granule ports, M32 (``rh_tiebreak_engine.sv``), M37 (``rh_tiebreak_context.sv``), M41 (``rh_tiebreak_port.sv``) and M42 (``rh_fetch_row_select.sv``) left the table with their lines, and M16, M17 and M24 followed theirs. A draw over ``rh_tiebreak_context.sv`` added M49 to M51 against ``test-mtree-f8l4``. A draw over the word port, bank, leaf output and granule port files of ``rh_fetch`` added M52 to M54 against ``fetch_f16_l4_random``, and one over ``rh_write_read.sv`` added M55 and M56 against ``write_l8``. The last five ran through ``dv/mutants/run.sh``, side by side on a loaded machine:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Line
-     - Result
-     - Wall time
-     - CPU time
-   * - M52
-     - root credit of an engine word port
-     - killed, credit assertion of the word port
-     - 437 s
-     - 110 s
-   * - M53
-     - reset of a leaf word output
-     - killed, stage tag assertion of the leaf output
-     - 436 s
-     - 108 s
-   * - M54
-     - bank address of a beat word
-     - killed, wrong word on an engine port
-     - 436 s
-     - 109 s
-   * - M55
-     - source row of a granule in a read step
-     - killed, record freed before its granules arrived
-     - 148 s
-     - 42 s
-   * - M56
-     - granule count of a record size
-     - killed, record freed before its granules arrived
-     - 197 s
-     - 45 s
-
-M54 left the table when the beat writes of ``rh_fetch_bank`` took each bank's word from a table formed at elaboration, because its line is gone. M52 left the table with the credit line of ``rh_fetch_word_port`` when the grant of the engine word ports was registered.
-
-When the leaf's descriptor queue came to be written in place, M16 left the table with its line. When the leaf's output stage was removed, M53, on the reset of its slot tags, left with its line, and M17 followed its line in ``rh_fetch.sv`` when the shared decode moved there.
-
-A draw over the word port, bank and granule port of ``rh_fetch`` added M57 to M60 against ``fetch_f8_l4_grant_cases``, and one over its leaf and leaf output added M61 and M62 against ``fetch_f16_l4_random``. M57 and M60 survived the test they were drawn with, because it runs at LANES 4. M57 sits in the granule request buffer, which is built at LANES 8 only, and M60 changes the half select of the granule reads, which at LANES 4 takes a bank of one word either way. Both now name ``fetch_f8_l8_random``. M60 is killed there. M57 survives it as well and is waived, because the head pointer it moves is never read while the buffer is empty. The rows ran through ``dv/mutants/run.sh``, two at a time on a loaded machine, together with M17, M19, M46 and M48, whose lines had moved:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Test
-     - Result
-     - Wall
-     - CPU
-   * - M57
-     - ``fetch_f8_l4_grant_cases``, then ``fetch_f8_l8_random``
-     - survived both, waived
-     - 40 s, 62 s
-     - 63 s, 77 s
-   * - M58
-     - ``fetch_f8_l4_grant_cases``
-     - killed
-     - 46 s
-     - 60 s
-   * - M59
-     - ``fetch_f8_l4_grant_cases``
-     - killed
-     - 44 s
-     - 55 s
-   * - M60
-     - ``fetch_f8_l4_grant_cases`` and ``fetch_f8_l4_granule_map`` (survived), then ``fetch_f8_l8_random``
-     - killed
-     - 45 s
-     - 75 s
-   * - M61
-     - ``fetch_f16_l4_random``
-     - killed
-     - 77 s
-     - 90 s
-   * - M62
-     - ``fetch_f16_l4_random``
-     - killed
-     - 58 s
-     - 81 s
-
-When the dispatcher, the group table and the run entries of a leaf moved into modules of their own, M17 followed its line into ``rh_fetch_groups.sv``, where the ready of the command port is an input (``cmd_ready_i``) and the fault is the same change of ``&&`` to ``||``, and M61 followed its line within ``rh_fetch_leaf.sv``. The fetch rows then ran again through ``dv/mutants/run.sh`` on the commit of the move, one at a time beside other runs. M17 (``fetch_f8_l2_random``, 162 s), M58 and M59 (``fetch_f8_l4_grant_cases``, 31 s and 32 s), M60 (``fetch_f8_l8_random``, 41 s), M61 and M62 (``fetch_f16_l4_random``, 52 s and 59 s) were killed, and M57 survived ``fetch_f8_l8_random`` as before and stays waived.
+``make mutants`` applies every row to its own copy of the committed tree with ``dv/mutants/run.sh`` and runs the row's test on that copy, ``MUTANT_JOBS`` rows at a time, and ``dv/mutants/report.py`` reads the results. A row is killed when its test fails, by a check, an assertion or the testbench's cycle watchdog. A build error and the wall-clock limit of a row (``MUTANT_TIMEOUT``) are no kill and fail the target. A survivor fails the target unless it is waived, at most two rows, each with its reason in ``dv/mutants/waivers.tsv``, or listed with its reason in ``dv/unit/known_issues.txt``. A waiver or a listed survivor rests on a written argument that the fault is equivalent, or on an eqy or mcy proof where one was run. The test of a row must build the row's line, so a row in logic that exists only at LANES 8 names a test at LANES 8.
