@@ -286,7 +286,7 @@ The halves are one-port RAM macros, and the stores of stages 3 and 4 are registe
      - 3.5 KiB
      - 28,672
 
-The cascade stores and the drain take the largest shares. Smaller windows were tried and not kept: three records per side in the cascade stages lowered the steady rate of 4,096-record runs of 16-byte records from 0.995 to 0.984 on an earlier design of the unit (the unit as built gives 0.994), and two per side in the drain nodes as well lowered that of 16-record runs from 0.84 to 0.82 (``make test-rungen``). Three per side in the six nodes of the four-way trees alone, and four in the root, lowered the steady rate of 48-byte runs from 0.992 to 0.989, and three-entry leaf queues lowered that of 16-record runs from 0.84 to 0.67. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 3,072 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
+The cascade stores and the drain take the largest shares. Smaller windows lose rate in ``make test-rungen``, each compared with four records per side on the same version of the unit. Three records per side in the cascade stages give 0.984 in the steady state of 4,096-record runs of 16-byte records against 0.995, and two per side in the drain nodes as well give 0.82 for 16-record runs against 0.84. Three per side in the six nodes of the four-way trees alone, and four in the root, give 0.989 for 48-byte runs against 0.992, and three-entry leaf queues give 0.67 for 16-record runs against 0.84. The writer's burst and token queues and the command queue add about 2,400 bits, and the read registers of the flop stores 3,072 bits. The run writer's burst buffer holds two 1 KiB bursts with their strobes (18,432 bits) in register-file macros, and its three-beat output stage adds 1,728 bits of flops.
 
 Write backpressure stops the drain, then the fill once both halves hold runs, then the cascade and the key stream. The cascade never needs the drain to make room for a record that is already inside it, so it cannot deadlock against the halves.
 
@@ -308,7 +308,7 @@ A root block passes through a request stage, two wait stages and the join stage,
 Leaves
 ~~~~~~
 
-A leaf keeps two descriptors of the runs it is to read, written in place through ``rh_gated_reg`` with the older one leading, and a ring of run entries. A run entry holds the slot, the group, the record size, the tail of the record count and an empty flag, written when the run starts, and ``end_seq``, ``end_lane`` and ``rq_end``, written when it closes. Each of the two groups of fields is written through ``rh_gated_reg``. A run starts at the first granule of a beat, and its beat count is the length of its records rounded up to beats, so the run fills its last beat up to (count x granules per record) mod ``lanes`` granules, or entirely when that is zero. That tail is all the leaf keeps of the count. The issue of a burst is applied in the cycle after it, before any of its beats can arrive, so the last burst is counted and marked by the time its last beat is decoded. A simulation check in ``rh_fetch_leaf`` keeps the descriptor's count and compares it with the records taken when the run closes.
+A leaf keeps two descriptors of the runs it is to read, written in place through ``rh_gated_reg`` with the older one leading, and a ring of run entries. A run entry holds the slot, the group, the record size, the tail of the record count and an empty flag, written when the run starts, and ``end_seq``, ``end_lane`` and ``rq_end``, written when it closes. Each of the two groups of fields is written through ``rh_gated_reg``. A run starts at the first granule of a beat, so the tail of its last beat is (count x granules per record) mod ``lanes`` granules, or the whole beat when that is zero. The issue of a burst is applied in the cycle after it, before any of its beats can arrive, so the last burst is counted and marked by the time its last beat is decoded. A simulation check in ``rh_fetch_leaf`` keeps the descriptor's count and compares it with the records taken when the run closes.
 
 The record queue is one ``rh_ram_1r1w`` per lane, and a block is presented to the leaf node straight from its read data. The leaf reads a row in the cycle before its block appears at the output, and it reads the row again in every cycle in which the node refuses the block, because a register file need not keep its read data in a cycle without a read (the platform's model of the macro loses it). No further output stage is needed. ``leaf_ready_o`` of ``rh_mtree`` is the registered ready of the leaf node's input FIFO, set when the FIFO will not be full in the next cycle, so the leaf knows at the start of a cycle whether the block on its output leaves, and the only block between the record queue and the node is the one on the output. Its control is held in the registers below, all of them reset.
 
@@ -529,7 +529,7 @@ Each leaf keeps its 4 KiB stream buffer in eight word banks, each with one write
      - ``fakeregfile_32x46``, 1 x 3
      - 1.078
 
-At ``lanes`` 8 two reads of one bank conflict or share by row. A read beat is registered once in ``rh_fetch``, together with the leaf that owns its AXI ID and the buffer row it fills, because only one leaf takes a beat in any cycle, and it is written into the banks of that leaf in the next cycle. The bank of each word of a beat depends only on the low bits of the row, so each bank takes its word through a small select driven by a table formed at elaboration.
+At ``lanes`` 8 two reads of one bank conflict or share by row. The shared beat register of ``rh_fetch`` (Merge phase) holds a read beat with the leaf that owns its AXI ID and the buffer row it fills, and the beat is written into the banks of that leaf in the next cycle. The bank of each word of a beat depends only on the low bits of the row, so each bank takes its word through a small select driven by a table formed at elaboration.
 
 .. list-table::
    :header-rows: 1
@@ -591,10 +591,10 @@ The grant is a two-stage pipeline. A port presents one read from a register, eve
      - 5 x 5
      - Which entry was written first.
    * - present register
-     - valid, entry (5), ``again``, leaf one-hot (32), bank one-hot (8), word address (9), root, leaf (6), tag (10)
+     - valid, entry (5), ``again``, leaf one-hot (32), bank one-hot (8), word address (9), root, leaf index (5), tag (10)
      - The read presented to the leaves in this cycle and the entry it came from.
    * - in-flight register
-     - valid, entry, leaf (6), tag (10)
+     - valid, entry (5), leaf index (5), tag (10)
      - The read presented in the last cycle, whose grant arrives in this cycle. Its leaf selects the word in the next cycle.
 
 At the end of every cycle the port chooses the read to present next among its held entries, after the grant seen in this cycle has freed its entry, and a read written in this cycle can be chosen at once. Root reads go before the others. Within each kind a read other than the one in the present register goes first, the oldest of them, and the read in the present register, whose grant is not yet known, is chosen again only when no other read of its kind waits. It is then presented with ``again`` set. A leaf takes a read marked ``again`` only if its own grant register for that port is clear, that is, if it refused the same read in the cycle before, so a read is never granted twice. A read presented again after its grant reads no bank, and its entry is freed in that cycle. Exactly one word with its tag returns for every read written.
@@ -731,7 +731,7 @@ Word ports
 
 Slot i of context c reads on word port (i + S x c) mod 32 (``RhEngineWordPorts``). At the default the 28 slots of a context use 28 different ports and each port serves 7 slots, one of each of seven contexts. At ``lanes`` 2 a port serves 4 slots and at ``lanes`` 8 it serves 13, and two slots of one context can then share a port and are read in turn. A returned word goes only to the slots of its own port, so the engine side has no crossbar.
 
-Each port writes at most one read per cycle into its request buffer in ``rh_fetch``. The buffer has two entries for the root and three for the other nodes. The port writes the root context's read when a root entry is free, and otherwise the read of the slot whose node is at the highest level, then the lowest context and slot, when an ordered entry is free. The order of the eight contexts by level and number is formed once for all ports. A slot offers its granule and word index, and the port adds them only for the read that it writes.
+Each port writes at most one read per cycle into its request buffer in ``rh_fetch``. The buffer has two entries for the root and three for the other nodes. The port writes the root context's read when a root entry is free, and otherwise the read of the slot whose node is at the highest level, then the lowest context and slot, when one of the other entries is free. The order of the eight contexts by level and number is formed once for all ports. A slot offers its granule and word index, and the port adds them only for the read that it writes.
 
 .. list-table::
    :header-rows: 1
