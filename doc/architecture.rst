@@ -617,6 +617,8 @@ Every input of the decision is a register: the present registers of the engine p
 #. For every bank the lowest class whose pick lies in that bank sets the bank row. A higher class whose pick lies in the same bank is granted when its row is that row and refused otherwise. The six pairwise compares of the picks' one-hot banks are formed in parallel.
 #. A granted class grants every open read of its class in this leaf whose word address equals that of its pick. Reads of other classes on the same bank and row are granted by their own class picks, and the bank serves them with one read.
 
+An engine read never shares a bank pair with a write read, not even at the row of the write read. Each bank has one read port, so a shared read would need the row picked among the write ports and a row compare per engine port in the open check. That check would lie on the input path of ``rh_fetch`` from the granule request to the bank address, which is the worst path of the unit. At ``lanes`` 2 and 4 the engines lose no useful read by the rule, because a row of a bank pair holds one granule. An engine read at the row of a write read would read a record that has already left the root, and no request in progress reads such a record, so only a read whose word its context has already dropped can meet it. At ``lanes`` 8 a row of a bank pair holds granules g and g + 4, so an engine read of a record just behind the one being written can lose a cycle.
+
 The grant registers of the 32 ports, the bank rows at the macro inputs, the column picks of the four outputs and the granule picks are loaded at the end of the decision cycle, so the read cycle holds the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port. The write reads are the only input of the decision that comes from outside the unit, so the input path of ``rh_fetch`` runs from the granule request through the leaf compare, the pair pick and the open check into the class picks and a bank address.
 
 .. list-table::
@@ -637,7 +639,7 @@ The grant registers of the 32 ports, the bank rows at the macro inputs, the colu
    * - Two classes on one bank, different rows
      - The lower class is granted and sets the bank row. The higher class is refused in t, and its output is idle in t + 1.
    * - Word read on a pair held by a write read
-     - Not open in that cycle, at any row, so it never takes part in a class pick. The check needs no row compare per port, only the AND of the port's pair one-hot with the held pairs. At ``lanes`` 8 a pair row holds granules g and g + 4, so an engine read of the record after the one being written can be refused.
+     - Not open in that cycle, at any row, so it never takes part in a class pick. The check is the AND of the port's pair one-hot with the held pairs.
 
 Assertions in ``rh_fetch_bank`` check that no engine read is granted on a bank whose pair a write read holds (``write_first``), that no bank is read at two rows in one cycle, that no read is granted twice, and that at ``lanes`` 2 and 4 every write read is granted when presented (``write_bound``). At ``lanes`` 8 ``rh_fetch_granule_port`` checks that a write read waits fewer than 3 x ``lanes`` cycles (``write_bound``), and ``rh_fetch_word_port`` checks the credit against its buffer, that a port with a waiting read presents one, and that no read of another node is presented while a root read waits.
 
