@@ -617,7 +617,7 @@ Every input of the decision is a register: the present registers of the engine p
 #. For every bank the lowest class whose pick lies in that bank sets the bank row. A higher class whose pick lies in the same bank is granted when its row is that row and refused otherwise. The six pairwise compares of the picks' one-hot banks are formed in parallel.
 #. A granted class grants every open read of its class in this leaf whose word address equals that of its pick. Reads of other classes on the same bank and row are granted by their own class picks, and the bank serves them with one read.
 
-An engine read never shares a bank pair with a write read, not even at the row of the write read. Each bank has one read port, so a shared read would need the row picked among the write ports and a row compare per engine port in the open check. That check would lie on the input path of ``rh_fetch`` from the granule request to the bank address, which is the worst path of the unit. At ``lanes`` 2 and 4 the engines lose no useful read by the rule, because a row of a bank pair holds one granule. An engine read at the row of a write read would read a record that has already left the root, and no request in progress reads such a record, so only a read whose word its context has already dropped can meet it. At ``lanes`` 8 a row of a bank pair holds granules g and g + 4, so an engine read of a record just behind the one being written can lose a cycle.
+An engine read never shares a bank pair with a write read, not even at the row of the write read. Each bank has one read port, and a shared read would need the row picked among the write ports and a row compare per engine port in the open check. That check lies on the input path of ``rh_fetch`` from the granule request to the bank address, which is the worst path of the unit. At ``lanes`` 2 and 4 the rule costs the engines no useful read, because a row of a bank pair holds exactly one granule. An engine read at the row of a write read would read the same granule, which belongs to a record that has already left the root. No request in progress reads such a record, and only a read whose word its context has already dropped can meet the write read. At ``lanes`` 8 a row of a bank pair holds granules g and g + 4, and an engine read of a record just behind the one being written can lose a cycle.
 
 The grant registers of the 32 ports, the bank rows at the macro inputs, the column picks of the four outputs and the granule picks are loaded at the end of the decision cycle, so the read cycle holds the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port. The write reads are the only input of the decision that comes from outside the unit, so the input path of ``rh_fetch`` runs from the granule request through the leaf compare, the pair pick and the open check into the class picks and a bank address.
 
@@ -1071,6 +1071,50 @@ Errors and abort
 ----------------
 
 ``rh_jobseq`` ends a job on any error report, on a window fault and on an abort. It pulses ``kill`` with the slot to every unit. Each unit drops that slot's commands and tokens, issues no new request for it, takes the responses of its bursts in flight (``rh_fetch`` excepted) and then pulses ``quiet``. The quiet of ``rh_fetch`` waits for the slot's own commands, runs and read requests, never for its read bursts in flight or for an older job's groups or runs ahead of them (Kills in ``rh_fetch``). In ``rh_mtree`` the blocks of a killed slot that wait in a window queue behind another job's blocks stop holding the slot at the kill and are dropped when they reach the head, even if the slot has been reused meanwhile, so the tree's quiet does not wait for an older job's pass either. Once all eight units are quiet and the read multiplexer has had no request of the slot taken and not yet sent or answered for a cycle, ``rh_jobseq`` completes the job and frees the slot. The abort is matched against the live slots in the same cycle in which completions are committed, so a job either completes normally or is aborted, never both.
+
+Quiet of the merge tree
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Let k be the cycle in which ``kill_valid_i`` names a slot. From cycle k no merge node passes a block of the slot to its parent or to the root queue, and no node steps or closes a group of the slot. The node clears its windows, its settled counts and its outstanding request at the end of cycle k. Blocks of the slot that wait in a node's input queue are dropped when they reach its head, and blocks of the slot already in the root queue leave it in queue order through the root port, where ``rh_write`` drops them.
+
+``rh_mtree`` reports the slot quiet in the first cycle, from k + 4 on, in which no node holds a window, a merge network register or a tie request of the slot, no block of the slot is in the root queue, no new kill of the slot arrives and no lower slot is reported quiet. The node flags are registered, and the fixed age of four cycles covers them. From the quiet until the first block of a group of the slot that ``rh_jobseq`` presents after the job's completion, no block of the slot leaves the root.
+
+The quiet comes no later than the later of k + log2(2 x ``lanes``) + 2 and the cycle after the slot's last block has left the root queue, plus one cycle for each other slot reported quiet before it (three at most). ``rh_write`` takes a block of a killed slot in every cycle from k + 1, so when no block of another slot is ahead of them in the root queue, the tree's quiet comes by k + log2(2 x ``lanes``) + 4 (k + 7 at the default), plus the same one cycle for each other slot reported first.
+
+The quiet is not ordered against the blocks of other slots at the root. When the killed group's last blocks or its end marker are already in the root queue or in the root node's merge network, with the next group's blocks behind them, the next group's first block can leave the root in the cycle after the slot's last block. This can be before the quiet, in its cycle or after it. When the kill finds the group still merging in the root node, the next group's blocks enter the root node's windows at k + 1 at the earliest and leave the root at k + log2(2 x ``lanes``) + 4 at the earliest.
+
+``rh_write`` and ``rh_check`` do not see the tree's quiet. It reaches only ``rh_jobseq``, which completes the job once all eight units are quiet. Both units act on the kill itself:
+
+- From k + 1 ``rh_write`` marks the slot's groups killed and drops the slot's root blocks until a group command of the slot is next presented. ``rh_jobseq`` withdraws the slot's commands at the kill and presents the next one only after the completion, so the drop covers every block of the killed job that the tree can still deliver. The tree's quiet is what ensures that no such block is left when the drop ends.
+- ``rh_write`` takes a root block only for its current group and only while that group is live, and it skips one killed group per cycle. A block of the next group that reaches the root port before the quiet therefore waits there until the killed groups ahead of it are skipped, and it is taken for its own group. The block carries that group's slot because groups keep command order at every node input and at the root. The killed group is not yet marked in cycle k, but a block of another slot can be at the head of the root queue in that cycle only if the killed group's end marker has already been taken, so the current group is then the next one. An assertion in ``rh_write`` fails a root block taken for a group of another slot.
+- Frees leave only with the first write step of a block, with that block's slot and runs, and from k + 1 a block of a killed group frees nothing. A block of the next group frees its own entries. The killed job's entries are released by ``rh_fetch`` when its dead runs leave the leaf rings (Kills in ``rh_fetch``). A free of the killed job sent in cycle k does no harm, because a leaf sets its free pointer from the sequence in the free and moves it to the end of a dead run when that run leaves the ring.
+- ``rh_check`` drops the check entries of a killed slot from k + 1 until its own quiet and takes an entry only for the slot of its loaded command. ``rh_write`` offers no check entry of a killed group after cycle k, and an entry offered before the kill stays up until ``rh_check`` takes or drops it.
+
+Holding the next group's block at the root until the quiet would put the kill state into the root's valid path and cost root cycles at every kill, and it would protect nothing that the units above rely on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Order at the root
+     - Outcome
+   * - The killed group's last blocks are in the root queue at the kill with the next group's first block behind them, and the root port is not ready in cycles k and k + 1, as the tree testbench's random stalls give (``make test-mtree-f2l4``, mixed scenario, RTL engine, seed ``second``).
+     - The slot's last block leaves at k + 2, the next group's first block at k + 3, and the quiet comes at k + 4.
+     - The next group is exact. With ``rh_write`` at the root port, the slot's blocks leave one per cycle from k + 1, the killed group is skipped at k + 1, and the next group's first block is taken for its own group from k + 2.
+   * - The root node is still merging the killed group, and the next group's blocks wait in its input queues.
+     - The quiet comes between k + 4 and k + log2(2 x ``lanes``) + 2, plus one cycle for each other slot reported first. The next group's first block leaves at k + log2(2 x ``lanes``) + 4 or later.
+     - The next group is exact. With two other slots reported first, the block can leave in the quiet's cycle.
+   * - A later group of the killed job sits in the root queue behind another job's group.
+     - Its blocks leave after that group's blocks, and the quiet waits for them.
+     - ``rh_write`` drops them by slot.
+   * - The slot is given to a new job after the completion.
+     - The new job's first group command ends the drop in ``rh_write``.
+     - No live block of the killed job is left in a node or in the root queue. Its blocks still queued in node input queues behind older blocks stay dead and are dropped at the head, ahead of the new job's blocks.
+   * - The killed group's end marker is at the root port in cycle k.
+     - ``rh_write`` can take it in cycle k and move to the next group.
+     - The marker closes nothing that is written, because the group is marked killed from k + 1.
+
+For every kill of ``make test-mtree`` the tree testbench checks that no block of the killed slot leaves the root after the tree's quiet, that the quiet comes within the first bound above, counting the other slots reported first, and that the next group is exact. Its kill scenarios queue no later group of the killed job, so it also fails a block of the killed slot that leaves after the next group's first block. Assertions in ``rh_mtree`` fail a quiet while a block of the slot is at the head of the root queue, and assertions in ``rh_write`` fail a root block taken for a group of another slot and a quiet while the slot still holds a block, a burst or a check entry.
 
 Budgets
 -------
