@@ -26,7 +26,7 @@ Rhine-MSE is a memory-to-memory merge-sort engine for the storage-side card of a
 - Output check per job (key order, count and index checksum), optional gather of whole traces with byte-lane realignment.
 - Abort by descriptor tag and bus-error handling that drain only the affected job.
 
-Configuration is one struct, `rh_pkg::rh_cfg_t` (`fan_in` 8 to 64, `lanes` 2 to 8, `max_key` 8 to 40; default 32, 4, 40). `rtl/top/rh_top_flat.sv` wraps `rh_top` with plain AXI port names and integer parameters. Software sees the registers through `sw/rh_regs.h`. The interface is specified in `doc/interface.rst`, the design as built in `doc/architecture.rst`, the rework of the tie path, the stream-buffer ports and the merge node, which is built, in `doc/area_rework.rst`, the review of the plan in `doc/design_review.rst` and the tests in `doc/verification.rst`.
+Configuration is one struct, `rh_pkg::rh_cfg_t` (`fan_in` 8 to 64, `lanes` 2 to 8, `max_key` 8 to 40; default 32, 4, 40). `rtl/top/rh_top_flat.sv` wraps `rh_top` with plain AXI port names and integer parameters. Software sees the registers through `sw/rh_regs.h`. The interface is specified in `doc/interface.rst`, the design as built in `doc/architecture.rst`, the review of the plan in `doc/design_review.rst` and the test plan in `doc/verification.rst`.
 
 ## Build and test
 
@@ -123,7 +123,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` misses its target of 350,000 cells with 470,518 cells and 36,261 flops after two attempts (`make syn-unit-synth-rh_fetch` on 61ecb15; 1,095,861 on 2c39ec7). The 32 leaves take 339,618 of them, of which the word banks with their grants about 204,000, the word ports 84,018, the scheduler 20,075 and the granule ports 13,788. It meets 400 MHz before placement with +151.7 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, and +251.8 ps flop to flop. Hold at its ports is -18.9 ps before placement and is left to the hold repair of the layout. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
 - The tied rate of the 8-way tree at LANES 4 is 0.974 records per cycle against 1.0 (`make test-mtree-rate-tied` on 2fbba48, printed as KNOWN-FAIL), with the engines on the testbench's model of the registered word grant. It was 1.049 with the earlier model, which granted a read in the cycle in which it was presented. Which part of the registered grant costs the cycles (a granted root read presented once more, a refused read waiting behind another read of its port, or engine reads refused on a pair held by a write read at any row) has not been traced. At the top level use case 2 gives 1.56 (`make measure`). The seed also draws the run lengths, and by hand on simulator seeds 2, 3 and 4 the same case gave 0.766, 0.947 and 0.989 records per cycle with 292, 611 and 604 records (0.762, 1.015 and 0.982 with the earlier model), so the earlier model missed the target on other seeds too.
-- The port model of the tree testbench (`tb_rh_mtree`) follows the registered grant of `rh_fetch` as the documents give it, with two differences. Write granule reads are not taken from `rh_write` but drawn at random as held bank pairs (8 % of the pairs of every leaf each cycle), and words are read from the testbench's own image of each stream buffer, with no bank macros or beat writes. The architecture manual (Word banks and read ports) still lets an engine read share a bank with a write read at the same row, while the rework (Word grant path, Leaf decision) refuses it at any row. The model follows the rework, as `rh_fetch` does.
+- The port model of the tree testbench (`tb_rh_mtree`) follows the registered grant of `rh_fetch` as the documents give it, with two differences. Write granule reads are not taken from `rh_write` but drawn at random as held bank pairs (8 % of the pairs of every leaf each cycle), and words are read from the testbench's own image of each stream buffer, with no bank macros or beat writes. The architecture manual (Word banks and read ports, Leaf decision) refuses an engine read on a bank pair that a write read holds at any row, and the model follows it, as `rh_fetch` does.
 - In `make test-mtree-f2l4` the mixed case with the RTL engines on the seed `second` fails, printed as KNOWN-FAIL. The tree reports the quiet of a group killed in mid-group one cycle after the next group's first block has left the root, where the testbench wants the quiet first. The documents do not order the two. The earlier port model fails in the same way on simulator seed 39, which is not a named seed, and on seed 26 it ran without end and was stopped by hand after 12 CPU-minutes, the cause not traced. The waits for a kill point now end the run on a watchdog, which no run has yet reached, and with the new model seed 26 passes. Neither the check nor the tree was changed.
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
 - `synth-default` has not been run: its units add up to about 3.0 million cells, three times the small build, which took 39 minutes of Yosys, and OpenSTA would need about 18 GB for the netlists of the whole default build. The default build is timed by `make sta-linked-default`, with the merge nodes, `rh_rungen` and `rh_fetch` as timing models extracted from their netlists, so their inner paths are those of their own runs, and a model's slack was found good to about 65 ps against its netlist.
@@ -147,7 +147,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - The clock gates (`rh_gated_reg`) are enable flops in RTL simulation and in the proofs. The gated rows run at gate level in `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` and in `make gate-reset` and `make gate-top` on the small netlist of e79327c (952 clock gates).
 - `make synth-small` took 32 min 54 s of Yosys on a loaded machine (3.2 GB, on e79327c). Yosys makes a module of every instance, so each of the leaves, word ports and merge nodes is optimized and mapped separately. `rh_fetch` alone at the default took 26 minutes.
 - The mutant rows M49, M50 and M51, drawn over `rh_tiebreak_context.sv`, survive `test-mtree-f8l4`. Each changes a flag that is written again before it is read (`last_q` at a new request) or a reset value that is cleared before any request can see it (`killed_q`, `check_q`), so each is equivalent by that argument. No formal equivalence check was run, and only one more waiver is allowed, so they are listed here and in `dv/unit/known_issues.txt`.
-- With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to 0.95 records per cycle with the word-serial engines, and to 0.87 with the registered word grants (`make measure`, `uc2_ties_of_four_rate`). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
+- With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to 0.95 records per cycle with the word-serial engines, and to 0.87 with the registered word grants (`make measure`, `uc2_ties_of_four_rate`). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the architecture manual works out (Budget at use case 2). No target applies to this case.
 
 ## Layout
 
