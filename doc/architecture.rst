@@ -617,7 +617,7 @@ Every input of the decision is a register: the present registers of the engine p
 #. For every bank the lowest class whose pick lies in that bank sets the bank row. A higher class whose pick lies in the same bank is granted when its row is that row and refused otherwise. The six pairwise compares of the picks' one-hot banks are formed in parallel.
 #. A granted class grants every open read of its class in this leaf whose word address equals that of its pick. Reads of other classes on the same bank and row are granted by their own class picks, and the bank serves them with one read.
 
-An engine read never shares a bank pair with a write read, not even at the row of the write read. Each bank has one read port, and a shared read would need the row picked among the write ports and a row compare per engine port in the open check. That check lies on the input path of ``rh_fetch`` from the granule request to the bank address, which is the worst path of the unit. At ``lanes`` 2 and 4 the rule costs the engines no useful read, because a row of a bank pair holds exactly one granule. An engine read at the row of a write read would read the same granule, which belongs to a record that has already left the root. No request in progress reads such a record, and only a read whose word its context has already dropped can meet the write read. At ``lanes`` 8 a row of a bank pair holds granules g and g + 4, and an engine read of a record just behind the one being written can lose a cycle.
+An engine read never shares a bank pair with a write read, not even at the row of the write read. Each bank has one read port, and a shared read would need the row picked among the write ports and a row compare per engine port in the open check. That check lies on the input path of ``rh_fetch`` from the granule request to the bank address, which is the worst path of the unit. At ``lanes`` 2 and 4 the rule costs the engines no useful read, because a row of a bank pair holds exactly one granule. An engine read at the row of a write read would read the same granule, which belongs to a record that has already left the root. No request in progress reads such a record, and only a read whose word its context has already dropped can meet the write read. At ``lanes`` 8 row r of pair p holds granules 8r + p and 8r + 4 + p, so a write read of granule g in the even entry of its row refuses an engine read of granule g + 4, and that read loses one cycle at each such meeting. For 16-byte records g + 4 lies four records behind the one being written.
 
 The grant registers of the 32 ports, the bank rows at the macro inputs, the column picks of the four outputs and the granule picks are loaded at the end of the decision cycle, so the read cycle holds the macro output, an 8:1 AND-OR in the leaf output and a ``fan_in``:1 AND-OR in the port. The write reads are the only input of the decision that comes from outside the unit, so the input path of ``rh_fetch`` runs from the granule request through the leaf compare, the pair pick and the open check into the class picks and a bank address.
 

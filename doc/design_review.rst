@@ -427,8 +427,10 @@ The multiplexers' count per client and slot was reviewed as a design text, with 
 
 .. list-table::
    :header-rows: 1
+   :widths: 4 40 8 28 20
 
-   * - Failing case
+   * - Case
+     - Failing case
      - Severity
      - Fix
      - Covered by
