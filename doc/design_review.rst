@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Tie path, stream-buffer ports and merge node rework, Word grant path) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, and a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Tie path, stream-buffer ports and merge node rework) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Tie path, stream-buffer ports and merge node rework, Word grant path) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks added U1 to U6. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -437,3 +437,45 @@ The multiplexers' count per client and slot was reviewed as a design text, with 
      - medium
      - None. The grant queue is kept, and the case is listed in the known issues.
      - none, listed in the known issues
+
+The rows U1 to U6 were worked on the rule for the order of the merge tree's quiet against the blocks of the next group at the root (Rhine-MSE architecture, Quiet of the merge tree), against the RTL of the merge tree, ``rh_quiet_track``, ``rh_write``, ``rh_check``, the free side of the ``rh_fetch`` leaf and the kill and command logic of ``rh_jobseq``. Nothing was simulated for the review. The rule leaves the quiet unordered against the blocks of other slots and changes no RTL, because ``rh_write`` and ``rh_check`` act on the kill and never on the tree's quiet. The tree testbench, which had required the quiet first, was changed to check the rule instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - The text said that when a kill finds the group still merging in the root node, the next group's first block leaves the root after the quiet unless blocks of the slot remain in the root queue. At ``lanes`` 4, with slot 3 killed at k after its last step at k - 1 and slots 0 and 1 killed at k + 1 and k + 2 with nothing in the tree, the lower slots are reported first and slot 3 is reported at k + 7, the cycle in which the next group's first block reaches the root port. The same happens at ``lanes`` 2 and 8.
+     - medium
+     - The clause is removed. The quiet stays unordered against the blocks of other slots, and the case row adds one cycle for each other slot reported first. No unit above the tree orders anything on the quiet.
+     - the quiet bound of the tree testbench at every kill of ``make test-mtree-f2l4``, ``make test-mtree-f8l2`` and ``make test-mtree-f8l4``, which counts the other slots reported first. No unit case kills other slots around a kill in mid-group.
+   * - U2
+     - The bound of k + log2(2 x ``lanes``) + 4 with ``rh_write`` at the root left out the cycle that each other slot reported first adds. With six blocks of slot 1 in the root queue at k, ``rh_write`` not ready at k and slot 0 killed at k + 3 with nothing held, slot 1 is reported at k + 8.
+     - medium
+     - Both bounds add one cycle for each other slot reported quiet first (three at most), and the testbench bound counts them.
+     - the quiet bound of the tree testbench (``make test-mtree``). No case runs this bound with ``rh_write`` at the root.
+   * - U3
+     - The first case row put ``rh_write`` on a timeline in which the root port is not ready at k + 1. ``rh_write`` drops a block of a killed slot at once from k + 1, so the stall there comes only from the tree testbench.
+     - low
+     - The row says that the stall is the testbench's and gives the ``rh_write`` timeline beside it.
+     - ``make test-mtree-f2l4`` (mixed scenario, RTL engine, seed ``second``). No top-level case of ``make test-top`` yet places the next job's blocks behind a killed group in the root queue.
+   * - U4
+     - The text gave ``rh_write`` a slot compare when it takes a root block. It has none. The block carries the current group's slot because groups keep command order at the root, including cycle k, and an assertion checks it.
+     - low
+     - The text gives the slot as a consequence of the group order and names the assertion.
+     - the assertion ``root block taken for a group of another slot`` in every test that runs ``rh_write`` (``make test-write``, ``make test-top``)
+   * - U5
+     - The text said that a killed block frees nothing. In cycle k its group is not yet marked, so a block in the join stage can send its frees in that cycle.
+     - low
+     - The text says that from k + 1 a killed block frees nothing, and why a free sent at k does no harm (the leaf's free pointer comes from the sequence in the free and moves to the end of a dead run when the run leaves the ring).
+     - no test, a text correction
+   * - U6
+     - The verification paragraph failed any block of the killed slot after the next group's first block, which the third case row allows for a later group of the killed job. The fourth row said that no block of the killed job is left in a node and then that some stay queued in node input queues.
+     - low
+     - The rule fails only a block after the quiet. The stricter check is described as one that holds in the testbench's own scenarios, which queue no later group of the killed job. The fourth row speaks of live blocks, and of dead ones dropped at the head.
+     - the root checks of the tree testbench (``make test-mtree``). No unit case queues a later group of the killed job behind another job's group.

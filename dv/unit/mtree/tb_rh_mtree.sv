@@ -13,6 +13,7 @@ module tb_rh_mtree;
   localparam int unsigned Classes = RhLeafWordOutputs;
   localparam int unsigned Banks = RhLeafWordBanks;
   localparam int unsigned Watchdog = 20000;
+  localparam int unsigned NetworkStages = $clog2(2 * Lanes);
 
   typedef logic [RhKeyW-1:0] key_t;
 
@@ -160,6 +161,9 @@ module tb_rh_mtree;
   int           gap_percent;
   int           tie_requests;
   int           killed_quiet;
+  longint       kill_cycle;
+  longint       killed_pop;
+  longint       tree_quiet_at;
   int           stall_percent;
   int           refuse_percent;
   int           errors;
@@ -418,11 +422,8 @@ module tb_rh_mtree;
           errors++;
         end else begin
           group = groups[check_group];
+          // the next group's first block may leave before, with or after the tree's quiet
           if (group.killed && int'(root_slot) != group.slot) begin
-            if (killed_quiet == 0) begin
-              $error("group %0d: next group before the kill drained", check_group);
-              errors++;
-            end
             check_group++;
             check_pos = 0;
             check_pads = 0;
@@ -434,6 +435,12 @@ module tb_rh_mtree;
               $error("slot %0d: block after the drain report", group.slot);
               errors++;
             end
+            if (tree_quiet_at >= 0) begin
+              $error("slot %0d: block %0d cycles after the tree's quiet", group.slot,
+                     cycle - tree_quiet_at);
+              errors++;
+            end
+            killed_pop = cycle;
           end else if (int'(root_slot) != group.slot) begin
             $error("group %0d: slot %0d, expected %0d", check_group, root_slot, group.slot);
             errors++;
@@ -1206,9 +1213,13 @@ module tb_rh_mtree;
     group_c group;
     int     tree_quiet;
     int     tie_quiet;
+    int     others_first;
     longint start;
     group = groups[group_index];
     @(negedge clk);
+    kill_cycle = cycle;
+    killed_pop = -1;
+    tree_quiet_at = -1;
     kill_valid = 1'b1;
     kill_slot = RhSlotW'(group.slot);
     group.killed = 1;
@@ -1232,10 +1243,16 @@ module tb_rh_mtree;
     end
     tree_quiet = 0;
     tie_quiet = 0;
+    others_first = 0;
     start = cycle;
     while (!(tree_quiet && tie_quiet) && cycle - start < 4096) begin
       @(posedge clk);
-      if (tree_quiet_valid && int'(tree_quiet_slot) == group.slot) tree_quiet++;
+      if (tree_quiet_valid && int'(tree_quiet_slot) == group.slot) begin
+        if (tree_quiet == 0) tree_quiet_at = cycle;
+        tree_quiet++;
+      end else if (tree_quiet_valid && tree_quiet == 0) begin
+        others_first++;
+      end
       if (tie_quiet_valid && int'(tie_quiet_slot) == group.slot) tie_quiet++;
     end
     killed_quiet = 1;
@@ -1243,7 +1260,19 @@ module tb_rh_mtree;
       $error("slot %0d: no drain report within 4096 cycles", group.slot);
       errors++;
     end else begin
+      longint bound;
       $display("kill: drain reports after %0d cycles", cycle - start);
+      // the network registers drain by k + stages + 1 and the held flags are registered, a killed
+      // block still in the root queue holds the quiet until the cycle after it leaves, and each
+      // other slot reported first takes one cycle
+      bound = kill_cycle + NetworkStages + 2;
+      if (killed_pop + 1 > bound) bound = killed_pop + 1;
+      bound += others_first;
+      if (tree_quiet_at > bound) begin
+        $error("slot %0d: tree quiet at kill + %0d, bound kill + %0d", group.slot,
+               tree_quiet_at - kill_cycle, bound - kill_cycle);
+        errors++;
+      end
     end
   endtask
 
@@ -1451,6 +1480,9 @@ module tb_rh_mtree;
     kill_slot = '0;
     tie_requests = 0;
     killed_quiet = 0;
+    kill_cycle = -1;
+    killed_pop = -1;
+    tree_quiet_at = -1;
     last_leaf_total = 0;
     prefix_tie_requests = 0;
     tree_kills = '{default: 0};

@@ -124,7 +124,6 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `rh_fetch` misses its target of 350,000 cells with 470,518 cells and 36,261 flops after two attempts (`make syn-unit-synth-rh_fetch` on 61ecb15; 1,095,861 on 2c39ec7). The 32 leaves take 339,618 of them, of which the word banks with their grants about 204,000, the word ports 84,018, the scheduler 20,075 and the granule ports 13,788. It meets 400 MHz before placement with +151.7 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, and +251.8 ps flop to flop. Hold at its ports is -18.9 ps before placement and is left to the hold repair of the layout. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
 - The tied rate of the 8-way tree at LANES 4 is 0.974 records per cycle against 1.0 (`make test-mtree-rate-tied` on 2fbba48, printed as KNOWN-FAIL), with the engines on the testbench's model of the registered word grant. It was 1.049 with the earlier model, which granted a read in the cycle in which it was presented. Which part of the registered grant costs the cycles (a granted root read presented once more, a refused read waiting behind another read of its port, or engine reads refused on a pair held by a write read at any row) has not been traced. At the top level use case 2 gives 1.56 (`make measure`). The seed also draws the run lengths, and by hand on simulator seeds 2, 3 and 4 the same case gave 0.766, 0.947 and 0.989 records per cycle with 292, 611 and 604 records (0.762, 1.015 and 0.982 with the earlier model), so the earlier model missed the target on other seeds too.
 - The port model of the tree testbench (`tb_rh_mtree`) follows the registered grant of `rh_fetch` as the documents give it, with two differences. Write granule reads are not taken from `rh_write` but drawn at random as held bank pairs (8 % of the pairs of every leaf each cycle), and words are read from the testbench's own image of each stream buffer, with no bank macros or beat writes. The architecture manual (Word banks and read ports) still lets an engine read share a bank with a write read at the same row, while the rework (Word grant path, Leaf decision) refuses it at any row. The model follows the rework, as `rh_fetch` does.
-- In `make test-mtree-f2l4` the mixed case with the RTL engines on the seed `second` fails, printed as KNOWN-FAIL. The tree reports the quiet of a group killed in mid-group one cycle after the next group's first block has left the root, where the testbench wants the quiet first. The documents do not order the two. The earlier port model fails in the same way on simulator seed 39, which is not a named seed, and on seed 26 it ran without end and was stopped by hand after 12 CPU-minutes, the cause not traced. The waits for a kill point now end the run on a watchdog, which no run has yet reached, and with the new model seed 26 passes. Neither the check nor the tree was changed.
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
 - `synth-default` has not been run: its units add up to about 3.0 million cells, three times the small build, which took 39 minutes of Yosys, and OpenSTA would need about 18 GB for the netlists of the whole default build. The default build is timed by `make sta-linked-default`, with the merge nodes, `rh_rungen` and `rh_fetch` as timing models extracted from their netlists, so their inner paths are those of their own runs, and a model's slack was found good to about 65 ps against its netlist.
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
