@@ -31,7 +31,7 @@ ci: tb-build lint elab test formal mutants coverage
 
 # the longer runs, outside CI
 regress: test-units-all test-random test-top-regress coverage-regress test-range test-mtree-wide \
-  test-mtree-bound
+  test-mtree-bound measure-seeds
 
 # Unit testbenches. CI builds each unit at the shipped lane counts and at one end of its range,
 # and make regress builds the rest of every unit's configurations.

@@ -499,6 +499,49 @@ The cases were run on the RTL of commit ff577b4, each alone by ``rh_run.py`` wit
 
 A copy of the testbench that made the aborted job's slot quiet at the ABORT write, in place of its completion entry, failed both cases at the small build with VIOL_ABORTED_SLOT on the two fetch reads that had waited behind ARREADY, one and two cycles after the hold ended. The rule therefore fails a read of the aborted job that reaches the AR channel after the point at which the slot was made quiet.
 
+Aborts in mid-group
+~~~~~~~~~~~~~~~~~~~
+
+These cases abort a job during its final pass, while the root emits its records, with the merge group of a second job of another key length queued behind it, so the tree passes from the killed group to the next one. Both jobs are submitted together, so the first takes slot 0 and the second slot 1, which the SLOT step checks. The ABORT is written at a given index-list AW of the first job, in some cases a few cycles later. The abort must complete within 4,096 cycles, no request of the aborted job may follow its completion entry, the ``quiet`` step applies, and the second job must be exact, so no record of the first job may reach its index list or its runs. The cases run in ``top`` at both builds.
+
+A case counts only when the abort lands in the middle of the first job's output, which the ``abort_in_output`` step checks after the completions. The port monitor takes the cycle of an index-list beat from its W handshake, which can come before the AW, and credits the beat to its job when the AW arrives. The step fails the case unless every condition below holds at the cycle of the ABORT write response.
+
+* Index bytes of the first job have been written, the last of them at most ``max_gap`` cycles earlier.
+* At least ``min_left`` bytes of its index list are still to come.
+* The second job has written every byte of its runs (count x record size) and no byte of its index list.
+* The second job has made at least ``next_reads`` scratch reads, where the case gives that number.
+
+The gap allows for the writer's bursts. 256 cycles is about four 1 KiB index-list bursts at the rate of use case 1, and 1,024 cycles is four at one record per cycle, the rate of use case 2. The testbench prints a ``MIDOUT`` line with the ABORT cycle, the first job's first index beat and its last before the ABORT, its bytes written and its list size, and the second job's run bytes and scratch reads at the ABORT. The ``handover`` step prints a ``HANDOVER`` line with the first job's last index beat, its index bytes after the ABORT and its completion, and the second job's first index beat, and fails the case when that beat came before the ABORT. ``rh_check.py`` prints both lines as notes and fails a case that lacks one of them. Figures in parentheses are those of the small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - First job, aborted
+     - Second job
+     - ABORT
+     - Bounds
+   * - ``abort_mid_group_handover``
+     - 4,096 records (1,024) with 8-byte keys in 32 runs of 128 (8 runs). The 2 KiB runs leave room in every stream buffer for the second job's first burst, so that burst can be read while the first job is still merging.
+     - 512 records (256) with 24-byte keys (20-byte) in 16 runs of 32 (8 runs)
+     - at the sixth index-list AW (third)
+     - gap 256 cycles, 4,096 bytes (1,024) to come, 16 scratch reads (8), one per run of the second job
+   * - ``abort_mid_group_leaves_done``
+     - 8,192 records (4,096) in 32 runs of 256 (8 runs of 512) whose keys lie in nearly disjoint ranges by run, so the leaves finish one after another and the second job's reads start at the finished leaves
+     - 512 records with 24-byte keys (20-byte) in 16 runs of 32 (8 runs of 64)
+     - at the eighth index-list AW (fourth)
+     - gap 256 cycles, 16,384 bytes (8,192) to come, one scratch read
+   * - ``abort_mid_group_late``
+     - 8,192 records (4,096) with a 6-byte key of a big-endian two's-complement field and a little-endian unsigned field, in 32 runs of 256 (8 runs of 512)
+     - 1,024 records (512) with 20-byte keys whose first 8 bytes take 16 values, in runs of 32 (64)
+     - 9 cycles after the 24th index-list AW (12th)
+     - gap 256 cycles, 2,048 bytes (1,024) to come
+   * - ``abort_mid_group_tied``
+     - 4,096 records with 24-byte keys whose first 8 bytes are equal for every record, in 32 runs of 128 (8 runs of 512), so every comparison goes to the tiebreak engines
+     - 1,024 records with one 4-byte little-endian field, in 16 runs of 64 (8 runs of 128)
+     - 37 cycles after the sixth index-list AW
+     - gap 1,024 cycles, 8,192 bytes to come
+
 Random cases
 ~~~~~~~~~~~~
 
@@ -597,6 +640,11 @@ The three builds and lists were run on the RTL of commit 752d9bf, each by its ``
      - 5.5 minutes of wall time, 7.5 minutes of CPU time, 1.24 GB peak (Verilator)
      - 3.0 minutes, 5.6 minutes of CPU time
      - 6 passed on 752d9bf and on a5cd3e9
+
+Use-case rates over seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rates of use cases 1 and 2 depend on the generated keys, which ``make measure`` draws once per case from its name. ``make measure-seeds`` runs ``uc1_survey_resort_rate``, ``uc2_long_keys_rate`` and ``uc2_second_suffix_word_rate`` on the default build once for each seed named in the case (``alder``, ``birch``, ``cedar``, ``hazel`` and ``willow``), as the list ``seeds``. A run named CASE@SEED draws its data from the case name and the seed name, and the simulator seed is derived from the seed name. The memory answers every read after exactly 200 cycles, as in ``make measure``, so the simulator seed changes only the random initial state. Every run is checked as in ``make measure`` and fails when its figure is below the target (3.6 records per cycle for use case 1, 1.0 for use case 2). ``rh_run.py`` then prints each figure for every seed, with the lowest and its target, and fails when a figure is missing. The target is part of ``make regress`` and not of CI because of its run time.
 
 Unit testbenches
 ----------------

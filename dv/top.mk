@@ -158,6 +158,19 @@ measure: tb-build-default
 	$(PYTHON) $(REPO)/dv/tests/rh_run.py --list measure --cfg default --build $(BUILD)/measure \
 	  --jobs $(MEASURE_JOBS) --timeout $(MEASURE_TIMEOUT)
 
+# use cases 1 and 2 on five named seeds each, outside CI for their run time; a case folder of
+# its own, so the seeded runs never meet the cases of measure
+SEEDS_TIMEOUT ?= 1800
+
+.PHONY: measure-seeds
+measure-seeds: tb-build-default
+	@mkdir -p $(BUILD)/measure-seeds
+	@printf '%s\n' "$$TOP_WRAPPER" | sed 's|@BINARY@|$(BUILD)/tb-default/obj/Vtb_top|' \
+	  > $(BUILD)/measure-seeds/Vtb_top
+	@chmod +x $(BUILD)/measure-seeds/Vtb_top
+	$(PYTHON) $(REPO)/dv/tests/rh_run.py --list seeds --cfg default --build $(BUILD)/measure-seeds \
+	  --jobs $(MEASURE_JOBS) --timeout $(SEEDS_TIMEOUT)
+
 # the list regress on the default build of test-top, in a case folder of its own; its status is
 # kept for coverage-regress
 REGRESS_TIMEOUT ?= 3600

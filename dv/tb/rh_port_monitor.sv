@@ -24,6 +24,7 @@ module rh_port_monitor
   typedef struct {
     logic [DataW-1:0] data;
     logic [BeatBytes-1:0] strb;
+    longint unsigned cycle;
   } w_t;
 
   aw_t aw_queue[$];
@@ -245,15 +246,22 @@ module rh_port_monitor
       if (index_job.index_bytes == 0) begin
         index_job.index_first = cycle;
         index_job.wbeats_before_first = env.wbeats - 1;
+        index_job.index_w_first = beat.cycle;
       end
       index_job.index_bytes += strobed;
       index_job.index_last = cycle;
       index_job.wbeats_at_last = env.wbeats;
+      index_job.index_w_last = beat.cycle;
+      if (!index_job.aborted || beat.cycle <= index_job.abort_cycle) begin
+        index_job.index_bytes_before_abort += strobed;
+        index_job.index_w_last_before_abort = beat.cycle;
+      end
     end
 
     if (rungen_job != null) begin
       rungen_job.rungen_beats++;
       rungen_job.rungen_last = cycle;
+      rungen_job.rungen_bytes += strobed;
     end
 
     // completion entries mark their job done
@@ -341,8 +349,9 @@ module rh_port_monitor
       if (req_i.w_valid && rsp_i.w_ready) begin
         w_t item;
         env.wbeats++;
-        item.data = req_i.w.data;
-        item.strb = req_i.w.strb;
+        item.data  = req_i.w.data;
+        item.strb  = req_i.w.strb;
+        item.cycle = cycle;
         w_queue.push_back(item);
       end
       while (aw_queue.size() != 0 && w_queue.size() != 0) begin

@@ -192,9 +192,19 @@ package rh_tb_pkg;
     longint unsigned index_last;
     longint unsigned wbeats_before_first;
     longint unsigned wbeats_at_last;
+    // index-list beats by the cycle of their W handshake, which can come before the AW
+    longint unsigned index_w_first;
+    longint unsigned index_w_last;
+    longint unsigned index_bytes_before_abort;
+    longint unsigned index_w_last_before_abort;
     // run-generation writes to scratch
     longint unsigned rungen_beats;
     longint unsigned rungen_last;
+    longint unsigned rungen_bytes;
+    // run-generation bytes and index bytes at the latest ABORT write of any job
+    longint unsigned rungen_bytes_at_abort;
+    longint unsigned index_bytes_at_abort;
+    longint unsigned scratch_reads_at_abort;
     // reads under the job's slot, and the slot that must stay quiet after an aborted completion
     longint unsigned slot_reads;
     longint unsigned reads_after_abort;

@@ -522,7 +522,109 @@ module tb_top;
           job.aborted = 1;
           job.abort_cycle = cycle;
         end
+        foreach (env.jobs[j]) begin
+          env.jobs[j].rungen_bytes_at_abort  = env.jobs[j].rungen_bytes;
+          env.jobs[j].index_bytes_at_abort   = env.jobs[j].index_bytes;
+          env.jobs[j].scratch_reads_at_abort = 0;
+          foreach (env.jobs[j].windows[w])
+          if (env.jobs[j].windows[w].kind == KindScratch)
+            env.jobs[j].scratch_reads_at_abort += env.jobs[j].windows[w].read_events;
+        end
         tb_note($sformatf("ABORT %08h %0d %0d", a, cycle, job != null));
+      end
+      "MIDOUT": begin
+        // The ABORT must land while the job's index list is being written, with bytes still to
+        // come, and with the runs of the next job written and its index list not begun. Run it
+        // after the completions, because W beats that came before their AW are counted late.
+        job_t job;
+        job_t next;
+        longint unsigned total = 0;
+        longint unsigned bytes;
+        longint unsigned gap;
+        longint unsigned next_reads;
+        code = $fscanf(case_fd, "%d %d %d %d %d %d", a, b, c, d, e, next_reads);
+        job  = env.find_uid(int'(a));
+        next = env.find_uid(int'(b));
+        if (job == null || next == null || !job.aborted || !job.done) begin
+          tb_error("MIDOUT", $sformatf("job %0d was not aborted and completed beside job %0d", a, b
+                   ));
+        end else begin
+          foreach (job.windows[w])
+          if (job.windows[w].kind == KindIndex) total = job.windows[w].hi - job.windows[w].lo;
+          bytes = job.index_bytes_before_abort;
+          gap   = job.abort_cycle - job.index_w_last_before_abort;
+          tb_note($sformatf(
+                  "MIDOUT %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                  a,
+                  job.abort_cycle,
+                  job.index_w_first,
+                  job.index_w_last_before_abort,
+                  bytes,
+                  total,
+                  b,
+                  next.rungen_bytes_at_abort,
+                  e,
+                  next.scratch_reads_at_abort
+                  ));
+          if (bytes == 0)
+            tb_error("MIDOUT", $sformatf("no index beat of job %0d before its ABORT", a));
+          else if (total - bytes < d)
+            tb_error("MIDOUT", $sformatf(
+                     "%0d of %0d index bytes of job %0d left at its ABORT, at least %0d expected",
+                     total - bytes,
+                     total,
+                     a,
+                     d
+                     ));
+          else if (gap > c)
+            tb_error("MIDOUT", $sformatf(
+                     "last index beat of job %0d came %0d cycles before its ABORT, at most %0d expected",
+                     a,
+                     gap,
+                     c
+                     ));
+          if (next.rungen_bytes_at_abort != e)
+            tb_error("MIDOUT", $sformatf(
+                     "job %0d had written %0d of its %0d run bytes at the ABORT",
+                     b,
+                     next.rungen_bytes_at_abort,
+                     e
+                     ));
+          if (next.index_bytes_at_abort != 0)
+            tb_error("MIDOUT", $sformatf("job %0d had begun its index list at the ABORT", b));
+          if (next.scratch_reads_at_abort < next_reads)
+            tb_error("MIDOUT", $sformatf(
+                     "job %0d had made %0d scratch reads at the ABORT, at least %0d expected",
+                     b,
+                     next.scratch_reads_at_abort,
+                     next_reads
+                     ));
+        end
+      end
+      "HANDOVER": begin
+        // index-list beats of the aborted job and of the next one around the ABORT
+        job_t job;
+        job_t next;
+        code = $fscanf(case_fd, "%d %d", a, b);
+        job  = env.find_uid(int'(a));
+        next = env.find_uid(int'(b));
+        if (job == null || next == null || !job.aborted || next.index_bytes == 0) begin
+          tb_error("HANDOVER", $sformatf("job %0d aborted and job %0d written expected", a, b));
+        end else begin
+          tb_note($sformatf(
+                  "HANDOVER %0d %0d %0d %0d %0d %0d %0d",
+                  a,
+                  job.abort_cycle,
+                  job.index_w_last,
+                  job.index_bytes - job.index_bytes_before_abort,
+                  job.done_cycle,
+                  b,
+                  next.index_w_first
+                  ));
+          if (next.index_w_first <= job.abort_cycle)
+            tb_error("HANDOVER", $sformatf(
+                     "job %0d wrote its index list before the ABORT of job %0d", b, a));
+        end
       end
       "RESET": begin
         code = $fscanf(case_fd, "%d", a);

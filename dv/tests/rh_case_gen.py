@@ -407,6 +407,8 @@ class CaseBuilder:
         self.measures = []
         self.tries = []
         self.races = []
+        self.midouts = []
+        self.handovers = []
         self.global_reg = model.GLOBAL_RESET
         self.ring_log2 = case.get("ring_log2", {"high": 4, "normal": 4})
         self.cpl_log2 = case.get("cpl_log2", 5)
@@ -701,6 +703,11 @@ class CaseBuilder:
                 self.emit("QUIET", step["job"])
             elif action == "slot":
                 self.emit("SLOT", step["job"], int(step["slot"]))
+            elif action == "abort_in_output":
+                self.abort_in_output(step)
+            elif action == "handover":
+                self.emit("HANDOVER", step["job"], step["next"])
+                self.handovers.append({"job": step["job"], "next": step["next"]})
             elif action == "clear_errors":
                 self.emit("ERRCLR")
             elif action == "memory":
@@ -794,6 +801,26 @@ class CaseBuilder:
         access = {"read": 1, "write": 2, "both": 3}[step.get("access", "read")]
         self.emit("ERR", f"{point:x}", f"{point + self.cfg.beat:x}", resp, access)
 
+    def abort_in_output(self, step):
+        """Where an ABORT landed in the job's index list, and whether the next job's runs were
+        all written then. The testbench fails the case unless index bytes were written before
+        the ABORT, at least min_left bytes were still to come and the last index beat came at
+        most max_gap cycles before it, and unless the next job had made next_reads scratch
+        reads by then."""
+        uid, behind = step["job"], step["next"]
+        if self.jobs[uid]["expect"] != "aborted":
+            raise ValueError(f"job {uid} is not expected to end aborted")
+        desc = model.Descriptor.unpack(bytes.fromhex(self.jobs[behind]["desc"]))
+        plan = model.plan_job(desc, self.cfg, self.jobs[behind]["global"])
+        own = model.Descriptor.unpack(bytes.fromhex(self.jobs[uid]["desc"]))
+        min_left = int(per_cfg(step.get("min_left", 1), self.cfg_name))
+        if not 0 < min_left < 4 * own.count:
+            raise ValueError(f"job {uid} has {4 * own.count} index bytes, min_left {min_left}")
+        self.emit("MIDOUT", uid, behind, int(per_cfg(step.get("max_gap", 64), self.cfg_name)),
+                  min_left, desc.count * plan.rec_bytes,
+                  int(per_cfg(step.get("next_reads", 0), self.cfg_name)))
+        self.midouts.append({"job": uid, "next": behind})
+
     def corrupt_scratch(self, step):
         """Alter region 0 of a job at the first read of the beats that hold the change.
 
@@ -848,7 +875,8 @@ class CaseBuilder:
         meta = {"name": self.case["name"], "cfg": self.cfg_name,
                 "cfg_values": [self.cfg.fan_in, self.cfg.lanes, self.cfg.max_key],
                 "jobs": self.jobs, "reads": self.reads, "measures": self.measures,
-                "tries": self.tries, "races": self.races}
+                "tries": self.tries, "races": self.races, "midouts": self.midouts,
+                "handovers": self.handovers}
         (self.out / "case.json").write_text(json.dumps(meta, indent=1))
         np.savez_compressed(self.out / "data.npz", **self.arrays)
 
@@ -863,8 +891,12 @@ def main():
     parser.add_argument("--case", required=True)
     parser.add_argument("--cfg", default="default", choices=sorted(CONFIGS))
     parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", help="named seed, which draws the data afresh")
     args = parser.parse_args()
     case = load_case(args.case)
+    if args.seed:
+        case["seed"] = case.get("seed", case["name"]) + "/" + args.seed
+        case["name"] = f"{case['name']}@{args.seed}"
     if "random" in case:
         case = expand_random(case, args.cfg)
     if "race_sweep" in case:

@@ -29,6 +29,8 @@ class Results:
         self.measures = {}
         self.tries = []
         self.races = []
+        self.midouts = []
+        self.handovers = []
         self.errors = []
         self.watchdog = None
         self.monitor = None
@@ -76,6 +78,10 @@ class Results:
                     self.tries.append((int(words[1], 16), int(words[2])))
                 elif tag == "RACE":
                     self.races.append([int(w) for w in words[1:13]])
+                elif tag == "MIDOUT":
+                    self.midouts.append([int(w) for w in words[1:11]])
+                elif tag == "HANDOVER":
+                    self.handovers.append([int(w) for w in words[1:8]])
                 elif tag == "MEASURE":
                     self.measures[words[1]] = float(words[2])
                 elif tag == "MON":
@@ -153,6 +159,7 @@ class Checker:
         self.check_registers()
         self.check_tries()
         self.check_races()
+        self.check_abort_landing()
         self.check_jobs()
         self.check_measures()
         return not self.failures
@@ -235,6 +242,25 @@ class Checker:
                               + " ".join(f"{o}(+{d})" for o, d in sorted(set(late))))
             self.notes.append(f"RACE read request before the CTRL response at offsets "
                               f"{sorted(set(taken))}")
+
+    def check_abort_landing(self):
+        """Print where each ABORT landed in its job's index list. The testbench checks the
+        bounds, and a missing line means the check did not run."""
+        res = self.results
+        for kind, expected, seen in (("MIDOUT", self.meta.get("midouts", []), res.midouts),
+                                     ("HANDOVER", self.meta.get("handovers", []), res.handovers)):
+            if len(seen) != len(expected) and res.ended:
+                self.fail(f"{len(seen)} {kind} lines logged, {len(expected)} expected")
+        for job, abort, first, last, written, total, behind, runs, runs_total, reads in res.midouts:
+            self.notes.append(f"MIDOUT job {job} ABORT at cycle {abort}, index beats from {first}, "
+                              f"last before the ABORT at {last} ({abort - last} cycles before), "
+                              f"{written} of {total} bytes written; job {behind} runs {runs} of "
+                              f"{runs_total} bytes, {reads} scratch reads")
+        for job, abort, last, after, done, behind, first in res.handovers:
+            self.notes.append(f"HANDOVER job {job} last index beat {last - abort:+d}, "
+                              f"{after} index bytes after the ABORT, completion {done - abort:+d}; "
+                              f"job {behind} first index beat {first - abort:+d} "
+                              f"({first - last:+d} after job {job}'s last)")
 
     def check_jobs(self):
         by_tag = {}

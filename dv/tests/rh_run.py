@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import json
 import pathlib
 import re
@@ -48,12 +49,24 @@ RANGE_BUILDS = ["wide", "shortkey", "narrow"]
 # top runs in CI, regress holds the cases too long for the CI budget
 LISTS = ("top", "measure", "random", "range", "regress")
 
+# A case with named seeds runs once per seed in the list seeds, as CASE@SEED. The seed name
+# draws the data and the simulator seed of the run.
+SEED_LIST = "seeds"
+
+
+def sim_seed_of(seed_name):
+    return 1 + int.from_bytes(hashlib.sha256(seed_name.encode()).digest()[:4], "little") % 1_000_000
+
 
 def cases_for(list_name, cfg):
     """Cases of a list that run on a build. Cases of the list range also run on the range builds."""
     names = []
     for path in sorted((HERE / "cases").glob("*.json")):
         case = json.loads(path.read_text())
+        if list_name == SEED_LIST:
+            if cfg in case.get("configs", ["default", "small"]):
+                names += [f"{path.stem}@{seed}" for seed in case.get("seeds", [])]
+            continue
         lists = case.get("lists", [])
         # lists given per build, for a case too long for the CI budget at one build only
         if isinstance(lists, dict):
@@ -79,8 +92,13 @@ def run_one(name, cfg, build, timeout, seed):
     if results.exists():
         results.unlink()
     started = time.time()
-    gen = subprocess.run([sys.executable, str(HERE / "rh_case_gen.py"), "--case", name, "--cfg", cfg,
-                          "--out", str(case_dir)], capture_output=True, text=True)
+    base, _, seed_name = name.partition("@")
+    extra = []
+    if seed_name:
+        extra = ["--seed", seed_name]
+        seed = sim_seed_of(seed_name)
+    gen = subprocess.run([sys.executable, str(HERE / "rh_case_gen.py"), "--case", base, "--cfg", cfg,
+                          "--out", str(case_dir)] + extra, capture_output=True, text=True)
     if gen.returncode != 0:
         return name, False, f"FAIL {name} [{cfg}]\n  case generation failed\n{gen.stderr[-2000:]}", 0
     sim_log = case_dir / "sim.log"
@@ -122,8 +140,8 @@ def main():
     parser.add_argument("--case", action="append")
     args = parser.parse_args()
 
-    if args.list not in LISTS:
-        print(f"FAIL unknown list {args.list}, lists are {', '.join(LISTS)}")
+    if args.list not in LISTS + (SEED_LIST,):
+        print(f"FAIL unknown list {args.list}, lists are {', '.join(LISTS + (SEED_LIST,))}")
         return 1
     build = pathlib.Path(args.build).resolve()
     names = args.case or cases_for(args.list, args.cfg)
@@ -148,9 +166,61 @@ def main():
             elif not passed:
                 failed.append(name)
             print(f"{text}  ({seconds:.0f} s)", flush=True)
+    if any("@" in name for name in names):
+        if not seed_summary(names, build):
+            failed.append("seed summary")
     print(f"{args.list} [{args.cfg}]: {len(names) - len(failed) - len(known)} passed, "
           f"{len(failed)} failed, {len(known)} known issues")
     return 1 if failed else 0
+
+
+def seed_summary(names, build):
+    """Each measured figure of a case over its seeds, and the lowest or highest against its target.
+    A figure missing from a run fails the summary."""
+    complete = True
+    figures = {}
+    for name in names:
+        base, _, seed_name = name.partition("@")
+        case_dir = build / "cases" / name
+        seen = {}
+        results = case_dir / "results.txt"
+        if results.exists():
+            for line in results.read_text(errors="replace").splitlines():
+                words = line.split()
+                if len(words) == 3 and words[0] == "MEASURE":
+                    seen[words[1]] = float(words[2])
+        try:
+            steps = json.loads((case_dir / "case.json").read_text())["measures"]
+        except (OSError, ValueError, KeyError):
+            steps = []
+        if not steps:
+            print(f"SEEDS {name}: no measurement found")
+            complete = False
+        for step in steps:
+            value = seen.get(step["name"])
+            if value is None:
+                print(f"SEEDS {name}: {step['name']} missing")
+                complete = False
+            figures.setdefault((base, step["name"], step.get("min"), step.get("max")), []).append(
+                (seed_name, value))
+    for (base, figure, low, high), values in figures.items():
+        print(f"SEEDS {base} {figure}")
+        for seed_name, value in values:
+            text = "missing" if value is None else f"{value:g}"
+            print(f"  {seed_name:10s} {text}")
+        measured = [(value, seed_name) for seed_name, value in values if value is not None]
+        if not measured:
+            continue
+        if high is not None and low is None:
+            value, seed_name = max(measured)
+            verdict = "met" if value <= high else "missed"
+            print(f"  highest {value:g} ({seed_name}), target at most {high}, {verdict}")
+        else:
+            value, seed_name = min(measured)
+            target = "none" if low is None else f"at least {low}"
+            verdict = "" if low is None else (", met" if value >= low else ", missed")
+            print(f"  lowest {value:g} ({seed_name}), target {target}{verdict}")
+    return complete
 
 
 if __name__ == "__main__":
