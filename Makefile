@@ -48,7 +48,7 @@ UNIT_TESTS_CI := test-common \
   fetch-run-fetch_f8_l2_random fetch-run-fetch_f32_l4_small_run fetch-run-fetch_f8_l4_bus_error \
   fetch-run-fetch_f8_l4_kill fetch-run-sched_n32 fetch-run-fetch_f8_l4_granule_map \
   fetch-run-fetch_f8_l2_granule_map fetch-run-fetch_f8_l4_port_priority \
-  fetch-run-fetch_f8_l4_grant_cases \
+  fetch-run-fetch_f8_l4_grant_cases fetch-run-granule_port_l8 \
   fetch-run-write_l2 fetch-run-write_l4 fetch-run-check_l2 fetch-run-check_l4 \
   test-mtree-f2l4 test-mtree-f8l2 test-mtree-f8l4 test-mtree-rate-short test-mtree-rate-tied \
   test-mtree-rate-tied-long

@@ -639,6 +639,8 @@ The hardest units have testbenches of their own, each with a model written in th
 
 The record queue fill runs after the small run in ``fetch_f32_l4_small_run`` and ``fetch_f64_l8_small_run``. The last leaf takes three groups of empty runs and is held, so that the first end marker stays on its output, the other two empty runs wait in its run ring and no row leaves its record queue. It then takes a run of 16-byte records as long as its stream buffer, and the case fails unless every beat of that run arrives while the leaf is held. The queue then holds one row per buffer row, its bound, and the overrun assertion of ``rh_fetch_leaf`` checks that no unread row is written.
 
+``granule_port_l8`` (``tb_rh_fetch_granule_port``) drives one write granule port of LANES 8 alone. A model of the ordered two-entry buffer checks the presented read, the credit and the response of every cycle, while the testbench writes reads only against the credit, refuses presented reads at random (often several cycles in a row) and resets the port under traffic. The case fails unless buffered reads were refused twice in a row and reads were granted straight from the port.
+
 ``fetch_f8_l2_macro_read`` and ``fetch_f8_l4_macro_read`` build ``rh_fetch`` as synthesis does, with ``RH_ASAP7_MACROS``, the register-file models of ``syn/models`` and a model of the clock gate, and define ``RH_MACRO_READ_LOST``, which makes the models invert their read data in every cycle without a read. The platform's own model of the register files loads unknown data instead, and neither Liberty view promises to keep the word. A leaf block refused by the testbench's leaf nodes must therefore be read again from the record queue while it waits, or the block check against the model and the assertion that a refused block does not change fail. The word banks are read in the same build.
 
 The tree testbench is built with ``-fno-expand --unroll-stmts 100``. Verilator writes the code of each merge node once per instance, so every loop that it unrolls and every wide operation that it spells out word by word is repeated in every node. With loops of more than 100 statements kept as loops and wide operations left to library calls, the 64/8 build of ``make test-mtree-bound`` takes about 6 minutes (552 CPU seconds), where the build without them was estimated at seven CPU hours and never finished, and the 32/4 build of ``make test-mtree-wide`` about 3 minutes where it took about an hour. Both targets are part of ``make regress``.
@@ -1112,7 +1114,7 @@ The coverage build of the default configuration is the heaviest step of CI. On t
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` is a table of deliberate test bugs. ``dv/mutants/draw.py`` drew each row's line with ``shuf`` from a fixed random source, half from control lines, and picked its fault from a fixed list of operators. Each row names the test that must catch it. ``make mutants`` applies every row to its own copy of the committed tree and runs that test. A build error is no kill, and a survivor fails the target unless it is waived (at most two, with reasons, in ``dv/mutants/waivers.tsv``) or listed in ``dv/unit/known_issues.txt``.
+``dv/mutants/mutants.tsv`` is a table of deliberate test bugs. ``dv/mutants/draw.py`` drew each row's line with ``shuf`` from a fixed random source, half from control lines, and picked its fault from a fixed list of operators. Each row names the test that must catch it, or, for a fault that no test can catch, the proof that the mutant is equivalent to the original (``eqy-ID`` or ``sby-ID``, described below). ``make mutants`` applies every row to its own copy of the committed tree and runs that test or proof. A build error is no kill, and a survivor fails the target unless it is waived (at most two, with reasons, in ``dv/mutants/waivers.tsv``) or listed in ``dv/unit/known_issues.txt``. A proof row counts as proven, never as killed, and fails the target unless its proof passes. ``dv/mutants/report.py`` gives the counts of rows killed by a test, proven by eqy and proven by an SBY miter. ``make mutants MUTANT_ROWS="M01 M57"`` runs only the rows listed and reports the others as not run.
 
 A row whose line moves with a change to its file follows the line, and a row whose line is gone leaves the table. When the input store replaced the shifted staging of ``rh_mtree_window``, M19 followed its line, and a draw over ``rh_mtree_window.sv`` and ``rh_mtree_queue.sv`` added M45 to M48. They ran through ``dv/mutants/run.sh`` against ``test-mtree-f2l4``, one row at a time on a loaded machine:
 
@@ -1229,3 +1231,20 @@ A draw over the word port, bank and granule port of ``rh_fetch`` added M57 to M6
      - 81 s
 
 When the dispatcher, the group table and the run entries of a leaf moved into modules of their own, M17 followed its line into ``rh_fetch_groups.sv``, where the ready of the command port is an input (``cmd_ready_i``) and the fault is the same change of ``&&`` to ``||``, and M61 followed its line within ``rh_fetch_leaf.sv``. The fetch rows then ran again through ``dv/mutants/run.sh`` on the commit of the move, one at a time beside other runs. M17 (``fetch_f8_l2_random``, 162 s), M58 and M59 (``fetch_f8_l4_grant_cases``, 31 s and 32 s), M60 (``fetch_f8_l8_random``, 41 s), M61 and M62 (``fetch_f16_l4_random``, 52 s and 59 s) were killed, and M57 survived ``fetch_f8_l8_random`` as before and stays waived.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``make eqy-ID`` and ``make sby-ID`` run ``dv/mutants/equiv/prove.sh`` on row ID. The script takes the row's file, line, old and new text from the table and writes both versions of the file into the proof folder, whichever of the two the tree holds, so the proof runs the same in the repository and in the mutant copy of ``run.sh``. The proof configuration is ``dv/mutants/equiv/ID.eqy`` or ``ID.sby``. The RTL is read with ``read_slang`` and ``SYNTHESIS`` defined, so the design's own concurrent assertions take no part. A proof that fails, ends undecided or runs past ``PROOF_TIMEOUT`` (600 s per run) fails the row.
+
+eqy is used where the fault changes only combinational logic and every register keeps its name and reset value (M01). Its ``sat`` strategy then matches every register of the two copies and proves their next states and the outputs equal, which covers the sequential behaviour. ``rh_fifo_depths`` builds ``rh_fifo`` at depths 1, 2, 3, 4, 8, 16, 32 and 64 with an 8-bit entry, which gives every counter width from one to seven bits. The entry type sizes only the storage, which the fault does not touch.
+
+A fault on a reset value or on a register that is written before it is read (M49, M50, M51) is proven by an SBY miter. The harness (``rh_tiebreak_context_miter``) instantiates the original and the mutant, whose module is renamed, on the same inputs, and asserts in every cycle, in reset and out of it, that every output of the two is equal. Its assumptions are these:
+
+- Reset is asserted in the first cycle. The inputs, including reset, are otherwise free, so reset under traffic and inputs outside the caller's protocol are covered.
+- The registers without reset (the request and word registers behind ``rh_gated_reg``) power up with the same contents in both copies.
+- For M50 alone, ``dead_o`` is compared only while ``busy_o`` is asserted. The mutant's ``dead_o`` is high in reset and in the first cycle after it, while the context is idle. Its only reader, ``rh_tiebreak_engine``, uses it to mask ``finish_o``, which an idle context never asserts.
+
+The miter is built at the tree configuration of ``test-mtree-f8l4`` (FAN_IN 8, LANES 4, MAX_KEY 40) with the package's request types, once with two word registers per slot as in the root context and once with one as in the others. Yosys flattens it and ``opt`` merges the registers that the two copies compute alike, which keeps the problem small. ``abc pdr`` then proves the assertions unbounded.
+
+M57 was waived on the argument that its head pointer moves only while the buffer is empty. The fault also moves the pointer when a buffered read is refused, so a port whose buffered read is refused presents the other entry in the next cycle. ``fetch_f8_l8_random`` does not catch that. The row now names ``fetch-run-granule_port_l8``, which refuses buffered reads several cycles in a row.

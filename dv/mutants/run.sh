@@ -2,7 +2,9 @@
 # Applies each mutant of the table to its own copy of the repository and runs the mutant's test there.
 # Usage: run.sh RESULT_FILE [UNIT...]
 # MUTANT_TABLE names another table of the same columns, MUTANT_TIMEOUT the wall-clock limit of one
-# row in seconds (a row cut by it is no kill).
+# row in seconds (a row cut by it is no kill), and MUTANT_ROWS limits the run to the rows it lists.
+# A row whose test is eqy-ID or sby-ID is a proof that the mutant is equivalent to the original,
+# so it is proven when that target passes and unproven when it fails.
 set -uo pipefail
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
@@ -10,6 +12,7 @@ limit=${MUTANT_TIMEOUT:-2700}
 result=$1
 shift
 units=" $* "
+rows=" ${MUTANT_ROWS:-} "
 work="$repo/build/mutants"
 mkdir -p "$work/bin"
 : >"$result"
@@ -59,6 +62,12 @@ PY
   cpu=$(awk '{printf "%.0f", $1 + $2}' "$copy/time.txt")
   if [[ $status -eq 124 ]]; then
     echo -e "$id\ttimeout\t${seconds} s\t${cpu} cpu-s" >>"$result"
+  elif [[ "$target" =~ ^(eqy|sby)- ]]; then
+    if [[ $status -eq 0 ]]; then
+      echo -e "$id\tproven\t${seconds} s\t${cpu} cpu-s" >>"$result"
+    else
+      echo -e "$id\tunproven\t${seconds} s\t${cpu} cpu-s" >>"$result"
+    fi
   elif [[ -e "$copy/build-failed" ]]; then
     echo -e "$id\tbuild-error\t${seconds} s\t${cpu} cpu-s" >>"$result"
   elif [[ $status -eq 0 ]]; then
@@ -72,6 +81,7 @@ PY
 while IFS=$'\t' read -r id unit file line kind old new target; do
   [[ "$id" == "id" ]] && continue
   [[ "$units" == "  " || "$units" == *" $unit "* ]] || continue
+  [[ "$rows" == "  " || "$rows" == *" $id "* ]] || continue
   run_one "$id" "$file" "$line" "$old" "$new" "$target" &
   while [[ $(jobs -r | wc -l) -ge ${MUTANT_JOBS:-4} ]]; do sleep 1; done
 done <"$table"

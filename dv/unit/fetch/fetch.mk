@@ -32,6 +32,7 @@ FETCH_TESTS := \
   fetch_f8_l4_granule_map:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=5,-GSeed=32 \
   fetch_f8_l4_port_priority:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=6,-GSeed=33 \
   fetch_f8_l4_grant_cases:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=7,-GSeed=34 \
+  granule_port_l8:tb_rh_fetch_granule_port:FETCH:-GSeed=51 \
   fetch_f8_l2_macro_read:tb_rh_fetch:FETCH_MACRO:-GFanIn=8,-GLanes=2,-GScenario=0,-GSeed=41,+define+RH_ASAP7_MACROS,+define+RH_MACRO_READ_LOST \
   fetch_f8_l4_macro_read:tb_rh_fetch:FETCH_MACRO:-GFanIn=8,-GLanes=4,-GScenario=0,-GSeed=42,+define+RH_ASAP7_MACROS,+define+RH_MACRO_READ_LOST \
   sched_n8:tb_rh_fetch_sched:FETCH:-GLeaves=8 \

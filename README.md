@@ -88,7 +88,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on e79327c | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each, on e79327c | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 95.8 % and 96.6 %, small 94.8 % and 96.8 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress` (8 cases), default 95.8 % and 96.7 %, 95 of 95 bins hit and WINDOW_FAULT excluded, on e79327c | `coverage-default`, `coverage-small`, `coverage-regress` |
-| Mutants killed | 30 rows, at most two waived | 38 of 43 rows killed; M01 and M57 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. M57 to M62 were drawn over the word ports, banks, granule ports, leaf and leaf output of `rh_fetch`; M16, M52, M53 and M54 left the table with their lines | `mutants` |
+| Mutants killed | 30 rows, at most two waived | 38 of 43 rows killed; M01 and M57 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. Since that run M57 is killed by a new test and M01, M49, M50 and M51 are proven equivalent, each row run alone with `make mutants MUTANT_ROWS=...`, and no row is waived. M57 to M62 were drawn over the word ports, banks, granule ports, leaf and leaf output of `rh_fetch`; M16, M52, M53 and M54 left the table with their lines | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
@@ -146,7 +146,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - A read burst of an aborted job that the memory holds can still delay other jobs (review row S1). A request outside its job's windows is answered locally only after every earlier burst of its client and slot, and it holds the read multiplexer's shared grant queue meanwhile, so a fetch burst held for 20,000 cycles ahead of a refused fetch request of the same job stops every client's reads for as long. A burst of another job no longer delays a local answer. A request is refused only when it lies outside its job's windows, which the units do not issue for a valid descriptor, and `abort_beside_held_read` (`make test-top`) found none at an abort. The grant queue is not rebuilt, and no top-level test reaches a refusal.
 - The clock gates (`rh_gated_reg`) are enable flops in RTL simulation and in the proofs. The gated rows run at gate level in `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` and in `make gate-reset` and `make gate-top` on the small netlist of e79327c (952 clock gates).
 - `make synth-small` took 32 min 54 s of Yosys on a loaded machine (3.2 GB, on e79327c). Yosys makes a module of every instance, so each of the leaves, word ports and merge nodes is optimized and mapped separately. `rh_fetch` alone at the default took 26 minutes.
-- The mutant rows M49, M50 and M51, drawn over `rh_tiebreak_context.sv`, survive `test-mtree-f8l4`. Each changes a flag that is written again before it is read (`last_q` at a new request) or a reset value that is cleared before any request can see it (`killed_q`, `check_q`), so each is equivalent by that argument. No formal equivalence check was run, and only one more waiver is allowed, so they are listed here and in `dv/unit/known_issues.txt`.
+- The mutant rows M49, M50 and M51 (`rh_tiebreak_context.sv`) and M01 (`rh_fifo.sv`) are equivalent to the original and are settled by proof (`make sby-M49`, `sby-M50`, `sby-M51`, `eqy-M01`). The proof of M50 compares `dead_o` only while `busy_o` is asserted, because the mutant's `dead_o` is high in the first cycle after reset, which its only reader, `rh_tiebreak_engine`, masks. M57 was waived on an argument that missed the case of a buffered granule read being refused; it is killed by `granule_port_l8`, and `fetch_f8_l8_random` does not catch it.
 - With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to 0.95 records per cycle with the word-serial engines, and to 0.87 with the registered word grants (`make measure`, `uc2_ties_of_four_rate`). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
 
 ## Layout
