@@ -42,7 +42,7 @@ The test command is `make ci`, which `.ci/run` calls after it has installed `mak
 | `make test-units` | yes | the unit test targets named in `UNIT_TESTS_CI` of the `Makefile`, mostly at the shipped lane counts |
 | `make coverage` | yes | line, branch and cover-point coverage of the RTL from the `test-top` cases, at both builds |
 | `make formal` | yes | SymbiYosys proofs of the merge node and the refill bound, and the same properties as SVA in Verilator |
-| `make mutants` | yes | the mutant table of deliberate test bugs, each applied to a copy and run against the cheapest test that kills it |
+| `make mutants` | yes | the mutant table of deliberate test bugs, each applied to a copy and run against the cheapest test that kills it, or proven equivalent to the original by eqy or an SBY miter |
 | `make regress` | no | `test-units-all`, `test-random`, `test-top-regress`, `coverage-regress`, `test-range`, `test-mtree-wide` and `test-mtree-bound` |
 | `make test-units-all` | no | every unit test target, among them those at 8 lanes, the 16/2/40 and 32/4/40 sequencer builds and the other extraction, fetch and tree builds |
 | `make test-random` | no | every named random multi-job case at the small and default builds |
@@ -88,7 +88,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | The same, default build | every job exact or ended as specified | 13 of 13 (the ten seeds and three seeds of tied prefixes), on e79327c | `test-random` |
 | Short case list at FAN_IN/LANES/MAX_KEY 64/8/40, 16/8/8 and 64/2/16 | every case passes | 6 of 6 at each, on e79327c | `test-range` |
 | Line and branch coverage of the RTL | 90 % | default 95.8 % and 96.6 %, small 94.8 % and 96.8 %, every cover bin hit but those excluded with their reasons (two at the default, one at the small build); with the list `regress` (8 cases), default 95.8 % and 96.7 %, 95 of 95 bins hit and WINDOW_FAULT excluded, on e79327c | `coverage-default`, `coverage-small`, `coverage-regress` |
-| Mutants killed | 30 rows, at most two waived | 38 of 43 rows killed; M01 and M57 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. Since that run M57 is killed by a new test and M01, M49, M50 and M51 are proven equivalent, each row run alone with `make mutants MUTANT_ROWS=...`, and no row is waived. M57 to M62 were drawn over the word ports, banks, granule ports, leaf and leaf output of `rh_fetch`; M16, M52, M53 and M54 left the table with their lines | `mutants` |
+| Mutants killed | 30 rows, at most two waived | 38 of 43 rows killed; M01 and M57 waived as equivalent by argument, and M49, M50 and M51 (drawn over the tie contexts) survive, each equivalent by argument and listed in the known issues. Since that run M57 is killed by a new test (`granule_port_l8`) and M01, M49, M50 and M51 are proven equivalent, which `make mutants MUTANT_ROWS="M01 M49 M50 M51 M57"` confirmed on those five rows alone, and no row is waived. M57 to M62 were drawn over the word ports, banks, granule ports, leaf and leaf output of `rh_fetch`; M16, M52, M53 and M54 left the table with their lines | `mutants` |
 | Merge node proof with tie replies from a model of the engines (2 lanes, 4-bit prefixes with 2-bit suffixes): order with ties by suffix, run id and sequence, nothing lost or duplicated, end markers, network input | proof | bounded, 7 cycles; the merge network alone unbounded by induction; two complete groups after a tie reply are covered at 16 cycles, beyond the proof depth | `formal` |
 | Merge node proof without tie replies (keys of at most 8 bytes): order, nothing lost or duplicated | proof | bounded, 10 cycles (order) and 9 (count) | `formal` |
 | Refill bound proof: a starved leaf is served within 4 decisions | proof | unbounded (abc pdr) at 4 leaves against a model of the current caller in `rh_fetch` (registered burst offer, issue applied a cycle later), within 4 decisions and, with the bus taking every issue, within 16 cycles; every issue uses an exact pick | `formal` |
