@@ -146,8 +146,8 @@ module rh_tiebreak_context_miter
     started_q <= 1'b1;
   end
 
-  // The request and word registers have no reset, so both copies must power up with the same
-  // values in them, as two builds of one die would.
+  // The request and word registers have no reset, so both copies are assumed to power up with the
+  // same contents in them.
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);

@@ -146,7 +146,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - A read burst of an aborted job that the memory holds can still delay other jobs (review row S1). A request outside its job's windows is answered locally only after every earlier burst of its client and slot, and it holds the read multiplexer's shared grant queue meanwhile, so a fetch burst held for 20,000 cycles ahead of a refused fetch request of the same job stops every client's reads for as long. A burst of another job no longer delays a local answer. A request is refused only when it lies outside its job's windows, which the units do not issue for a valid descriptor, and `abort_beside_held_read` (`make test-top`) found none at an abort. The grant queue is not rebuilt, and no top-level test reaches a refusal.
 - The clock gates (`rh_gated_reg`) are enable flops in RTL simulation and in the proofs. The gated rows run at gate level in `make gate-unit-tb GATE_TB_UNIT=rh_mtree_node` and in `make gate-reset` and `make gate-top` on the small netlist of e79327c (952 clock gates).
 - `make synth-small` took 32 min 54 s of Yosys on a loaded machine (3.2 GB, on e79327c). Yosys makes a module of every instance, so each of the leaves, word ports and merge nodes is optimized and mapped separately. `rh_fetch` alone at the default took 26 minutes.
-- The mutant rows M49, M50 and M51 (`rh_tiebreak_context.sv`) and M01 (`rh_fifo.sv`) are equivalent to the original and are settled by proof (`make sby-M49`, `sby-M50`, `sby-M51`, `eqy-M01`). The proof of M50 compares `dead_o` only while `busy_o` is asserted, because the mutant's `dead_o` is high in the first cycle after reset, which its only reader, `rh_tiebreak_engine`, masks. M57 was waived on an argument that missed the case of a buffered granule read being refused; it is killed by `granule_port_l8`, and `fetch_f8_l8_random` does not catch it.
+- The mutant rows M49, M50 and M51 (`rh_tiebreak_context.sv`) and M01 (`rh_fifo.sv`) are equivalent to the original and are settled by proof (`make sby-M49`, `sby-M50`, `sby-M51`, `eqy-M01`). The proof of M50 compares `dead_o` only while `busy_o` is asserted, because the mutant's `dead_o` is high in the first cycle after reset, which its only reader, `rh_tiebreak_engine`, masks. M57 was waived on an argument that missed the refusal of a buffered granule read. `granule_port_l8` kills it, and `fetch_f8_l8_random` does not.
 - With prefixes tied in groups of about four the tied root rate at the default fell from 1.66 to 0.95 records per cycle with the word-serial engines, and to 0.87 with the registered word grants (`make measure`, `uc2_ties_of_four_rate`). The end prefixes of a request then mostly differ, so the engines read word 0 of every item in vain before the tied items' word 1, as the rework note works out (about 1.05). No target applies to this case.
 
 ## Layout
