@@ -405,6 +405,8 @@ The hardest units have testbenches of their own, each with a model written in th
 
 The record queue fill runs after the small run in ``fetch_f32_l4_small_run`` and ``fetch_f64_l8_small_run``. The last leaf takes three groups of empty runs and is held, so that the first end marker stays on its output, the other two empty runs wait in its run ring and no row leaves its record queue. It then takes a run of 16-byte records as long as its stream buffer, and the case fails unless every beat of that run arrives while the leaf is held. The queue then holds one row per buffer row, its bound, and the overrun assertion of ``rh_fetch_leaf`` checks that no unread row is written.
 
+``granule_port_l8`` (``tb_rh_fetch_granule_port``) drives one write granule port of LANES 8 alone. A model of the ordered two-entry buffer checks the presented read, the credit and the response of every cycle, while the testbench writes reads only against the credit, refuses presented reads at random (often several cycles in a row) and resets the port under traffic. The case fails unless buffered reads were refused twice in a row and reads were granted straight from the port.
+
 ``fetch_f8_l2_macro_read`` and ``fetch_f8_l4_macro_read`` build ``rh_fetch`` as synthesis does, with ``RH_ASAP7_MACROS``, the register-file models of ``syn/models`` and a model of the clock gate, and define ``RH_MACRO_READ_LOST``, which makes the models invert their read data in every cycle without a read. The platform's own model of the register files loads unknown data instead, and neither Liberty view promises to keep the word. A leaf block refused by the testbench's leaf nodes must therefore be read again from the record queue while it waits, or the block check against the model and the assertion that a refused block does not change fail. The word banks are read in the same build.
 
 The tree testbench is built with ``-fno-expand --unroll-stmts 100``. Verilator writes the code of each merge node once per instance, so every loop that it unrolls and every wide operation that it spells out word by word is repeated in every node. Loops of more than 100 statements are therefore kept as loops and wide operations left to library calls, which keeps the 64/8 build of ``make test-mtree-bound`` and the 32/4 build of ``make test-mtree-wide`` within minutes. Both targets are part of ``make regress``.
@@ -740,4 +742,21 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` is a table of deliberate test bugs, each a one-line fault given as old text, new text and the test that must catch it. ``dv/mutants/draw.py`` draws the lines of a unit's files with ``shuf`` from a fixed random source (the seed name ``rhine-mutant-draw``), half of them (rounded up) from control lines, that is lines that name a condition, a handshake, a count or a kill, and the rest from data lines. Lines inside assertions, declarations and loops are not drawn. The fault of each line is the first operator of a fixed list that applies to it (``==`` to ``!=``, ``&&`` to ``||``, ``<=`` to ``<``, ``+ 1`` to ``+ 2``, ``1'b1`` to ``1'b0``, a dropped ``~`` or ``!``, and the like). Draws only add rows. The table is committed before a row is run, and a row leaves it only when its line is gone or it does not build. A row whose line moves with a change to its file follows the line.
 
-``make mutants`` applies every row to its own copy of the committed tree with ``dv/mutants/run.sh`` and runs the row's test on that copy, ``MUTANT_JOBS`` rows at a time, and ``dv/mutants/report.py`` reads the results. A row is killed when its test fails, by a check, an assertion or the testbench's cycle watchdog. A build error and the wall-clock limit of a row (``MUTANT_TIMEOUT``) are no kill and fail the target. A survivor fails the target unless it is waived, at most two rows, each with its reason in ``dv/mutants/waivers.tsv``, or listed with its reason in ``dv/unit/known_issues.txt``. A waiver or a listed survivor rests on a written argument that the fault is equivalent, or on an eqy or mcy proof where one was run. The test of a row must build the row's line, so a row in logic that exists only at LANES 8 names a test at LANES 8.
+``make mutants`` applies every row to its own copy of the committed tree with ``dv/mutants/run.sh`` and runs the row's test on that copy, ``MUTANT_JOBS`` rows at a time, and ``dv/mutants/report.py`` reads the results. A row is killed when its test fails, by a check, an assertion or the testbench's cycle watchdog. A build error and the wall-clock limit of a row (``MUTANT_TIMEOUT``) are no kill and fail the target. A survivor fails the target unless it is waived, at most two rows, each with its reason in ``dv/mutants/waivers.tsv``, or listed with its reason in ``dv/unit/known_issues.txt``. A row whose test is ``eqy-ID`` or ``sby-ID`` is settled by an equivalence proof (below), reported as proven and never as killed, and a row whose proof fails or ends undecided fails the target. A waiver rests on a written argument only where no proof could be had. The test of a row must build the row's line, so a row in logic that exists only at LANES 8 names a test at LANES 8.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``make eqy-ID`` and ``make sby-ID`` run ``dv/mutants/equiv/prove.sh`` on row ID. The script takes the row's file, line, old and new text from the table and writes both versions of the file into the proof folder, whichever of the two the tree holds, so the proof runs the same in the repository and in the mutant copy of ``run.sh``. The proof configuration is ``dv/mutants/equiv/ID.eqy`` or ``ID.sby``. The RTL is read with ``read_slang`` and ``SYNTHESIS`` defined, so the design's own concurrent assertions take no part. A proof that fails, ends undecided or runs past ``PROOF_TIMEOUT`` (600 s per run) fails the row.
+
+eqy is used where the fault changes only combinational logic and every register keeps its name and reset value (M01). Its ``sat`` strategy then matches every register of the two copies and proves their next states and the outputs equal, which covers the sequential behaviour. ``rh_fifo_depths`` builds ``rh_fifo`` at depths 1, 2, 3, 4, 8, 16, 32 and 64 with an 8-bit entry, which gives every counter width from one to seven bits. The entry type sizes only the storage, which the fault does not touch.
+
+A fault on a reset value or on a register that is written before it is read (M49, M50, M51) is proven by an SBY miter. The harness (``rh_tiebreak_context_miter``) instantiates the original and the mutant, whose module is renamed, on the same inputs, and asserts in every cycle, in reset and out of it, that every output of the two is equal. Its assumptions are these:
+
+- Reset is asserted in the first cycle. The inputs, including reset, are otherwise free, so reset under traffic and inputs outside the caller's protocol are covered.
+- The registers without reset (the request and word registers behind ``rh_gated_reg``) power up with the same contents in both copies.
+- For M50 alone, ``dead_o`` is compared only while ``busy_o`` is asserted. The mutant's ``dead_o`` is high in reset and in the first cycle after it, while the context is idle. Its only reader, ``rh_tiebreak_engine``, uses it to mask ``finish_o``, which an idle context never asserts.
+
+The miter is built at the tree configuration of ``test-mtree-f8l4`` (FAN_IN 8, LANES 4, MAX_KEY 40) with the package's request types, once with two word registers per slot as in the root context and once with one as in the others. Yosys flattens it and ``opt`` merges the registers that the two copies compute alike, which keeps the problem small. ``abc pdr`` then proves the assertions unbounded.
+
+M57 is not equivalent. It also moves the head pointer when a buffered read is refused, so a port whose buffered read is refused presents the other entry in the next cycle. ``fetch_f8_l8_random`` does not reach that case, so the row names ``fetch-run-granule_port_l8``, which refuses buffered reads several cycles in a row.

@@ -102,7 +102,6 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 - Use case 3 is missed while the second job still generates runs, because its final pass then needs about 760 cycles to its first write.
 - Run generation gives 0.994 records per cycle against 1.0 for 16-byte records (`test-rungen`), because each stage moves one record per cycle.
 - The tied root rate of the 8-way tree is 0.974 against 1.0 (`test-mtree-rate-tied`, 2fbba48). Its cause is not traced.
-- Mutants M49 to M51 survive and are equivalent by argument only, with no eqy or mcy check.
 - `rh_extract` misses its target, mostly in the span assembler (78,711 cells).
 - `rh_fetch` misses its target, mostly in the word banks (about 204,000 cells).
 - `rh_rungen` misses both targets, because its flops hold records that cannot shrink without losing rate.
