@@ -97,11 +97,15 @@ test-mtree-rate-$(1): $(MTREE_BUILD)/f8l4/tb_rh_mtree
 	$(MTREE_BUILD)/f8l4/tb_rh_mtree +scenario=rate_$(1) $(2) +gaps=0 +stalls=0 \
 	  +verilator+seed+$(MTREE_SEED_first) > $$$$log 2>&1; \
 	rate=$$$$(awk '/records per cycle/ {print $$$$(NF-3)}' $$$$log); \
+	losses=$$$$(grep -E '^(word losses|root round trip)' $$$$log); \
+	if [ $$$$(echo "$$$$losses" | grep -c '^word losses') -ne 8 ]; then \
+	  cat $$$$log; echo "FAIL mtree_f8l4_rate_$(1): no word-read loss counts"; exit 1; fi; \
 	if grep -q '^PASS' $$$$log && [ -n "$$$$rate" ] && awk "BEGIN {exit !($$$$rate >= $(3))}"; then \
 	  echo "PASS mtree_f8l4_rate_$(1): $$$$rate records per cycle (target $(3))"; \
 	elif grep -q '^mtree_f8l4_rate_$(1) ' $(MTREE_KNOWN) 2>/dev/null; then \
 	  echo "KNOWN-FAIL mtree_f8l4_rate_$(1): $$$${rate:-no figure} records per cycle (target $(3))"; \
-	else cat $$$$log; echo "FAIL mtree_f8l4_rate_$(1): $$$${rate:-no figure} (target $(3))"; exit 1; fi
+	else cat $$$$log; echo "FAIL mtree_f8l4_rate_$(1): $$$${rate:-no figure} (target $(3))"; exit 1; fi; \
+	echo "$$$$losses" | sed 's/^/  /'
 
 test-mtree: test-mtree-rate-$(1)
 endef
@@ -128,8 +132,10 @@ test-mtree-rate-tied-long: $(MTREE_BUILD)/f8l4/tb_rh_mtree
 	$(MTREE_BUILD)/f8l4/tb_rh_mtree +scenario=rate_tied_long +rtl_engine +gaps=0 +stalls=0 \
 	  +verilator+seed+$(MTREE_SEED_first) > $$log 2>&1; \
 	rate=$$(awk '/records per cycle/ {print $$(NF-3)}' $$log); \
-	if grep -q '^PASS' $$log && [ -n "$$rate" ]; then \
+	losses=$$(grep -E '^(word losses|root round trip)' $$log); \
+	if grep -q '^PASS' $$log && [ -n "$$rate" ] && [ $$(echo "$$losses" | grep -c '^word losses') -eq 8 ]; then \
 	  echo "FIGURE mtree_f8l4_rate_tied_long: $$rate records per cycle"; \
+	  echo "$$losses" | sed 's/^/  /'; \
 	else cat $$log; echo "FAIL mtree_f8l4_rate_tied_long"; exit 1; fi
 
 test-mtree: test-mtree-rate-tied-long

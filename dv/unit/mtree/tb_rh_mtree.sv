@@ -690,6 +690,21 @@ module tb_rh_mtree;
   int           word_owner     [FanIn] [    512];
   int           word_offset    [FanIn] [    512];
 
+  // cycles that a waiting read is not granted, by cause, for root reads (0) and other reads (1)
+  localparam int LossAgainRoot = 0;
+  localparam int LossAgainOther = 1;
+  localparam int LossBehind = 2;
+  localparam int LossWriteHeld = 3;
+  localparam int LossBankRow = 4;
+  localparam int LossClassPick = 5;
+  localparam int LossCauses = 6;
+
+  bit     entry_granted [Ports] [   Entries];
+  longint kind_reads    [    2];
+  longint kind_lost     [    2] [LossCauses];
+  longint kind_again    [    2];
+  longint kind_no_credit[    2];
+
   function automatic int bank_of(int addr);
     int granule;
     int half;
@@ -709,6 +724,16 @@ module tb_rh_mtree;
     logic [63:0] word;
     for (int b = 0; b < 8; b++) word[63-8*b-:8] = image[leaf][(8*addr+b)%RhBufBytes];
     return word;
+  endfunction
+
+  // root slots on a port; they are its lowest candidates
+  function automatic int root_cands(int port);
+    int count;
+    count = 0;
+    for (int s = 0; s < rh_tie_slots(Cfg); s++) begin
+      if (s % Ports == port) count++;
+    end
+    return count;
   endfunction
 
   // next read to present: root entries first, then within the kind a read other than the one in
@@ -832,6 +857,38 @@ module tb_rh_mtree;
         end
       end
 
+      // lost cycles of the reads that wait, and engine reads held back by the credit
+      for (int p = 0; p < Ports; p++) begin
+        bit          blocked_by_again;
+        logic [31:0] want;
+        logic [31:0] root_mask;
+        blocked_by_again = present_valid[p] && present_again[p] && grant_q[p];
+        if (blocked_by_again) kind_again[present_req[p].root?0 : 1]++;
+        for (int e = 0; e < Entries; e++) begin
+          int kind;
+          int cause;
+          kind = e < RootEntries ? 0 : 1;
+          if (entry_valid[p][e] && !entry_granted[p][e]) begin
+            if (present_valid[p] && present_entry[p] == e) begin
+              int leaf;
+              leaf = int'(present_req[p].leaf);
+              if (granted[p]) entry_granted[p][e] = 1;
+              else if (!open_read[p]) cause = LossWriteHeld;
+              else if (pick[leaf][p%Classes] != p) cause = LossClassPick;
+              else cause = LossBankRow;
+            end else begin
+              if (!blocked_by_again) cause = LossBehind;
+              else cause = present_req[p].root ? LossAgainRoot : LossAgainOther;
+            end
+            if (!entry_granted[p][e]) kind_lost[kind][cause]++;
+          end
+        end
+        want = 32'(u_tiebreak.cand_want[p]);
+        root_mask = (32'(1) << root_cands(p)) - 1;
+        if ((want & root_mask) != 0 && !word_credit[p].root) kind_no_credit[0]++;
+        if ((want & ~root_mask) != 0 && word_credit[p].other == '0) kind_no_credit[1]++;
+      end
+
       for (int p = 0; p < Ports; p++) begin
         bit held[Entries];
         int freed;
@@ -866,10 +923,12 @@ module tb_rh_mtree;
               free_entry = e;
           end
           if (free_entry >= 0) begin
-            entry[p][free_entry]       = word_req[p];
-            entry_valid[p][free_entry] = 1;
-            entry_order[p][free_entry] = write_count[p]++;
-            held[free_entry]           = 1;
+            entry[p][free_entry]         = word_req[p];
+            entry_valid[p][free_entry]   = 1;
+            entry_order[p][free_entry]   = write_count[p]++;
+            entry_granted[p][free_entry] = 0;
+            kind_reads[free_entry<RootEntries?0 : 1]++;
+            held[free_entry] = 1;
             buffered_reads++;
           end
         end
@@ -1435,6 +1494,10 @@ module tb_rh_mtree;
     word_refusals = 0;
     word_grants = 0;
     word_repeats = 0;
+    kind_reads = '{default: 0};
+    kind_lost = '{default: 0};
+    kind_again = '{default: 0};
+    kind_no_credit = '{default: 0};
     ahead_dropped = 0;
     shared_port_reads = 0;
     foreach (last_cycle_on_port[p, c]) last_cycle_on_port[p][c] = -1;
@@ -1666,16 +1729,19 @@ module tb_rh_mtree;
         set_slot(0, 8);
         add_group(0, 8, FanIn, 1024, 0);
         drain("rate, 8-byte keys");
+        report_word_losses();
       end
       "rate_tied": begin
         set_slot(0, 24);
         add_group(0, 24, FanIn, 128, 2);
         drain("rate, 24-byte keys, every prefix tied");
+        report_word_losses();
       end
       "rate_tied_long": begin
         set_slot(0, 40);
         add_group(0, 40, FanIn, 128, 2);
         drain("rate, 40-byte keys, every prefix tied");
+        report_word_losses();
       end
       default: begin
         $error("unknown scenario %s", scenario);
@@ -1691,6 +1757,31 @@ module tb_rh_mtree;
     else $display("FAIL %s: %0d errors", scenario, errors);
     $finish;
   end
+
+  // A read loses a cycle when it waits in its buffer past the cycle after its write and is not
+  // granted, either presented and refused or held back by another read in the present register.
+  task automatic report_word_losses();
+    string kind_name[2] = '{"root", "other"};
+    for (int k = 0; k < 2; k++) begin
+      $display(
+          "word losses %s: %0d reads, %0d presented again after a grant, %0d cycles without credit",
+          kind_name[k], kind_reads[k], kind_again[k], kind_no_credit[k]);
+      $display("word losses %s: waits behind a granted read presented again: %0d root, %0d other",
+               kind_name[k], kind_lost[k][LossAgainRoot], kind_lost[k][LossAgainOther]);
+      $display("word losses %s: waits behind another read of the port: %0d", kind_name[k],
+               kind_lost[k][LossBehind]);
+      $display("word losses %s: refusals: %0d write-held pair, %0d bank at another row, %0d class",
+               kind_name[k], kind_lost[k][LossWriteHeld], kind_lost[k][LossBankRow],
+               kind_lost[k][LossClassPick]);
+    end
+    if (root_trips > 0) begin
+      $display(
+          "root round trip: %0d requests, %0d to %0d cycles from acceptance to reply, mean %0.2f",
+          root_trips, root_trip_min, root_trip_max, real'(root_trip_sum) / root_trips);
+    end else begin
+      $display("root round trip: no root request");
+    end
+  endtask
 
   task automatic set_slot(int slot, int key_len);
     slot_key_len[slot]  = 6'(key_len);
