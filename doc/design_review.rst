@@ -428,7 +428,8 @@ The multiplexers' count per client and slot was reviewed as a design text, with 
 .. list-table::
    :header-rows: 1
 
-   * - Failing case
+   * - Case
+     - Failing case
      - Severity
      - Fix
      - Covered by
@@ -437,3 +438,25 @@ The multiplexers' count per client and slot was reviewed as a design text, with 
      - medium
      - None. The grant queue is kept, and the case is listed in the known issues.
      - none, listed in the known issues
+
+The rows W1 and W2 were worked on the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports), against the RTL of the banks, the word ports, the bank wiring of the leaf, the read, join and free logic of ``rh_write`` and the step and request logic of ``rh_mtree_node``. The text keeps the rule of the RTL, which refuses the engine read at any row, where the architecture manual had let it share the pair at the write read's row. No timing report was read for the review and nothing was simulated. The review found no data corruption, hang or deadlock and no claim about ``lanes`` 2 and 4 that fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The new text replaced the grant list and the paragraph after it, and so dropped four statements: how a refused read is presented again, the registered picks of the grant cycle, ``write_bound`` at ``lanes`` 8 and the checks of ``rh_fetch_word_port``. Write progress still refers to ``write_bound``, which would then be defined nowhere in the architecture manual.
+     - low
+     - The four statements follow the new assertion sentence.
+     - text only. ``write_bound`` runs in the ``lanes`` 8 case ``fetch_f8_l8_random`` (``make test-fetch``), and the credit and re-presentation checks of ``rh_fetch_word_port`` run in every case of ``make test-fetch``.
+   * - W2
+     - The text said that at ``lanes`` 8 an engine read of a record just behind the one being written can lose a cycle. Row r of pair p holds granules 8r + p and 8r + 4 + p, so a write read of granule g refuses a useful engine read only of g + 4 and only when g lies in the even entry. At 16-byte records g + 4 is four records later, and the loss is one cycle for each such meeting.
+     - low
+     - The text gives the two granules of a row and says that a write read of g in the even entry refuses an engine read of g + 4 in every cycle in which they meet, while one in the odd entry meets only g - 4, of a record that has already left the root.
+     - the grant of every engine read at ``lanes`` 8 against the port model of ``tb_rh_fetch``, which refuses a read on a held pair at any row (``fetch_f8_l8_random``, ``make test-fetch``). No case counts how often the read of g + 4 meets the write read of g.
