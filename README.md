@@ -122,7 +122,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - Use case 3 is missed while the second job is still generating runs when the first job's output ends (8,639 and 3,395 idle write cycles, `make measure`). Run generation of the second job ends 5,096 and 15,537 cycles after the first job's output, and its final pass then takes about 760 cycles from its group command to its first write, most of it one full 1 KiB first burst per leaf. A shorter first burst per leaf is not built.
 - Run generation reaches 0.994 records per cycle (0.9944) in the steady state of eight 4,096-record runs of 16-byte records, against 1.0, and 0.870 from the first key (`make test-rungen`, `rungen_l4_rate_rec16`). Every stage moves one record per cycle, so each half handover and each bubble of the cascade or the drain costs a run a cycle, 21 to 28 cycles per run in all. More than one record per cycle needs stages that retire two records per cycle.
 - `rh_fetch` misses its target of 350,000 cells with 470,518 cells and 36,261 flops after two attempts (`make syn-unit-synth-rh_fetch` on 61ecb15; 1,095,861 on 2c39ec7). The 32 leaves take 339,618 of them, of which the word banks with their grants about 204,000, the word ports 84,018, the scheduler 20,075 and the granule ports 13,788. It meets 400 MHz before placement with +151.7 ps, on a path from `granule_req_i` through the granule port and a leaf's word grant into a bank address, and +251.8 ps flop to flop. Hold at its ports is -18.9 ps before placement and is left to the hold repair of the layout. Its macros meet the rule: 768 register files hold 1,802,240 bits for 1,646,592 kept, 1.09 times.
-- The tied rate of the 8-way tree at LANES 4 is 0.974 records per cycle against 1.0 (`make test-mtree-rate-tied` on 2fbba48, printed as KNOWN-FAIL), with the engines on the testbench's model of the registered word grant. It was 1.049 with the earlier model, which granted a read in the cycle in which it was presented. The case counts the cycles that waiting reads lose by cause and prints them with the rate. The 1,984 root reads lose 1,720 cycles: 671 refused because the leaf output of their class picked another read at another word, 656 waiting behind the other root read of their port, 250 refused on a pair held by a write read and 143 on a bank that a lower class took at another row. A granted root read is presented once more 1,074 times, which holds reads of other nodes for 762 cycles and root reads for none. With no pair held by write reads (`+refuse=0`, run by hand) the case gives 1.010. Every refusal follows the grant rules of the word banks. Class refusals are frequent because each of the eight leaves holds about three of the 24 items of a root request. At the top level use case 2 gives 1.56 (`make measure`). The seed also draws the run lengths, and by hand on simulator seeds 2, 3 and 4 the same case gave 0.766, 0.947 and 0.989 records per cycle with 292, 611 and 604 records (0.762, 1.015 and 0.982 with the earlier model), so the earlier model missed the target on other seeds too.
+- The tied rate of the 8-way tree at LANES 4 is 0.974 records per cycle against 1.0 (`make test-mtree-rate-tied` on 2fbba48, printed as KNOWN-FAIL), with the engines on the testbench's model of the registered word grant. It was 1.049 with the earlier model, which granted a read in the cycle in which it was presented. The case counts the cycles that waiting reads lose by cause and prints them with the rate. On 78d39aa the 1,984 root reads lose 1,720 cycles: 671 refused because the leaf output of their class picked another read at another word, 656 waiting behind the other root read of their port, 250 refused on a pair held by a write read and 143 on a bank that a lower class took at another row. A granted root read is presented once more 1,074 times, which holds reads of other nodes for 762 cycles and root reads for none. With no pair held by write reads (`+refuse=0`, run by hand) the case gives 1.010. Every refusal follows the grant rules of the word banks. Class refusals are frequent because each of the eight leaves holds about three of the 24 items of a root request. At the top level use case 2 gives 1.56 (`make measure`). The seed also draws the run lengths, and by hand on simulator seeds 2, 3 and 4 the same case gave 0.766, 0.947 and 0.989 records per cycle with 292, 611 and 604 records (0.762, 1.015 and 0.982 with the earlier model), so the earlier model missed the target on other seeds too.
 - The port model of the tree testbench (`tb_rh_mtree`) follows the registered grant of `rh_fetch` as the documents give it, with two differences. Write granule reads are not taken from `rh_write` but drawn at random as held bank pairs (8 % of the pairs of every leaf each cycle), and words are read from the testbench's own image of each stream buffer, with no bank macros or beat writes. The architecture manual (Word banks and read ports) still lets an engine read share a bank with a write read at the same row, while the rework (Word grant path, Leaf decision) refuses it at any row. The model follows the rework, as `rh_fetch` does.
 - In `make test-mtree-f2l4` the mixed case with the RTL engines on the seed `second` fails, printed as KNOWN-FAIL. The tree reports the quiet of a group killed in mid-group one cycle after the next group's first block has left the root, where the testbench wants the quiet first. The documents do not order the two. The earlier port model fails in the same way on simulator seed 39, which is not a named seed, and on seed 26 it ran without end and was stopped by hand after 12 CPU-minutes, the cause not traced. The waits for a kill point now end the run on a watchdog, which no run has yet reached, and with the new model seed 26 passes. Neither the check nor the tree was changed.
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
