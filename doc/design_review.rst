@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks (Rhine-MSE architecture, Quiet of the merge tree) added U1 to U6. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks (Rhine-MSE architecture, Quiet of the merge tree) added U1 to U6, and a review of the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports) added W1 and W2. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -442,6 +442,8 @@ The multiplexers' count per client and slot was reviewed as a design text, with 
 
 The rows U1 to U6 were worked on the rule for the order of the merge tree's quiet against the blocks of the next group at the root (Rhine-MSE architecture, Quiet of the merge tree), against the RTL of the merge tree, ``rh_quiet_track``, ``rh_write``, ``rh_check``, the free side of the ``rh_fetch`` leaf and the kill and command logic of ``rh_jobseq``. Nothing was simulated for the review. The rule leaves the quiet unordered against the blocks of other slots and changes no RTL, because ``rh_write`` and ``rh_check`` act on the kill and never on the tree's quiet. The tree testbench, which had required the quiet first, was changed to check the rule instead.
 
+The rows W1 and W2 were worked on the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports), against the RTL of the banks, the word ports, the bank wiring of the leaf, the read, join and free logic of ``rh_write`` and the step and request logic of ``rh_mtree_node``. The text keeps the rule of the RTL, which refuses the engine read at any row, where the architecture manual had let it share the pair at the write read's row. No timing report was read for the review and nothing was simulated. The review found no data corruption, hang or deadlock and no claim about ``lanes`` 2 and 4 that fails.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 40 8 28 20
@@ -481,3 +483,13 @@ The rows U1 to U6 were worked on the rule for the order of the merge tree's quie
      - low
      - The rule fails only a block after the quiet. The stricter check is described as one that holds in the testbench's own scenarios, which queue no later group of the killed job. The fourth row speaks of live blocks, and of dead ones dropped at the head.
      - the root checks of the tree testbench (``make test-mtree``). No unit case queues a later group of the killed job behind another job's group.
+   * - W1
+     - The new text replaced the grant list and the paragraph after it, and so dropped four statements: how a refused read is presented again, the registered picks of the grant cycle, ``write_bound`` at ``lanes`` 8 and the checks of ``rh_fetch_word_port``. Write progress still refers to ``write_bound``, which would then be defined nowhere in the architecture manual.
+     - low
+     - The four statements follow the new assertion sentence.
+     - text only. ``write_bound`` runs in the ``lanes`` 8 case ``fetch_f8_l8_random`` (``make test-fetch``), and the credit and re-presentation checks of ``rh_fetch_word_port`` run in every case of ``make test-fetch``.
+   * - W2
+     - The text said that at ``lanes`` 8 an engine read of a record just behind the one being written can lose a cycle. Row r of pair p holds granules 8r + p and 8r + 4 + p, so a write read of granule g refuses a useful engine read only of g + 4 and only when g lies in the even entry. At 16-byte records g + 4 is four records later, and the loss is one cycle for each such meeting.
+     - low
+     - The text gives the two granules of a row and says that a write read of g in the even entry refuses an engine read of g + 4 in every cycle in which they meet, while one in the odd entry meets only g - 4, of a record that has already left the root.
+     - the grant of every engine read at ``lanes`` 8 against the port model of ``tb_rh_fetch``, which refuses a read on a held pair at any row (``fetch_f8_l8_random``, ``make test-fetch``). No case counts how often the read of g + 4 meets the write read of g.
