@@ -30,6 +30,7 @@ rtl/extract/rh_extract_beat.sv
 rtl/extract/rh_extract_span.sv
 rtl/extract/rh_extract_key.sv
 rtl/extract/rh_extract.sv
+rtl/rungen/rh_rungen_pkg.sv
 rtl/rungen/rh_rungen_cmp_exch.sv
 rtl/rungen/rh_rungen_window.sv
 rtl/rungen/rh_rungen_node.sv
@@ -45,6 +46,7 @@ rtl/rungen/rh_rungen_stage.sv
 rtl/rungen/rh_rungen_merge.sv
 rtl/rungen/rh_rungen_writer.sv
 rtl/rungen/rh_rungen.sv
+rtl/fetch/rh_fetch_pkg.sv
 rtl/fetch/rh_fetch_sched.sv
 rtl/fetch/rh_fetch_decode.sv
 rtl/fetch/rh_fetch_bank.sv

@@ -1,64 +1,22 @@
 // one stream buffer leaf of rh_fetch with its bank at the default, with the struct types that
-// rh_fetch binds; they are copies of the types of rh_fetch and must be kept equal to them
+// rh_fetch binds
 module rh_syn_fetch_leaf
   import rh_pkg::*;
+  import rh_fetch_pkg::*;
 #(
     localparam rh_cfg_t Cfg = RhCfgDefault,
     localparam int unsigned Lanes = Cfg.lanes,
     localparam int unsigned Ports = RhEngineWordPorts,
     localparam int unsigned BeatAddrW = RhAddrW - rh_beat_log2(Cfg),
-    localparam int unsigned LaneLog2 = $clog2(Lanes),
     localparam int unsigned RowIdxW = $clog2(rh_buf_rows(Cfg)),
-    localparam int unsigned RowPtrW = RowIdxW + 1,
-    localparam int unsigned RqPtrW = RowIdxW + 1,
     localparam int unsigned BurstW = $clog2(RhMaxBurstBytes / (Lanes * 16) + 1),
-    localparam int unsigned BeatsW = RhCountW + 6 - rh_beat_log2(Cfg) + 1,
-    localparam int unsigned GroupW = 2,
-    localparam int unsigned RunDepth = 4,
+    localparam int unsigned GroupW = RhFetchGroupW,
+    localparam int unsigned RunDepth = RhFetchRunDepth,
 
-    localparam type desc_t = struct packed {
-      logic [RhSlotW-1:0]   slot;
-      logic [GroupW-1:0]    group;
-      logic [BeatAddrW-1:0] addr;
-      logic [BeatsW-1:0]    beats;
-      logic [RhCountW-1:0]  count;
-      logic [1:0]           rec_code;
-    },
-
-    localparam type rq_rec_t = struct packed {
-      logic [RhPrefixW-1:0] prefix;
-      logic [RhSeqW-1:0]    seq;
-    },
-
-    localparam type rx_state_t = struct packed {
-      logic                valid;
-      logic                killed;
-      logic [1:0]          rec_code;
-      logic                last_beat;
-      logic [LaneLog2-1:0] tail;
-      logic [1:0]          phase;
-      logic [RowPtrW-1:0]  wr_row;
-      logic [LaneLog2-1:0] rq_lane;
-      logic [RqPtrW-1:0]   rq_row;
-      logic [RqPtrW-1:0]   rq_row_next;
-      logic [RqPtrW-1:0]   rq_row_next2;
-    },
-
-    localparam type rx_update_t = struct packed {
-      logic [Lanes-1:0]             rq_we;
-      logic [Lanes-1:0][RqPtrW-1:0] rq_waddr;
-      rq_rec_t [Lanes-1:0]          rq_wdata;
-      logic                         close;
-      logic                         pending;
-      logic [RqPtrW-1:0]            pending_row;
-      logic                         last_valid;
-      logic [RhPrefixW-1:0]         last_prefix;
-      logic [RhSeqW-1:0]            end_seq;
-      logic [LaneLog2-1:0]          end_lane;
-      logic [LaneLog2-1:0]          rq_lane;
-      logic [RqPtrW-1:0]            rq_row;
-      logic [1:0]                   phase;
-    }
+    localparam type desc_t = rh_fetch_types#(Cfg)::desc_t,
+    localparam type rq_rec_t = rh_fetch_rq_rec_t,
+    localparam type rx_state_t = rh_fetch_types#(Cfg)::rx_state_t,
+    localparam type rx_update_t = rh_fetch_types#(Cfg)::rx_update_t
 ) (
     input logic clk_i,
     input logic rst_ni,

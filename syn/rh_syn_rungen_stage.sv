@@ -1,25 +1,16 @@
 // one merge cascade stage of rh_rungen at the default key length, with the record and item types
-// of rh_rungen; they are copies of the types of rh_rungen and must be kept equal to them
+// of rh_rungen
 module rh_syn_rungen_stage
   import rh_pkg::*;
+  import rh_rungen_pkg::*;
 #(
     parameter int unsigned Stage = 0,
-    localparam int unsigned KeyBytes = 40,
-    localparam int unsigned Tags = 8,
-    localparam int unsigned TagW = $clog2(Tags),
+    localparam rh_cfg_t Cfg = RhCfgDefault,
+    localparam int unsigned KeyBytes = rh_rungen_key_bytes(Cfg.max_key),
+    localparam int unsigned Tags = RhRungenTags,
 
-    localparam type rec_t = struct packed {
-      logic                  pad;
-      logic [8*KeyBytes-1:0] key;
-      logic [RhIndexW-1:0]   index;
-    },
-
-    localparam type item_t = struct packed {
-      logic [TagW-1:0] tag;
-      logic            run_last;
-      logic            last;
-      rec_t            rec;
-    }
+    localparam type rec_t  = rh_rungen_types#(Cfg)::rec_t,
+    localparam type item_t = rh_rungen_types#(Cfg)::item_t
 ) (
     input logic clk_i,
     input logic rst_ni,

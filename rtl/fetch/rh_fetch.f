@@ -3,6 +3,7 @@ rtl/common/rh_fifo.sv
 rtl/common/rh_gated_reg.sv
 rtl/common/rh_quiet_track.sv
 rtl/common/rh_ram_1r1w.sv
+rtl/fetch/rh_fetch_pkg.sv
 rtl/fetch/rh_fetch_sched.sv
 rtl/fetch/rh_fetch_decode.sv
 rtl/fetch/rh_fetch_bank.sv

@@ -1,5 +1,6 @@
 module rh_fetch
   import rh_pkg::*;
+  import rh_fetch_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault,
     parameter type word_req_t = rh_word_req_t,
@@ -57,66 +58,22 @@ module rh_fetch
   localparam int unsigned BeatBits = rh_beat_bits(Cfg);
   localparam int unsigned BeatLog2 = rh_beat_log2(Cfg);
   localparam int unsigned BeatAddrW = RhAddrW - BeatLog2;
-  localparam int unsigned LaneLog2 = $clog2(Lanes);
   localparam int unsigned LeafW = $clog2(FanIn);
   localparam int unsigned Rows = rh_buf_rows(Cfg);
-  localparam int unsigned RowPtrW = $clog2(Rows) + 1;
-  localparam int unsigned RunDepth = 4;
-  localparam int unsigned RqPtrW = $clog2(Rows) + 1;
   localparam int unsigned MaxBeats = RhMaxBurstBytes / (Lanes * 16);
   localparam int unsigned BurstW = $clog2(MaxBeats + 1);
-  localparam int unsigned BytesW = RhCountW + 6;
-  localparam int unsigned BeatsW = BytesW - BeatLog2 + 1;
-  localparam int unsigned Groups = 4;
-  localparam int unsigned GroupW = 2;
+  localparam int unsigned RunDepth = RhFetchRunDepth;
+  localparam int unsigned Groups = RhFetchGroups;
+  localparam int unsigned GroupW = RhFetchGroupW;
   localparam int unsigned InflightW = $clog2(RhRdBursts + 1);
   // scheduler registers, then one cycle for the leaf to apply an issue
   localparam int unsigned SchedLatency = 2 + (LeafW + 1) / 2;
   localparam int unsigned CoolW = $clog2(SchedLatency + 1);
 
-  typedef struct packed {
-    logic [RhSlotW-1:0]   slot;
-    logic [GroupW-1:0]    group;
-    logic [BeatAddrW-1:0] addr;
-    logic [BeatsW-1:0]    beats;
-    logic [RhCountW-1:0]  count;
-    logic [1:0]           rec_code;
-  } desc_t;
-
-  typedef struct packed {
-    logic [RhPrefixW-1:0] prefix;
-    logic [RhSeqW-1:0]    seq;
-  } rq_rec_t;
-
-  typedef struct packed {
-    logic                valid;
-    logic                killed;
-    logic [1:0]          rec_code;
-    logic                last_beat;
-    logic [LaneLog2-1:0] tail;
-    logic [1:0]          phase;
-    logic [RowPtrW-1:0]  wr_row;
-    logic [LaneLog2-1:0] rq_lane;
-    logic [RqPtrW-1:0]   rq_row;
-    logic [RqPtrW-1:0]   rq_row_next;
-    logic [RqPtrW-1:0]   rq_row_next2;
-  } rx_state_t;
-
-  typedef struct packed {
-    logic [Lanes-1:0]             rq_we;
-    logic [Lanes-1:0][RqPtrW-1:0] rq_waddr;
-    rq_rec_t [Lanes-1:0]          rq_wdata;
-    logic                         close;
-    logic                         pending;
-    logic [RqPtrW-1:0]            pending_row;
-    logic                         last_valid;
-    logic [RhPrefixW-1:0]         last_prefix;
-    logic [RhSeqW-1:0]            end_seq;
-    logic [LaneLog2-1:0]          end_lane;
-    logic [LaneLog2-1:0]          rq_lane;
-    logic [RqPtrW-1:0]            rq_row;
-    logic [1:0]                   phase;
-  } rx_update_t;
+  typedef rh_fetch_types#(Cfg)::desc_t desc_t;
+  typedef rh_fetch_rq_rec_t rq_rec_t;
+  typedef rh_fetch_types#(Cfg)::rx_state_t rx_state_t;
+  typedef rh_fetch_types#(Cfg)::rx_update_t rx_update_t;
 
   logic  [RhSlots-1:0] killed;
   logic  [RhSlots-1:0] killing;

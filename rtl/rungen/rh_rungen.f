@@ -7,6 +7,7 @@ rtl/common/rh_rr_arb.sv
 rtl/common/rh_quiet_track.sv
 rtl/common/rh_gated_reg.sv
 rtl/common/rh_fifo_gated.sv
+rtl/rungen/rh_rungen_pkg.sv
 rtl/rungen/rh_rungen_cmp_exch.sv
 rtl/rungen/rh_rungen_window.sv
 rtl/rungen/rh_rungen_node.sv

@@ -1,5 +1,6 @@
 module rh_rungen
   import rh_pkg::*;
+  import rh_rungen_pkg::*;
 #(
     parameter rh_cfg_t Cfg = RhCfgDefault
 ) (
@@ -39,7 +40,7 @@ module rh_rungen
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned LaneW = $clog2(Lanes + 1);
-  localparam int unsigned KeyBytes = Cfg.max_key <= 8 ? 8 : (Cfg.max_key <= 24 ? 24 : 40);
+  localparam int unsigned KeyBytes = rh_rungen_key_bytes(Cfg.max_key);
   localparam int unsigned KeyBits = 8 * KeyBytes;
   localparam int unsigned Records = 16;
   localparam int unsigned FillW = $clog2(Records + Lanes);
@@ -47,28 +48,18 @@ module rh_rungen
   localparam int unsigned GroupSlots = 2;
   localparam int unsigned CreditW = $clog2(GroupSlots + 1);
   localparam int unsigned CmdDepth = 2;
-  localparam int unsigned Tags = 8;
-  localparam int unsigned TagW = $clog2(Tags);
+  localparam int unsigned Tags = RhRungenTags;
+  localparam int unsigned TagW = RhRungenTagW;
   localparam int unsigned Stages = 5;
 
-  typedef struct packed {
-    logic                pad;
-    logic [KeyBits-1:0]  key;
-    logic [RhIndexW-1:0] index;
-  } rec_t;
+  typedef rh_rungen_types#(Cfg)::rec_t rec_t;
+  typedef rh_rungen_types#(Cfg)::item_t item_t;
 
   typedef struct packed {
     logic [TagW-1:0] tag;
     logic [4:0]      count;
     logic            run_last;
   } info_t;
-
-  typedef struct packed {
-    logic [TagW-1:0] tag;
-    logic            run_last;
-    logic            last;
-    rec_t            rec;
-  } item_t;
 
   typedef struct packed {
     logic [RhSlotW-1:0] slot;
