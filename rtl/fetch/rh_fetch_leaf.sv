@@ -135,8 +135,6 @@ module rh_fetch_leaf
 
   // kill flags are registered in every leaf, so that no flop drives all leaves
   logic [RhSlots-1:0] killed_q;
-  logic               beat_valid_q;
-  logic               beat_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,9 +143,6 @@ module rh_fetch_leaf
       killed_q <= killing_i;
     end
   end
-
-  assign beat_valid_q = beat_valid_i;
-  assign beat_last_q  = beat_last_i;
 
   // descriptor queue, two entries written in place, keeping only the tail of the record count
   typedef struct packed {
@@ -306,15 +301,15 @@ module rh_fetch_leaf
 
   // The last beat of the run's last burst closes the run. Its final burst has been counted and
   // marked by the time any beat of it arrives, because the issue is applied the cycle after it.
-  assign rx_last_beat = beat_last_q && ri_q[rx_entry].issued_all
+  assign rx_last_beat = beat_last_i && ri_q[rx_entry].issued_all
                         && ri_q[rx_entry].bursts == InflightW'(1);
   assign rx_killed = entry_killed[rx_entry];
-  assign rx_apply = beat_valid_q && rx_valid && !rx_killed;
+  assign rx_apply = beat_valid_i && rx_valid && !rx_killed;
   // A dead run closes on the last beat of its last burst, as a live one does, because the next
   // beat can already belong to a run of the same slot behind it.
   assign rx_kill_close = rx_valid && rx_killed && ri_q[rx_entry].issued_all
                          && (ri_q[rx_entry].bursts == '0
-                             || beat_valid_q && beat_last_q && ri_q[rx_entry].bursts == InflightW'(1));
+                             || beat_valid_i && beat_last_i && ri_q[rx_entry].bursts == InflightW'(1));
 
   always_comb begin
     rx_state              = '0;
@@ -458,8 +453,8 @@ module rh_fetch_leaf
       .issue_i       (issue_q),
       .iss_end_i     (iss_finish || iss_stop),
       .iss_end_row_i (reserve_q + (issue_q ? RowPtrW'(offer_beats_q) : '0)),
-      .beat_valid_i  (beat_valid_q),
-      .beat_last_i   (beat_last_q),
+      .beat_valid_i  (beat_valid_i),
+      .beat_last_i   (beat_last_i),
       .close_i       (rx_apply && update.close || rx_kill_close),
       .close_data_i  (run_close),
       .rx_valid_o    (rx_valid),
@@ -500,7 +495,7 @@ module rh_fetch_leaf
       offer_beats_q    <= '0;
       issue_q          <= 1'b0;
     end else begin
-      inflight_q <= inflight_q + InflightW'(issue_q) - InflightW'(beat_valid_q && beat_last_q);
+      inflight_q <= inflight_q + InflightW'(issue_q) - InflightW'(beat_valid_i && beat_last_i);
       if (issue_q) begin
         flight_slot_q <= ri_q[iss_entry_q].slot;
       end
@@ -533,7 +528,7 @@ module rh_fetch_leaf
       end
 
       // received beat
-      if (beat_valid_q) begin
+      if (beat_valid_i) begin
         wr_row_q <= wr_row_q + 1'b1;
       end
       if (rx_apply) begin
@@ -579,7 +574,7 @@ module rh_fetch_leaf
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .leaf_idx_i     (leaf_idx_i),
-      .write_i        (beat_valid_q),
+      .write_i        (beat_valid_i),
       .write_row_i    (wr_row_q[RowIdxW-1:0]),
       .write_data_i   (beat_data_i),
       .granule_valid_i(granule_valid_i),
@@ -657,14 +652,14 @@ module rh_fetch_leaf
         check_count_q[rx_entry]
     );
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q |-> rx_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> rx_valid)
   else $error("rh_fetch_leaf %0d: read data without a run", leaf_idx_i);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q && beat_last_q |-> inflight_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i && beat_last_i |-> inflight_q != '0)
   else $error("rh_fetch_leaf %0d: burst end without a burst", leaf_idx_i);
 
   // a beat always belongs to a burst of the receiving run, so a run with no burst left gets none
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q |-> ri_q[rx_entry].bursts != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> ri_q[rx_entry].bursts != '0)
   else $error("rh_fetch_leaf %0d: read data for a run with no burst in flight", leaf_idx_i);
 
   // a dead run still being issued keeps its slot killed, so the kill flag alone blocks its offer
