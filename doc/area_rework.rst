@@ -127,13 +127,13 @@ Leaf decision
 
 Every input of the decision is a register: the present registers of the ports and, for write reads, the register of ``rh_write`` at ``lanes`` 2 and 4 or the head of the granule port buffer at ``lanes`` 8. In each leaf:
 
-#. Write granule reads take their bank pairs as before. The lowest write port wins a pair, write ports on the same pair and bank row share it, and the granule picks are registered. Each leaf takes the write reads whose leaf field ``rh_fetch`` has decoded to its index.
+#. Write granule reads take their bank pairs as before. The lowest write port wins a pair, write ports on the same pair and bank row share it, and the granule picks are registered. Each granule port decodes the leaf field of its read to a one-hot once, and each leaf takes the write reads that carry its bit.
 #. Port p asks this leaf when its present register is valid, its leaf one-hot has this leaf's bit, and it is not a read marked ``again`` that this leaf granted in the cycle before. No leaf compares leaf fields. A word read is open when it asks and no write read holds its bank pair in this cycle, at any row.
 #. Each of the four classes (port mod 4) picks among its eight open reads, the root's first and then the lowest port number. The four picks are made at once and do not depend on each other.
 #. Class order resolves the banks. For every bank the lowest class whose pick lies in that bank sets the bank row. A higher class whose pick lies in the same bank is granted when its row is that row and refused otherwise. This is formed over the one-hot banks of the four picks, six pairwise compares in parallel, and gives the grants of the chained picks exactly.
 #. A granted class grants every open read of its class in this leaf whose word address equals that of its pick. Reads of other classes on the same bank and row are granted by their own class picks, and the bank serves them with one read.
 
-The grant registers of the 32 ports, the bank rows at the macro inputs, the column picks of the four outputs and the granule picks are all loaded at the end of the decision cycle. The write reads are the only input of the decision that comes from outside the unit, so the input path of ``rh_fetch`` runs from the granule request through the leaf compare, the pair pick and the open check into the class picks and a bank address. It is the worst path of the unit, with +8.6 ps at the default before placement (``make syn-unit-synth-rh_fetch`` on 6ba74b3). If placement takes that margin, the write reads can be registered at the port of ``rh_fetch`` at the cost of one cycle of granule latency, which ``rh_write`` would have to cover with one more read tag. At ``lanes`` 8 the granule port buffer still takes its grant in the cycle in which it presents, a loop through the leaves that the shipped builds (``lanes`` 4 and 2) do not contain.
+The grant registers of the 32 ports, the bank rows at the macro inputs, the column picks of the four outputs and the granule picks are all loaded at the end of the decision cycle. The write reads are the only input of the decision that comes from outside the unit, so the input path of ``rh_fetch`` runs from the granule request through the leaf decode of the granule port, the pair pick and the open check into the class picks and a bank address. It is the worst path of the unit, with +8.6 ps at the default before placement (``make syn-unit-synth-rh_fetch`` on 6ba74b3). If placement takes that margin, the write reads can be registered at the port of ``rh_fetch`` at the cost of one cycle of granule latency, which ``rh_write`` would have to cover with one more read tag. At ``lanes`` 8 the granule port buffer still takes its grant in the cycle in which it presents, a loop through the leaves that the shipped builds (``lanes`` 4 and 2) do not contain.
 
 Cases
 ~~~~~

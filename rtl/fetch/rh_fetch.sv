@@ -196,14 +196,16 @@ module rh_fetch
     rq_wdata_q <= rx_update.rq_wdata;
   end
 
-  // Engine word ports and write granule ports. A port presents its read from registers, with the
-  // leaf one-hot, so that each leaf takes the reads of its own bit and compares no leaf field.
+  // Engine word ports and write granule ports. A word port presents its read from registers. Each
+  // port gives the leaf of its read one-hot, so that each leaf takes the reads of its own bit and
+  // compares no leaf field.
   logic             [Ports-1:0]            word_present;
   logic             [Ports-1:0][FanIn-1:0] word_present_leaf;
   rh_word_present_t [Ports-1:0]            word_present_req;
   logic             [Ports-1:0]            word_gnt;
   logic             [FanIn-1:0][Ports-1:0] leaf_word_valid;
   logic             [Lanes-1:0]            granule_present;
+  logic             [Lanes-1:0][FanIn-1:0] granule_present_leaf;
   granule_req_t     [Lanes-1:0]            granule_present_req;
   logic             [Lanes-1:0]            granule_gnt;
   logic             [FanIn-1:0][Lanes-1:0] leaf_granule_valid;
@@ -223,7 +225,7 @@ module rh_fetch
         leaf_word_valid[i][p] = word_present[p] && word_present_leaf[p][i];
       end
       for (int unsigned n = 0; n < Lanes; n++) begin
-        leaf_granule_valid[i][n] = granule_present[n] && granule_present_req[n].leaf == RhRunW'(i);
+        leaf_granule_valid[i][n] = granule_present[n] && granule_present_leaf[n][i];
       end
     end
   end
@@ -273,6 +275,7 @@ module rh_fetch
         .req_i         (granule_req_i[n]),
         .credit_o      (granule_credit_o[n]),
         .present_o     (granule_present[n]),
+        .present_leaf_o(granule_present_leaf[n]),
         .present_req_o (granule_present_req[n]),
         .gnt_i         (granule_gnt[n]),
         .leaf_granule_i(port_granule),

@@ -12,9 +12,10 @@ module rh_fetch_granule_port
     input  granule_req_t                     req_i,
     output logic         [RhWordCreditW-1:0] credit_o,
 
-    output logic         present_o,
-    output granule_req_t present_req_o,
-    input  logic         gnt_i,
+    output logic                      present_o,
+    output logic         [Leaves-1:0] present_leaf_o,
+    output granule_req_t              present_req_o,
+    input  logic                      gnt_i,
 
     input  logic [Leaves-1:0][127:0] leaf_granule_i,
     output logic                     rsp_valid_o,
@@ -23,7 +24,6 @@ module rh_fetch_granule_port
 
   localparam int unsigned Entries = RhWordOtherEntries;
   localparam int unsigned EntryIdxW = $clog2(Entries);
-  localparam int unsigned LeafW = $clog2(Leaves);
 
   // At 8 lanes a refused read waits in an ordered buffer, and a new read goes behind it. Below 8
   // lanes every read is granted when presented, so nothing is buffered.
@@ -91,6 +91,10 @@ module rh_fetch_granule_port
     assign credit_o      = RhWordCreditW'(Entries);
   end
 
+  // Leaf of the presented read, decoded once for all leaves. A leaf field past the last leaf gives
+  // no bit, so no leaf takes the read.
+  assign present_leaf_o = Leaves'(1) << present_req_o.leaf;
+
   // Leaf pick registered in the grant cycle, granule on the port two cycles after the grant. The
   // leaves give the halves in bank order, and the halves of a granule in an odd entry are swapped
   // here, once for all leaves.
@@ -116,7 +120,7 @@ module rh_fetch_granule_port
       rsp_valid_q  <= 1'b0;
       rsp_q        <= '0;
     end else begin
-      leaf_pick_q  <= gnt_i ? Leaves'(1) << present_req_o.leaf[LeafW-1:0] : '0;
+      leaf_pick_q  <= gnt_i ? present_leaf_o : '0;
       read_valid_q <= gnt_i;
       parity_q     <= present_req_o.granule[2];
       rsp_valid_q  <= read_valid_q;
