@@ -1229,3 +1229,5 @@ A draw over the word port, bank and granule port of ``rh_fetch`` added M57 to M6
      - 81 s
 
 When the dispatcher, the group table and the run entries of a leaf moved into modules of their own, M17 followed its line into ``rh_fetch_groups.sv``, where the ready of the command port is an input (``cmd_ready_i``) and the fault is the same change of ``&&`` to ``||``, and M61 followed its line within ``rh_fetch_leaf.sv``. The fetch rows then ran again through ``dv/mutants/run.sh`` on the commit of the move, one at a time beside other runs. M17 (``fetch_f8_l2_random``, 162 s), M58 and M59 (``fetch_f8_l4_grant_cases``, 31 s and 32 s), M60 (``fetch_f8_l8_random``, 41 s), M61 and M62 (``fetch_f16_l4_random``, 52 s and 59 s) were killed, and M57 survived ``fetch_f8_l8_random`` as before and stays waived.
+
+When the types that ``rh_fetch`` hands to its leaves and the record and item types of ``rh_rungen`` moved into ``rh_fetch_pkg`` and ``rh_rungen_pkg``, M39 followed its line to line 357 of ``rh_rungen.sv``, its text unchanged. M39, M57 and M61, whose files changed with that move, the direct use of the leaf's beat inputs and the one-hot leaf of the granule ports, ran again through ``dv/mutants/run.sh``, one at a time, on the commit of the granule port change. M39 (``test-rungen-lanes2``, 27 s) and M61 (``fetch_f16_l4_random``, 49 s) were killed, and M57 survived ``fetch_f8_l8_random`` as before and stays waived.
