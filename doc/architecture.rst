@@ -66,6 +66,8 @@ Units
 
 Every unit takes the configuration struct ``Cfg`` (``fan_in``, ``lanes``, ``max_key``). The package ``rh_pkg`` holds the record, command and report types. Widths that depend on ``lanes`` or ``fan_in`` are array dimensions of the package types.
 
+The struct types that ``rh_fetch`` hands to its leaves, and the record and item types of ``rh_rungen``, are declared in a package of the unit (``rh_fetch_pkg``, ``rh_rungen_pkg``), as those of ``rh_extract`` are in ``rh_extract_pkg``. A package takes no parameter, so the types whose widths follow ``Cfg`` sit in a class of the package and are named with the configuration, as in ``rh_fetch_types#(Cfg)::desc_t``. The synthesis wrappers of the parts of both units (``rh_syn_fetch_leaf``, ``rh_syn_rungen_stage``) take their types from the same packages.
+
 Records and the total order
 ---------------------------
 
@@ -611,7 +613,7 @@ Leaf decision
 
 Every input of the decision is a register: the present registers of the engine ports and, for write reads, the request register of ``rh_write`` at ``lanes`` 2 and 4 or the head of the granule port buffer at ``lanes`` 8. In every cycle each leaf decides as follows:
 
-#. Write granule reads. The lowest write port that asks for a bank pair wins it, and every write port that asks for the same pair and bank row shares the read. Each leaf takes the write reads whose leaf field ``rh_fetch`` has decoded to its index.
+#. Write granule reads. The lowest write port that asks for a bank pair wins it, and every write port that asks for the same pair and bank row shares the read. Each granule port decodes the leaf field of its read to a one-hot once, as the word ports present theirs, and each leaf takes the write reads that carry its bit.
 #. Port p asks this leaf when its present register is valid, its leaf one-hot has this leaf's bit, and it is not a read marked ``again`` that this leaf granted in the cycle before. A word read is open when it asks and no write read holds its bank pair in this cycle, at any row.
 #. Each of the four classes picks among its eight open reads, the root's read first and then the lowest port number. The four picks are made at once and do not depend on each other.
 #. For every bank the lowest class whose pick lies in that bank sets the bank row. A higher class whose pick lies in the same bank is granted when its row is that row and refused otherwise. The six pairwise compares of the picks' one-hot banks are formed in parallel.
