@@ -1114,7 +1114,7 @@ Holding the next group's block at the root until the quiet would put the kill st
      - ``rh_write`` can take it in cycle k and move to the next group.
      - The marker closes nothing that is written, because the group is marked killed from k + 1.
 
-For every kill of ``make test-mtree`` the tree testbench checks that no block of the killed slot leaves the root after the tree's quiet, that the quiet comes within the first bound above, counting the other slots reported first, and that the next group is exact. Its kill scenarios queue no later group of the killed job, so it also fails a block of the killed slot that leaves after the next group's first block. Assertions in ``rh_mtree`` fail a quiet while a block of the slot is at the head of the root queue, and assertions in ``rh_write`` fail a root block taken for a group of another slot and a quiet while the slot still holds a block, a burst or a check entry.
+For every kill of ``make test-mtree`` the tree testbench checks that no block of the killed slot leaves the root after the tree's quiet, that the quiet comes within the first bound above, counting the other slots reported first, and that the next group is exact. It takes a block of the killed slot after the next group's first block only for a later group of the killed job, and only after the next group's end marker. One of its scenarios queues such a group behind another job's group in the root queue, and another checks the second bound with a root that takes a block in every cycle from k + 1. Assertions in ``rh_mtree`` fail a quiet while a block of the slot is at the head of the root queue, and assertions in ``rh_write`` fail a root block taken for a group of another slot and a quiet while the slot still holds a block, a burst or a check entry.
 
 Budgets
 -------

@@ -455,12 +455,12 @@ The rows U1 to U6 were worked on the rule for the order of the merge tree's quie
      - The text said that when a kill finds the group still merging in the root node, the next group's first block leaves the root after the quiet unless blocks of the slot remain in the root queue. At ``lanes`` 4, with slot 3 killed at k after its last step at k - 1 and slots 0 and 1 killed at k + 1 and k + 2 with nothing in the tree, the lower slots are reported first and slot 3 is reported at k + 7, the cycle in which the next group's first block reaches the root port. The same happens at ``lanes`` 2 and 8.
      - medium
      - The clause is removed. The quiet stays unordered against the blocks of other slots, and the case row adds one cycle for each other slot reported first. No unit above the tree orders anything on the quiet.
-     - the quiet bound of the tree testbench at every kill of ``make test-mtree-f2l4``, ``make test-mtree-f8l2`` and ``make test-mtree-f8l4``, which counts the other slots reported first. No unit case kills other slots around a kill in mid-group.
+     - the quiet bound of the tree testbench at every kill of ``make test-mtree-f2l4``, ``make test-mtree-f8l2`` and ``make test-mtree-f8l4``, which counts the other slots reported first, and its scenario ``kill_lower_slots``, which kills slot 3 after a root step of its group and slots 0 and 1 one and two cycles later, with and without blocks of their own in the tree, and fails unless both are reported ahead of slot 3
    * - U2
      - The bound of k + log2(2 x ``lanes``) + 4 with ``rh_write`` at the root left out the cycle that each other slot reported first adds. With six blocks of slot 1 in the root queue at k, ``rh_write`` not ready at k and slot 0 killed at k + 3 with nothing held, slot 1 is reported at k + 8.
      - medium
      - Both bounds add one cycle for each other slot reported quiet first (three at most), and the testbench bound counts them.
-     - the quiet bound of the tree testbench (``make test-mtree``). No case runs this bound with ``rh_write`` at the root.
+     - the tree testbench's scenario ``kill_write_drop`` (``make test-mtree``), which kills slot 1 with the root queue full of its blocks and the root not ready, takes a block in every cycle from k + 1 as ``rh_write`` does, kills slot 0 where its earliest report meets slot 1's, and checks both bounds. No top-level case runs the bound with ``rh_write`` itself at the root.
    * - U3
      - The first case row put ``rh_write`` on a timeline in which the root port is not ready at k + 1. ``rh_write`` drops a block of a killed slot at once from k + 1, so the stall there comes only from the tree testbench.
      - low
@@ -480,4 +480,4 @@ The rows U1 to U6 were worked on the rule for the order of the merge tree's quie
      - The verification paragraph failed any block of the killed slot after the next group's first block, which the third case row allows for a later group of the killed job. The fourth row said that no block of the killed job is left in a node and then that some stay queued in node input queues.
      - low
      - The rule fails only a block after the quiet. The stricter check is described as one that holds in the testbench's own scenarios, which queue no later group of the killed job. The fourth row speaks of live blocks, and of dead ones dropped at the head.
-     - the root checks of the tree testbench (``make test-mtree``). No unit case queues a later group of the killed job behind another job's group.
+     - the root checks of the tree testbench (``make test-mtree``) and its scenario ``kill_later_group``, which kills a job while its later group waits in the root queue behind another job's group and checks that those blocks leave after that group, which stays exact, and before the quiet

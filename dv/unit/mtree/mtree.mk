@@ -71,7 +71,8 @@ test-mtree-$(1): $(MTREE_BUILD)/$(1)/tb_rh_mtree
 	  done; \
 	done
 	@for run in "kill_timing +rtl_engine" "kill_queued" "kill_queued +rtl_engine" "review" "review +rtl_engine" "mixed +latency_max=60" \
-	  "mixed +rtl_engine +stalls=70" "word_port +rtl_engine +free_banks" "word_port +rtl_engine"; do \
+	  "mixed +rtl_engine +stalls=70" "word_port +rtl_engine +free_banks" "word_port +rtl_engine" \
+	  "kill_lower_slots" "kill_write_drop" "kill_later_group"; do \
 	  name=$$$$(echo $$$$run | tr ' +=' '___'); \
 	  log=$(MTREE_BUILD)/$(1)/$$$$name.log; \
 	  $(MTREE_BUILD)/$(1)/tb_rh_mtree +scenario=$$$$run +verilator+seed+$(MTREE_SEED_first) > $$$$log 2>&1; \

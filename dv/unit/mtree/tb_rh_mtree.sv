@@ -161,9 +161,6 @@ module tb_rh_mtree;
   int           gap_percent;
   int           tie_requests;
   int           killed_quiet;
-  longint       kill_cycle;
-  longint       killed_pop;
-  longint       tree_quiet_at;
   int           stall_percent;
   int           refuse_percent;
   int           errors;
@@ -400,6 +397,13 @@ module tb_rh_mtree;
     end
   endtask
 
+  // tree quiet of each slot against its latest kill
+  bit     slot_pending     [RhSlots];
+  longint slot_kill_at     [RhSlots];
+  longint slot_last_pop    [RhSlots];
+  longint slot_quiet_at    [RhSlots];
+  int     slot_first       [RhSlots];
+
   // root sink and reference check
   int     check_group;
   int     check_pos;
@@ -422,25 +426,29 @@ module tb_rh_mtree;
           errors++;
         end else begin
           group = groups[check_group];
-          // the next group's first block may leave before, with or after the tree's quiet
-          if (group.killed && int'(root_slot) != group.slot) begin
+          // the next group's first block may leave before, with or after the tree's quiet, and
+          // killed groups of other slots ahead of it may have left nothing at the root
+          while (group.killed && int'(root_slot) != group.slot && check_group + 1 < groups.size())
+          begin
             check_group++;
             check_pos = 0;
             check_pads = 0;
             check_pad_seen = 0;
             group = groups[check_group];
           end
-          if (group.killed) begin
+          if (group.killed && int'(root_slot) != group.slot) begin
+            $error("slot %0d: block after the last group", root_slot);
+            errors++;
+          end else if (group.killed) begin
             if (killed_quiet != 0) begin
               $error("slot %0d: block after the drain report", group.slot);
               errors++;
             end
-            if (tree_quiet_at >= 0) begin
-              $error("slot %0d: block %0d cycles after the tree's quiet", group.slot,
-                     cycle - tree_quiet_at);
+            if (slot_quiet_at[group.slot] >= 0 ||
+                (tree_quiet_valid && int'(tree_quiet_slot) == group.slot)) begin
+              $error("slot %0d: block of a killed group at or after the tree's quiet", group.slot);
               errors++;
             end
-            killed_pop = cycle;
           end else if (int'(root_slot) != group.slot) begin
             $error("group %0d: slot %0d, expected %0d", check_group, root_slot, group.slot);
             errors++;
@@ -1209,50 +1217,93 @@ module tb_rh_mtree;
     end
   endtask
 
+  // tree quiet within its bound after the slot's latest kill: the network registers drain by
+  // k + stages + 1 and the held flags are registered, a killed block still in the root queue holds
+  // the quiet until the cycle after it leaves, and each other slot reported first takes one cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (root_valid && root_ready && slot_pending[root_slot]) slot_last_pop[root_slot] = cycle;
+      if (tree_quiet_valid) begin
+        for (int s = 0; s < RhSlots; s++) begin
+          if (s != int'(tree_quiet_slot) && slot_pending[s]) slot_first[s]++;
+        end
+        if (slot_pending[tree_quiet_slot]) begin
+          int     slot;
+          longint bound;
+          slot  = int'(tree_quiet_slot);
+          bound = slot_kill_at[slot] + NetworkStages + 2;
+          if (slot_last_pop[slot] + 1 > bound) bound = slot_last_pop[slot] + 1;
+          bound += slot_first[slot];
+          if (cycle > bound) begin
+            $error("slot %0d: tree quiet at kill + %0d, bound kill + %0d", slot,
+                   cycle - slot_kill_at[slot], bound - slot_kill_at[slot]);
+            errors++;
+          end
+          slot_pending[slot]  = 0;
+          slot_quiet_at[slot] = cycle;
+        end
+      end
+    end
+  end
+
+  // at the negedge ahead of the kill cycle: every group of the slot still to come at the root is
+  // killed, and its blocks not yet presented leave the leaf queues
+  task automatic start_kill(int slot);
+    kill_valid = 1'b1;
+    kill_slot = RhSlotW'(slot);
+    slot_pending[slot] = 1;
+    slot_kill_at[slot] = cycle;
+    slot_last_pop[slot] = -1;
+    slot_quiet_at[slot] = -1;
+    slot_first[slot] = 0;
+    for (int g = check_group; g < groups.size(); g++) begin
+      if (groups[g].slot == slot && !groups[g].killed) begin
+        groups[g].killed = 1;
+        for (int r = 0; r < FanIn; r++) begin
+          for (int q = 0; q < leaf_q[r].size(); q++) begin
+            if (leaf_q[r][q].grp == g && !(q == 0 && leaf_valid[r])) begin
+              leaf_q[r].delete(q);
+              q--;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // a cycle after the kill: the killed records in the buffers are freed
+  task automatic free_killed(int slot);
+    for (int g = 0; g < groups.size(); g++) begin
+      if (groups[g].slot == slot && groups[g].killed) begin
+        foreach (groups[g].expected[e]) begin
+          int id;
+          id = groups[g].expected[e];
+          if (rec_pushed[id] && !rec_freed[id]) begin
+            rec_freed[id] = 1;
+            freed[rec_leaf[id]] += rec_gran[id];
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic kill_now(int group_index);
     group_c group;
     int     tree_quiet;
     int     tie_quiet;
-    int     others_first;
     longint start;
     group = groups[group_index];
     @(negedge clk);
-    kill_cycle = cycle;
-    killed_pop = -1;
-    tree_quiet_at = -1;
-    kill_valid = 1'b1;
-    kill_slot = RhSlotW'(group.slot);
-    group.killed = 1;
-    for (int r = 0; r < FanIn; r++) begin
-      for (int q = 0; q < leaf_q[r].size(); q++) begin
-        if (leaf_q[r][q].grp == group_index && !(q == 0 && leaf_valid[r])) begin
-          leaf_q[r].delete(q);
-          q--;
-        end
-      end
-    end
+    start_kill(group.slot);
     @(negedge clk);
     kill_valid = 1'b0;
-    foreach (group.expected[e]) begin
-      int id;
-      id = group.expected[e];
-      if (rec_pushed[id] && !rec_freed[id]) begin
-        rec_freed[id] = 1;
-        freed[rec_leaf[id]] += rec_gran[id];
-      end
-    end
+    free_killed(group.slot);
     tree_quiet = 0;
     tie_quiet = 0;
-    others_first = 0;
     start = cycle;
     while (!(tree_quiet && tie_quiet) && cycle - start < 4096) begin
       @(posedge clk);
-      if (tree_quiet_valid && int'(tree_quiet_slot) == group.slot) begin
-        if (tree_quiet == 0) tree_quiet_at = cycle;
-        tree_quiet++;
-      end else if (tree_quiet_valid && tree_quiet == 0) begin
-        others_first++;
-      end
+      if (tree_quiet_valid && int'(tree_quiet_slot) == group.slot) tree_quiet++;
       if (tie_quiet_valid && int'(tie_quiet_slot) == group.slot) tie_quiet++;
     end
     killed_quiet = 1;
@@ -1260,19 +1311,7 @@ module tb_rh_mtree;
       $error("slot %0d: no drain report within 4096 cycles", group.slot);
       errors++;
     end else begin
-      longint bound;
       $display("kill: drain reports after %0d cycles", cycle - start);
-      // the network registers drain by k + stages + 1 and the held flags are registered, a killed
-      // block still in the root queue holds the quiet until the cycle after it leaves, and each
-      // other slot reported first takes one cycle
-      bound = kill_cycle + NetworkStages + 2;
-      if (killed_pop + 1 > bound) bound = killed_pop + 1;
-      bound += others_first;
-      if (tree_quiet_at > bound) begin
-        $error("slot %0d: tree quiet at kill + %0d, bound kill + %0d", group.slot,
-               tree_quiet_at - kill_cycle, bound - kill_cycle);
-        errors++;
-      end
     end
   endtask
 
@@ -1380,8 +1419,7 @@ module tb_rh_mtree;
   // kill at the negedge ahead_count the sampling edge of cycle, and return that cycle
   task automatic kill_at(int slot, output longint at);
     at = cycle;
-    kill_valid = 1'b1;
-    kill_slot = RhSlotW'(slot);
+    start_kill(slot);
     @(negedge clk);
     kill_valid = 1'b0;
   endtask
@@ -1448,6 +1486,307 @@ module tb_rh_mtree;
     end
   endtask
 
+  // root blocks taken while a scenario logs them
+  bit     logging_root;
+  longint logged_cycle [$];
+  int     logged_slot  [$];
+  bit     logged_end   [$];
+
+  always @(posedge clk) begin
+    if (rst_n && logging_root && root_valid && root_ready) begin
+      logged_cycle.push_back(cycle);
+      logged_slot.push_back(int'(root_slot));
+      logged_end.push_back(root_end);
+    end
+  end
+
+  // every run holds the given number of random 8-byte keys
+  task automatic add_sized_group(int slot, int count);
+    key_t keys[$][$];
+    for (int r = 0; r < FanIn; r++) begin
+      key_t run[$];
+      for (int j = 0; j < count; j++) run.push_back(random_key(8, 0));
+      run.sort();
+      keys.push_back(run);
+    end
+    add_group_keys(slot, 8, FanIn, keys);
+  endtask
+
+  // one block on the first leaf, so one block and the end marker at the root
+  task automatic add_one_block(int slot);
+    key_t keys[$][$];
+    for (int r = 0; r < FanIn; r++) begin
+      key_t run[$];
+      if (r == 0) for (int j = 0; j < Lanes; j++) run.push_back(random_key(8, 0));
+      run.sort();
+      keys.push_back(run);
+    end
+    add_group_keys(slot, 8, FanIn, keys);
+  endtask
+
+  // a record of a live group of the slot taken at a leaf and not yet at the root
+  function automatic bit taken_by_tree(int slot);
+    for (int g = check_group; g < groups.size(); g++) begin
+      if (groups[g].slot == slot && !groups[g].killed) begin
+        foreach (groups[g].expected[e]) begin
+          if (rec_pushed[groups[g].expected[e]] && !rec_freed[groups[g].expected[e]]) return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // until every listed slot has both drain reports
+  task automatic wait_quiets(string name, int slots[$]);
+    longint start;
+    start = cycle;
+    forever begin
+      bit open;
+      open = 0;
+      foreach (slots[i]) if (slot_pending[slots[i]] || tie_kills[slots[i]] != 0) open = 1;
+      if (!open) break;
+      if (cycle - start >= 4096) begin
+        $error("%s: no drain reports within 4096 cycles", name);
+        errors++;
+        break;
+      end
+      @(posedge clk);
+    end
+    killed_quiet = 1;
+  endtask
+
+  // Slot 3 is killed at k while its group merges in the root node, after a root step in k - 1 and
+  // with one of its blocks at the root port, and slots 0 and 1 are killed at k + 1 and k + 2. The
+  // root is not ready from k through k + hold, so that both lower slots are reported ahead of
+  // slot 3 and its bound counts them.
+  task automatic kill_lower_slots(bit lower_blocks, int hold);
+    int     killed;
+    int     saved;
+    int     order         [3] = '{3, 0, 1};
+    longint kill_cycle;
+    string  name;
+    string  lower;
+    bit     lower_in_tree;
+    if (lower_blocks) lower = "with";
+    else lower = "without";
+    name = $sformatf("slot 3 killed in the root node, slots 0 and 1 %s blocks next, root held %0d",
+                     lower, hold);
+    for (int s = 0; s < RhSlots; s++) set_slot(s, 8);
+    saved  = stall_percent;
+    killed = groups.size();
+    add_sized_group(3, 120 / FanIn + 40);
+    if (lower_blocks) begin
+      add_sized_group(0, Lanes);
+      add_sized_group(1, Lanes);
+    end
+    add_sized_group(2, 20);
+
+    // a root step of slot 3 in this cycle, its block at the root port kept into the next, and the
+    // lower slots' groups partly in the tree
+    stall_percent = 50;
+    last_progress = cycle;
+    forever begin
+      @(negedge clk);
+      lower_in_tree = !lower_blocks || (taken_by_tree(0) && taken_by_tree(1));
+      if (check_group == killed && check_pos >= 8 && u_dut.gen_node[1].u_node.step &&
+          u_dut.gen_node[1].u_node.group_slot == 3 && root_valid && !root_ready &&
+          root_slot == 3 && !root_end && lower_in_tree) begin
+        break;
+      end
+      wait_watchdog(name, killed);
+    end
+    stall_percent = 100;
+
+    @(negedge clk);
+    killed_quiet = 0;
+    kill_cycle   = cycle;
+    for (int offset = 0; offset <= 3 || offset <= hold; offset++) begin
+      if (offset > 0) @(negedge clk);
+      if (offset > 0 && offset <= 3) begin
+        kill_valid = 1'b0;
+        free_killed(order[offset-1]);
+      end
+      if (offset < 3) begin
+        if (lower_blocks && offset > 0 && !taken_by_tree(order[offset])) begin
+          $error("%s: no block of slot %0d in the tree at its kill", name, order[offset]);
+          errors++;
+        end
+        start_kill(order[offset]);
+      end
+      if (offset == hold) stall_percent = 0;
+    end
+    wait_quiets(name, '{3, 0, 1});
+
+    $display(
+        "%s: slot 3 quiet at k + %0d after %0d other reports, slots 0 and 1 at k + %0d, k + %0d",
+        name, slot_quiet_at[3] - kill_cycle, slot_first[3], slot_quiet_at[0] - kill_cycle,
+        slot_quiet_at[1] - kill_cycle);
+    if (!(slot_first[3] == 2 && slot_quiet_at[0] < slot_quiet_at[3] &&
+          slot_quiet_at[1] < slot_quiet_at[3])) begin
+      $error("%s: slots 0 and 1 were not both reported ahead of slot 3", name);
+      errors++;
+    end
+    stall_percent = saved;
+    drain($sformatf("%s, next group exact", name));
+  endtask
+
+  // The root queue holds only blocks of slot 1 when slot 1 is killed and the root is not ready.
+  // From k + 1 the root takes a block in every cycle, as rh_write does for a killed slot, and
+  // slot 0 is killed with nothing in the tree where its earliest report meets slot 1's.
+  task automatic kill_write_drop();
+    int     killed;
+    int     saved;
+    int     queued;
+    int     others;
+    longint kill_cycle;
+    string  name;
+    name = "kill with the root queue full, the root taking a block a cycle from k + 1";
+    for (int s = 0; s < RhSlots; s++) set_slot(s, 8);
+    saved  = stall_percent;
+    killed = groups.size();
+    add_sized_group(1, 120 / FanIn + 40);
+    add_sized_group(2, 20);
+
+    stall_percent = 0;
+    last_progress = cycle;
+    while (!(check_group == killed && check_pos >= 8)) begin
+      @(negedge clk);
+      wait_watchdog(name, killed);
+    end
+    stall_percent = 100;
+    repeat (100) @(negedge clk);
+    queued = int'(u_dut.root_slot_count[1]);
+    others = 0;
+    for (int s = 0; s < RhSlots; s++) if (s != 1) others += int'(u_dut.root_slot_count[s]);
+    if (!(check_group == killed && root_valid && !root_ready && root_slot == 1 && queued >= 4 &&
+          others == 0)) begin
+      $error("%s: %0d blocks of slot 1 and %0d others in the root queue at the kill", name, queued,
+             others);
+      errors++;
+      stall_percent = saved;
+      return;
+    end
+
+    logging_root = 1;
+    killed_quiet = 0;
+    kill_cycle   = cycle;
+    start_kill(1);
+    stall_percent = 0;
+    for (int offset = 1; offset <= queued - 2; offset++) begin
+      @(negedge clk);
+      if (offset == 1) free_killed(1);
+      kill_valid = 1'b0;
+      if (offset == queued - 3) start_kill(0);
+    end
+    @(negedge clk);
+    kill_valid = 1'b0;
+    wait_quiets(name, '{1, 0});
+    logging_root = 0;
+
+    $display("%s: %0d blocks queued, slot 0 quiet at k + %0d, slot 1 at k + %0d", name, queued,
+             slot_quiet_at[0] - kill_cycle, slot_quiet_at[1] - kill_cycle);
+    for (int b = 0; b < queued; b++) begin
+      if (b >= logged_cycle.size() || logged_slot[b] != 1 || logged_cycle[b] != kill_cycle + 1 + b)
+      begin
+        $error("%s: block %0d of slot 1 not taken at k + %0d", name, b, b + 1);
+        errors++;
+        break;
+      end
+    end
+    if (!(slot_first[1] == 1 && slot_quiet_at[0] < slot_quiet_at[1])) begin
+      $error("%s: slot 0 was not reported ahead of slot 1", name);
+      errors++;
+    end
+    if (slot_quiet_at[1] > kill_cycle + NetworkStages + 4 + slot_first[1]) begin
+      $error("%s: quiet at k + %0d, beyond k + %0d with the root taking every killed block", name,
+             slot_quiet_at[1] - kill_cycle, NetworkStages + 4 + slot_first[1]);
+      errors++;
+    end
+    stall_percent = saved;
+    drain($sformatf("%s, next group exact", name));
+  endtask
+
+  // A later group of slot 1 waits in the root queue behind a group of slot 2 when slot 1 is
+  // killed. The root is held from the cycle after the root node's first step of the later group,
+  // so that its blocks queue behind those of slot 2. They leave after slot 2's group,
+  // which stays exact, and the quiet of slot 1 comes after them.
+  task automatic kill_later_group();
+    int     first;
+    int     saved;
+    int     later;
+    int     other_end;
+    bit     ahead;
+    longint last_killed;
+    string  name;
+    name = "kill with a later group of the slot queued behind another slot's group";
+    for (int s = 0; s < RhSlots; s++) set_slot(s, 8);
+    saved = stall_percent;
+    stall_percent = 0;
+    first = groups.size();
+    add_sized_group(1, 12);
+    add_one_block(2);
+    add_sized_group(1, 20);
+    add_sized_group(3, 20);
+    last_progress = cycle;
+    forever begin
+      @(negedge clk);
+      if (u_dut.gen_node[1].u_node.close && u_dut.gen_node[1].u_node.group_slot == 2) break;
+      wait_watchdog(name, first + 1);
+    end
+    forever begin
+      @(negedge clk);
+      if (u_dut.gen_node[1].u_node.step && u_dut.gen_node[1].u_node.group_slot == 1) break;
+      wait_watchdog(name, first + 1);
+    end
+    stall_percent = 100;
+    repeat (30) @(negedge clk);
+    // the end marker of the first group of slot 1 may still be at the head
+    ahead = check_group == first && root_slot == 1 && root_end;
+    if (!((ahead || (check_group == first + 1 && check_pos == 0)) && root_valid && !root_ready &&
+          (ahead || (root_slot == 2 && !root_end)) && u_dut.root_slot_count[2] == 2 &&
+          int'(u_dut.root_slot_count[1]) >= (ahead ? 2 : 1) && u_dut.root_slot_count[0] == 0 &&
+          u_dut.root_slot_count[3] == 0)) begin
+      $error("%s: %0d blocks of slot 2 and %0d of slot 1 in the root queue, slot %0d at the head",
+             name, u_dut.root_slot_count[2], u_dut.root_slot_count[1], root_slot);
+      errors++;
+      stall_percent = saved;
+      return;
+    end
+
+    logging_root = 1;
+    killed_quiet = 0;
+    start_kill(1);
+    stall_percent = saved;
+    @(negedge clk);
+    kill_valid = 1'b0;
+    free_killed(1);
+    wait_quiets(name, '{1});
+    drain($sformatf("%s, other groups exact", name));
+    logging_root = 0;
+
+    other_end = -1;
+    later = 0;
+    last_killed = -1;
+    foreach (logged_slot[b]) begin
+      if (logged_slot[b] == 2 && logged_end[b] && other_end < 0) other_end = b;
+      if (logged_slot[b] == 1) begin
+        last_killed = logged_cycle[b];
+        if (other_end >= 0) later++;
+      end
+    end
+    if (ahead) $display("%s: the first group's end marker at the head at the kill", name);
+    $display("%s: %0d blocks of the later group after slot 2's group, last at %0d, quiet at %0d",
+             name, later, last_killed, slot_quiet_at[1]);
+    if (later == 0) begin
+      $error("%s: no block of the later group left after slot 2's group", name);
+      errors++;
+    end
+    if (slot_quiet_at[1] <= last_killed) begin
+      $error("%s: quiet before the later group's last block", name);
+      errors++;
+    end
+  endtask
+
   initial begin
     string scenario;
     cycle = 0;
@@ -1476,13 +1815,16 @@ module tb_rh_mtree;
     root_trip_max = 0;
     root_trip_sum = 0;
     checking_buffered_quiet = 0;
+    logging_root = 0;
     kill_valid = 1'b0;
     kill_slot = '0;
     tie_requests = 0;
     killed_quiet = 0;
-    kill_cycle = -1;
-    killed_pop = -1;
-    tree_quiet_at = -1;
+    slot_pending = '{default: 0};
+    slot_kill_at = '{default: -1};
+    slot_last_pop = '{default: -1};
+    slot_quiet_at = '{default: -1};
+    slot_first = '{default: 0};
     last_leaf_total = 0;
     prefix_tie_requests = 0;
     tree_kills = '{default: 0};
@@ -1584,6 +1926,13 @@ module tb_rh_mtree;
         end
       end
       "kill_queued": kill_queued();
+      "kill_lower_slots": begin
+        kill_lower_slots(0, 3);
+        kill_lower_slots(1, NetworkStages + 3);
+        if (Lanes >= 4) kill_lower_slots(0, 0);
+      end
+      "kill_write_drop": kill_write_drop();
+      "kill_later_group": kill_later_group();
       "review": begin
         // a follow-on request while the windows hold no cross tie, and fresh records of one input
         // behind unsettled ones of the previous request
