@@ -480,4 +480,4 @@ The rows U1 to U6 were worked on the rule for the order of the merge tree's quie
      - The verification paragraph failed any block of the killed slot after the next group's first block, which the third case row allows for a later group of the killed job. The fourth row said that no block of the killed job is left in a node and then that some stay queued in node input queues.
      - low
      - The rule fails only a block after the quiet. The stricter check is described as one that holds in the testbench's own scenarios, which queue no later group of the killed job. The fourth row speaks of live blocks, and of dead ones dropped at the head.
-     - the root checks of the tree testbench (``make test-mtree``) and its scenario ``kill_later_group``, which kills a job while its later group waits in the root queue behind another job's group and checks that those blocks leave after that group, which stays exact, and before the quiet
+     - the root checks of the tree testbench (``make test-mtree``) and its scenario ``kill_later_group``, which kills a job while its later group waits in the root queue behind the end marker of another job's group, holds the root until k + log2(2 x ``lanes``) + 2, and checks that those blocks leave after that group, which stays exact, and before the quiet

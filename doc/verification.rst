@@ -398,7 +398,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - output byte-exact with strobes and burst rules; the granule ports served from a model of the stream buffers with the order, credit and latency of ``rh_fetch_granule_port`` (at LANES 8 a two-entry buffer per port, 40 % of grants refused at random up to the port's wait bound, credits down to 0), every read checked against its credit and the live records of its leaf; frees in run order and only once every granule of the record has been answered; kills at eight points of a group with exactly one quiet each and no write outstanding at quiet; kills in a cycle in which the group presents granule reads, with every port holding its grants for 16 cycles at LANES 8, and quiet only after every read of the slot is answered; at LANES 8 late granules, one port and later every port holding its grants for 16 and 12 cycles while a group of 48-byte records is read; the read rate of each record size in both passes over a group of full blocks, which must reach the table value of the architecture manual (Granule reads) less 5 % at LANES 4; check details for corrupted streams
    * - ``test-mtree``
      - ``rh_mtree``, ``rh_tiebreak``
-     - a node and 8-way trees at LANES 2, 4 and 8 against a stable merge model, with a behavioral engine of random latency (2 to 12 and 2 to 60 cycles) and with ``rh_tiebreak`` behind a cycle model of the ``rh_fetch`` word ports (two root entries and three others per port with a registered credit, one read presented a cycle from a register, the leaf's grant seen a cycle later, a read presented again when its port has nothing else of its kind and never granted twice, the bank map of the architecture manual (Word banks and read ports), four leaf word outputs per leaf granted root first and then by port number, one read per bank and cycle with reads of one word sharing, words two cycles after the grant, and bank pairs held at any row by write reads at random, 8 % a cycle unless ``+refuse`` sets it); the directed case ``word_port`` at LANES 4 and 8: the root round trip on free banks, the root's reads ahead dropped when its end prefixes differ, slots of one context sharing a port only at LANES 8, and a kill while the root's reads are held in the request buffers, with quiet only after every one of them has returned; every reply checked against positions and settled counts computed from the full keys; requests checked for a cross prefix tie or a tied previous reply, no gap in their items and ended flags only at an input's last record; duplicates across a buffer wrap, the review cases S1, T2 and T3, back-to-back groups of different key lengths with the root stalled 70 % of the time, kills of tied groups at three points and at each cycle of a root round trip, a second kill one cycle before, in and after each unit's quiet cycle, at every kill no block of the killed slot at the root after the tree's quiet and the quiet within its bound (Rhine-MSE architecture, Quiet of the merge tree), while the next group's first block may leave before it, the kill of a group whose first block waits in the last leaf's queue behind blocks of an older group while the root is held, which must be reported before the root is let go (``kill_queued``); three kill cases of the quiet rule, each failing when its timing is not reached: slot 3 killed after a root step of its group and slots 0 and 1 killed one and two cycles later, with and without blocks of their own in the tree, both reported ahead of slot 3 (``kill_lower_slots``), the root queue full of the killed slot's blocks, the root not ready in the kill cycle and then taking a block in every cycle as ``rh_write`` does, with a second slot killed where its earliest report meets the first slot's, against both bounds (``kill_write_drop``), and a later group of the killed job in the root queue behind another job's group, whose blocks must leave after that group and before the quiet (``kill_later_group``); root rates untied, tied with 24-byte and with 40-byte keys; outside ``make test-mtree``, the 32-way tree at LANES 4 (``make test-mtree-wide``) and one run holding the smallest tied 48-byte keys at 64/8 against a modeled 4 KiB buffer (``buffer_bound``, ``make test-mtree-bound``)
+     - a node and 8-way trees at LANES 2, 4 and 8 against a stable merge model, with a behavioral engine of random latency (2 to 12 and 2 to 60 cycles) and with ``rh_tiebreak`` behind a cycle model of the ``rh_fetch`` word ports (two root entries and three others per port with a registered credit, one read presented a cycle from a register, the leaf's grant seen a cycle later, a read presented again when its port has nothing else of its kind and never granted twice, the bank map of the architecture manual (Word banks and read ports), four leaf word outputs per leaf granted root first and then by port number, one read per bank and cycle with reads of one word sharing, words two cycles after the grant, and bank pairs held at any row by write reads at random, 8 % a cycle unless ``+refuse`` sets it); the directed case ``word_port`` at LANES 4 and 8: the root round trip on free banks, the root's reads ahead dropped when its end prefixes differ, slots of one context sharing a port only at LANES 8, and a kill while the root's reads are held in the request buffers, with quiet only after every one of them has returned; every reply checked against positions and settled counts computed from the full keys; requests checked for a cross prefix tie or a tied previous reply, no gap in their items and ended flags only at an input's last record; duplicates across a buffer wrap, the review cases S1, T2 and T3, back-to-back groups of different key lengths with the root stalled 70 % of the time, kills of tied groups at three points and at each cycle of a root round trip, a second kill one cycle before, in and after each unit's quiet cycle, at every kill no block of the killed slot at the root after the tree's quiet and the quiet within its bound (Rhine-MSE architecture, Quiet of the merge tree), while the next group's first block may leave before it, the kill of a group whose first block waits in the last leaf's queue behind blocks of an older group while the root is held, which must be reported before the root is let go (``kill_queued``); three kill cases of the quiet rule, each failing when its timing is not reached: slot 3 killed after a root step of its group and slots 0 and 1 killed one and two cycles later, with and without blocks of their own in the tree, both reported ahead of slot 3 (``kill_lower_slots``), the root queue full of the killed slot's blocks, the root not ready in the kill cycle and then taking a block in every cycle as ``rh_write`` does, with a second slot killed where its earliest report meets the first slot's, against both bounds (``kill_write_drop``), and a later group of the killed job in the root queue behind the end marker of another job's group with the root held until k + log2(2 x LANES) + 2, whose blocks must leave after that group and before the quiet (``kill_later_group``); root rates untied, tied with 24-byte and with 40-byte keys; outside ``make test-mtree``, the 32-way tree at LANES 4 (``make test-mtree-wide``) and one run holding the smallest tied 48-byte keys at 64/8 against a modeled 4 KiB buffer (``buffer_bound``, ``make test-mtree-bound``)
    * - ``test-gather``
      - ``rh_gather``
      - trace lengths 240 to 65,536 at unaligned bases, reordered reads, errors, kills, reset, gather rate

@@ -1706,16 +1706,17 @@ module tb_rh_mtree;
     drain($sformatf("%s, next group exact", name));
   endtask
 
-  // A later group of slot 1 waits in the root queue behind a group of slot 2 when slot 1 is
-  // killed. The root is held from the cycle after the root node's first step of the later group,
-  // so that its blocks queue behind those of slot 2. They leave after slot 2's group,
-  // which stays exact, and the quiet of slot 1 comes after them.
+  // A later group of slot 1 waits in the root queue behind the end marker of a group of slot 2
+  // when slot 1 is killed. The root node steps only while the root queue holds at most one block,
+  // so the root is held from the close of slot 2's group and then takes single blocks until that
+  // end marker is at its head. The root stays held until k + log2(2 x lanes) + 2, the earliest
+  // quiet without blocks in the root queue. The later group's blocks leave after the end marker,
+  // and the quiet of slot 1 must come after them.
   task automatic kill_later_group();
     int     first;
     int     saved;
     int     later;
     int     other_end;
-    bit     ahead;
     longint last_killed;
     string  name;
     name = "kill with a later group of the slot queued behind another slot's group";
@@ -1733,19 +1734,17 @@ module tb_rh_mtree;
       if (u_dut.gen_node[1].u_node.close && u_dut.gen_node[1].u_node.group_slot == 2) break;
       wait_watchdog(name, first + 1);
     end
-    forever begin
+    stall_percent = 100;
+    while (!(root_valid && root_slot == 2 && root_end)) begin
       @(negedge clk);
-      if (u_dut.gen_node[1].u_node.step && u_dut.gen_node[1].u_node.group_slot == 1) break;
+      stall_percent = root_valid && !root_ready && !(root_slot == 2 && root_end) ? 0 : 100;
       wait_watchdog(name, first + 1);
     end
     stall_percent = 100;
     repeat (30) @(negedge clk);
-    // the end marker of the first group of slot 1 may still be at the head
-    ahead = check_group == first && root_slot == 1 && root_end;
-    if (!((ahead || (check_group == first + 1 && check_pos == 0)) && root_valid && !root_ready &&
-          (ahead || (root_slot == 2 && !root_end)) && u_dut.root_slot_count[2] == 2 &&
-          int'(u_dut.root_slot_count[1]) >= (ahead ? 2 : 1) && u_dut.root_slot_count[0] == 0 &&
-          u_dut.root_slot_count[3] == 0)) begin
+    if (!(check_group == first + 1 && root_valid && !root_ready && root_slot == 2 && root_end &&
+          u_dut.root_slot_count[2] == 1 && u_dut.root_slot_count[1] >= 1 &&
+          u_dut.root_slot_count[0] == 0 && u_dut.root_slot_count[3] == 0)) begin
       $error("%s: %0d blocks of slot 2 and %0d of slot 1 in the root queue, slot %0d at the head",
              name, u_dut.root_slot_count[2], u_dut.root_slot_count[1], root_slot);
       errors++;
@@ -1756,10 +1755,11 @@ module tb_rh_mtree;
     logging_root = 1;
     killed_quiet = 0;
     start_kill(1);
-    stall_percent = saved;
     @(negedge clk);
     kill_valid = 1'b0;
     free_killed(1);
+    repeat (NetworkStages + 1) @(negedge clk);
+    stall_percent = saved;
     wait_quiets(name, '{1});
     drain($sformatf("%s, other groups exact", name));
     logging_root = 0;
@@ -1774,7 +1774,6 @@ module tb_rh_mtree;
         if (other_end >= 0) later++;
       end
     end
-    if (ahead) $display("%s: the first group's end marker at the head at the kill", name);
     $display("%s: %0d blocks of the later group after slot 2's group, last at %0d, quiet at %0d",
              name, later, last_killed, slot_quiet_at[1]);
     if (later == 0) begin
