@@ -9,6 +9,7 @@ export VERILOG_DEFINES = -DRH_ASAP7_MACROS
 rh_cfg_pattern = '{fan_in:$(word 1,$(RH_CFG)),lanes:$(word 2,$(RH_CFG)),max_key:$(word 3,$(RH_CFG))}
 export VERILOG_TOP_PARAMS = $(RH_PARAMS) $(if $(RH_CFG),Cfg $(rh_cfg_pattern))
 export SDC_FILE = $(RH_REPO)/syn/constraints.sdc
+export RH_REPO
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1

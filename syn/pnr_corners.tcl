@@ -9,6 +9,11 @@ if {![file exists $::env(RESULTS_DIR)/6_final.spef]} {
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
+# Routing can move the earliest sink, so the ports are timed against the earliest sink of the
+# routed tree, not the one that the repair after the clock tree took.
+source [file join [file dirname [info script]] port_delays.tcl]
+rh_port_delays [rh_port_reference]
+
 set path $::env(REPORTS_DIR)/rh_corners.txt
 set report [open $path w]
 close $report

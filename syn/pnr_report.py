@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Prints the figures of one finished layout run: cells, macros, area, routing, and slack and
-clock latency per corner."""
+"""Prints the figures of one finished layout run: cells, macros, area, routing, hold buffers, and
+slack and clock latency per corner."""
 import json
 import pathlib
 import re
@@ -27,8 +27,12 @@ CORNER = re.compile(r"^corner (\S+)$")
 TREE = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+) latency$")
 START = re.compile(r"^Startpoint: \S+ \(input port clocked by (\S+)\)$")
 EDGE = re.compile(r"^-?[0-9]+\.[0-9]+\s+-?[0-9]+\.[0-9]+\s+clock (\S+) \((?:rise|fall) edge\)$")
-LAUNCH = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+)\s+"
-                    r"clock (network delay \((?:ideal|propagated)\)|source latency)$")
+# the launch clock path ends at the reference pin, or at the latency of a clock without one
+LAUNCH = re.compile(r"^-?[0-9]+\.[0-9]+\s+(-?[0-9]+\.[0-9]+)\s+(?:[v^]\s+(\S+)\s+\(.*\)|clock .*)$")
+EXTERNAL = re.compile(r"^-?[0-9]+\.[0-9]+\s+-?[0-9]+\.[0-9]+\s+[v^]\s+input external delay$")
+
+# instances that the resizer's hold repair inserts, in the final netlist
+HOLD_BUFFER = re.compile(r"^\s*(\S+)\s+\\?(?:\S*/)?hold[0-9]+\s*\(", re.MULTILINE)
 
 
 def fail(text):
@@ -37,34 +41,47 @@ def fail(text):
 
 
 def read_latency(path):
-    """Smallest tree latency and the port latency at every corner."""
+    """Smallest tree latency, and the port latency with its reference pin, at every corner."""
     if not path.exists():
         fail(f"no {path}")
-    tree, port = {}, {}
-    corner = launch_clock = None
-    lines = [line.strip() for line in path.read_text().splitlines()]
-    for number, line in enumerate(lines):
-        heading, latency, start, edge = (CORNER.match(line), TREE.match(line), START.match(line),
-                                         EDGE.match(line))
+    tree, port, reference = {}, {}, {}
+    corner = launch_clock = launch = None
+    for line in (line.strip() for line in path.read_text().splitlines()):
+        heading, latency, start = CORNER.match(line), TREE.match(line), START.match(line)
         if heading:
             corner = heading.group(1)
         elif corner and latency:
             value = float(latency.group(1))
             tree[corner] = min(value, tree.get(corner, value))
         elif corner and start:
-            launch_clock = start.group(1)
-        elif corner and launch_clock and edge and edge.group(1) == launch_clock:
-            delay = LAUNCH.match(lines[number + 1]) if number + 1 < len(lines) else None
-            if not delay:
-                fail(f"no launch latency of {launch_clock} at {corner} in {path.name}")
-            value = float(delay.group(1))
-            if port.setdefault(corner, value) != value:
-                fail(f"two port latencies at {corner} in {path.name}")
-            launch_clock = None
+            launch_clock, launch = start.group(1), None
+        elif corner and launch_clock and launch is None:
+            edge = EDGE.match(line)
+            if edge and edge.group(1) == launch_clock:
+                launch = []
+        elif corner and launch_clock:
+            if EXTERNAL.match(line):
+                step = LAUNCH.match(launch[-1]) if launch else None
+                if not step:
+                    fail(f"no launch latency of {launch_clock} at {corner} in {path.name}")
+                value = float(step.group(1))
+                if port.setdefault(corner, value) != value:
+                    fail(f"two port latencies at {corner} in {path.name}")
+                reference[corner] = step.group(2) or "clock edge"
+                launch_clock = None
+            else:
+                launch.append(line)
     for corner in ("WC", "BC"):
         if corner not in tree or corner not in port:
             fail(f"no tree or port latency at {corner} in {path.name}")
-    return tree, port
+    return tree, port, reference
+
+
+def count_hold_buffers(path):
+    """Hold buffers left in the final netlist."""
+    if not path.exists():
+        fail(f"no {path}")
+    return len(HOLD_BUFFER.findall(path.read_text()))
 
 
 def main():
@@ -73,6 +90,7 @@ def main():
     run, name = pathlib.Path(sys.argv[1]), sys.argv[2]
     logs = run / "logs" / "asap7" / name / "base"
     reports = run / "reports" / "asap7" / name / "base"
+    results = run / "results" / "asap7" / name / "base"
 
     values = {}
     loaded = {}
@@ -110,20 +128,23 @@ def main():
 
     latency = {stage: read_latency(reports / file_name)
                for stage, file_name in (("cts", "rh_cts_latency.txt"), ("route", "rh_latency.txt"))}
+    hold_buffers = count_hold_buffers(results / "6_final.v")
 
     print(f"run {name}")
     for label, _, _ in FIGURES:
         print(f"{label} {values[label]}")
+    print(f"hold_buffers {hold_buffers}")
     for corner in ("WC", "BC"):
         print(f"{corner} setup_ps {slack[(corner, 'max')]:.1f} hold_ps {slack[(corner, 'min')]:.1f}")
-    for stage, (tree, port) in latency.items():
+    for stage, (tree, port, reference) in latency.items():
         for corner in ("WC", "BC"):
-            print(f"{stage} {corner} tree_min_ps {tree[corner]:.1f} port_latency_ps {port[corner]:.1f}")
+            print(f"{stage} {corner} tree_min_ps {tree[corner]:.1f} port_latency_ps {port[corner]:.1f}"
+                  f" reference {reference[corner]}")
     # a port latency above the smallest tree latency would hide hold violations at the ports
     met = (values["drc_errors"] == 0
            and all(value >= 0 for value in slack.values())
            and all(port[corner] <= tree[corner]
-                   for tree, port in latency.values() for corner in ("WC", "BC")))
+                   for tree, port, _ in latency.values() for corner in ("WC", "BC")))
     print("PASS" if met else "MISS", name)
 
 

@@ -2,16 +2,17 @@
 FLOW_HOME ?= /opt/orfs/flow
 SYN_BUILD := $(BUILD)/syn
 SYN_CORES ?= 2
-# The wrappers bind the struct types of a module that has no usable default for them: the AXI
-# types for the unit run of rh_host and the multiplexers, and those of the parts laid out in place
-# of a unit.
-SYN_WRAPPERS := rh_syn_host rh_syn_fetch_leaf rh_syn_rungen_stage
+# The wrappers bind the struct types of a module that has no usable default for them: the register
+# and AXI types of rh_host and each multiplexer alone, of rh_host with both multiplexers, and those
+# of the parts laid out in place of a unit.
+SYN_WRAPPERS := rh_syn_host rh_syn_host_unit rh_syn_axi_rd_mux rh_syn_axi_wr_mux rh_syn_fetch_leaf \
+  rh_syn_rungen_stage
 SYN_FILES = $(shell $(PYTHON) syn/flist.py $(REPO) $(RTL_F)) \
   $(foreach wrapper,$(SYN_WRAPPERS),$(REPO)/syn/$(wrapper).sv)
 SYN_PLATFORM := $(FLOW_HOME)/platforms/asap7
 
-PNR_UNITS := rh_syn_host rh_jobseq rh_extract rh_rungen rh_fetch rh_mtree_node rh_tiebreak rh_write \
-  rh_check rh_gather
+PNR_UNITS := rh_syn_host_unit rh_syn_axi_rd_mux rh_syn_axi_wr_mux rh_jobseq rh_extract rh_rungen \
+  rh_fetch rh_mtree_node rh_tiebreak rh_write rh_check rh_gather
 
 # Units past 40,000 cells at the default are laid out at a reduced size, given as FAN_IN, LANES and
 # MAX_KEY of their configuration struct, in a run folder of their own so that a synthesis at the
@@ -37,6 +38,13 @@ PNR_FLOW_rh_gather := MACRO_PLACE_HALO="3 3"
 # 15 microns of the die edge and most along the top and left, where the hold buffers of the port
 # paths were legalized beside the port registers and filled the rows to over 90 % of their area.
 PNR_FLOW_rh_syn_host := CORE_UTILIZATION=20
+# The multiplexers alone get a square die whose perimeter holds their pins two tracks apart on M4
+# and M5 alone, 0.096 microns a pin, so that with M6 and M7 also open the pins take about a quarter
+# of the edge tracks (3,389 pins for the read side, 5,254 for the write side). At 35 % the write
+# side would get about 350 microns of perimeter against the 504 that this asks for. rh_host alone
+# (2,263 pins) gets about 230 microns at the default, above its 217.
+PNR_FLOW_rh_syn_axi_rd_mux := CORE_UTILIZATION= DIE_AREA="0 0 82 82" CORE_AREA="1 1 81 81"
+PNR_FLOW_rh_syn_axi_wr_mux := CORE_UTILIZATION= DIE_AREA="0 0 126 126" CORE_AREA="1 1 125 125"
 
 # one flow target in build/syn/<name>: $(1) name, $(2) top, $(3) parameters, $(4) flow target,
 # $(5) a unit's reduced configuration
@@ -54,7 +62,7 @@ define syn_sta
 	cd $(SYN_BUILD)/$(1) && \
 	  RH_NETLIST="$(or $(3),$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v)" RH_TOP=$(2) \
 	  RH_MODELS="$(4)" \
-	  RH_SDC=$(REPO)/syn/constraints.sdc RH_PLATFORM=$(SYN_PLATFORM) \
+	  RH_REPO=$(REPO) RH_SDC=$(REPO)/syn/constraints.sdc RH_PLATFORM=$(SYN_PLATFORM) \
 	  RH_REPORT=$(SYN_BUILD)/$(1)/sta_wc.txt \
 	  sta -no_splash -exit $(REPO)/syn/sta.tcl > $(SYN_BUILD)/$(1)/sta_wc.log 2>&1
 	@grep -E "^(cells|black boxes|flop to flop|tns|worst slack)" $(SYN_BUILD)/$(1)/sta_wc.txt

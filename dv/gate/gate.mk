@@ -102,6 +102,10 @@ define gate_pin_check
 	  "$$(grep -o "Parameter not found: '[^']*'" $(1) | sort | uniq -c | tr -s ' ' | tr '\n' ';')"
 endef
 
+# the layout wrappers that declare AXI types at file scope stay out of the testbench build
+GATE_RTL_FILES = $(filter-out $(foreach wrapper,rh_syn_host rh_syn_host_unit rh_syn_axi_rd_mux \
+  rh_syn_axi_wr_mux,%/$(wrapper).sv),$(SYN_FILES))
+
 gate-units-top:
 	@for unit in $(GATE_UNITS); do \
 	  test -f $(call gate_unit_netlist,$$unit) || { echo "FAIL gate: no netlist of $$unit"; exit 1; }; \
@@ -112,11 +116,11 @@ gate-units-top:
 	  $(GATE_CELL_MODELS) --inline --private $$unit \
 	    --netlist $(call gate_unit_netlist,$$unit) --netlist-out $(GATE_UNITS_BUILD)/$$unit.v || exit 1; \
 	done
-	@for file in $(filter-out %/rh_syn_host.sv,$(SYN_FILES)); do \
+	@for file in $(GATE_RTL_FILES); do \
 	  case " $(GATE_UNITS) " in *" $$(basename $$file .sv) "*) ;; *) echo $$file ;; esac; \
 	done > $(GATE_UNITS_BUILD)/rtl.f
 	@echo "$(words $(GATE_UNITS)) netlists," \
-	  "$$(wc -l < $(GATE_UNITS_BUILD)/rtl.f) of $(words $(filter-out %/rh_syn_host.sv,$(SYN_FILES))) RTL files kept"
+	  "$$(wc -l < $(GATE_UNITS_BUILD)/rtl.f) of $(words $(GATE_RTL_FILES)) RTL files kept"
 	cd $(REPO) && $(GATE_TIME) $(VERILATOR) $(TB_FLAGS) -j 2 --build-jobs 2 --output-groups $(TOP_GROUPS) \
 	  -Wwarn-PINNOTFOUND \
 	  $(call tb_defines,default) -f $(GATE_UNITS_BUILD)/rtl.f \
