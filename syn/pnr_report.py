@@ -28,7 +28,7 @@ TREE = re.compile(r"^(-?[0-9]+\.[0-9]+)\s+(-?[0-9]+\.[0-9]+) latency$")
 START = re.compile(r"^Startpoint: \S+ \(input port clocked by (\S+)\)$")
 EDGE = re.compile(r"^-?[0-9]+\.[0-9]+\s+-?[0-9]+\.[0-9]+\s+clock (\S+) \((?:rise|fall) edge\)$")
 # the launch clock path ends at the reference pin, or at the latency of a clock without one
-LAUNCH = re.compile(r"^-?[0-9]+\.[0-9]+\s+(-?[0-9]+\.[0-9]+)\s+(?:[v^]\s+(\S+)\s+\(.*\)|clock .*)$")
+LAUNCH = re.compile(r"^-?[0-9]+\.[0-9]+\s+(-?[0-9]+\.[0-9]+)\s+(?:[v^]\s+(\S+)\s+\(.*\)|(clock .*))$")
 EXTERNAL = re.compile(r"^-?[0-9]+\.[0-9]+\s+-?[0-9]+\.[0-9]+\s+[v^]\s+input external delay$")
 
 # instances that the resizer's hold repair inserts, in the final netlist
@@ -67,7 +67,7 @@ def read_latency(path):
                 value = float(step.group(1))
                 if port.setdefault(corner, value) != value:
                     fail(f"two port latencies at {corner} in {path.name}")
-                reference[corner] = step.group(2) or "clock edge"
+                reference[corner] = step.group(2) or step.group(3).replace(" ", "_")
                 launch_clock = None
             else:
                 launch.append(line)
