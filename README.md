@@ -128,7 +128,7 @@ Each line is a failing test that stays in the suite, a missed target or a featur
 - `rh_rungen` meets 400 MHz before placement but has 538,134 cells and 121,883 flops at the default against 500,000 and 115,000 (`make syn-unit-synth-rh_rungen` on 967550a, 877,465 cells and 132,546 flops before). These are the best figures after two attempts, and both targets are missed. The stores of cascade stages 0 to 2, the twelve merge windows, the group registers, the group assembly and the queues are written through clock gates, which cuts cells but not flops. The remaining flops hold stored records, mostly the stage 0 to 2 stores (31,768), the twelve windows (34,392) and the drain leaf queues (11,392), and none of them can shrink without losing rate. Its worst path runs from the kill input to the write request output, and hold on the kill port is -18.9 ps before placement.
 - `synth-default` has not been run: its units add up to about 3.0 million cells, three times the small build, which took 39 minutes of Yosys, and OpenSTA would need about 18 GB for the netlists of the whole default build. The default build is timed by `make sta-linked-default`, with the merge nodes, `rh_rungen` and `rh_fetch` as timing models extracted from their netlists, so their inner paths are those of their own runs, and a model's slack was found good to about 65 ps against its netlist.
 - `rh_extract` is 182,626 cells at the default against its target of 150,000 (`make syn-unit-synth-rh_extract` on 752d9bf, 13,975 flops, 48 register-file macros), after three attempts that took it from 254,704. The span assembler holds 78,711 cells and the four key selects about 12,100 each. Its worst path (+294.8 ps at 400 MHz before placement) runs from the beat queue's read address register back to itself, 1,563 ps of it in one inverter that drives the address pins of the queue's 48 macros unbuffered; it is also the worst path of `make synth-small`. The unit is far past the 40,000 cells that a unit layout can take here.
-- Layout: the unit runs now time their ports against the clock as it arrives at the earliest sink of the unit's own tree at each corner (a reference pin set after clock tree synthesis, `syn/README.rst`, Port timing). No layout has finished with this model yet. The layouts of `rh_check`, `rh_write` and `rh_gather` were taken with a virtual clock of 80 ps at both corners, below the smallest routed tree latency of `rh_check` at BC (85.3 ps), and at WC the tree is about 1.7 times slower, so `rh_check` took 6,317 hold buffers (9,523 with the ports on an ideal clock edge). The layout of `rh_host` with the multiplexers is missed after two attempts: on ports timed against an ideal clock edge it showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair and its global routing did not converge, and with the virtual clock (`make pnr-grt-rh_syn_host` on aa238cc) its tree of 197 to 240 ps at BC took 22,564 hold buffers and global routing ended with 986 overflows in the rows along the die edge. `rh_host` and each multiplexer are now laid out alone (`syn-unit-rh_syn_host_unit`, `syn-unit-rh_syn_axi_rd_mux`, `syn-unit-rh_syn_axi_wr_mux`). The merge node has not been laid out with the virtual clock. `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. `rh_gather` at LANES 2 is missed after two attempts: with a 2 µm macro halo its global routing ended with 1,248 overflows between the register files, and with 3 µm global routing cleared but detailed routing grew to 16.3 GB at 40 % of its first pass, with 3,619 violations, and was stopped (`make syn-unit-rh_gather` on e79327c). Detailed routing of `rh_check` took 6.6 GB with two threads and that of the merge node 9.4 GB, so the layout of a unit near 40,000 cells may need a machine of its own. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak` or `rh_extract` has been run, nor of the parts that stand for the first three.
+- Layout: the unit runs now time their ports against the clock as it arrives at the earliest sink of the unit's own tree at each corner (a reference pin set after clock tree synthesis, `syn/README.rst`, Port timing). `rh_host` alone routed with this model (`make syn-unit-rh_syn_host_unit` on 020c1a9): 15,215 cells, 0 DRC, 5,232 hold buffers, WC setup +452.3 ps, hold +121.6 ps, BC setup +1,137.3 ps, hold +48.9 ps, met; the reference fell back to the root of the tree after the clock tree, because the two corners named different earliest sinks. The layouts of `rh_check`, `rh_write` and `rh_gather` were taken with a virtual clock of 80 ps at both corners, below the smallest routed tree latency of `rh_check` at BC (85.3 ps), and at WC the tree is about 1.7 times slower, so `rh_check` took 6,317 hold buffers (9,523 with the ports on an ideal clock edge). The layout of `rh_host` with the multiplexers is missed after two attempts: on ports timed against an ideal clock edge it showed -29.9 ps of setup at the slow corner with placement parasitics after the 60 ps hold repair and its global routing did not converge, and with the virtual clock (`make pnr-grt-rh_syn_host` on aa238cc) its tree of 197 to 240 ps at BC took 22,564 hold buffers and global routing ended with 986 overflows in the rows along the die edge. `rh_host` and each multiplexer are now laid out alone (`syn-unit-rh_syn_host_unit`, `syn-unit-rh_syn_axi_rd_mux`, `syn-unit-rh_syn_axi_wr_mux`). The merge node has not been laid out with the virtual clock. `rh_jobseq` stays past 40,000 cells at every size, so it has no unit layout. `rh_gather` at LANES 2 is missed after two attempts: with a 2 µm macro halo its global routing ended with 1,248 overflows between the register files, and with 3 µm global routing cleared but detailed routing grew to 16.3 GB at 40 % of its first pass, with 3,619 violations, and was stopped (`make syn-unit-rh_gather` on e79327c). Detailed routing of `rh_check` took 6.6 GB with two threads and that of the merge node 9.4 GB, so the layout of a unit near 40,000 cells may need a machine of its own. No layout of the whole block or of `rh_fetch`, `rh_rungen`, `rh_tiebreak` or `rh_extract` has been run, nor of the parts that stand for the first three.
 - In the BC Liberty files 28 timing arcs of seven cells (HAxp5, XOR2 and XNOR2) have no matching timing group in the WC files that the netlist is linked against, and OpenSTA warns for each. How these arcs are timed at BC has not been checked.
 - The synthesis wrappers of the repeated parts (`syn/rh_syn_fetch_leaf.sv`, `syn/rh_syn_rungen_stage.sv`) bind copies of the struct types that `rh_fetch` and `rh_rungen` declare inside the module, and nothing checks that the copies stay equal to them. A package holding those types would serve both.
 - `make gate-reset` and `make gate-top` ran on the small netlist of e79327c. The read and write multiplexers have changed since (their bursts in flight are counted per client and slot), and the netlist of this landing has not been synthesized or simulated at gate level.
