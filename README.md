@@ -110,7 +110,7 @@ Figures from the default build (FAN_IN 32, LANES 4, MAX_KEY 40) unless stated. E
 | Layout of the merge node with the input store at FAN_IN 32, LANES 2, MAX_KEY 40 | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 30,149 cells, core 10,323 µm², utilisation 0.468; WC setup +49.3 ps, hold +145.0 ps; BC setup +584.9 ps, hold +34.8 ps, met (RTL and flow of 6820eac, whose node differs from this landing's only by the one line of `rh_mtree_window` that picks between two fixed rotations, the same function by construction and not checked by an equivalence tool; 442 hold buffers after the clock tree, 2 h 54 min of detailed routing at 9.4 GB) | `syn-unit-rh_mtree_node` |
 | Layout of `rh_gather` at LANES 2 (40,638 cells in synthesis), ports timed against the virtual clock | routed, no DRC, no negative slack at WC and BC | not routed after two attempts, on e79327c: with a 2 µm macro halo global routing ended with 1,248 overflows between the register files; with 3 µm it ended with none, but detailed routing reached 16.3 GB at 40 % of its first pass (3,619 violations) and was stopped to leave memory for the other runs (see known issues) | `syn-unit-rh_gather` |
 | Layout of `rh_write` at FAN_IN 8, LANES 2, MAX_KEY 24 (35,106 cells in synthesis), ports timed against the virtual clock | routed, no DRC, no negative slack at WC and BC | routed, 0 DRC, 50,016 cells, 12 macros, core 16,275 µm², utilisation 0.445, 12,072 hold buffers; WC setup +35.2 ps, hold +171.5 ps; BC setup +536.1 ps, hold +49.0 ps, met (RTL of aa238cc, flow of 50b75ac; smallest routed tree latency at BC 106.1 ps). The first attempt, with `clk_i` placed one track from its neighbours, had 2 spacing violations at that pin | `syn-unit-rh_write` |
-| Layout of `rh_jobseq`, `rh_tiebreak`, `rh_fetch`, `rh_rungen`, `rh_extract` and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_jobseq` is 62,602 cells and `rh_tiebreak` 53,514 at FAN_IN 8, LANES 2, MAX_KEY 24, past the 40,000 cells a unit layout takes here; `rh_fetch`, `rh_rungen` and `rh_extract` are larger still. The repeated parts that stand for `rh_fetch`, `rh_rungen` and `rh_tiebreak` in `make pnr` (a stream buffer leaf with its bank, 10,874 cells; the first merge cascade stage, 36,234 cells; a suffix-compare engine, 21,227 cells) are synthesized and not laid out (`syn/README.rst`). The whole small build is 1,015,518 cells in synthesis (61ecb15), and by the memory of the two routed layouts its detailed routing would need about 250 to 320 GB against the machine's 24 GB | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
+| Layout of `rh_jobseq`, `rh_tiebreak`, `rh_fetch`, `rh_rungen`, `rh_extract` and the whole block at FAN_IN 8, LANES 2 | the same | not run. `rh_jobseq` is 62,602 cells and `rh_tiebreak` 53,514 at FAN_IN 8, LANES 2, MAX_KEY 24, past the 40,000 cells a unit layout takes here; `rh_fetch`, `rh_rungen` and `rh_extract` are larger still. The repeated parts that stand for `rh_fetch`, `rh_rungen` and `rh_tiebreak` in `make pnr` (a stream buffer leaf with its bank, 10,874 cells; the first merge cascade stage, 36,234 cells; a suffix-compare engine, 21,227 cells) are synthesized; the engine was laid out once on 21f49f9 and routed with 0 DRC and hold met, but missed setup at WC by 97.3 ps on a path from `context_level_i` to `less_o` with no flop; the other two are not laid out (`syn/README.rst`). The whole small build is 1,015,518 cells in synthesis (61ecb15), and by the memory of the two routed layouts its detailed routing would need about 250 to 320 GB against the machine's 24 GB | `syn-unit-<unit>`, `pnr-synth-<unit>`, `pnr-top` |
 
 Both builds pass `make lint` and `make elab`. Every top-level case of `make test-top` gives exact output at both builds (32 cases at the default and 40 at the small build), checked against the reference model and NumPy's lexsort, and the port monitor checks every AR and AW against its own job's windows through the slot field of the AXI ID. The figures of `test-top`, `measure`, `coverage`, `mutants`, `formal`, `test-mtree`, `test-write` and `test-rungen` come from the clean run of e79327c described above, except the tied rates and the root round trip of the tree testbench, which name their commit, and those marked 06b5fe1 from `make regress` on the merge node with the input store before the run generation area change and the tie path rework. The synthesis figures marked 61ecb15 are of the RTL of this landing before one expression of `rh_fetch_leaf` (the granules of the last beat of a run) was rewritten as a multiply cut to the lane index in place of a shift, for slang, the same function by construction and not checked by an equivalence tool.
 
