@@ -46,7 +46,7 @@ The interface is specified in `doc/interface.rst` and the design in `doc/archite
 | `coverage` | yes | lines, branches and cover bins of the list `top` |
 | `formal` | yes | proofs, and their properties as SVA in Verilator |
 | `mutants` | yes | deliberate test bugs, each on a copy |
-| `regress` | no | all unit tests, random cases, list `regress`, more builds |
+| `regress` | no | all unit tests, random cases, list `regress`, use cases over seeds, more builds |
 | `synth`, `pnr`, `gate` | no | see `syn/README.rst` |
 
 The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (8, 2, 24). A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within 120 minutes on two cores.
@@ -59,6 +59,7 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 |---|---|---|---|---|
 | Use case 1, records per cycle | at least 3.6 | 3.91 | `measure` | e79327c |
 | Use case 2, records per cycle, first or second suffix word deciding | at least 1.0 | 1.56 and 1.26 | `measure` | e79327c |
+| Use cases 1 and 2 over five named seeds, lowest | at least 3.6 and 1.0 | 3.89 (use case 1), 1.56 and 1.25 (use case 2, first or second suffix word deciding) | `measure-seeds` | 90575f5 |
 | Use case 3, idle write cycles, second job's runs ready or still generating | at most 256 | 74 ready, 3,395 and 8,639 generating (missed) | `measure` | e79327c |
 | Use case 4, cycles from ABORT to completion, mid-pass, mid-gather alone and beside two jobs | at most 4,096 | 19, 56 and 117 | `measure` | e79327c |
 | Use case 4, queued aborts, held reads and ARREADY low, both builds | at most 4,096 | 14 to 74 | `test-top`, `test-top-regress` | e79327c |
@@ -85,14 +86,14 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 
 ## Layout
 
-`make pnr` lays out each unit at the default up to 40,000 cells, otherwise at a reduced size or by a repeated part, and then the whole block at FAN_IN 8, LANES 2. `syn/README.rst` has the table.
+`make pnr` lays out each unit at the default up to 40,000 cells, otherwise at a reduced size or by a repeated part, and then the whole block at FAN_IN 8, LANES 2. Ports are launched at the earliest sink of the unit's own clock tree at each corner (`syn/README.rst`, Port timing). `syn/README.rst` has the table with every run's figures and hold buffer count.
 
-- `rh_check` (default, 96837a4), `rh_write` (8/2/24, aa238cc) and the merge node (32/2/40, 6820eac, ports on an ideal clock edge) are routed with no DRC violation and meet setup and hold at WC and BC.
-- `rh_host` with the multiplexers is missed, because global routing ends with 986 overflows along the die edge.
-- `rh_gather` at LANES 2 is missed, because detailed routing passed 16 GB with 3,619 violations and was stopped.
-- `rh_fetch`, by one stream-buffer leaf, is missed, because clock tree synthesis found no site for a delay buffer.
-- `rh_rungen` and `rh_tiebreak`, by one cascade stage and one engine, have not been run.
-- `rh_jobseq` and `rh_extract` have no layout, because they are past 40,000 cells at every size.
+- Routed with every check met: `rh_check` (default, 96837a4), `rh_write` (8/2/24, aa238cc), the merge node (32/2/40, 6820eac) and `rh_host` alone (default, 020c1a9, 15,215 cells, 5,232 hold buffers).
+- The tie engine part of `rh_tiebreak` is routed with no DRC violation but misses setup by 97.3 ps at WC on a path from `context_level_i` to `less_o` with no flop (21f49f9, first attempt).
+- The read and the write multiplexer, each alone at the default, have no figures yet (see `syn/README.rst`).
+- `rh_gather` at LANES 2 is missed after two attempts, because detailed routing passed 16 GB with 3,619 violations and was stopped.
+- `rh_fetch`, by one stream-buffer leaf, stopped in clock tree synthesis at its first attempt, because a delay buffer found no site.
+- The first cascade stage of `rh_rungen` and `rh_jobseq` (62,602 cells) have not been run. `rh_extract` has no layout, because it is past 40,000 cells at every size and its repeated part holds no flop.
 - The whole block has not been run, because its 1,015,518 cells would need 250 to 320 GB for detailed routing.
 
 ## Known issues
@@ -101,13 +102,13 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 
 - Use case 3 is missed while the second job still generates runs, because its final pass then needs about 760 cycles to its first write.
 - Run generation gives 0.994 records per cycle against 1.0 for 16-byte records (`test-rungen`), because each stage moves one record per cycle.
-- The tied root rate of the 8-way tree is 0.974 against 1.0 (`test-mtree-rate-tied`, 2fbba48). Its cause is not traced.
+- The tied root rate of the 8-way tree is 0.974 against 1.0 (`test-mtree-rate-tied`, 78d39aa). Every refusal follows the grant rules of the banks, and the root reads lose most cycles to other reads of their leaf output class (671) and to the other root read of their port (656).
 - `rh_extract` misses its target, mostly in the span assembler (78,711 cells).
 - `rh_fetch` misses its target, mostly in the word banks (about 204,000 cells).
 - `rh_rungen` misses both targets, because its flops hold records that cannot shrink without losing rate.
 - `make pnr` does not pass, for the units listed under Layout.
 - `make synth-default` has not been run, because OpenSTA would need about 18 GB, so the default is timed with unit models good to about 65 ps.
-- The port clock has one latency for both corners, 5.3 ps below the BC tree of `rh_check`, so unit layouts add hold buffers that the block may not need.
+- One port reference pin serves both corners. Where the corners name different earliest sinks it falls back to their common driver (the root buffer in `rh_host` after clock tree synthesis), so some hold buffers may not be needed. `rh_check`, `rh_write` and the merge node were laid out with an 80 ps virtual clock or an ideal edge.
 - 28 BC Liberty arcs of HAxp5, XOR2 and XNOR2 have no WC match, and their BC timing is not checked.
 - The platform's flop models fail in Verilator 5.052, so Verilator gate runs use generated models.
 - `make gate-top` needs about 9 GB, and the `rh_rungen` netlist does not fit in `gate-units-top`.
