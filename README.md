@@ -88,9 +88,9 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 
 `make pnr` lays out each unit at the default up to 40,000 cells, otherwise at a reduced size or by a repeated part, and then the whole block at FAN_IN 8, LANES 2. Ports are launched at the earliest sink of the unit's own clock tree at each corner (`syn/README.rst`, Port timing). `syn/README.rst` has the table with every run's figures and hold buffer count.
 
-- Routed with every check met: `rh_check` (default, 96837a4), `rh_write` (8/2/24, aa238cc), the merge node (32/2/40, 6820eac) and `rh_host` alone (default, 020c1a9, 15,215 cells, 5,232 hold buffers).
+- Routed with every check met: `rh_check` (default, 96837a4), `rh_write` (8/2/24, aa238cc), the merge node (32/2/40, 6820eac), and `rh_host` and the read multiplexer each alone (default, 020c1a9).
 - The tie engine part of `rh_tiebreak` is routed with no DRC violation but misses setup by 97.3 ps at WC on a path from `context_level_i` to `less_o` with no flop (21f49f9, first attempt).
-- The read and the write multiplexer, each alone at the default, have no figures yet (see `syn/README.rst`).
+- The write multiplexer alone at the default has not been run.
 - `rh_gather` at LANES 2 is missed after two attempts, because detailed routing passed 16 GB with 3,619 violations and was stopped.
 - `rh_fetch`, by one stream-buffer leaf, stopped in clock tree synthesis at its first attempt, because a delay buffer found no site.
 - The first cascade stage of `rh_rungen` and `rh_jobseq` (62,602 cells) have not been run. `rh_extract` has no layout, because it is past 40,000 cells at every size and its repeated part holds no flop.
