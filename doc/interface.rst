@@ -78,7 +78,7 @@ Every request is an INCR burst of full bus beats (AxSIZE is log2 of LANES x 16) 
 
 RREADY and BREADY are high whenever the block is out of reset. Write data follows the order of the write addresses, and AWVALID is raised only when the whole burst's data is held inside the block. A W beat can reach the port before its AW, as AXI4 allows, so the memory system must accept write data ahead of the address. The block never issues a read and a write to the same address at the same time within one job, except as described under memory ordering below.
 
-While ``rst_ni`` is low, and at the first three rising clock edges at which it is sampled high, every VALID and READY output of the block is low. From the fourth such edge RREADY and BREADY are high, and an access started at any time after reset is served normally.
+While ``rst_ni`` is low, and at the first three rising clock edges at which it is sampled high, every VALID and READY output of the block is sampled low. From the fourth such edge RREADY and BREADY are sampled high, and an access started at any time after reset is served normally.
 
 AXI IDs
 ~~~~~~~
@@ -196,7 +196,7 @@ Registers are 32 bits wide at word addresses. Reads of undefined addresses retur
      - CRING_BASE_LO, HI
      - RW
      - 0
-     - Completion ring base address, 32-byte aligned.
+     - Completion ring base address, 32-byte aligned, bits 47:0.
    * - 0x088
      - CRING_SIZE
      - RW
@@ -305,11 +305,11 @@ All fields are little-endian. Reserved bytes should be zero and are ignored.
    * - 0x20
      - 8
      - trace_base
-     - Address of trace 0, any byte alignment.
+     - Address of trace 0. Bits 47:0 are used, any byte alignment.
    * - 0x28
      - 8
      - scratch_base
-     - Scratch area, 4 KiB aligned.
+     - Scratch area. Bits 47:0 are used, 4 KiB aligned.
    * - 0x30
      - 8
      - scratch_size
@@ -317,11 +317,11 @@ All fields are little-endian. Reserved bytes should be zero and are ignored.
    * - 0x38
      - 8
      - index_base
-     - Output index list, 4-byte aligned.
+     - Output index list. Bits 47:0 are used, 4-byte aligned.
    * - 0x40
      - 8
      - trace_out_base
-     - Output traces when gather is enabled, any byte alignment.
+     - Output traces when gather is enabled. Bits 47:0 are used, any byte alignment.
    * - 0x48
      - 32
      - fields
@@ -524,7 +524,7 @@ The index checksum is the sum modulo 2^32 of h(i) = i XOR (i << 11), truncated t
      - ABORTED
      - The job was aborted.
 
-Unit numbers in the detail field are 0 host, 1 extract, 2 run generation, 3 fetch, 4 writer, 5 gather.
+Detail bits that a status does not define are zero. Unit numbers in the detail field are 0 host, 1 extract, 2 run generation, 3 fetch, 4 writer, 5 gather.
 
 Abort
 -----
@@ -585,7 +585,7 @@ Reset clears every register to its reset value, disables all rings and frees all
 
 STATUS bit 0 (idle) is set when no slot is busy, no descriptor is being read or waits for acceptance, no completion entry is being written or held, and no AXI transaction is pending or outstanding. To reset the block alone while the memory system keeps running, software brings it to idle with both descriptor rings disabled:
 
-#. Write CTRL with bits 0 and 1 cleared and bit 2 set. No descriptor read starts after the edge that raises the write response. The request of a read that started before that edge can still reach the AXI port a few cycles after the response, because it passes the registers of the read multiplexer.
+#. Write CTRL with bits 0 and 1 cleared and bit 2 set. No descriptor read starts after the edge that raises the write response. The request of a read that started before that edge can still reach the AXI port after the response, once the requests queued ahead of it in the read multiplexer have been sent.
 #. Wait until STATUS bits 9 and 10 are clear. A descriptor read in progress at step 1 has then been accepted or has failed, and HEAD no longer moves.
 #. Read HEAD of both rings and write ABORT with the tag of every job whose descriptor HEAD has passed and whose completion has not arrived. An ABORT of a job whose completion is already committed misses with IRQ_STATUS bit 2, and that completion still arrives.
 #. Wait for the completions of those jobs, and then until STATUS bit 0 is set. Read bursts of an aborted job that are still outstanding after its completion keep bit 0 clear until they are answered.
