@@ -213,6 +213,8 @@ Records of a killed job are dropped where they stand: at the half fill, in the d
 
 The kill port is registered, and the unit acts on a kill one cycle after it arrives, so no input port reaches the halves or the sort network through logic. From that cycle the key beats of the slot that wait in the input registers are dropped, and beats and commands of the slot still queued hold its quiet. Three outputs look at the port itself to keep the kill's own cycle clean: the run writer presents no new write request and no report for the slot, the quiet of the slot is held back, and a key beat of the slot is taken and dropped. A write request that was already presented stays up until it is taken, and its burst is written and answered before the quiet. Only bursts not yet presented are dropped. A beat of a killed slot is always taken at once, so the key stream can stop.
 
+The run writer counts the bursts of each slot that are in flight. It reports a job as OK once the job's last burst has been taken and every response of the slot has arrived. An error response (SLVERR or DECERR) marks the slot failed at the next clock edge, and the BUS_ERROR report, carrying the first error response in its detail, leaves one cycle later, whatever is still queued or in flight for the slot. From the cycle after the error response the writer presents no new request of a failed slot and drops its bursts that are not yet presented, as for a killed slot. A failed slot sends no further report, and later error responses do not change its report. The failed mark is cleared by the kill that follows the report, and the kill then drains the slot as for an abort.
+
 Run generation budget
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1073,6 +1075,8 @@ Errors and abort
 ----------------
 
 ``rh_jobseq`` ends a job on any error report, on a window fault and on an abort. It pulses ``kill`` with the slot to every unit. Each unit drops that slot's commands and tokens, issues no new request for it, takes the responses of its bursts in flight (``rh_fetch`` excepted) and then pulses ``quiet``. The quiet of ``rh_fetch`` waits for the slot's own commands, runs and read requests, never for its read bursts in flight or for an older job's groups or runs ahead of them (Kills in ``rh_fetch``). In ``rh_mtree`` the blocks of a killed slot that wait in a window queue behind another job's blocks stop holding the slot at the kill and are dropped when they reach the head, even if the slot has been reused meanwhile, so the tree's quiet does not wait for an older job's pass either. Once all eight units are quiet and the read multiplexer has had no request of the slot taken and not yet sent or answered for a cycle, ``rh_jobseq`` completes the job and frees the slot. The abort is matched against the live slots in the same cycle in which completions are committed, so a job either completes normally or is aborted, never both.
+
+A unit reports a bus error of a job when the error response arrives, ahead of the end of its command, and it presents no new request of the job once the response has arrived. A request already presented stays up until it is taken. ``rh_extract`` and ``rh_gather`` send the report once the responses of their bursts already issued have arrived, which their bursts in flight bound. ``rh_jobseq`` kills the slot on that report, and the kill then drains the rest of the command as for an abort, so the completion follows the error response within the bound that an abort has. The unit sends no second report for the command, neither in the cycles before the kill reaches it nor after. Later error responses of the job in that unit change nothing.
 
 Quiet of the merge tree
 ~~~~~~~~~~~~~~~~~~~~~~~
