@@ -213,7 +213,7 @@ Records of a killed job are dropped where they stand: at the half fill, in the d
 
 The kill port is registered, and the unit acts on a kill one cycle after it arrives, so no input port reaches the halves or the sort network through logic. From that cycle the key beats of the slot that wait in the input registers are dropped, and beats and commands of the slot still queued hold its quiet. Three outputs look at the port itself to keep the kill's own cycle clean: the run writer presents no new write request and no report for the slot, the quiet of the slot is held back, and a key beat of the slot is taken and dropped. A write request that was already presented stays up until it is taken, and its burst is written and answered before the quiet. Only bursts not yet presented are dropped. A beat of a killed slot is always taken at once, so the key stream can stop.
 
-The run writer counts the bursts of each slot that are in flight. It reports a job as OK once the job's last burst has been taken and every response of the slot has arrived. An error response (SLVERR or DECERR) marks the slot failed at the next clock edge, and the BUS_ERROR report, carrying the first error response in its detail, leaves one cycle later, whatever is still queued or in flight for the slot. From the cycle after the error response the writer presents no new request of a failed slot and drops its bursts that are not yet presented, as for a killed slot. A failed slot sends no further report, and later error responses do not change its report. The failed mark is cleared by the kill that follows the report, and the kill then drains the slot as for an abort.
+The run writer counts the bursts of each slot that are in flight. It reports a job as OK once the job's last burst has been taken and every response of the slot has arrived. An error response (SLVERR or DECERR) marks the slot failed at the next clock edge, and the BUS_ERROR report, carrying the first error response in its detail, leaves one cycle later, whatever is still queued or in flight for the slot. Reports leave one per cycle, lowest slot first, so a report of a lower slot that is ready at the same time delays it by a cycle. From the cycle after the error response the writer presents no new request of a failed slot and drops its bursts that are not yet presented, as for a killed slot. A failed slot sends no further report, and later error responses do not change its report. The failed mark is cleared by the kill that follows the report, and the kill then drains the slot as for an abort.
 
 Run generation budget
 ~~~~~~~~~~~~~~~~~~~~~

@@ -121,6 +121,8 @@ module rh_rungen_writer
   logic       [             RhSlots-1:0]                   issued_q;
   logic       [             RhSlots-1:0]                   error_q;
   logic       [             RhSlots-1:0][             1:0] error_resp_q;
+  logic       [             RhSlots-1:0]                   error_sent_q;
+  logic       [             RhSlots-1:0]                   slot_drop;
   logic       [             RhSlots-1:0]                   report_ready;
   logic       [             RhSlots-1:0]                   report_pick;
   logic                                                    rpt_valid_q;
@@ -272,9 +274,10 @@ module rh_rungen_writer
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // a killed slot's bursts are dropped, except one already presented, which stays up until taken;
-  // the kill at the port counts here because the rest of the unit sees it a cycle later
-  assign req_send       = !(killed_i[burst_head.slot] || kill_now_i[burst_head.slot]) || req_held_q;
+  // a killed or failed slot's bursts are dropped, except one already presented, which stays up
+  // until taken; the kill at the port counts here because the rest of the unit sees it a cycle later
+  assign slot_drop      = killed_i | kill_now_i | error_q;
+  assign req_send       = !slot_drop[burst_head.slot] || req_held_q;
   assign wr_req_valid_o = burst_valid && req_send;
   assign wr_req_o.slot  = burst_head.slot;
   assign wr_req_o.addr  = burst_head.addr;
@@ -336,6 +339,7 @@ module rh_rungen_writer
       issued_q      <= '0;
       error_q       <= '0;
       error_resp_q  <= '0;
+      error_sent_q  <= '0;
     end else begin
       for (int unsigned slot = 0; slot < RhSlots; slot++) begin
         pending_q[slot] <= pending_q[slot] +
@@ -354,19 +358,26 @@ module rh_rungen_writer
           error_q[slot]      <= 1'b1;
           error_resp_q[slot] <= wr_rsp_i.resp;
         end
-        if (killed_i[slot] || report_pick[slot]) begin
-          issued_q[slot] <= 1'b0;
-          error_q[slot]  <= 1'b0;
+        // a failed slot keeps its mark after the report, so nothing reports again before the kill
+        if (report_pick[slot]) begin
+          issued_q[slot]     <= 1'b0;
+          error_sent_q[slot] <= error_q[slot];
+        end
+        if (killed_i[slot]) begin
+          issued_q[slot]     <= 1'b0;
+          error_q[slot]      <= 1'b0;
+          error_sent_q[slot] <= 1'b0;
         end
       end
     end
   end
 
-  // reports, one per cycle
+  // reports, one per cycle, an error as soon as its response is in
   always_comb begin
     report_pick = '0;
     for (int unsigned slot = 0; slot < RhSlots; slot++) begin
-      report_ready[slot] = issued_q[slot] && outstanding_q[slot] == '0 && !killed_i[slot];
+      report_ready[slot] = !killed_i[slot] && !error_sent_q[slot] &&
+          (error_q[slot] || (issued_q[slot] && outstanding_q[slot] == '0));
     end
     for (int slot = RhSlots - 1; slot >= 0; slot--) begin
       if (report_ready[slot]) begin

@@ -26,6 +26,9 @@ module tb_rh_rungen;
     int                 kill_after_beats;
     int                 kill_after_keys;
     int                 error_burst;
+    int unsigned        error_bursts;
+    logic [1:0]         error_resp;
+    int unsigned        error_kill_delay;
     int unsigned        duplicates;
     bit                 partial_beats;
   } job_t;
@@ -43,6 +46,11 @@ module tb_rh_rungen;
     logic [RhTagW-1:0] tag;
     logic [1:0] resp;
   } response_t;
+
+  typedef struct {
+    int job;
+    longint unsigned due;
+  } error_kill_t;
 
   logic                            clk = 1'b0;
   logic                            rst_n = 1'b0;
@@ -80,6 +88,8 @@ module tb_rh_rungen;
   logic            [  RhSlotW-1:0] timed_kill_slot;
   logic                            quiet_valid;
   logic                            probe_kill_valid;
+  logic                            error_kill_valid;
+  logic            [  RhSlotW-1:0] error_kill_slot;
   logic            [  RhSlotW-1:0] probe_kill_slot;
   logic            [  RhSlotW-1:0] quiet_slot;
 
@@ -117,8 +127,8 @@ module tb_rh_rungen;
 
   always #5 clk = !clk;
 
-  assign kill_valid = stream_kill_valid || timed_kill_valid || probe_kill_valid;
-  assign kill_slot = probe_kill_valid ? probe_kill_slot :
+  assign kill_valid = stream_kill_valid || timed_kill_valid || probe_kill_valid || error_kill_valid;
+  assign kill_slot = error_kill_valid ? error_kill_slot : probe_kill_valid ? probe_kill_slot :
       (timed_kill_valid ? timed_kill_slot : stream_kill_slot);
 
   always @(posedge clk) begin
@@ -140,6 +150,10 @@ module tb_rh_rungen;
   logic [RhKeyW-1:0] job_keys[int][$];
   int slot_job[RhSlots];
   bit job_reported[int];
+  bit job_error_reported[int];
+  bit slot_failed[RhSlots];
+  longint unsigned first_error_cycle[int];
+  error_kill_t error_kills[$];
   bit job_quiet[int];
   bit job_killed[int];
   int unsigned slot_busy[RhSlots];
@@ -165,10 +179,11 @@ module tb_rh_rungen;
 
   int unsigned next_job = 0;
 
-  function automatic void add_job(int unsigned count, int unsigned rec_code, int unsigned run_log2,
-                                  int kill_after_beats = -1, int kill_after_keys = -1,
-                                  int error_burst = -1, int unsigned duplicates = 4,
-                                  bit partial_beats = 1'b1, int slot = -1);
+  function automatic void add_job(
+      int unsigned count, int unsigned rec_code, int unsigned run_log2, int kill_after_beats = -1,
+      int kill_after_keys = -1, int error_burst = -1, int unsigned duplicates = 4,
+      bit partial_beats = 1'b1, int slot = -1, int unsigned error_bursts = 1,
+      logic [1:0] error_resp = AxiRespSlverr, int unsigned error_kill_delay = 3);
     job_t job;
     job.slot = slot >= 0 ? slot : next_job % RhSlots;
     job.count = count;
@@ -180,6 +195,9 @@ module tb_rh_rungen;
     job.kill_after_beats = kill_after_beats;
     job.kill_after_keys = kill_after_keys;
     job.error_burst = error_burst;
+    job.error_bursts = error_bursts;
+    job.error_resp = error_resp;
+    job.error_kill_delay = error_kill_delay;
     job.duplicates = duplicates;
     job.partial_beats = partial_beats;
     jobs.push_back(job);
@@ -337,7 +355,8 @@ module tb_rh_rungen;
 
   always @(posedge clk) begin
     if (rst_n && kill_valid) begin
-      if (32'(stream_kill_valid) + 32'(timed_kill_valid) + 32'(probe_kill_valid) > 1) begin
+      if (32'(stream_kill_valid) + 32'(timed_kill_valid) + 32'(probe_kill_valid) +
+          32'(error_kill_valid) > 1) begin
         fail("two kills in one cycle");
       end
       for (int index = 0; index < jobs.size(); index++) begin
@@ -508,8 +527,9 @@ module tb_rh_rungen;
         burst.slot  = wr_req.slot;
         burst.job   = index;
         burst.resp  = AxiRespOkay;
-        if (job.error_burst >= 0 && bursts_of_job[index] == job.error_burst) begin
-          burst.resp = AxiRespSlverr;
+        if (job.error_burst >= 0 && bursts_of_job[index] >= job.error_burst &&
+            bursts_of_job[index] < job.error_burst + job.error_bursts) begin
+          burst.resp = job.error_resp;
         end
         bursts_of_job[index]++;
         if (!first_request_cycle.exists(index)) first_request_cycle[index] = cycle;
@@ -580,8 +600,9 @@ module tb_rh_rungen;
     end
   end
 
-  // reference model: each run sorted on (key, index)
-  function automatic void check_job(int index);
+  // reference model: each run sorted on (key, index); a job ended by a bus error is checked only
+  // where it wrote
+  function automatic void check_job(int index, bit partial = 1'b0);
     job_t job;
     int unsigned run_len;
     int unsigned bytes;
@@ -610,6 +631,7 @@ module tb_rh_rungen;
           end else begin
             expected = 8'h00;
           end
+          if (partial && !written.exists(address)) continue;
           if (!written.exists(
                   address
               ) || written[address] != 1 || memory[address] !== expected) begin
@@ -653,25 +675,52 @@ module tb_rh_rungen;
         index = slot_job[rpt.slot];
         job   = jobs[index];
         if (slot_busy[rpt.slot] == 0) fail("report for an idle slot");
-        if (job_reported[index]) fail($sformatf("second report for job %0d", index));
-        if (job_killed[index]) fail($sformatf("report for killed job %0d", index));
-        if (requests_of_slot[rpt.slot] != responses_of_slot[rpt.slot]) begin
-          fail($sformatf("job %0d reported before its responses", index));
+        if (job_reported[index] || job_error_reported[index]) begin
+          fail($sformatf("second report for job %0d", index));
         end
-        if (job.error_burst >= 0) begin
-          if (rpt.status != StatusBusError || rpt.detail != {18'd0, 4'd2, AxiRespSlverr}) begin
+        if (job_killed[index]) fail($sformatf("report for killed job %0d", index));
+        if (first_error_cycle.exists(index)) begin
+          // a bus error is reported two cycles after its response, or up to three later behind
+          // reports of lower slots, and the kill follows as rh_jobseq sends it
+          longint unsigned delay;
+          error_kill_t kill;
+          delay = cycle - first_error_cycle[index];
+          if (rpt.status != StatusBusError || rpt.detail != {18'd0, 4'd2, job.error_resp}) begin
             fail($sformatf(
                  "job %0d: report %h/%h, expected a bus error", index, rpt.status, rpt.detail));
           end
-        end else if (rpt.status != StatusOk || rpt.detail != '0) begin
-          fail($sformatf("job %0d: report status %h", index, rpt.status));
+          if (delay < 2 || delay > 2 + RhSlots - 1) begin
+            fail($sformatf(
+                 "job %0d: bus error reported %0d cycles after its response, expected 2 to %0d",
+                 index,
+                 delay,
+                 2 + RhSlots - 1
+                 ));
+          end
+          job_error_reported[index] = 1'b1;
+          report_cycle[index] = cycle;
+          kill.job = index;
+          kill.due = cycle + job.error_kill_delay;
+          error_kills.push_back(kill);
+          $display("job %0d bus error reported %0d cycles after the response, cycle %0d", index,
+                   delay, cycle);
+        end else begin
+          if (requests_of_slot[rpt.slot] != responses_of_slot[rpt.slot]) begin
+            fail($sformatf("job %0d reported before its responses", index));
+          end
+          if (job.error_burst >= 0 && rpt.status == StatusOk) begin
+            fail($sformatf("job %0d reported OK before its error response", index));
+          end
+          if (rpt.status != StatusOk || rpt.detail != '0) begin
+            fail($sformatf("job %0d: report status %h/%h", index, rpt.status, rpt.detail));
+          end
+          check_job(index);
+          job_reported[index] = 1'b1;
+          report_cycle[index] = cycle;
+          slot_busy[rpt.slot] = 0;
+          $display("job %0d done: slot %0d, %0d records of %0d bytes, runs of %0d, cycle %0d",
+                   index, rpt.slot, job.count, rec_bytes(job.rec_code), 1 << job.run_log2, cycle);
         end
-        check_job(index);
-        job_reported[index] = 1'b1;
-        report_cycle[index] = cycle;
-        slot_busy[rpt.slot] = 0;
-        $display("job %0d done: slot %0d, %0d records of %0d bytes, runs of %0d, cycle %0d", index,
-                 rpt.slot, job.count, rec_bytes(job.rec_code), 1 << job.run_log2, cycle);
       end
       if (quiet_valid) begin
         int index;
@@ -682,9 +731,11 @@ module tb_rh_rungen;
           if (requests_of_slot[quiet_slot] != responses_of_slot[quiet_slot]) begin
             fail($sformatf("quiet for slot %0d before the responses of its bursts", quiet_slot));
           end
-          job_quiet[index]      = 1'b1;
-          quiet_cycle[index]    = cycle;
-          slot_busy[quiet_slot] = 0;
+          job_quiet[index]        = 1'b1;
+          quiet_cycle[index]      = cycle;
+          slot_busy[quiet_slot]   = 0;
+          slot_failed[quiet_slot] = 1'b0;
+          if (job_error_reported[index]) check_job(index, .partial(1'b1));
           $display("job %0d killed and quiet at cycle %0d", index, cycle);
         end
       end
@@ -705,6 +756,42 @@ module tb_rh_rungen;
       end
     end
     request_waiting <= rst_n && wr_req_valid && !wr_req_ready;
+  end
+
+  // once an error response of a slot is in, the slot presents no new write request, only one
+  // that waited for ready
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (wr_req_valid && slot_failed[wr_req.slot] && !request_waiting) begin
+        fail($sformatf("new write request of slot %0d after its error response", wr_req.slot));
+      end
+      if (wr_rsp_valid && wr_rsp.resp != AxiRespOkay) begin
+        int index;
+        index = slot_job[wr_rsp.tag[RhSlotW-1:0]];
+        if (!slot_failed[wr_rsp.tag[RhSlotW-1:0]] && !job_killed[index]) begin
+          first_error_cycle[index] = cycle;
+        end
+        slot_failed[wr_rsp.tag[RhSlotW-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // kills after bus error reports, each sent as rh_jobseq would; they are driven from the falling
+  // edge, where the other kill sources for the next rising edge are known, so no two meet
+  initial begin
+    error_kill_valid = 1'b0;
+    error_kill_slot  = '0;
+    forever begin
+      @(negedge clk);
+      error_kill_valid = 1'b0;
+      if (error_kills.size() > 0 && cycle >= error_kills[0].due && !stream_kill_valid &&
+          !timed_kill_valid && !probe_kill_valid) begin
+        error_kill_valid = 1'b1;
+        error_kill_slot = RhSlotW'(jobs[error_kills[0].job].slot);
+        job_killed[error_kills[0].job] = 1'b1;
+        void'(error_kills.pop_front());
+      end
+    end
   end
 
   task automatic wait_all_done();
@@ -817,6 +904,7 @@ module tb_rh_rungen;
     void'($urandom(seed));
     for (int slot = 0; slot < RhSlots; slot++) begin
       slot_busy[slot] = 0;
+      slot_failed[slot] = 1'b0;
       slot_job[slot] = 0;
       requests_of_slot[slot] = 0;
       responses_of_slot[slot] = 0;
@@ -1022,8 +1110,8 @@ module tb_rh_rungen;
              quiet_cycle[probe_job] - kill_cycle[probe_job]);
 
     // rungen_kill_leaf_move: a kill while leaves still read the job's run and the next run, of
-    // another job, is already their target; that job's first write burst gets SLVERR, and its
-    // records must still be written and its bus error reported
+    // another job, is already their target; that job's first write burst gets SLVERR, so its bus
+    // error must be reported and its kill must drain it
     key_gap_percent    = 0;
     req_ready_percent  = 100;
     data_ready_percent = 100;
@@ -1037,12 +1125,55 @@ module tb_rh_rungen;
       repeat (50_000) @(posedge clk);
     join_any
     disable fork;
-    if (!probe_move_done || !job_quiet[probe_job] || !job_reported[probe_job+1]) begin
-      fail("rungen_kill_leaf_move: kill not sent, no quiet or next job not reported");
+    if (!probe_move_done || !job_quiet[probe_job] || !job_error_reported[probe_job+1] ||
+        !job_quiet[probe_job+1]) begin
+      fail("rungen_kill_leaf_move: kill not sent, no quiet or next job's error not reported");
     end else begin
       $display("CASE rungen_kill_leaf_move: quiet %0d cycles after the kill, next job reported %0d",
                quiet_cycle[probe_job] - kill_cycle[probe_job],
                report_cycle[probe_job+1] - kill_cycle[probe_job]);
+    end
+
+    // rungen_error_early_report: DECERR on the third write burst of a job of two full runs and on
+    // the bursts after it, with slow responses so that several are in flight, and the kill held
+    // back 200 cycles; the error is reported at once, once, and the job of another slot behind it
+    // stays exact
+    key_gap_percent = 0;
+    rsp_latency_max = 200;
+    probe_job       = next_job;
+    add_job(2 * 4096, 0, 12, .error_burst(2), .error_bursts(4), .error_resp(AxiRespDecerr),
+            .error_kill_delay(200), .partial_beats(1'b0), .duplicates(256));
+    add_job(2000, 1, 11, .partial_beats(1'b0));
+    wait_all_done();
+    if (!job_error_reported[probe_job] || !job_quiet[probe_job] || !job_reported[probe_job+1]) begin
+      fail("rungen_error_early_report: error not reported, no quiet or next job not reported");
+    end else begin
+      $display(
+          "CASE rungen_error_early_report: reported %0d cycles after the error response, %0d of %0d bursts sent, quiet %0d cycles after the response",
+          report_cycle[probe_job] - first_error_cycle[probe_job], bursts_of_job[probe_job],
+          2 * 4096 * 16 / RhMaxBurstBytes, quiet_cycle[probe_job] - first_error_cycle[probe_job]);
+      if (quiet_cycle[probe_job] - first_error_cycle[probe_job] > 4096) begin
+        fail("rungen_error_early_report: quiet more than 4,096 cycles after the error response");
+      end
+    end
+
+    // rungen_error_last_burst: SLVERR on the last burst of a one-run job, where the error and the
+    // end of the job meet, and on the tenth burst of a longer job with another job right behind
+    rsp_latency_max = 40;
+    probe_job       = next_job;
+    add_job(4096, 0, 12, .error_burst(4096 * 16 / RhMaxBurstBytes - 1), .partial_beats(1'b0));
+    add_job(3 * 4096 + 5, 0, 12, .error_burst(9));
+    add_job(3000, 1, 11);
+    wait_all_done();
+    if (!job_error_reported[probe_job] || !job_quiet[probe_job] ||
+        !job_error_reported[probe_job+1] || !job_quiet[probe_job+1] || !job_reported[probe_job+2])
+    begin
+      fail("rungen_error_last_burst: errors not reported, no quiet or next job not reported");
+    end else begin
+      $display(
+          "CASE rungen_error_last_burst: reported %0d and %0d cycles after the error responses",
+          report_cycle[probe_job] - first_error_cycle[probe_job],
+          report_cycle[probe_job+1] - first_error_cycle[probe_job+1]);
     end
 
     repeat (50) @(posedge clk);
