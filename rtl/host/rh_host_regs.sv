@@ -43,7 +43,7 @@ module rh_host_regs
 );
 
   localparam int unsigned Rings = 2;
-  localparam int unsigned SizeW = 5;
+  localparam int unsigned SizeW = 32;
   localparam int unsigned IrqBits = 4;
   localparam int unsigned DescAlign = $clog2(RhDescBytes);
   localparam int unsigned CplAlign = $clog2(RhCplBytes);
@@ -66,7 +66,7 @@ module rh_host_regs
   localparam logic [Rings-1:0][11:0] RingHead = {RegNringHead, RegHringHead};
   localparam logic [Rings-1:0][11:0] RingTail = {RegNringTail, RegHringTail};
 
-  // SIZE values outside 1 to 16 act as 1
+  // SIZE keeps the whole word written, and a value outside 1 to 16 acts as 1
   function automatic logic [IndexW-1:0] size_mask(logic [SizeW-1:0] size);
     logic [IndexW:0] entries;
     if (size == '0 || size > SizeW'(IndexW)) begin

@@ -556,6 +556,7 @@ module tb_rh_host
     longint idle_sum;
     int sent;
     longint head_reads[$][3];
+    logic [31:0] size_values[4];
     int seen;
     int guard;
 
@@ -1008,6 +1009,107 @@ module tb_rh_host
     perf_wr_idle = 1'b0;
     reg_check("PERF_RECORDS", AddrPerfRecords, 32'(records_sum));
     reg_check("PERF_WR_IDLE", AddrPerfWrIdle, 32'(idle_sum));
+
+    // SIZE registers read back the whole word and decide 1 to 16 on all of it, so each of these
+    // values gives a two-entry ring; descriptors published at entries 0, 1 and 0 are read there
+    size_values = '{32'd36, 32'd1000, 32'h0001_0004, 32'hFFFF_FFFF};
+    for (int r = 0; r < 2; r++) begin
+      logic [11:0] ring;
+      ring = r == 0 ? AddrHring : AddrNring;
+      foreach (size_values[v]) begin
+        longint base;
+        string  name;
+        base = 64'h0000_0000_0050_0000 + 64'h1_0000 * r + 64'h1000 * v;
+        name = $sformatf("%s ring with SIZE %h", r == 0 ? "high" : "normal", size_values[v]);
+        reg_write(AddrCtrl, 4);
+        ring_setup(ring, base, int'(size_values[v]), 0, 0);
+        reg_check({name, ": SIZE"}, ring + OffSize, size_values[v]);
+        for (int e = 0; e < 3; e++) fill_desc(base + 128 * e, 32'h5000_0000 + 32'h100 * v + e);
+        reg_write(AddrCtrl, 4 | (1 << r));
+        rd_addrs.delete();
+        for (int k = 0; k < 3; k++) begin
+          reg_write(ring + OffTail, 32'((k + 1) % 2));
+          slot_free = 1'b1;
+          wait_desc(1);
+          slot_free = 1'b0;
+          check_desc($sformatf("%s: descriptor %0d", name, k), base + 128 * (k % 2));
+          wait_cycles(40);
+          expect_eq({name, ": descriptors beyond the published one"}, desc_got.size(), 0);
+        end
+        expect_eq({name, ": descriptor reads"}, rd_addrs.size(), 3);
+        for (int k = 0; k < rd_addrs.size() && k < 3; k++) begin
+          expect_eq($sformatf("%s: address of read %0d", name, k), rd_addrs[k],
+                    base + 128 * (k % 2));
+        end
+        reg_check({name, ": HEAD"}, ring + OffHead, 1);
+        reg_check({name, ": SIZE after use"}, ring + OffSize, size_values[v]);
+      end
+    end
+    reg_write(AddrCtrl, 4);
+    ring_setup(AddrHring, hbase, 2, 3, 3);
+
+    // the same values on the completion ring: one entry fills it, and entries go to 0, 1 and 0
+    foreach (size_values[v]) begin
+      longint  base;
+      string   name;
+      int      taken;
+      rh_cpl_t sent_cpl[3];
+      base  = 64'h0000_0000_0060_0000 + 64'h1000 * v;
+      name  = $sformatf("completion ring with SIZE %h", size_values[v]);
+      taken = cpl_taken.size();
+      reg_write(AddrCtrl, 0);
+      ring_setup(AddrCring, base, int'(size_values[v]), 0, 0);
+      reg_check({name, ": SIZE"}, AddrCring + OffSize, size_values[v]);
+      for (int i = 0; i < 4 * RhCplBytes; i++) mem[base+i] = pattern(base + i);
+      for (int e = 0; e < 3; e++) begin
+        sent_cpl[e] = '{
+            tag: 32'h6000_0000 + 32'h100 * v + e,
+            status: 8'($urandom),
+            detail: 24'($urandom),
+            count: $urandom,
+            checksum: $urandom
+        };
+      end
+      reg_write(AddrCtrl, 4);
+      cpl_todo.push_back(sent_cpl[0]);
+      cpl_todo.push_back(sent_cpl[1]);
+      wait_cycles(300);
+      expect_eq({name, ": completions taken into an empty ring"}, cpl_taken.size() - taken, 1);
+      reg_check({name, ": TAIL after one entry"}, AddrCring + OffTail, 1);
+      reg_read(AddrStatus, value);
+      expect_eq({name, ": STATUS full after one entry"}, longint'(value[3]), 1);
+      for (int k = 0; k < RhCplBytes; k++) begin
+        logic [255:0] entry;
+        entry = model_entry(sent_cpl[0]);
+        expect_eq($sformatf("%s: completion 0 byte %0d", name, k), longint'(mem_byte(base + k)),
+                  longint'(entry[k*8+:8]));
+      end
+      reg_write(AddrCring + OffHead, 1);
+      wait_cycles(300);
+      expect_eq({name, ": completions after HEAD 1"}, cpl_taken.size() - taken, 2);
+      reg_check({name, ": TAIL after two entries"}, AddrCring + OffTail, 0);
+      cpl_todo.push_back(sent_cpl[2]);
+      reg_write(AddrCring + OffHead, 0);
+      wait_cycles(300);
+      expect_eq({name, ": completions after HEAD 0"}, cpl_taken.size() - taken, 3);
+      reg_check({name, ": TAIL after three entries"}, AddrCring + OffTail, 1);
+      for (int e = 1; e < 3; e++) begin
+        logic [255:0] entry;
+        entry = model_entry(sent_cpl[e]);
+        for (int k = 0; k < RhCplBytes; k++) begin
+          expect_eq($sformatf("%s: completion %0d byte %0d", name, e, k), longint'(mem_byte(
+                    base + (e % 2) * 32 + k)), longint'(entry[k*8+:8]));
+        end
+      end
+      for (int k = 0; k < RhCplBytes; k++) begin
+        expect_eq($sformatf("%s: entry 2 byte %0d untouched", name, k), longint'(mem_byte(
+                  base + 64 + k)), longint'(pattern(base + 64 + k)));
+      end
+      reg_check({name, ": SIZE after use"}, AddrCring + OffSize, size_values[v]);
+    end
+    reg_write(AddrCtrl, 3);
+    ring_setup(AddrCring, cbase + 'h1000, 2, 1, 2);
+    reg_write(AddrCtrl, 7);
 
     // reset in mid traffic, then a write in the first cycle after it
     for (int i = 0; i < 4; i++) fill_desc(hbase + 128 * i, 32'h3000_0000 + i);
