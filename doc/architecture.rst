@@ -125,7 +125,9 @@ Keys and output
 
 The group register holds each lane's eight field windows and trace indexes. In the next cycle the key select of each lane puts every field in key byte order, applies the order-preserving map and masks the bytes past the field size. It then shifts each field to its key position and ORs the fields together. Field ``f`` starts at key byte ``f`` or later and at most 7 bytes later per field before it, so its shifter only covers that range. The key goes straight into the output queue of three groups, which has one queue per lane beside the control queue. The span assembler starts a group only when the queue and the group register hold fewer than three groups between them, so nothing stalls inside the unit, and a sink that is always ready takes ``lanes`` records per cycle.
 
-Groups of a killed slot and end tokens leave the queue head without a handshake. The record count and the index checksum are accumulated at the queue head. At a job's last group the lane sums are added in log2(``lanes``) register stages and the report is sent, unless the slot is being killed.
+Groups of a killed slot and end tokens leave the queue head without a handshake. The record count and the index checksum are accumulated at the queue head. At a job's last group the lane sums are added in log2(``lanes``) register stages and the report is sent, unless the slot is being killed or its bus error has been reported.
+
+A bus error is reported as soon as the error beat arrives. The tagger registers the beat at the edge that takes it, the slot is marked failed at the next edge, and the BUS_ERROR report, with a count and checksum of zero, leaves one cycle later. A job end that takes the report port in the same cycle goes first, and errors of several slots leave lowest slot first. The request generator issues no burst of a failed job, and the span assembler drops the job's beats up to its marker and closes the job there, so the slot's quiet after the kill waits for its bursts in flight as for an abort. The failed mark and a report not yet sent are cleared from the kill's cycle until the quiet, so an error beat of a killed slot sends no report.
 
 .. list-table::
    :header-rows: 1
@@ -213,7 +215,7 @@ Records of a killed job are dropped where they stand: at the half fill, in the d
 
 The kill port is registered, and the unit acts on a kill one cycle after it arrives, so no input port reaches the halves or the sort network through logic. From that cycle the key beats of the slot that wait in the input registers are dropped, and beats and commands of the slot still queued hold its quiet. Three outputs look at the port itself to keep the kill's own cycle clean: the run writer presents no new write request and no report for the slot, the quiet of the slot is held back, and a key beat of the slot is taken and dropped. A write request that was already presented stays up until it is taken, and its burst is written and answered before the quiet. Only bursts not yet presented are dropped. A beat of a killed slot is always taken at once, so the key stream can stop.
 
-The run writer counts the bursts of each slot that are in flight. It reports a job as OK once the job's last burst has been taken and every response of the slot has arrived. An error response (SLVERR or DECERR) marks the slot failed at the next clock edge, and the BUS_ERROR report, carrying the first error response in its detail, leaves one cycle later, whatever is still queued or in flight for the slot. Reports leave one per cycle, lowest slot first, so a report of a lower slot that is ready at the same time delays it by a cycle. From the cycle after the error response the writer presents no new request of a failed slot and drops its bursts that are not yet presented, as for a killed slot. A failed slot sends no further report, and later error responses do not change its report. The failed mark is cleared by the kill that follows the report, and the kill then drains the slot as for an abort.
+The run writer counts the bursts of each slot that are in flight. It reports a job as OK once the job's last burst has been taken and every response of the slot has arrived. An error response (SLVERR or DECERR) marks the slot failed at the next clock edge, and the BUS_ERROR report, carrying the first error response in its detail, leaves one cycle later, whatever is still queued or in flight for the slot. Reports leave one per cycle, lowest slot first, so a report of a lower slot that is ready at the same time delays it by a cycle. From the cycle after the error response the writer presents no new request of a failed slot and drops its bursts that are not yet presented, as for a killed slot. A failed slot sends no further report, and later error responses do not change its report. The mark is cleared in every cycle in which the slot is killed, from the cycle after the kill until the quiet, and no report of the slot leaves from the kill's cycle on. An error response of a killed slot therefore sends no report and leaves no mark for the next job in the slot. The kill that follows a report drains the slot as for an abort.
 
 Run generation budget
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1076,7 +1078,9 @@ Errors and abort
 
 ``rh_jobseq`` ends a job on any error report, on a window fault and on an abort. It pulses ``kill`` with the slot to every unit. Each unit drops that slot's commands and tokens, issues no new request for it, takes the responses of its bursts in flight (``rh_fetch`` excepted) and then pulses ``quiet``. The quiet of ``rh_fetch`` waits for the slot's own commands, runs and read requests, never for its read bursts in flight or for an older job's groups or runs ahead of them (Kills in ``rh_fetch``). In ``rh_mtree`` the blocks of a killed slot that wait in a window queue behind another job's blocks stop holding the slot at the kill and are dropped when they reach the head, even if the slot has been reused meanwhile, so the tree's quiet does not wait for an older job's pass either. Once all eight units are quiet and the read multiplexer has had no request of the slot taken and not yet sent or answered for a cycle, ``rh_jobseq`` completes the job and frees the slot. The abort is matched against the live slots in the same cycle in which completions are committed, so a job either completes normally or is aborted, never both.
 
-A unit reports a bus error of a job when the error response arrives, ahead of the end of its command, and it presents no new request of the job once the response has arrived. A request already presented stays up until it is taken. ``rh_extract`` and ``rh_gather`` send the report once the responses of their bursts already issued have arrived, which their bursts in flight bound. ``rh_jobseq`` kills the slot on that report, and the kill then drains the rest of the command as for an abort, so the completion follows the error response within the bound that an abort has. The unit sends no second report for the command, neither in the cycles before the kill reaches it nor after. Later error responses of the job in that unit change nothing.
+A unit reports a bus error of a job when the error response arrives, ahead of the end of its command, and it presents no new request of the job once the response has arrived. A request already presented stays up until it is taken. ``rh_gather`` sends its report once the responses of its bursts already issued have arrived, which its bursts in flight bound, and no other unit works on the job in the gather phase. ``rh_jobseq`` kills the slot on the report, and the kill then drains the rest of the command as for an abort, so the completion follows the error response within the bound that an abort has. ``rh_jobseq`` takes a report at the next clock edge and sends the kill two cycles later, one cycle later for each other slot whose kill is pending (three at most). The kill therefore reaches the units three to six cycles after the report, and until then the other units of the job go on presenting requests. The unit that reported sends no second report for the command, neither in the cycles before the kill reaches it nor after, and later error responses of the job in that unit change nothing.
+
+An ABORT matched in the cycle in which ``rh_jobseq`` takes an error report of the job ends the job with that error, and one matched in an earlier cycle ends it ABORTED. When several units report an error of one job in the same cycle, the completion carries the error of the first of extract, run generation, fetch, writer and gather. A window fault of the job replaces BUS_ERROR until the completion is committed.
 
 Quiet of the merge tree
 ~~~~~~~~~~~~~~~~~~~~~~~
