@@ -778,14 +778,44 @@ module tb_rh_rungen;
 
   // kills after bus error reports, each sent as rh_jobseq would; they are driven from the falling
   // edge, where the other kill sources for the next rising edge are known, so no two meet
+  // A probe kills one job around its first error response instead: in the cycle after its error
+  // burst's request is taken (offset -1), so that the response follows the kill, or the given number
+  // of cycles after the response (0 to 2), before its report can leave.
+  int error_probe_job = -1;
+  int error_probe_offset = 0;
+  longint unsigned error_probe_due = 0;
+  bit error_probe_armed = 1'b0;
+
   initial begin
     error_kill_valid = 1'b0;
     error_kill_slot  = '0;
     forever begin
       @(negedge clk);
       error_kill_valid = 1'b0;
-      if (error_kills.size() > 0 && cycle >= error_kills[0].due && !stream_kill_valid &&
-          !timed_kill_valid && !probe_kill_valid) begin
+      if (error_probe_job >= 0 && !error_probe_armed && !job_killed[error_probe_job] &&
+          slot_job[jobs[error_probe_job].slot] == error_probe_job) begin
+        job_t job;
+        job = jobs[error_probe_job];
+        if (error_probe_offset < 0 && wr_req_valid && wr_req_ready &&
+            wr_req.slot == RhSlotW'(job.slot) && bursts_of_job.exists(
+                error_probe_job
+            ) && bursts_of_job[error_probe_job] == job.error_burst) begin
+          error_probe_armed = 1'b1;
+          error_probe_due   = cycle + 1;
+        end else if (error_probe_offset >= 0 && wr_rsp_valid && wr_rsp.resp != AxiRespOkay &&
+                     wr_rsp.tag[RhSlotW-1:0] == RhSlotW'(job.slot)) begin
+          error_probe_armed = 1'b1;
+          error_probe_due   = cycle + longint'(error_probe_offset);
+        end
+      end
+      if (stream_kill_valid || timed_kill_valid || probe_kill_valid) continue;
+      if (error_probe_armed && cycle >= error_probe_due) begin
+        error_kill_valid = 1'b1;
+        error_kill_slot = RhSlotW'(jobs[error_probe_job].slot);
+        job_killed[error_probe_job] = 1'b1;
+        error_probe_armed = 1'b0;
+        error_probe_job = -1;
+      end else if (error_kills.size() > 0 && cycle >= error_kills[0].due) begin
         error_kill_valid = 1'b1;
         error_kill_slot = RhSlotW'(jobs[error_kills[0].job].slot);
         job_killed[error_kills[0].job] = 1'b1;
@@ -1154,6 +1184,29 @@ module tb_rh_rungen;
           2 * 4096 * 16 / RhMaxBurstBytes, quiet_cycle[probe_job] - first_error_cycle[probe_job]);
       if (quiet_cycle[probe_job] - first_error_cycle[probe_job] > 4096) begin
         fail("rungen_error_early_report: quiet more than 4,096 cycles after the error response");
+      end
+    end
+
+    // rungen_error_near_kill: the job is killed while its SLVERR burst is in flight, or in the
+    // cycle of the error response or up to two cycles after it; no report may leave, and the
+    // next job in the same slot must be reported OK and exact, so the error left no mark
+    rsp_latency_max = 40;
+    for (int offset = -1; offset <= 2; offset++) begin
+      probe_job = next_job;
+      add_job(3000, 0, 10, .error_burst(3), .partial_beats(1'b0));
+      add_job(600, 0, 6, .slot(int'(jobs[probe_job].slot)));
+      error_probe_job    = probe_job;
+      error_probe_offset = offset;
+      wait_all_done();
+      if (error_probe_job >= 0 || !job_quiet[probe_job] || job_error_reported[probe_job] ||
+          !job_reported[probe_job+1]) begin
+        fail($sformatf(
+             "rungen_error_near_kill offset %0d: no kill, no quiet, a report or next job not reported",
+             offset
+             ));
+      end else begin
+        $display("CASE rungen_error_near_kill offset %0d: quiet %0d cycles after the kill", offset,
+                 quiet_cycle[probe_job] - kill_cycle[probe_job]);
       end
     end
 
