@@ -72,6 +72,9 @@ module rh_extract
   logic              [    RhSlots-1:0]                             present_q;
   logic              [    RhSlots-1:0]                             killed;
   logic              [    RhSlots-1:0]                             failed_q;
+  logic              [    RhSlots-1:0]                             error_pending_q;
+  logic              [    RhSlots-1:0]                             error_sent_q;
+  logic              [    RhSlots-1:0][            1:0]            error_resp_q;
   logic              [    RhSlots-1:0]                             killing;
 
   // request side
@@ -89,6 +92,7 @@ module rh_extract
   logic                                                            burst_idle;
   logic                                                            fail_valid;
   logic              [    RhSlotW-1:0]                             fail_slot;
+  logic              [            1:0]                             fail_resp;
   logic                                                            beat_valid;
   logic                                                            beat_ready;
   rh_extract_beat_t                                                beat;
@@ -133,6 +137,10 @@ module rh_extract
   logic              [       Levels:0][      Lanes-1:0][31:0]      red_sum_q;
   logic                                                            exit_valid;
   logic              [    RhSlotW-1:0]                             exit_slot;
+  logic                                                            exit_report;
+  logic                                                            error_ready;
+  logic              [    RhSlotW-1:0]                             error_slot;
+  logic                                                            error_report;
 
   // request generator
   rh_extract_req #(
@@ -193,6 +201,7 @@ module rh_extract
       .rd_data_i     (rd_data_i),
       .fail_valid_o  (fail_valid),
       .fail_slot_o   (fail_slot),
+      .fail_resp_o   (fail_resp),
       .beat_valid_o  (beat_valid),
       .beat_ready_i  (beat_ready),
       .beat_o        (beat),
@@ -387,7 +396,25 @@ module rh_extract
   end
 
   assign exit_valid = red_valid_q[Levels];
-  assign exit_slot  = red_slot_q[Levels];
+  assign exit_slot = red_slot_q[Levels];
+
+  // a bus error is reported when its beat arrives and the job's own end is then not reported; the
+  // error waits while a job end takes the port, and it is dropped once the slot is being killed
+  assign exit_report = exit_valid && !killing[exit_slot] &&
+      !(error_pending_q[exit_slot] || error_sent_q[exit_slot]);
+
+  always_comb begin
+    error_ready = 1'b0;
+    error_slot  = '0;
+    for (int s = RhSlots - 1; s >= 0; s--) begin
+      if (error_pending_q[s] && !killing[s]) begin
+        error_ready = 1'b1;
+        error_slot  = RhSlotW'(s);
+      end
+    end
+  end
+
+  assign error_report = error_ready && !exit_report;
 
   // report, suppressed for a killed slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -395,13 +422,42 @@ module rh_extract
       rpt_valid_o <= 1'b0;
       rpt_o       <= '0;
     end else begin
-      rpt_valid_o <= exit_valid && !killing[exit_slot];
-      if (exit_valid) begin
+      rpt_valid_o <= exit_report || error_report;
+      if (exit_report) begin
         rpt_o.slot     <= exit_slot;
         rpt_o.count    <= red_count_q[Levels];
         rpt_o.checksum <= red_sum_q[Levels][0];
-        rpt_o.status   <= red_error_q[Levels] ? StatusBusError : StatusOk;
-        rpt_o.detail   <= red_error_q[Levels] ? 24'({UnitExtract, red_resp_q[Levels]}) : '0;
+        rpt_o.status   <= StatusOk;
+        rpt_o.detail   <= '0;
+      end else if (error_report) begin
+        rpt_o.slot     <= error_slot;
+        rpt_o.count    <= '0;
+        rpt_o.checksum <= '0;
+        rpt_o.status   <= StatusBusError;
+        rpt_o.detail   <= 24'({UnitExtract, error_resp_q[error_slot]});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_pending_q <= '0;
+      error_sent_q    <= '0;
+      error_resp_q    <= '0;
+    end else begin
+      if (fail_valid && !failed_q[fail_slot] && !error_sent_q[fail_slot]) begin
+        error_pending_q[fail_slot] <= 1'b1;
+        error_resp_q[fail_slot]    <= fail_resp;
+      end
+      if (error_report) begin
+        error_pending_q[error_slot] <= 1'b0;
+        error_sent_q[error_slot]    <= 1'b1;
+      end
+      for (int unsigned s = 0; s < RhSlots; s++) begin
+        if (killing[s]) begin
+          error_pending_q[s] <= 1'b0;
+          error_sent_q[s]    <= 1'b0;
+        end
       end
     end
   end
@@ -469,6 +525,16 @@ module rh_extract
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) exit_valid |-> present_q[exit_slot])
   else $error("rh_extract: job end for a slot not held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    exit_valid && red_error_q[Levels] && !killing[exit_slot] |->
+        (error_pending_q[exit_slot] || error_sent_q[exit_slot]) &&
+        error_resp_q[exit_slot] == red_resp_q[Levels])
+  else $error("rh_extract: failed job end without its error report");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    exit_valid && !red_error_q[Levels] |-> !error_pending_q[exit_slot] && !error_sent_q[exit_slot])
+  else $error("rh_extract: error report for a job that ends without an error");
   // verilator lint_on SYNCASYNCNET
 `endif
 

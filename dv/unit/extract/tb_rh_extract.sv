@@ -49,7 +49,8 @@ module tb_rh_extract;
     longint unsigned kill_at;
     bit quiet_seen = 1'b0;
     longint unsigned quiet_at;
-    bit error_seen = 1'b0;
+    bit error_arrived = 1'b0;
+    longint unsigned error_arrived_at;
     int unsigned received = 0;
     int unsigned beats_returned = 0;
     int unsigned reads_after_kill = 0;
@@ -432,6 +433,12 @@ module tb_rh_extract;
         logic [BeatBits-1:0] data;
         beat = beats_pending.pop_front();
         for (int unsigned b = 0; b < BeatBytes; b++) data[8*b+:8] = mem_byte(beat.address + b);
+        // the unit takes the beat at the next edge
+        if (beat.resp != AxiRespOkay && live[beat.slot] != null &&
+            !live[beat.slot].error_arrived) begin
+          live[beat.slot].error_arrived    = 1'b1;
+          live[beat.slot].error_arrived_at = now + 1;
+        end
         rd_rsp_valid_i <= 1'b1;
         rd_rsp_i.tag <= '0;
         rd_rsp_i.resp <= beat.resp;
@@ -461,7 +468,6 @@ module tb_rh_extract;
           if (job.kill_sent && now > job.kill_at) begin
             fail($sformatf("job %0d sent keys after its kill", job.id));
           end
-          if (job.error_seen) fail($sformatf("job %0d sent keys after its bus error", job.id));
           if (!key_mask_o[0]) fail("key beat with lane 0 empty");
           if (job.received == 0) job.first_key_at = now;
           job.last_key_at = now;
@@ -536,19 +542,29 @@ module tb_rh_extract;
                  rpt_o.detail
                  ));
           end
-          if (rpt_o.count != job.received || rpt_o.checksum != job.received_sum) begin
+          // reported three cycles after the error beat, up to one more for each report that takes
+          // the port first, and without waiting for the job's other beats
+          if (!job.error_arrived) begin
+            fail($sformatf("job %0d reported a bus error before its error beat", job.id));
+          end else if (now - job.error_arrived_at < 3 ||
+                       now - job.error_arrived_at > 3 + RhSlots) begin
             fail($sformatf(
-                 "job %0d error report count %0d sum %h, received %0d sum %h",
+                 "job %0d bus error reported %0d cycles after the error beat, expected 3 to %0d",
+                 job.id,
+                 now - job.error_arrived_at,
+                 3 + RhSlots
+                 ));
+          end
+          if (rpt_o.count != 0 || rpt_o.checksum != 0) begin
+            fail($sformatf(
+                 "job %0d error report count %0d sum %h, expected zeros",
                  job.id,
                  rpt_o.count,
-                 rpt_o.checksum,
-                 job.received,
-                 job.received_sum
+                 rpt_o.checksum
                  ));
           end
           bus_errors_seen++;
           // the slot is killed after a bus error, as the sequencer does
-          job.error_seen = 1'b1;
           job.kill_after = int'(now - job.accepted_at) + int'($urandom_range(1, 4));
         end else begin
           sum = '0;
