@@ -380,16 +380,16 @@ The hardest units have testbenches of their own, each with a model written in th
      - random push and pop with backpressure against a queue model, arbiter grants against a pointer model, both RAM wrappers on the macro models at 30 shapes (each macro type, depth and width tiling, arrays left in flops, and shapes just inside and outside the 1.25 rule) with the macro and tiling of each checked and every read compared with a reference array
    * - ``test-host``
      - ``rh_host``, ``rh_axi_rd_mux``, ``rh_axi_wr_mux``
-     - register map, rings and completions against a model, four clients against a memory with reordering, window edges, a rejected burst followed by another client's burst, the per-slot flag of read requests taken and not yet sent or answered against a count at the ports, every local answer against the bursts of its client and slot at the memory, and at least one read and one write answer given while a burst of another slot of the client was there, reset in traffic, at LANES 2, 4 and 8
+     - register map, rings and completions against a model, SIZE written 36, 1,000, 0x10004 and 0xFFFFFFFF on each ring and read back, with descriptors read at entries 0, 1 and 0 and completions written there of the two-entry ring each value gives, four clients against a memory with reordering, window edges, a rejected burst followed by another client's burst, the per-slot flag of read requests taken and not yet sent or answered against a count at the ports, every local answer against the bursts of its client and slot at the memory, and at least one read and one write answer given while a burst of another slot of the client was there, reset in traffic, at LANES 2, 4 and 8
    * - ``test-jobseq``
      - ``rh_jobseq``
      - every validation status, window rounding for counts 1 to 17 with unaligned bases, group commands against a model, four jobs in flight, abort in every phase and the abort sweep around a completion, error kills, the completion of a killed slot held while the read multiplexer still has a request of it
    * - ``test-extract``
      - ``rh_extract``
-     - every field type, size, byte order and direction, float specials, strides 1 to 65,536, only covering beats read, bus errors, kills including a sweep around the report cycle, reset in traffic, nine builds
+     - every field type, size, byte order and direction, float specials, strides 1 to 65,536, only covering beats read, bus errors with the report 3 to 3 + slots cycles after the error beat, kills including a sweep around the report cycle, reset in traffic, nine builds
    * - ``test-rungen``
      - ``rh_rungen``
-     - all record sizes, counts around every run boundary, duplicates, backpressure, bus error, kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), a kill while leaves still read the job's run and another job's run is already their target, whose first write burst gets SLVERR and whose records and bus error must still come (``rungen_kill_leaf_move``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs, and in the eight runs of each record size no cycle in which the cut holds no sorted group while a key beat waits (``rungen_cut_gapless``)
+     - all record sizes, counts around every run boundary, duplicates, backpressure, bus errors reported 2 to 5 cycles after the response and followed by a kill as ``rh_jobseq`` sends it, no new request of a failed slot and its written records checked, DECERR on four bursts with slow responses and the kill 200 cycles after the report, with the next job of another slot exact (``rungen_error_early_report``), SLVERR on a job's last burst (``rungen_error_last_burst``), kills while the SLVERR burst is in flight and zero to two cycles after its response, with no report and the next job of the slot exact (``rungen_error_near_kill``), kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), a kill while leaves still read the job's run and another job's run is already their target, whose first write burst gets SLVERR and whose bus error must be reported and its kill drained (``rungen_kill_leaf_move``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs, and in the eight runs of each record size no cycle in which the cut holds no sorted group while a key beat waits (``rungen_cut_gapless``)
    * - ``test-fetch``
      - ``rh_fetch``
      - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, and in the same two cases a record queue filled to its bound (described below), bus error, kill, scheduler choices against a model; engine word and write granule reads against a port model of the request buffers, bank map and grant order, with every grant, credit, tag and latency and every word and granule of a live record checked, bank conflicts on one leaf, a kill with reads of the killed run buffered and at least one of them presented or in flight; a kill whose bursts the memory holds for 20,000 cycles, quiet within four cycles of the kill and before the group ahead reports, with the killed slot reused in the same leaves behind the held bursts and its records checked (``fetch_f8_l4_kill_held``, ``fetch_f16_l2_kill_held``); reads written while the ports are idle so that two ports of one class share a word, two classes meet on one bank at two rows, a class is granted past a refused lower one, and a refused read is granted when presented again in the next cycle, each counted and required (``grant_cases``); write reads at full rate with no refusal at LANES 2 and 4 (``granule_map``); all 32 engine ports on the banks of the write reads at other rows, every write read granted when presented and every engine read answered once the write reads stop (``port_priority``); the register files on their models with the read data lost in every cycle without a read, at LANES 2 and 4 (``macro_read``)
