@@ -391,11 +391,15 @@ The longest path of the leaves runs from a leaf's ring pointers through its rece
 Kills in ``rh_fetch``
 ~~~~~~~~~~~~~~~~~~~~~
 
+``rh_fetch`` keeps up to four group commands in its group table in command order. An entry counts the group's bursts in flight and notes each leaf that has issued its run of the group. The group at the head retires once every leaf has issued its run and every burst has been answered, and it reports OK as it retires.
+
+A read error (SLVERR or DECERR) is reported as soon as its beat arrives, wherever its group sits in the table. The first error beat of a group that is not killed loads a report register, and the report (BUS_ERROR, unit 3 and the beat's response) leaves it in the next cycle, which is the second cycle after the beat was on ``rd_rsp_valid_i``. The error report takes the report port ahead of the head's OK report, which then waits one cycle. A group whose error has been reported gives no second report. It retires silently at the head once its runs are issued and its bursts answered, or as a killed group if the kill comes first. ``rh_jobseq`` kills the job on the error report (Errors and abort), so a group behind a slow group, or a group whose runs still have many bursts to issue, ends its job without waiting for them.
+
 From the cycle of a kill no leaf offers a burst of the slot, although an offer registered in the cycle before can still be issued in it. The dispatcher drops the slot's command, each leaf drops its queued descriptors of the slot, the run being issued stops after the burst already taken, and a block of the slot on a leaf's output leaves without being offered. The kill does not wait for the slot's read bursts in flight. AXI keeps order only within one ID, so the memory can hold a burst behind any number of bursts of other IDs, and a quiet that waited for it would have no bound.
 
 A leaf keeps its run entries, stream buffer and record queue in ring order, and it can hold the tail of an older job's run with the killed job's run behind its end marker. A killed run therefore stays in the ring and is freed in turn behind the older runs, but it is marked dead, and the mark stays set after the slot has been reused. The dead run keeps its burst count and the stream-buffer rows that its issued bursts reserved. Beats of its bursts still arrive, are written into those rows and are counted, but they are not decoded and write no record-queue row. The dead run closes in the cycle in which the last beat of its last burst arrives, or, when no burst of it is left, in the first cycle in which it is the oldest open run of the leaf and issues nothing more. Its rows are freed when it leaves the ring. A leaf's output holds one block at most, so a block of a killed slot leaves in the first cycle after the kill and needs no mark.
 
-A killed group keeps its place in the group table and its burst count, and it retires without a report when it is at the head and its count is zero. Its table entry is therefore not given to a new command while a beat of it can still arrive, because a beat finds its group through the group number of its run. A read error on a late beat marks the killed group and is never reported.
+A killed group keeps its place in the group table and its burst count, and it retires without a report when it is at the head and its count is zero. Its table entry is therefore not given to a new command while a beat of it can still arrive, because a beat finds its group through the group number of its run. A read error on a late beat marks the killed group and is never reported, and neither is an error whose beat was on ``rd_rsp_valid_i`` in the cycle before the kill. The report of an error whose beat came two cycles before the kill still leaves in the kill's cycle. ``rh_jobseq`` ignores it, because the slot is already being killed, and the quiet of ``rh_fetch`` comes later, so the report always reaches ``rh_jobseq`` before the job completes.
 
 The slot of a killed job is held in ``rh_fetch`` only by the items in the table below, each up to the cycle given, where k is the cycle in which ``kill_valid_i`` is asserted. A dead run holds its slot only while it is still being issued, and a killed group not at all, so bursts in flight never hold the slot. A read request that was presented before the kill stays presented until the read multiplexer takes it, as the request handshake requires, and holds the slot until then.
 
