@@ -516,6 +516,9 @@ module rh_fetch
     rd_req_valid_o |-> !slot_quiet_q[rd_req_o.slot])
   else $error("rh_fetch: read request of slot %0d after its quiet", rd_req_o.slot);
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_valid_o |-> !slot_quiet_q[rpt_o.slot])
+  else $error("rh_fetch: report of slot %0d after its quiet", rpt_o.slot);
+
   for (genvar i = 0; i < FanIn; i++) begin : gen_quiet_block
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_valid_o[i] |-> !slot_quiet_q[leaf_slot_o[i]])

@@ -52,18 +52,22 @@ module rh_fetch_groups
     logic [Leaves-1:0]    done;
     logic [InflightW-1:0] bursts;
     logic                 error;
-    logic [1:0]           resp;
   } group_t;
 
   // group table
-  group_t [Groups-1:0] group_q;
-  logic   [  GroupW:0] alloc_ptr_q;
-  logic   [  GroupW:0] head_ptr_q;
-  group_t              head_entry;
-  logic                head_valid;
-  logic                head_report;
-  logic                head_retire;
-  logic                beat_last;
+  group_t [ Groups-1:0] group_q;
+  logic   [   GroupW:0] alloc_ptr_q;
+  logic   [   GroupW:0] head_ptr_q;
+  group_t               head_entry;
+  logic                 head_valid;
+  logic                 head_ready;
+  logic                 head_report;
+  logic                 head_retire;
+  logic                 beat_last;
+  logic   [ Groups-1:0] beat_error;
+  logic                 error_valid_q;
+  logic   [RhSlotW-1:0] error_slot_q;
+  logic   [        1:0] error_resp_q;
 
   assign full_o = (alloc_ptr_q - head_ptr_q) == (GroupW + 1)'(Groups);
   assign alloc_group_o = alloc_ptr_q[GroupW-1:0];
@@ -71,11 +75,23 @@ module rh_fetch_groups
   assign head_entry = group_q[head_ptr_q[GroupW-1:0]];
   assign beat_last = beat_valid_i && beat_last_i;
 
-  assign head_report = head_valid && !head_entry.killed && head_entry.done == '1
-                       && head_entry.bursts == '0;
-  assign head_retire = head_report || head_valid && head_entry.killed && head_entry.bursts == '0
+  // A group whose error was reported retires silently, and the head's report waits a cycle while
+  // an error report holds the port.
+  assign head_ready = head_valid && !head_entry.killed && head_entry.done == '1
+                      && head_entry.bursts == '0;
+  assign head_report = head_ready && !head_entry.error && !error_valid_q;
+  assign head_retire = head_report || head_ready && head_entry.error
+                       || head_valid && head_entry.killed && head_entry.bursts == '0
                        && !(disp_busy_i && disp_group_i == head_ptr_q[GroupW-1:0])
                        && !issue_i;
+
+  // first error beat of each group
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      beat_error[g] = beat_valid_i && beat_group_i == GroupW'(g) && beat_resp_i != AxiRespOkay
+                      && !group_q[g].error;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,10 +107,8 @@ module rh_fetch_groups
             group_q[g].done[i] <= 1'b1;
           end
         end
-        if (beat_valid_i && beat_group_i == GroupW'(g) && beat_resp_i != AxiRespOkay
-            && !group_q[g].error) begin
+        if (beat_error[g]) begin
           group_q[g].error <= 1'b1;
-          group_q[g].resp  <= beat_resp_i;
         end
         if (kill_valid_i && group_q[g].slot == kill_slot_i) begin
           group_q[g].killed <= 1'b1;
@@ -109,22 +123,50 @@ module rh_fetch_groups
             slot: cmd_slot_i,
             done: '0,
             bursts: '0,
-            error: 1'b0,
-            resp: '0
+            error: 1'b0
         };
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
     end
   end
 
+  // Error report, sent in the cycle after the beat wherever the group sits. A group killed
+  // before the beat, or in the beat's cycle, is not reported.
+  logic error_load;
+
   always_comb begin
-    rpt_valid_o  = head_report;
+    error_load = 1'b0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      if (beat_error[g] && !group_q[g].killed
+          && !(kill_valid_i && group_q[g].slot == kill_slot_i)) begin
+        error_load = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q <= 1'b0;
+      error_slot_q  <= '0;
+      error_resp_q  <= '0;
+    end else begin
+      error_valid_q <= error_load;
+      if (error_load) begin
+        error_slot_q <= group_q[beat_group_i].slot;
+        error_resp_q <= beat_resp_i;
+      end
+    end
+  end
+
+  always_comb begin
+    rpt_valid_o  = error_valid_q || head_report;
     rpt_o        = '0;
     rpt_o.slot   = head_entry.slot;
     rpt_o.status = StatusOk;
-    if (head_entry.error) begin
+    if (error_valid_q) begin
+      rpt_o.slot   = error_slot_q;
       rpt_o.status = StatusBusError;
-      rpt_o.detail = 24'({4'(UnitFetch), head_entry.resp});
+      rpt_o.detail = 24'({4'(UnitFetch), error_resp_q});
     end
   end
 
@@ -195,6 +237,15 @@ module rh_fetch_groups
     quiet_valid_o |-> !slot_live[quiet_slot_o] && !leaf_held_i[quiet_slot_o]
     && !(ar_valid_i && ar_slot_i == quiet_slot_o))
   else $error("rh_fetch: slot %0d quiet with a live group or a leaf entry left", quiet_slot_o);
+
+  // an error is reported only for a slot not killed before its beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni) error_valid_q |-> !killed_o[error_slot_q])
+  else $error("rh_fetch: bus error reported for killed slot %0d", error_slot_q);
+
+  // a group with an error never reports OK
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rpt_valid_o && rpt_o.status == StatusOk |-> !head_entry.error)
+  else $error("rh_fetch: OK report for a group with a read error");
 
   // a killed group is never retired while a beat of it can still arrive
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_retire |-> head_entry.bursts == '0)

@@ -132,10 +132,14 @@ module tb_rh_fetch;
 
   // groups and the expected leaf streams
   typedef struct {
-    rh_group_cmd_t cmd;
-    int unsigned   rec_bytes;
-    bit            killed;
-    bit            after_quiet;
+    rh_group_cmd_t   cmd;
+    int unsigned     rec_bytes;
+    bit              killed;
+    bit              after_quiet;
+    bit              error_sent;
+    longint unsigned error_cycle;
+    bit              error_reported;
+    longint unsigned error_report_cycle;
   } group_t;
 
   typedef struct {
@@ -181,19 +185,23 @@ module tb_rh_fetch;
     group_t          g;
     int unsigned     gi;
     longint unsigned run_bytes;
-    gi               = groups.size();
-    g.cmd            = '0;
-    g.cmd.slot       = RhSlotW'(slot);
-    g.cmd.src_base   = RhAddrW'(base);
-    g.cmd.run_log2   = RhRunLog2W'(run_log2);
-    g.cmd.runs       = (RhRunW + 1)'(runs);
-    g.cmd.last_count = RhCountW'(last_count);
-    g.cmd.total      = RhCountW'((runs - 1) * (1 << run_log2) + last_count);
-    g.cmd.rec_code   = 2'(rec_bytes / 16 - 1);
-    g.cmd.key_len    = 6'(rec_bytes == 16 ? 8 : rec_bytes == 32 ? 24 : 40);
-    g.rec_bytes      = rec_bytes;
-    g.killed         = 1'b0;
-    g.after_quiet    = 1'b0;
+    gi                   = groups.size();
+    g.cmd                = '0;
+    g.cmd.slot           = RhSlotW'(slot);
+    g.cmd.src_base       = RhAddrW'(base);
+    g.cmd.run_log2       = RhRunLog2W'(run_log2);
+    g.cmd.runs           = (RhRunW + 1)'(runs);
+    g.cmd.last_count     = RhCountW'(last_count);
+    g.cmd.total          = RhCountW'((runs - 1) * (1 << run_log2) + last_count);
+    g.cmd.rec_code       = 2'(rec_bytes / 16 - 1);
+    g.cmd.key_len        = 6'(rec_bytes == 16 ? 8 : rec_bytes == 32 ? 24 : 40);
+    g.rec_bytes          = rec_bytes;
+    g.killed             = 1'b0;
+    g.after_quiet        = 1'b0;
+    g.error_sent         = 1'b0;
+    g.error_cycle        = 0;
+    g.error_reported     = 1'b0;
+    g.error_report_cycle = 0;
     groups.push_back(g);
     run_bytes = longint'(rec_bytes) << run_log2;
     for (int unsigned i = 0; i < FanIn; i++) begin
@@ -290,7 +298,6 @@ module tb_rh_fetch;
     int unsigned     sent;
     longint unsigned ready_at;
     int unsigned     group;
-    bit              error;
   } burst_t;
 
   burst_t          tag_queue             [FanIn] [$];
@@ -301,8 +308,7 @@ module tb_rh_fetch;
   int unsigned     group_beats_left      [    $];
   int unsigned     group_beats_done      [    $];
   int unsigned     errors = 0;
-  int unsigned     error_burst_group = 1;
-  bit              error_done = 1'b0;
+  int unsigned     late_errors = 0;
   int unsigned     fill_beats = 0;
   bit              fill_hold = 1'b0;
   bit              fill_reached = 1'b0;
@@ -399,8 +405,6 @@ module tb_rh_fetch;
             break;
           end
         end
-        b.error = Scenario == ScenarioBusError && !error_done && b.group == error_burst_group;
-        if (b.error) error_done = 1'b1;
         tag_queue[leaf].push_back(b);
         if (b.group > merge_group) prefetch_reads++;
         group_beats_left[b.group] += b.beats;
@@ -423,6 +427,7 @@ module tb_rh_fetch;
           int unsigned t;
           burst_t b;
           logic [BeatBits-1:0] data;
+          bit error_beat;
           t = candidates[$urandom_range(0, candidates.size()-1)];
           b = tag_queue[t][0];
           for (int unsigned j = 0; j < BeatBytes; j++) begin
@@ -430,9 +435,25 @@ module tb_rh_fetch;
           end
           if (t == FillLeaf && b.group == FillGroup) fill_beats++;
           if (KillHeld && b.group == kill_group) held_release = cycle;
+
+          // Error beats. Group 1 gets one while beats of group 0 are still to come, so it sits
+          // behind the head, and group 0 gets one with more of its own beats to come. Late beats
+          // of a killed group all get SLVERR and must never be reported.
+          error_beat = 1'b0;
+          if (Scenario == ScenarioBusError && b.group <= 1 && !groups[b.group].error_sent
+              && (b.group == 0 ? group_beats_left[0] > 1 : group_beats_left[0] != 0)) begin
+            error_beat = 1'b1;
+            groups[b.group].error_sent = 1'b1;
+            groups[b.group].error_cycle = cycle + 1;
+          end
+          if (kill_done && b.group == kill_group && cycle > kill_cycle) begin
+            error_beat = 1'b1;
+            late_errors++;
+          end
+
           rd_rsp_valid_i <= 1'b1;
           rd_rsp_i.tag   <= RhTagW'(t);
-          rd_rsp_i.resp  <= b.error ? AxiRespSlverr : AxiRespOkay;
+          rd_rsp_i.resp  <= error_beat ? AxiRespSlverr : AxiRespOkay;
           rd_rsp_i.last  <= b.sent + 1 == b.beats;
           rd_data_i      <= data;
           group_beats_left[b.group]--;
@@ -1218,8 +1239,15 @@ module tb_rh_fetch;
     end
   end
 
-  // reports, one per group in order, after all of its reads returned
+  // Reports. A group reports OK in order after all of its reads returned. A group with a read
+  // error instead reports the error once, at most ErrorReportBound cycles after the cycle in which
+  // its error beat was on rd_rsp_valid_i, and never reports OK.
+  localparam longint unsigned ErrorReportBound = 2;
   int unsigned reports = 0;
+
+  function automatic bit silent(int unsigned g);
+    return groups[g].killed || groups[g].error_reported;
+  endfunction
 
   always @(posedge clk_i) begin
     if (rst_ni && kill_valid && !sweep_active) kill_seen_cycle = cycle;
@@ -1239,8 +1267,30 @@ module tb_rh_fetch;
             "quiet of the killed group after %0d reports, at the kill %0d", reports, reports_at_kill
             ));
     end
-    while (reports < groups.size() && groups[reports].killed) reports++;
-    if (rst_ni && rpt_valid_o) begin
+    while (reports < groups.size() && silent(reports)) reports++;
+    if (rst_ni && rpt_valid_o && rpt_o.status == StatusBusError) begin
+      int found;
+      found = -1;
+      foreach (groups[g])
+      if (found < 0 && groups[g].error_sent && !groups[g].error_reported && !groups[g].killed
+          && groups[g].cmd.slot == rpt_o.slot)
+        found = g;
+      if (found < 0) begin
+        fail($sformatf("bus error report of slot %0d without an error beat to report", rpt_o.slot));
+      end else begin
+        if (cycle - groups[found].error_cycle > ErrorReportBound)
+          fail($sformatf(
+               "group %0d: bus error reported %0d cycles after its error beat, bound %0d",
+               found,
+               cycle - groups[found].error_cycle,
+               ErrorReportBound
+               ));
+        if (rpt_o.detail != 24'({4'd3, AxiRespSlverr}))
+          fail($sformatf("group %0d: bus error detail %h", found, rpt_o.detail));
+        groups[found].error_reported = 1'b1;
+        groups[found].error_report_cycle = cycle;
+      end
+    end else if (rst_ni && rpt_valid_o) begin
       group_t g;
       if (reports >= groups.size()) begin
         fail("report without a group");
@@ -1249,17 +1299,9 @@ module tb_rh_fetch;
         if (rpt_o.slot != g.cmd.slot) fail($sformatf("report %0d slot %0d", reports, rpt_o.slot));
         if (group_beats_left[reports] != 0)
           fail($sformatf("report %0d before its reads returned", reports));
-        if (Scenario == ScenarioBusError && reports == error_burst_group) begin
-          if (rpt_o.status != StatusBusError || rpt_o.detail != 24'({4'd3, AxiRespSlverr}))
-            fail($sformatf(
-                 "report %0d: status %h detail %h, expected a bus error",
-                 reports,
-                 rpt_o.status,
-                 rpt_o.detail
-                 ));
-        end else if (rpt_o.status != StatusOk) begin
+        if (g.error_sent) fail($sformatf("report %0d: OK for a group with an error beat", reports));
+        if (rpt_o.status != StatusOk)
           fail($sformatf("report %0d: status %h", reports, rpt_o.status));
-        end
       end
       reports++;
     end
@@ -1285,7 +1327,7 @@ module tb_rh_fetch;
     idle = 1'b0;
     for (longint unsigned c = 0; c < WatchdogCycles && !idle; c++) begin
       @(posedge clk_i);
-      while (reports < groups.size() && groups[reports].killed) reports++;
+      while (reports < groups.size() && silent(reports)) reports++;
       idle = reports == groups.size() && merge_group == groups.size() && write_queue.size() == 0
              && batch.size() == 0;
       for (int unsigned i = 0; i < FanIn; i++) begin
@@ -1396,8 +1438,13 @@ module tb_rh_fetch;
         int unsigned run_log2;
         int unsigned rec_bytes;
         int unsigned last_count;
-        runs       = Scenario == ScenarioKill && g == kill_group ? FanIn : $urandom_range(1, FanIn);
-        run_log2   = Scenario == ScenarioKill && g == kill_group ? 7 : $urandom_range(4, 6);
+        runs     = Scenario == ScenarioKill && g == kill_group ? FanIn : $urandom_range(1, FanIn);
+        run_log2 = Scenario == ScenarioKill && g == kill_group ? 7 : $urandom_range(4, 6);
+        // a long head group with empty runs in half the leaves, which start group 1 at once
+        if (Scenario == ScenarioBusError && g == 0) begin
+          runs     = FanIn / 2;
+          run_log2 = 8;
+        end
         rec_bytes  = 16 * $urandom_range(1, 3);
         last_count = g == 2 && Scenario != ScenarioKill ? 0 : $urandom_range(1, 1 << run_log2);
         add_group(g % RhSlots, runs, run_log2, last_count, rec_bytes,
@@ -1418,7 +1465,7 @@ module tb_rh_fetch;
 
     for (longint unsigned c = 0; c < WatchdogCycles && !finished; c++) begin
       @(posedge clk_i);
-      while (reports < groups.size() && groups[reports].killed) reports++;
+      while (reports < groups.size() && silent(reports)) reports++;
       finished = reports == groups.size() && merge_group == groups.size() && write_queue.size() == 0
                  && batch.size() == 0
                  && (Scenario != ScenarioKill && !KillAhead || quiet_pulses == 1);
@@ -1503,6 +1550,18 @@ module tb_rh_fetch;
     if (Scenario == ScenarioPortPriority && (word_refusals == 0 || granule_reads_checked == 0))
       fail("port priority: no word read met a write read");
     if ((Scenario == ScenarioKill || KillAhead) && !kill_done) fail("the kill was never issued");
+    if (Scenario == ScenarioBusError) begin
+      for (int unsigned g = 0; g <= 1; g++) begin
+        if (!groups[g].error_sent) fail($sformatf("no error beat was sent for group %0d", g));
+        else if (!groups[g].error_reported)
+          fail($sformatf("the error of group %0d was never reported", g));
+      end
+      $display(
+          "bus error: group 0 at the head reported %0d cycles after its error beat, group 1 behind it %0d",
+          groups[0].error_report_cycle - groups[0].error_cycle,
+          groups[1].error_report_cycle - groups[1].error_cycle);
+    end
+    if (KillHeld && late_errors == 0) fail("no late beat of the killed group carried an error");
     if (KillHeld && held_at_kill == 0) fail("no burst of the killed group in flight at the kill");
     if (KillHeld && reuse_behind_held == 0)
       fail("no burst of the reusing group issued behind a held burst of the same leaf");
