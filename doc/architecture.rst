@@ -393,7 +393,7 @@ Kills in ``rh_fetch``
 
 ``rh_fetch`` keeps up to four group commands in its group table in command order. An entry counts the group's bursts in flight and notes each leaf that has issued its run of the group. The group at the head retires once every leaf has issued its run and every burst has been answered, and it reports OK as it retires.
 
-A read error (SLVERR or DECERR) is reported as soon as its beat arrives, wherever its group sits in the table. The first error beat of a group that is not killed loads a report register, and the report (BUS_ERROR, unit 3 and the beat's response) leaves it in the next cycle, which is the second cycle after the beat was on ``rd_rsp_valid_i``. The error report takes the report port ahead of the head's OK report, which then waits one cycle. A group whose error has been reported gives no second report. It retires silently at the head once its runs are issued and its bursts answered, or as a killed group if the kill comes first. ``rh_jobseq`` kills the job on the error report (Errors and abort), so a group behind a slow group, or a group whose runs still have many bursts to issue, ends its job without waiting for them.
+A read error (SLVERR or DECERR) is reported as soon as its beat arrives, wherever its group sits in the table. The first error beat of a group that is not killed loads a report register, and the report (BUS_ERROR, unit 3 and the beat's response) leaves it in the next cycle, which is the second cycle after the beat was on ``rd_rsp_valid_i``. The error report takes the report port ahead of the head's OK report, and the head neither reports nor retires while the report register holds an error report. The load also marks the slot failed until its kill, which always follows the report. The mark comes from the group entry, never from the beat's ID. From the cycle after the load no leaf of a failed slot takes part in the pick and no offer of it is issued, so no read request of the job is first presented later than the second cycle after the error beat. A group whose error has been reported gives no second report. It retires silently at the head once its runs are issued and its bursts answered, or as a killed group if the kill comes first. ``rh_jobseq`` kills the job on the error report (Errors and abort), so a group behind a slow group, or a group whose runs still have many bursts to issue, ends its job without waiting for them.
 
 From the cycle of a kill no leaf offers a burst of the slot, although an offer registered in the cycle before can still be issued in it. The dispatcher drops the slot's command, each leaf drops its queued descriptors of the slot, the run being issued stops after the burst already taken, and a block of the slot on a leaf's output leaves without being offered. The kill does not wait for the slot's read bursts in flight. AXI keeps order only within one ID, so the memory can hold a burst behind any number of bursts of other IDs, and a quiet that waited for it would have no bound.
 

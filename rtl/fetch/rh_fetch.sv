@@ -77,6 +77,7 @@ module rh_fetch
 
   logic  [RhSlots-1:0] killed;
   logic  [RhSlots-1:0] killing;
+  logic  [RhSlots-1:0] failed;
   logic                group_full;
   logic  [ GroupW-1:0] alloc_group;
 
@@ -360,13 +361,25 @@ module rh_fetch
   rh_mem_req_t                 ar_q;
   logic                        r_last;
 
+  // A slot with a reported read error stops issuing from the cycle after the report is loaded,
+  // offers already registered included, and its leaves leave the pick.
+  logic        [    FanIn-1:0] leaf_live;
+  logic        [    FanIn-1:0] sched_elig;
+
+  always_comb begin
+    for (int unsigned i = 0; i < FanIn; i++) begin
+      leaf_live[i]  = !failed[leaf_burst_slot[i]];
+      sched_elig[i] = leaf_elig[i] && leaf_live[i];
+    end
+  end
+
   rh_fetch_sched #(
       .Leaves(FanIn),
       .KeyW  (RhPrefixW)
   ) u_sched (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .elig_i      (leaf_elig),
+      .elig_i      (sched_elig),
       .urgent_i    (leaf_urgent),
       .key_i       (leaf_key),
       .take_i      (issue),
@@ -386,7 +399,7 @@ module rh_fetch
     pick_group = '0;
     for (int unsigned i = 0; i < FanIn; i++) begin
       if (pick_onehot[i]) begin
-        pick_offer = pick_offer | leaf_offer[i];
+        pick_offer = pick_offer | (leaf_offer[i] && leaf_live[i]);
         pick_beats = pick_beats | leaf_burst_beats[i];
         pick_addr  = pick_addr | leaf_burst_addr[i];
         pick_slot  = pick_slot | leaf_burst_slot[i];
@@ -467,6 +480,7 @@ module rh_fetch
       .leaf_held_i  (leaf_held),
       .rpt_valid_o  (rpt_valid_o),
       .rpt_o        (rpt_o),
+      .failed_o     (failed),
       .kill_valid_i (kill_valid_i),
       .kill_slot_i  (kill_slot_i),
       .killed_o     (killed),
@@ -518,6 +532,9 @@ module rh_fetch
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_valid_o |-> !slot_quiet_q[rpt_o.slot])
   else $error("rh_fetch: report of slot %0d after its quiet", rpt_o.slot);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !failed[pick_slot])
+  else $error("rh_fetch: burst issued for slot %0d after its read error", pick_slot);
 
   for (genvar i = 0; i < FanIn; i++) begin : gen_quiet_block
     assert property (@(posedge clk_i) disable iff (!rst_ni)

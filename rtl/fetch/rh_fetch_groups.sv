@@ -32,8 +32,9 @@ module rh_fetch_groups
     input logic [RhSlotW-1:0] ar_slot_i,
     input logic [RhSlots-1:0] leaf_held_i,
 
-    output logic       rpt_valid_o,
-    output rh_report_t rpt_o,
+    output logic                     rpt_valid_o,
+    output rh_report_t               rpt_o,
+    output logic       [RhSlots-1:0] failed_o,
 
     input  logic               kill_valid_i,
     input  logic [RhSlotW-1:0] kill_slot_i,
@@ -144,19 +145,31 @@ module rh_fetch_groups
     end
   end
 
+  // A reported slot is failed until its kill, which always follows the report, and it issues no
+  // further burst. The slot comes from the group entry, never from the beat's ID, because a late
+  // beat of a killed job can arrive after its slot was given to a new job.
+  logic [RhSlots-1:0] failed_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_valid_q <= 1'b0;
       error_slot_q  <= '0;
       error_resp_q  <= '0;
+      failed_q      <= '0;
     end else begin
       error_valid_q <= error_load;
       if (error_load) begin
         error_slot_q <= group_q[beat_group_i].slot;
         error_resp_q <= beat_resp_i;
+        failed_q[group_q[beat_group_i].slot] <= 1'b1;
+      end
+      if (kill_valid_i) begin
+        failed_q[kill_slot_i] <= 1'b0;
       end
     end
   end
+
+  assign failed_o = failed_q;
 
   always_comb begin
     rpt_valid_o  = error_valid_q || head_report;

@@ -23,6 +23,7 @@ FETCH_TESTS := \
   fetch_f32_l4_small_run:tb_rh_fetch:FETCH:-GFanIn=32,-GLanes=4,-GScenario=1,-GSeed=14 \
   fetch_f64_l8_small_run:tb_rh_fetch:FETCH:-GFanIn=64,-GLanes=8,-GScenario=1,-GSeed=15 \
   fetch_f8_l4_bus_error:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=2,-GSeed=16 \
+  fetch_f8_l4_bus_error_head:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=9,-GSeed=35 \
   fetch_f8_l4_kill:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=3,-GSeed=17 \
   fetch_f8_l4_kill_behind:tb_rh_fetch:FETCH:-GFanIn=8,-GLanes=4,-GScenario=4,-GSeed=18 \
   fetch_f16_l2_kill_behind:tb_rh_fetch:FETCH:-GFanIn=16,-GLanes=2,-GScenario=4,-GSeed=19 \

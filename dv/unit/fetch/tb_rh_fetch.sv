@@ -25,7 +25,15 @@ module tb_rh_fetch;
   localparam int unsigned ScenarioPortPriority = 6;
   localparam int unsigned ScenarioGrantCases = 7;
   localparam int unsigned ScenarioKillHeld = 8;
+  localparam int unsigned ScenarioBusErrorHead = 9;
   localparam bit FullRate = Scenario == ScenarioGranuleMap || Scenario == ScenarioPortPriority;
+
+  // Read errors. One beat of the error group gets SLVERR: in the head group with more of its beats
+  // to come, or in group 1 while the head group still has beats to come. The bench kills the slot
+  // ErrorKillDelay cycles after the report, later than rh_jobseq would, so that the unit must stop
+  // issuing for the slot on its own.
+  localparam bit BusError = Scenario == ScenarioBusError || Scenario == ScenarioBusErrorHead;
+  localparam longint unsigned ErrorKillDelay = 20;
 
   // Record queue fill, after the small run. The last leaf gets empty runs in three groups, and it is
   // held back while their end markers fill its output stage, so that no row leaves its record queue.
@@ -157,22 +165,22 @@ module tb_rh_fetch;
     longint unsigned beats;
   } run_t;
 
-  group_t          groups                         [    $];
-  int unsigned     merge_group = 0;
-  int unsigned     kill_group = KillAhead ? 1 : 2;
-  bit              kill_done = 1'b0;
+  group_t groups[$];
+  int unsigned merge_group = 0;
+  int unsigned kill_group = Scenario == ScenarioBusErrorHead ? 0 : KillAhead || BusError ? 1 : 2;
+  bit kill_done = 1'b0;
   longint unsigned kill_cycle = 0;
-  int unsigned     quiet_pulses = 0;
+  int unsigned quiet_pulses = 0;
   longint unsigned quiet_cycle = 0;
-  int unsigned     reports_at_kill = 0;
-  bit              kill_slot_reused = 1'b0;
-  block_t          expect_blocks                  [FanIn] [$];
+  int unsigned reports_at_kill = 0;
+  bit kill_slot_reused = 1'b0;
+  block_t expect_blocks[FanIn][$];
   // the killed run's beats in each leaf, and those requested, which place the later runs
-  longint unsigned kill_run_beats                 [FanIn];
-  longint unsigned kill_requested                 [FanIn];
-  run_t            leaf_runs                      [FanIn] [$];
-  longint unsigned leaf_granule                   [FanIn];
-  longint unsigned run_requested                  [FanIn];
+  longint unsigned kill_run_beats[FanIn];
+  longint unsigned kill_requested[FanIn];
+  run_t leaf_runs[FanIn][$];
+  longint unsigned leaf_granule[FanIn];
+  longint unsigned run_requested[FanIn];
 
   function automatic int unsigned granules_of(int unsigned rec_bytes);
     return rec_bytes / 16;
@@ -336,6 +344,25 @@ module tb_rh_fetch;
     if (errors > 10) $fatal(1, "too many errors");
   endtask
 
+  // A request of the error group's slot is first presented at most two cycles after the error beat.
+  bit          req_held = 1'b0;
+  int unsigned error_slot_requests = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && BusError && rd_req_valid_o && !req_held && groups[kill_group].error_sent
+        && !kill_slot_reused && rd_req_o.slot == groups[kill_group].cmd.slot
+        && cycle > groups[kill_group].error_cycle) begin
+      error_slot_requests++;
+      if (cycle > groups[kill_group].error_cycle + 2)
+        fail($sformatf(
+             "read request of slot %0d first presented %0d cycles after its error beat",
+             rd_req_o.slot,
+             cycle - groups[kill_group].error_cycle
+             ));
+    end
+    req_held = rst_ni && rd_req_valid_o && !rd_req_ready_i;
+  end
+
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (!rst_ni) begin
@@ -436,11 +463,9 @@ module tb_rh_fetch;
           if (t == FillLeaf && b.group == FillGroup) fill_beats++;
           if (KillHeld && b.group == kill_group) held_release = cycle;
 
-          // Error beats. Group 1 gets one while beats of group 0 are still to come, so it sits
-          // behind the head, and group 0 gets one with more of its own beats to come. Late beats
-          // of a killed group all get SLVERR and must never be reported.
+          // the error beat, and late beats of a killed group, which must never be reported
           error_beat = 1'b0;
-          if (Scenario == ScenarioBusError && b.group <= 1 && !groups[b.group].error_sent
+          if (BusError && b.group == kill_group && !groups[b.group].error_sent
               && (b.group == 0 ? group_beats_left[0] > 1 : group_beats_left[0] != 0)) begin
             error_beat = 1'b1;
             groups[b.group].error_sent = 1'b1;
@@ -1440,10 +1465,12 @@ module tb_rh_fetch;
         int unsigned last_count;
         runs     = Scenario == ScenarioKill && g == kill_group ? FanIn : $urandom_range(1, FanIn);
         run_log2 = Scenario == ScenarioKill && g == kill_group ? 7 : $urandom_range(4, 6);
-        // a long head group with empty runs in half the leaves, which start group 1 at once
-        if (Scenario == ScenarioBusError && g == 0) begin
-          runs     = FanIn / 2;
-          run_log2 = 8;
+        // A long head group with empty runs in half the leaves, which start group 1 at once, and a
+        // group 1 whose runs exceed the stream buffers, so both still have bursts to issue at the
+        // error beat.
+        if (BusError && g <= 1) begin
+          runs     = g == 0 ? FanIn / 2 : FanIn;
+          run_log2 = g == 0 ? 8 : 9;
         end
         rec_bytes  = 16 * $urandom_range(1, 3);
         last_count = g == 2 && Scenario != ScenarioKill ? 0 : $urandom_range(1, 1 << run_log2);
@@ -1451,6 +1478,8 @@ module tb_rh_fetch;
                   base + BeatBytes * $urandom_range(0, 4096 / BeatBytes - 1), 1'b0);
         base += 64'h100_0000;
       end
+      // the next job of the error slot comes after the kill's quiet
+      if (BusError) groups[kill_group+RhSlots].after_quiet = 1'b1;
     end
     for (int unsigned g = 0; g < groups.size(); g++) begin
       group_beats_left.push_back(0);
@@ -1468,7 +1497,7 @@ module tb_rh_fetch;
       while (reports < groups.size() && silent(reports)) reports++;
       finished = reports == groups.size() && merge_group == groups.size() && write_queue.size() == 0
                  && batch.size() == 0
-                 && (Scenario != ScenarioKill && !KillAhead || quiet_pulses == 1);
+                 && (Scenario != ScenarioKill && !KillAhead && !BusError || quiet_pulses == 1);
 
       // Kill one group's slot once its command was taken and its merge has started. In the other
       // kill scenario the group is second in the queue, some of its data is in a leaf, and the group
@@ -1480,7 +1509,9 @@ module tb_rh_fetch;
               kill_group
           ) != 0 || KillAhead && !kill_done && cmd_next > kill_group && merge_group == 0 &&
               reports == 0 && !rpt_valid_o && records_merged > 40 &&
-              group_beats_done[kill_group] != 0 && (!KillHeld || held_left() != 0)) begin
+              group_beats_done[kill_group] != 0 && (!KillHeld || held_left() != 0) ||
+              BusError && !kill_done && groups[kill_group].error_reported &&
+              cycle >= groups[kill_group].error_report_cycle + ErrorKillDelay) begin
         reports_at_kill = reports;
         kill_reads_in_flight = in_flight_of(kill_group);
         main_kill_valid <= 1'b1;
@@ -1550,16 +1581,15 @@ module tb_rh_fetch;
     if (Scenario == ScenarioPortPriority && (word_refusals == 0 || granule_reads_checked == 0))
       fail("port priority: no word read met a write read");
     if ((Scenario == ScenarioKill || KillAhead) && !kill_done) fail("the kill was never issued");
-    if (Scenario == ScenarioBusError) begin
-      for (int unsigned g = 0; g <= 1; g++) begin
-        if (!groups[g].error_sent) fail($sformatf("no error beat was sent for group %0d", g));
-        else if (!groups[g].error_reported)
-          fail($sformatf("the error of group %0d was never reported", g));
-      end
+    if (BusError) begin
+      if (!groups[kill_group].error_sent) fail("no error beat was sent");
+      else if (!groups[kill_group].error_reported) fail("the error was never reported");
+      if (!kill_done) fail("the slot of the error was never killed");
       $display(
-          "bus error: group 0 at the head reported %0d cycles after its error beat, group 1 behind it %0d",
-          groups[0].error_report_cycle - groups[0].error_cycle,
-          groups[1].error_report_cycle - groups[1].error_cycle);
+          "bus error in group %0d (%s): reported %0d cycles after its error beat, %0d requests of its slot first presented after the beat, %0d late error beats",
+          kill_group, kill_group == 0 ? "at the head" : "behind the head",
+          groups[kill_group].error_report_cycle - groups[kill_group].error_cycle,
+          error_slot_requests, late_errors);
     end
     if (KillHeld && late_errors == 0) fail("no late beat of the killed group carried an error");
     if (KillHeld && held_at_kill == 0) fail("no burst of the killed group in flight at the kill");
