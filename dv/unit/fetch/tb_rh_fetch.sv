@@ -25,7 +25,15 @@ module tb_rh_fetch;
   localparam int unsigned ScenarioPortPriority = 6;
   localparam int unsigned ScenarioGrantCases = 7;
   localparam int unsigned ScenarioKillHeld = 8;
+  localparam int unsigned ScenarioBusErrorHead = 9;
   localparam bit FullRate = Scenario == ScenarioGranuleMap || Scenario == ScenarioPortPriority;
+
+  // Read errors. One beat of the error group gets SLVERR: in the head group with more of its beats
+  // to come, or in group 1 while the head group still has beats to come. The bench kills the slot
+  // ErrorKillDelay cycles after the report, later than rh_jobseq would, so that the unit must stop
+  // issuing for the slot on its own.
+  localparam bit BusError = Scenario == ScenarioBusError || Scenario == ScenarioBusErrorHead;
+  localparam longint unsigned ErrorKillDelay = 20;
 
   // Record queue fill, after the small run. The last leaf gets empty runs in three groups, and it is
   // held back while their end markers fill its output stage, so that no row leaves its record queue.
@@ -132,10 +140,14 @@ module tb_rh_fetch;
 
   // groups and the expected leaf streams
   typedef struct {
-    rh_group_cmd_t cmd;
-    int unsigned   rec_bytes;
-    bit            killed;
-    bit            after_quiet;
+    rh_group_cmd_t   cmd;
+    int unsigned     rec_bytes;
+    bit              killed;
+    bit              after_quiet;
+    bit              error_sent;
+    longint unsigned error_cycle;
+    bit              error_reported;
+    longint unsigned error_report_cycle;
   } group_t;
 
   typedef struct {
@@ -153,22 +165,22 @@ module tb_rh_fetch;
     longint unsigned beats;
   } run_t;
 
-  group_t          groups                         [    $];
-  int unsigned     merge_group = 0;
-  int unsigned     kill_group = KillAhead ? 1 : 2;
-  bit              kill_done = 1'b0;
+  group_t groups[$];
+  int unsigned merge_group = 0;
+  int unsigned kill_group = Scenario == ScenarioBusErrorHead ? 0 : KillAhead || BusError ? 1 : 2;
+  bit kill_done = 1'b0;
   longint unsigned kill_cycle = 0;
-  int unsigned     quiet_pulses = 0;
+  int unsigned quiet_pulses = 0;
   longint unsigned quiet_cycle = 0;
-  int unsigned     reports_at_kill = 0;
-  bit              kill_slot_reused = 1'b0;
-  block_t          expect_blocks                  [FanIn] [$];
+  int unsigned reports_at_kill = 0;
+  bit kill_slot_reused = 1'b0;
+  block_t expect_blocks[FanIn][$];
   // the killed run's beats in each leaf, and those requested, which place the later runs
-  longint unsigned kill_run_beats                 [FanIn];
-  longint unsigned kill_requested                 [FanIn];
-  run_t            leaf_runs                      [FanIn] [$];
-  longint unsigned leaf_granule                   [FanIn];
-  longint unsigned run_requested                  [FanIn];
+  longint unsigned kill_run_beats[FanIn];
+  longint unsigned kill_requested[FanIn];
+  run_t leaf_runs[FanIn][$];
+  longint unsigned leaf_granule[FanIn];
+  longint unsigned run_requested[FanIn];
 
   function automatic int unsigned granules_of(int unsigned rec_bytes);
     return rec_bytes / 16;
@@ -181,19 +193,23 @@ module tb_rh_fetch;
     group_t          g;
     int unsigned     gi;
     longint unsigned run_bytes;
-    gi               = groups.size();
-    g.cmd            = '0;
-    g.cmd.slot       = RhSlotW'(slot);
-    g.cmd.src_base   = RhAddrW'(base);
-    g.cmd.run_log2   = RhRunLog2W'(run_log2);
-    g.cmd.runs       = (RhRunW + 1)'(runs);
-    g.cmd.last_count = RhCountW'(last_count);
-    g.cmd.total      = RhCountW'((runs - 1) * (1 << run_log2) + last_count);
-    g.cmd.rec_code   = 2'(rec_bytes / 16 - 1);
-    g.cmd.key_len    = 6'(rec_bytes == 16 ? 8 : rec_bytes == 32 ? 24 : 40);
-    g.rec_bytes      = rec_bytes;
-    g.killed         = 1'b0;
-    g.after_quiet    = 1'b0;
+    gi                   = groups.size();
+    g.cmd                = '0;
+    g.cmd.slot           = RhSlotW'(slot);
+    g.cmd.src_base       = RhAddrW'(base);
+    g.cmd.run_log2       = RhRunLog2W'(run_log2);
+    g.cmd.runs           = (RhRunW + 1)'(runs);
+    g.cmd.last_count     = RhCountW'(last_count);
+    g.cmd.total          = RhCountW'((runs - 1) * (1 << run_log2) + last_count);
+    g.cmd.rec_code       = 2'(rec_bytes / 16 - 1);
+    g.cmd.key_len        = 6'(rec_bytes == 16 ? 8 : rec_bytes == 32 ? 24 : 40);
+    g.rec_bytes          = rec_bytes;
+    g.killed             = 1'b0;
+    g.after_quiet        = 1'b0;
+    g.error_sent         = 1'b0;
+    g.error_cycle        = 0;
+    g.error_reported     = 1'b0;
+    g.error_report_cycle = 0;
     groups.push_back(g);
     run_bytes = longint'(rec_bytes) << run_log2;
     for (int unsigned i = 0; i < FanIn; i++) begin
@@ -290,7 +306,6 @@ module tb_rh_fetch;
     int unsigned     sent;
     longint unsigned ready_at;
     int unsigned     group;
-    bit              error;
   } burst_t;
 
   burst_t          tag_queue             [FanIn] [$];
@@ -301,8 +316,7 @@ module tb_rh_fetch;
   int unsigned     group_beats_left      [    $];
   int unsigned     group_beats_done      [    $];
   int unsigned     errors = 0;
-  int unsigned     error_burst_group = 1;
-  bit              error_done = 1'b0;
+  int unsigned     late_errors = 0;
   int unsigned     fill_beats = 0;
   bit              fill_hold = 1'b0;
   bit              fill_reached = 1'b0;
@@ -329,6 +343,25 @@ module tb_rh_fetch;
     errors++;
     if (errors > 10) $fatal(1, "too many errors");
   endtask
+
+  // A request of the error group's slot is first presented at most two cycles after the error beat.
+  bit          req_held = 1'b0;
+  int unsigned error_slot_requests = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && BusError && rd_req_valid_o && !req_held && groups[kill_group].error_sent
+        && !kill_slot_reused && rd_req_o.slot == groups[kill_group].cmd.slot
+        && cycle > groups[kill_group].error_cycle) begin
+      error_slot_requests++;
+      if (cycle > groups[kill_group].error_cycle + 2)
+        fail($sformatf(
+             "read request of slot %0d first presented %0d cycles after its error beat",
+             rd_req_o.slot,
+             cycle - groups[kill_group].error_cycle
+             ));
+    end
+    req_held = rst_ni && rd_req_valid_o && !rd_req_ready_i;
+  end
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
@@ -399,8 +432,6 @@ module tb_rh_fetch;
             break;
           end
         end
-        b.error = Scenario == ScenarioBusError && !error_done && b.group == error_burst_group;
-        if (b.error) error_done = 1'b1;
         tag_queue[leaf].push_back(b);
         if (b.group > merge_group) prefetch_reads++;
         group_beats_left[b.group] += b.beats;
@@ -423,6 +454,7 @@ module tb_rh_fetch;
           int unsigned t;
           burst_t b;
           logic [BeatBits-1:0] data;
+          bit error_beat;
           t = candidates[$urandom_range(0, candidates.size()-1)];
           b = tag_queue[t][0];
           for (int unsigned j = 0; j < BeatBytes; j++) begin
@@ -430,9 +462,23 @@ module tb_rh_fetch;
           end
           if (t == FillLeaf && b.group == FillGroup) fill_beats++;
           if (KillHeld && b.group == kill_group) held_release = cycle;
+
+          // the error beat, and late beats of a killed group, which must never be reported
+          error_beat = 1'b0;
+          if (BusError && b.group == kill_group && !groups[b.group].error_sent
+              && (b.group == 0 ? group_beats_left[0] > 1 : group_beats_left[0] != 0)) begin
+            error_beat = 1'b1;
+            groups[b.group].error_sent = 1'b1;
+            groups[b.group].error_cycle = cycle + 1;
+          end
+          if (kill_done && b.group == kill_group && cycle > kill_cycle) begin
+            error_beat = 1'b1;
+            late_errors++;
+          end
+
           rd_rsp_valid_i <= 1'b1;
           rd_rsp_i.tag   <= RhTagW'(t);
-          rd_rsp_i.resp  <= b.error ? AxiRespSlverr : AxiRespOkay;
+          rd_rsp_i.resp  <= error_beat ? AxiRespSlverr : AxiRespOkay;
           rd_rsp_i.last  <= b.sent + 1 == b.beats;
           rd_data_i      <= data;
           group_beats_left[b.group]--;
@@ -1218,8 +1264,15 @@ module tb_rh_fetch;
     end
   end
 
-  // reports, one per group in order, after all of its reads returned
+  // Reports. A group reports OK in order after all of its reads returned. A group with a read
+  // error instead reports the error once, at most ErrorReportBound cycles after the cycle in which
+  // its error beat was on rd_rsp_valid_i, and never reports OK.
+  localparam longint unsigned ErrorReportBound = 2;
   int unsigned reports = 0;
+
+  function automatic bit silent(int unsigned g);
+    return groups[g].killed || groups[g].error_reported;
+  endfunction
 
   always @(posedge clk_i) begin
     if (rst_ni && kill_valid && !sweep_active) kill_seen_cycle = cycle;
@@ -1239,8 +1292,30 @@ module tb_rh_fetch;
             "quiet of the killed group after %0d reports, at the kill %0d", reports, reports_at_kill
             ));
     end
-    while (reports < groups.size() && groups[reports].killed) reports++;
-    if (rst_ni && rpt_valid_o) begin
+    while (reports < groups.size() && silent(reports)) reports++;
+    if (rst_ni && rpt_valid_o && rpt_o.status == StatusBusError) begin
+      int found;
+      found = -1;
+      foreach (groups[g])
+      if (found < 0 && groups[g].error_sent && !groups[g].error_reported && !groups[g].killed
+          && groups[g].cmd.slot == rpt_o.slot)
+        found = g;
+      if (found < 0) begin
+        fail($sformatf("bus error report of slot %0d without an error beat to report", rpt_o.slot));
+      end else begin
+        if (cycle - groups[found].error_cycle > ErrorReportBound)
+          fail($sformatf(
+               "group %0d: bus error reported %0d cycles after its error beat, bound %0d",
+               found,
+               cycle - groups[found].error_cycle,
+               ErrorReportBound
+               ));
+        if (rpt_o.detail != 24'({4'd3, AxiRespSlverr}))
+          fail($sformatf("group %0d: bus error detail %h", found, rpt_o.detail));
+        groups[found].error_reported = 1'b1;
+        groups[found].error_report_cycle = cycle;
+      end
+    end else if (rst_ni && rpt_valid_o) begin
       group_t g;
       if (reports >= groups.size()) begin
         fail("report without a group");
@@ -1249,17 +1324,9 @@ module tb_rh_fetch;
         if (rpt_o.slot != g.cmd.slot) fail($sformatf("report %0d slot %0d", reports, rpt_o.slot));
         if (group_beats_left[reports] != 0)
           fail($sformatf("report %0d before its reads returned", reports));
-        if (Scenario == ScenarioBusError && reports == error_burst_group) begin
-          if (rpt_o.status != StatusBusError || rpt_o.detail != 24'({4'd3, AxiRespSlverr}))
-            fail($sformatf(
-                 "report %0d: status %h detail %h, expected a bus error",
-                 reports,
-                 rpt_o.status,
-                 rpt_o.detail
-                 ));
-        end else if (rpt_o.status != StatusOk) begin
+        if (g.error_sent) fail($sformatf("report %0d: OK for a group with an error beat", reports));
+        if (rpt_o.status != StatusOk)
           fail($sformatf("report %0d: status %h", reports, rpt_o.status));
-        end
       end
       reports++;
     end
@@ -1285,7 +1352,7 @@ module tb_rh_fetch;
     idle = 1'b0;
     for (longint unsigned c = 0; c < WatchdogCycles && !idle; c++) begin
       @(posedge clk_i);
-      while (reports < groups.size() && groups[reports].killed) reports++;
+      while (reports < groups.size() && silent(reports)) reports++;
       idle = reports == groups.size() && merge_group == groups.size() && write_queue.size() == 0
              && batch.size() == 0;
       for (int unsigned i = 0; i < FanIn; i++) begin
@@ -1396,14 +1463,23 @@ module tb_rh_fetch;
         int unsigned run_log2;
         int unsigned rec_bytes;
         int unsigned last_count;
-        runs       = Scenario == ScenarioKill && g == kill_group ? FanIn : $urandom_range(1, FanIn);
-        run_log2   = Scenario == ScenarioKill && g == kill_group ? 7 : $urandom_range(4, 6);
+        runs     = Scenario == ScenarioKill && g == kill_group ? FanIn : $urandom_range(1, FanIn);
+        run_log2 = Scenario == ScenarioKill && g == kill_group ? 7 : $urandom_range(4, 6);
+        // A long head group with empty runs in half the leaves, which start group 1 at once, and a
+        // group 1 whose runs exceed the stream buffers, so both still have bursts to issue at the
+        // error beat.
+        if (BusError && g <= 1) begin
+          runs     = g == 0 ? FanIn / 2 : FanIn;
+          run_log2 = g == 0 ? 8 : 9;
+        end
         rec_bytes  = 16 * $urandom_range(1, 3);
         last_count = g == 2 && Scenario != ScenarioKill ? 0 : $urandom_range(1, 1 << run_log2);
         add_group(g % RhSlots, runs, run_log2, last_count, rec_bytes,
                   base + BeatBytes * $urandom_range(0, 4096 / BeatBytes - 1), 1'b0);
         base += 64'h100_0000;
       end
+      // the next job of the error slot comes after the kill's quiet
+      if (BusError) groups[kill_group+RhSlots].after_quiet = 1'b1;
     end
     for (int unsigned g = 0; g < groups.size(); g++) begin
       group_beats_left.push_back(0);
@@ -1418,10 +1494,10 @@ module tb_rh_fetch;
 
     for (longint unsigned c = 0; c < WatchdogCycles && !finished; c++) begin
       @(posedge clk_i);
-      while (reports < groups.size() && groups[reports].killed) reports++;
+      while (reports < groups.size() && silent(reports)) reports++;
       finished = reports == groups.size() && merge_group == groups.size() && write_queue.size() == 0
                  && batch.size() == 0
-                 && (Scenario != ScenarioKill && !KillAhead || quiet_pulses == 1);
+                 && (Scenario != ScenarioKill && !KillAhead && !BusError || quiet_pulses == 1);
 
       // Kill one group's slot once its command was taken and its merge has started. In the other
       // kill scenario the group is second in the queue, some of its data is in a leaf, and the group
@@ -1433,7 +1509,9 @@ module tb_rh_fetch;
               kill_group
           ) != 0 || KillAhead && !kill_done && cmd_next > kill_group && merge_group == 0 &&
               reports == 0 && !rpt_valid_o && records_merged > 40 &&
-              group_beats_done[kill_group] != 0 && (!KillHeld || held_left() != 0)) begin
+              group_beats_done[kill_group] != 0 && (!KillHeld || held_left() != 0) ||
+              BusError && !kill_done && groups[kill_group].error_reported &&
+              cycle >= groups[kill_group].error_report_cycle + ErrorKillDelay) begin
         reports_at_kill = reports;
         kill_reads_in_flight = in_flight_of(kill_group);
         main_kill_valid <= 1'b1;
@@ -1503,6 +1581,17 @@ module tb_rh_fetch;
     if (Scenario == ScenarioPortPriority && (word_refusals == 0 || granule_reads_checked == 0))
       fail("port priority: no word read met a write read");
     if ((Scenario == ScenarioKill || KillAhead) && !kill_done) fail("the kill was never issued");
+    if (BusError) begin
+      if (!groups[kill_group].error_sent) fail("no error beat was sent");
+      else if (!groups[kill_group].error_reported) fail("the error was never reported");
+      if (!kill_done) fail("the slot of the error was never killed");
+      $display(
+          "bus error in group %0d (%s): reported %0d cycles after its error beat, %0d requests of its slot first presented after the beat, %0d late error beats",
+          kill_group, kill_group == 0 ? "at the head" : "behind the head",
+          groups[kill_group].error_report_cycle - groups[kill_group].error_cycle,
+          error_slot_requests, late_errors);
+    end
+    if (KillHeld && late_errors == 0) fail("no late beat of the killed group carried an error");
     if (KillHeld && held_at_kill == 0) fail("no burst of the killed group in flight at the kill");
     if (KillHeld && reuse_behind_held == 0)
       fail("no burst of the reusing group issued behind a held burst of the same leaf");
