@@ -85,6 +85,7 @@ module rh_write
     logic [4:0]    bursts;
     logic [4:0]    sent;
     logic          error;
+    logic          reported;
     logic [1:0]    resp;
     rh_group_cmd_t cmd;
   } group_t;
@@ -92,6 +93,7 @@ module rh_write
   logic [RhSlots-1:0] killing;
   logic [RhSlots-1:0] dropping_q;
   logic [Groups-1:0] group_killed;
+  logic [Groups-1:0] group_final;
 
   // group table
   group_t [Groups-1:0] group_q;
@@ -154,6 +156,7 @@ module rh_write
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
       group_killed[g] = group_q[g].killed;
+      group_final[g]  = group_q[g].cmd.final_pass;
     end
   end
 
@@ -417,23 +420,23 @@ module rh_write
     end
   end
 
-  assign chk_slot_o     = jn_q.slot;
-  assign chk_mask_o     = jn_packed;
-  assign chk_recs_o     = jn_joined;
-  assign chk_last_o     = jn_q.end_marker;
-  assign perf_records_o = first_fire && jn_final ? 8'(jn_count) : '0;
+  assign chk_slot_o = jn_q.slot;
+  assign chk_mask_o = jn_packed;
+  assign chk_recs_o = jn_joined;
+  assign chk_last_o = jn_q.end_marker;
 
   // packer and bursts
-  logic              cut_valid;
-  logic [GroupW-1:0] cut_group;
-  logic              done_valid;
-  logic [GroupW-1:0] done_group;
-  logic [       1:0] done_resp;
-  logic              skip_valid;
-  logic [GroupW-1:0] skip_group;
-  logic              sent_valid;
-  logic [GroupW-1:0] sent_group;
-  logic [Groups-1:0] pack_holds;
+  logic                  cut_valid;
+  logic [    GroupW-1:0] cut_group;
+  logic                  done_valid;
+  logic [    GroupW-1:0] done_group;
+  logic [           1:0] done_resp;
+  logic                  skip_valid;
+  logic [    GroupW-1:0] skip_group;
+  logic                  sent_valid;
+  logic [    GroupW-1:0] sent_group;
+  logic [    Groups-1:0] pack_holds;
+  logic [WordCountW-1:0] index_words;
 
   rh_write_pack #(
       .Cfg   (Cfg),
@@ -451,6 +454,7 @@ module rh_write
       .step_count_i   (step_count),
       .step_words_i   (step_words),
       .group_killed_i (group_killed),
+      .group_final_i  (group_final),
       .wr_req_valid_o (wr_req_valid_o),
       .wr_req_ready_i (wr_req_ready_i),
       .wr_req_o       (wr_req_o),
@@ -470,21 +474,47 @@ module rh_write
       .skip_group_o   (skip_group),
       .sent_valid_o   (sent_valid),
       .sent_group_o   (sent_group),
-      .holds_group_o  (pack_holds)
+      .holds_group_o  (pack_holds),
+      .index_words_o  (index_words)
   );
+
+  assign perf_records_o = 8'(index_words);
+
+  // write errors, reported as they arrive
+  logic [Groups-1:0] error_pending;
+  logic              error_report;
+  logic [GroupW-1:0] error_group;
+
+  always_comb begin
+    error_report = 1'b0;
+    error_group  = '0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      error_pending[g] = group_valid(GroupW'(g)) && group_q[g].error && !group_q[g].reported &&
+          !group_q[g].killed;
+      if (error_pending[g]) begin
+        error_report = 1'b1;
+        error_group  = GroupW'(g);
+      end
+    end
+  end
 
   // group bookkeeping
   logic head_report;
   logic head_retire;
   logic head_blocks;
+  logic head_closed;
   logic cur_skip;
 
-  assign head_report = head_valid && head_ptr_q != cur_ptr_q && head_entry.ended
+  // A group that has reported an error still runs until its kill arrives, and at the head it
+  // retires without a second report.
+  assign head_closed = head_valid && head_ptr_q != cur_ptr_q && head_entry.ended
                        && head_entry.bursts == '0 && !head_entry.killed;
+  assign head_report = head_closed && !head_entry.error && !error_report;
   assign head_blocks = rq_q.valid && rq_q.group == head_group || d1_q.valid && d1_q.group == head_group
                        || d2_q.valid && d2_q.group == head_group
                        || jn_q.valid && jn_q.group == head_group;
-  assign head_retire = head_report || head_valid && head_ptr_q != cur_ptr_q
+  assign head_retire = head_report || head_closed && head_entry.reported
+                       || head_valid && head_ptr_q != cur_ptr_q
                        && head_entry.bursts == '0 && head_entry.killed && !pack_holds[head_group]
                        && !head_blocks;
   assign cur_skip = cur_valid && cur_entry.killed;
@@ -510,6 +540,9 @@ module rh_write
           group_q[g].resp  <= done_resp;
         end
       end
+      if (error_report) begin
+        group_q[error_group].reported <= 1'b1;
+      end
       if (first_fire) begin
         group_q[jn_q.group].started <= 1'b1;
       end
@@ -530,6 +563,7 @@ module rh_write
             bursts: '0,
             sent: '0,
             error: 1'b0,
+            reported: 1'b0,
             resp: '0,
             cmd: cmd_i
         };
@@ -539,13 +573,14 @@ module rh_write
   end
 
   always_comb begin
-    rpt_valid_o  = head_report;
+    rpt_valid_o  = error_report || head_report;
     rpt_o        = '0;
     rpt_o.slot   = head_entry.cmd.slot;
     rpt_o.status = StatusOk;
-    if (head_entry.error) begin
+    if (error_report) begin
+      rpt_o.slot   = group_q[error_group].cmd.slot;
       rpt_o.status = StatusBusError;
-      rpt_o.detail = 24'({4'(UnitWrite), head_entry.resp});
+      rpt_o.detail = 24'({4'(UnitWrite), group_q[error_group].resp});
     end
   end
 
@@ -664,6 +699,25 @@ module rh_write
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_valid_o |-> quiet_clean)
   else $error("rh_write: quiet while the slot still holds a burst, a group, a block or a read");
+
+  // the first error response of a live group is reported in the next cycle
+  logic               error_arrives;
+  logic [RhSlotW-1:0] done_slot;
+
+  assign done_slot = group_q[done_group].cmd.slot;
+  assign error_arrives = done_valid && done_resp != AxiRespOkay && group_valid(
+      done_group
+  ) && !group_q[done_group].error && !group_q[done_group].killed &&
+      !(kill_valid_i && kill_slot_i == done_slot);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) error_arrives
+    |=> rpt_valid_o && rpt_o.status == StatusBusError && rpt_o.slot == $past(
+      done_slot
+  ))
+  else $error("rh_write: write error not reported in the cycle after its response");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_report |-> !head_entry.reported)
+  else $error("rh_write: second report of a group");
 
   for (genvar g = 0; g < Groups; g++) begin : gen_group_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) group_q[g].sent <= group_q[g].bursts)

@@ -21,8 +21,9 @@ module rh_write_pack
     input  logic [$clog2(4*Cfg.lanes+1)-1:0]       step_count_i,
     input  logic [          4*Cfg.lanes-1:0][31:0] step_words_i,
 
-    // killed flags per group entry, kept until the entry retires
+    // killed and final-pass flags per group entry, kept until the entry retires
     input logic [(1<<GroupW)-1:0] group_killed_i,
+    input logic [(1<<GroupW)-1:0] group_final_i,
 
     // write client
     output logic                            wr_req_valid_o,
@@ -50,7 +51,10 @@ module rh_write_pack
     output logic              sent_valid_o,
     output logic [GroupW-1:0] sent_group_o,
 
-    output logic [(1<<GroupW)-1:0] holds_group_o
+    output logic [(1<<GroupW)-1:0] holds_group_o,
+
+    // index entries of the final-pass beats sent in the previous cycle
+    output logic [$clog2(4*Cfg.lanes+1)-1:0] index_words_o
 );
 
   localparam int unsigned BeatBytes = rh_beat_bytes(Cfg);
@@ -83,6 +87,7 @@ module rh_write_pack
   typedef struct packed {
     logic [7:0] len;
     logic       skip;
+    logic       index;
   } wdesc_t;
 
   // packer state
@@ -323,7 +328,7 @@ module rh_write_pack
     wr_req_o.tag  = RhTagW'(aw_head.group);
   end
 
-  assign w_push_desc  = '{len: aw_head.len, skip: aw_skip};
+  assign w_push_desc  = '{len: aw_head.len, skip: aw_skip, index: group_final_i[aw_head.group]};
 
   assign skip_valid_o = aw_skip;
   assign skip_group_o = aw_head.group;
@@ -377,11 +382,32 @@ module rh_write_pack
     end
   end
 
+  // index entries sent
+  logic [WordCountW-1:0] beat_words;
+  logic [WordCountW-1:0] index_words_q;
+
+  always_comb begin
+    beat_words = '0;
+    for (int unsigned w = 0; w < Words; w++) begin
+      beat_words = beat_words + WordCountW'(beat_out.word_valid[w]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_words_q <= '0;
+    end else begin
+      index_words_q <= wr_data_valid_o && wr_data_ready_i && w_head.index ? beat_words : '0;
+    end
+  end
+
+  assign index_words_o = index_words_q;
+
   // each burst carries its group in the tag, so responses of different groups may return in any
   // order
-  assign done_valid_o = wr_rsp_valid_i;
-  assign done_group_o = wr_rsp_i.tag[GroupW-1:0];
-  assign done_resp_o  = wr_rsp_i.resp;
+  assign done_valid_o  = wr_rsp_valid_i;
+  assign done_group_o  = wr_rsp_i.tag[GroupW-1:0];
+  assign done_resp_o   = wr_rsp_i.resp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

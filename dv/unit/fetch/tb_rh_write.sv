@@ -16,6 +16,8 @@ module tb_rh_write;
   localparam int unsigned LateTrials = 1;
   localparam int unsigned BehindTrials = 9;
   localparam int unsigned BehindQuietBound = 2;
+  localparam int unsigned ErrorTrials = 5;
+  localparam int unsigned PerfTrials = 2;
   localparam int unsigned WatchdogCycles = 300000;
 
   logic clk_i = 1'b0;
@@ -128,8 +130,8 @@ module tb_rh_write;
       .chk_last_i   (chk_last),
       .rpt_valid_o  (check_rpt_valid),
       .rpt_o        (check_rpt),
-      .kill_valid_i (1'b0),
-      .kill_slot_i  ('0),
+      .kill_valid_i (kill_valid),
+      .kill_slot_i  (kill_slot),
       .quiet_valid_o(),
       .quiet_slot_o ()
   );
@@ -164,7 +166,8 @@ module tb_rh_write;
   bit group_killed[int];
   longint unsigned loaded_at[logic [31:0]];
   localparam int unsigned AllGroups = Groups + RateTrials + LateTrials + 2 * KillTrials
-                                       + 2 * InFlightTrials + 2 * BehindTrials;
+                                       + 2 * InFlightTrials + 2 * BehindTrials + 3 * ErrorTrials
+                                       + 2 * PerfTrials;
   int unsigned group_pending[AllGroups];
   int unsigned group_requests[AllGroups];
   int b_group[$];
@@ -187,14 +190,14 @@ module tb_rh_write;
 
   task automatic add_group(int unsigned slot, bit final_pass, int unsigned rec_bytes,
                            longint unsigned dst, int unsigned max_count = 60,
-                           int unsigned min_count = 1);
+                           int unsigned min_count = 1, int unsigned min_runs = 1);
     group_t      g;
     rec_t        runs      [Banks][$];
     int unsigned key_len;
     int unsigned runs_used;
     key_len = rec_bytes == 16 ? $urandom_range(1, 8) :
         rec_bytes == 32 ? $urandom_range(9, 24) : $urandom_range(25, 40);
-    runs_used = $urandom_range(1, Banks);
+    runs_used = $urandom_range(min_runs, Banks);
     g.cmd = '0;
     g.cmd.slot = RhSlotW'(slot);
     g.cmd.rec_code = 2'(rec_bytes / 16 - 1);
@@ -591,6 +594,19 @@ module tb_rh_write;
   longint unsigned perf_total = 0;
   int unsigned     short_first = 0;
 
+  // write error injection: the responses of error_group wait until two of its bursts are
+  // outstanding, the first one then given carries error_resp and its later ones the other error
+  // code, and they are held for ErrorHold cycles after the first error
+  localparam int unsigned ErrorHold = 50;
+  localparam int unsigned WriterUnit = 4;
+  int                    error_group = -1;
+  logic            [1:0] error_resp;
+  bit                    error_given = 1'b0;
+  longint unsigned       error_drive_cycle;
+  bit                    aw_stall = 1'b0;
+  longint unsigned       index_words        [AllGroups];
+  longint unsigned       w_beats            [AllGroups];
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       wr_req_ready_i  <= 1'b0;
@@ -633,7 +649,16 @@ module tb_rh_write;
           fail("write data before its request");
         end else begin
           burst_t b;
+          int     beat_owner;
           b = aw_queue[0];
+          beat_owner = owner_of(b.addr + longint'(b.sent) * BeatBytes);
+          if (beat_owner >= 0) begin
+            w_beats[beat_owner]++;
+            if (groups[beat_owner].cmd.final_pass) begin
+              for (int unsigned j = 0; j < BeatBytes; j += 4)
+              index_words[beat_owner] += wr_strb_o[j];
+            end
+          end
           for (int unsigned j = 0; j < BeatBytes; j++) begin
             if (wr_strb_o[j]) begin
               longint unsigned a;
@@ -657,11 +682,21 @@ module tb_rh_write;
         bit older;
         older = 1'b0;
         for (int j = 0; j < k; j++) if (b_tag[j] == b_tag[k]) older = 1'b1;
-        if (!older && b_due[k] <= cycle && b_group[k] != hold_group) begin
+        if (!older && b_due[k] <= cycle && b_group[k] != hold_group
+            && !(b_group[k] == error_group && !error_given && group_pending[b_group[k]] < 2)
+            && !(b_group[k] == error_group && error_given
+                 && cycle < error_drive_cycle + ErrorHold)) begin
           group_pending[b_group[k]]--;
           wr_rsp_valid_i <= 1'b1;
           wr_rsp_i.resp  <= AxiRespOkay;
-          wr_rsp_i.tag   <= RhTagW'(b_tag[k]);
+          if (b_group[k] == error_group && error_given) begin
+            wr_rsp_i.resp <= error_resp == AxiRespSlverr ? AxiRespDecerr : AxiRespSlverr;
+          end else if (b_group[k] == error_group && group_pending[error_group] != 0) begin
+            wr_rsp_i.resp <= error_resp;
+            error_given = 1'b1;
+            error_drive_cycle = cycle;
+          end
+          wr_rsp_i.tag <= RhTagW'(b_tag[k]);
           b_due.delete(k);
           b_group.delete(k);
           b_tag.delete(k);
@@ -670,10 +705,15 @@ module tb_rh_write;
           break;
         end
       end
-      wr_req_ready_i  <= rate_mode || $urandom_range(0, 3) != 0;
+      wr_req_ready_i  <= !aw_stall && (rate_mode || $urandom_range(0, 3) != 0);
       wr_data_ready_i <= rate_mode || $urandom_range(0, 4) != 0;
     end
   end
+
+  // a killed final group gets no check command
+  function automatic bit check_wanted(int unsigned index);
+    return groups[index].cmd.final_pass && !group_killed.exists(index);
+  endfunction
 
   // commands
   int unsigned   cmd_next = 0;
@@ -697,7 +737,7 @@ module tb_rh_write;
         cmd_i       <= groups[cmd_next<groups.size()?cmd_next : 0].cmd;
       end
       if (check_cmd_valid && check_cmd_ready) check_next++;
-      while (check_next < groups.size() && !groups[check_next].cmd.final_pass) check_next++;
+      while (check_next < groups.size() && !check_wanted(check_next)) check_next++;
       if (!(check_cmd_valid && !check_cmd_ready)) begin
         check_cmd_valid <= 1'b0;
         if (check_next < groups.size()) begin
@@ -720,13 +760,45 @@ module tb_rh_write;
   int unsigned reports = 0;
   int unsigned check_reports = 0;
   int unsigned finals = 0;
+  bit check_done[int];
+  int unsigned error_reports = 0;
+  longint unsigned error_report_cycle;
 
   always @(posedge clk_i) begin
     if (rst_ni && rpt_valid_o && sweep_active) begin
       fail($sformatf("report for slot %0d during the kill sweep", rpt_o.slot));
+    end else if (rst_ni && rpt_valid_o && rpt_o.status != StatusOk) begin
+      // an error report names the group's slot and the first error response, and comes in the
+      // cycle after that response
+      if (error_group < 0 || !error_given) begin
+        fail($sformatf("error report for slot %0d with no write error given", rpt_o.slot));
+      end else begin
+        if (rpt_o.slot != groups[error_group].cmd.slot || rpt_o.status != StatusBusError
+            || rpt_o.detail != 24'({4'(WriterUnit), error_resp}))
+          fail($sformatf(
+               "error report: slot %0d status %h detail %h, expected slot %0d detail %h",
+               rpt_o.slot,
+               rpt_o.status,
+               rpt_o.detail,
+               groups[error_group].cmd.slot,
+               24'({
+                 4'(WriterUnit), error_resp
+               })
+               ));
+        if (cycle != error_drive_cycle + 2)
+          fail($sformatf(
+               "error report %0d cycles after the error response, expected in the next cycle",
+               longint'(cycle) - longint'(error_drive_cycle) - 1
+               ));
+        if (error_reports != 0) fail($sformatf("second error report of group %0d", error_group));
+      end
+      error_reports++;
+      error_report_cycle = cycle;
     end else if (rst_ni && rpt_valid_o) begin
       group_t g;
       g = groups[reports];
+      if (int'(reports) == error_group)
+        fail($sformatf("report of group %0d after its write error", error_group));
       if (rpt_o.slot != g.cmd.slot || rpt_o.status != StatusOk)
         fail($sformatf("report %0d: slot %0d status %h", reports, rpt_o.slot, rpt_o.status));
       if (group_pending[reports] != 0)
@@ -752,14 +824,25 @@ module tb_rh_write;
       reports++;
     end
     if (rst_ni && check_rpt_valid) begin
-      int unsigned gi;
-      gi = 0;
-      for (int unsigned g = 0, n = 0; g < groups.size(); g++) begin
-        if (groups[g].cmd.final_pass) begin
-          if (n == check_reports) gi = g;
-          n++;
-        end
+      // the oldest final group not yet checked, a killed group that was not checked skipped
+      int gi;
+      gi = -1;
+      foreach (groups[g]) begin
+        if (gi < 0 && groups[g].cmd.final_pass && !check_done.exists(g) && !group_killed.exists(g))
+          gi = g;
       end
+      if (gi < 0) begin
+        fail("check report with no final group waiting");
+        gi = 0;
+      end
+      check_done[gi] = 1'b1;
+      if (check_rpt.slot != groups[gi].cmd.slot)
+        fail($sformatf(
+             "check report %0d: slot %0d, expected %0d",
+             check_reports,
+             check_rpt.slot,
+             groups[gi].cmd.slot
+             ));
       if (check_rpt.status != StatusOk || check_rpt.count != RhCountW'(groups[gi].recs.size()))
         fail($sformatf(
              "check report %0d: status %h detail %h count %0d",
@@ -1052,6 +1135,174 @@ module tb_rh_write;
     end
   endtask
 
+  // a killed group's records leave the model, those not yet loaded included
+  task automatic forget_group(int unsigned index);
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int q = 0; q < load_queue[b].size(); q++) begin
+        if (load_queue[b][q].bank != 1000 && load_queue[b][q].index / 100000 == index) begin
+          load_queue[b].delete(q);
+          q--;
+        end
+      end
+      for (int q = 0; q < free_expect[b].size(); q++) begin
+        if (free_expect[b][q].index / 100000 == index) begin
+          free_expect[b].delete(q);
+          q--;
+        end
+      end
+      bank_free[b] = bank_write[b];
+    end
+  endtask
+
+  // a group on a slot after its kill must complete normally
+  task automatic follow_group(int unsigned slot, longint unsigned dst);
+    int unsigned     index;
+    longint unsigned start;
+    index = groups.size();
+    add_group(slot, 1'b0, 16 * $urandom_range(1, 3), dst);
+    start = cycle;
+    while (reports <= index && cycle < start + 20000) @(posedge clk_i);
+    if (reports <= index)
+      fail($sformatf("group %0d after a kill of slot %0d never reported", index, slot));
+  endtask
+
+  // Write errors. A group of many bursts gets an error response while another of its bursts is
+  // outstanding, at the head of the queue or behind an older group whose responses are held. The
+  // error must be reported in the next cycle and only once. The slot is then killed in the third
+  // cycle after the report, as rh_jobseq does, or once the group has ended and all its responses
+  // have returned, and its PERF_RECORDS count must equal the entries strobed in its W beats.
+  task automatic error_trial(bit behind, bit final_pass, bit late_kill, logic [1:0] resp,
+                             longint unsigned dst);
+    int unsigned     head_index;
+    int unsigned     index;
+    int unsigned     quiets_before;
+    longint unsigned perf_before;
+    longint unsigned start;
+    head_index = 0;
+    if (behind) begin
+      head_index = groups.size();
+      add_group(0, 1'b0, 16 * $urandom_range(1, 3), dst, 8);
+      hold_group = int'(head_index);
+    end
+    index = groups.size();
+    add_group(SweepSlot, final_pass, 16 * $urandom_range(1, 3), dst + 64'h10_0000, 300, 150, Banks);
+    perf_before   = perf_total;
+    quiets_before = quiets;
+    error_resp    = resp;
+    error_given   = 1'b0;
+    error_reports = 0;
+    error_group   = int'(index);
+    start         = cycle;
+    while (error_reports == 0 && cycle < start + 20000) @(posedge clk_i);
+    if (!error_given)
+      fail($sformatf("error trial: group %0d never had two bursts outstanding", index));
+    else if (error_reports == 0) fail($sformatf("write error of group %0d never reported", index));
+    if (behind && reports > head_index)
+      fail("error trial: the older group retired before the error report");
+
+    if (late_kill) begin
+      while (root_group <= index && cycle < start + 40000) @(posedge clk_i);
+      repeat (100) @(posedge clk_i);
+      while (group_pending[index] != 0 && cycle < start + 40000) @(posedge clk_i);
+      repeat (20) @(posedge clk_i);
+      if (group_pending[index] != 0) fail("error trial: responses of the group never returned");
+    end else begin
+      while (cycle < error_report_cycle + 2) @(posedge clk_i);
+    end
+    main_kill_valid <= 1'b1;
+    main_kill_slot  <= RhSlotW'(SweepSlot);
+    @(posedge clk_i);
+    kill_cycle = cycle;
+    killed_index = int'(index);
+    group_killed[index] = 1'b1;
+    main_kill_valid <= 1'b0;
+    while (quiets == quiets_before && cycle < start + 60000) @(posedge clk_i);
+    if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", SweepSlot));
+    if (error_reports != 0)
+      $display(
+          "write error %0s, group of %0d records %0s: reported %0d cycle after the response, kill %0d cycles later, quiet after %0d",
+          behind ? "behind an older group" : "at the head",
+          groups[index].recs.size(),
+          final_pass ? "final" : "intermediate",
+          error_report_cycle - error_drive_cycle - 1,
+          kill_cycle - error_report_cycle,
+          cycle - kill_cycle
+      );
+    repeat (20) @(posedge clk_i);
+    if (error_reports != 1) fail($sformatf("%0d error reports for one group", error_reports));
+    if (behind && reports > head_index) fail("error trial: the older group retired while held");
+
+    if (behind) begin
+      hold_group = -1;
+      while (reports <= head_index && cycle < start + 80000) @(posedge clk_i);
+      if (reports <= head_index) fail("error trial: the older group never reported");
+    end
+    if (reports == index) reports++;
+    if (final_pass && check_done.exists(index)) finals++;
+    if (final_pass && perf_total - perf_before != index_words[index])
+      fail($sformatf(
+           "perf records grew by %0d, %0d entries strobed",
+           perf_total - perf_before,
+           index_words[index]
+           ));
+    killed_index = -1;
+    error_group  = -1;
+    forget_group(index);
+    follow_group(SweepSlot, dst + 64'h18_0000);
+  endtask
+
+  // Record count with a kill in mid-output. A final group of many bursts is killed after four of
+  // its W beats and a long hold of the address channel, so that bursts wait behind the presented
+  // one. PERF_RECORDS must grow by exactly the entries strobed in its W beats.
+  localparam int unsigned PerfStallCycles = 200;
+
+  task automatic perf_trial(int unsigned slot, longint unsigned dst);
+    int unsigned     index;
+    int unsigned     quiets_before;
+    longint unsigned perf_before;
+    longint unsigned start;
+    index = groups.size();
+    add_group(slot, 1'b1, 16 * $urandom_range(1, 3), dst, 400, 300, Banks);
+    perf_before   = perf_total;
+    quiets_before = quiets;
+    start         = cycle;
+    while (w_beats[index] < 4 && cycle < start + 20000) @(posedge clk_i);
+    if (w_beats[index] < 4) fail("perf trial: the group sent no four W beats");
+    aw_stall = 1'b1;
+    repeat (PerfStallCycles) @(posedge clk_i);
+    main_kill_valid <= 1'b1;
+    main_kill_slot  <= RhSlotW'(slot);
+    @(posedge clk_i);
+    kill_cycle = cycle;
+    killed_index = int'(index);
+    group_killed[index] = 1'b1;
+    main_kill_valid <= 1'b0;
+    repeat (5) @(posedge clk_i);
+    aw_stall = 1'b0;
+    while (quiets == quiets_before && cycle < start + 40000) @(posedge clk_i);
+    if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", slot));
+    repeat (20) @(posedge clk_i);
+    if (index_words[index] == 0 || index_words[index] >= groups[index].recs.size())
+      fail($sformatf(
+           "perf trial: %0d of %0d entries written, not a kill in mid-output",
+           index_words[index],
+           groups[index].recs.size()
+           ));
+    if (perf_total - perf_before != index_words[index])
+      fail($sformatf(
+           "perf records grew by %0d, %0d entries strobed",
+           perf_total - perf_before,
+           index_words[index]
+           ));
+    $display("kill in mid-output: %0d of %0d index entries strobed, perf records grew by %0d",
+             index_words[index], groups[index].recs.size(), perf_total - perf_before);
+    if (check_done.exists(index)) finals++;
+    if (reports == index) reports++;
+    killed_index = -1;
+    forget_group(index);
+    follow_group(slot, dst + 64'h18_0000);
+  endtask
+
   // kill sweep
   function automatic rh_group_cmd_t sweep_command(logic [RhSlotW-1:0] slot);
     rh_group_cmd_t cmd;
@@ -1240,12 +1491,29 @@ module tb_rh_write;
     dst += 64'h20_0000;
     behind_trial(1'b1, 1'b0, 0, SweepSlot, 1'b0, dst);
     dst += 64'h20_0000;
+    error_trial(1'b0, 1'b0, 1'b0, AxiRespSlverr, dst);
+    dst += 64'h20_0000;
+    error_trial(1'b0, 1'b1, 1'b0, AxiRespDecerr, dst);
+    dst += 64'h20_0000;
+    error_trial(1'b0, 1'b0, 1'b1, AxiRespSlverr, dst);
+    dst += 64'h20_0000;
+    error_trial(1'b1, 1'b0, 1'b0, AxiRespDecerr, dst);
+    dst += 64'h20_0000;
+    error_trial(1'b1, 1'b1, 1'b1, AxiRespSlverr, dst);
+    dst += 64'h20_0000;
+    for (int unsigned k = 0; k < PerfTrials; k++) begin
+      perf_trial(k % RhSlots, dst);
+      dst += 64'h20_0000;
+    end
     kill_sweep();
     check_extents();
     begin
       longint unsigned final_records;
       final_records = 0;
-      foreach (groups[g]) if (groups[g].cmd.final_pass) final_records += groups[g].recs.size();
+      foreach (groups[g]) begin
+        if (groups[g].cmd.final_pass)
+          final_records += group_killed.exists(g) ? index_words[g] : groups[g].recs.size();
+      end
       if (perf_total != final_records)
         fail($sformatf("perf records %0d, expected %0d", perf_total, final_records));
     end
