@@ -500,11 +500,11 @@ Group queue and kills
 
 ``rh_write`` keeps up to four group commands in a queue in command order and retires them in that order. A live group reports at the head of the queue once its end marker has been written as a step and every one of its bursts has been answered. A kill marks every queued group of the slot, wherever it sits in the queue. From the next cycle a killed group takes no root block, loads no read step, frees nothing and writes no step. Reads already loaded into the request register are still presented, and the granules of a killed block's reads still arrive and are written into its entry, which the block gives up only once none of its reads is outstanding. Its open burst is closed, and its queued bursts are skipped when they reach the head of the address queue, with their beats discarded. A request that was already presented stays up until it is taken and its burst is completed. A killed group holds its slot only while one of its bursts is granted and not yet answered, while its request is presented or its burst is open, while its block in the join stage has offered a check entry that ``rh_check`` has not taken, and while a block entry of the slot has granule reads outstanding. Its queue entry stays until it reaches the head, so the order of the live groups does not change, but the entry holds nothing and does not wait for the groups ahead of it. The held flags are registered, and a killed group that holds nothing is reported quiet two cycles after the kill.
 
-Write responses carry the group in their tag. The first response of a group that is not OKAY (SLVERR or DECERR) is kept in the group's entry, and in the next cycle the group reports BUS_ERROR, with unit 4 and that response in the detail, wherever it sits in the queue and whether or not its end marker has been written. An error report goes ahead of a head report in the same cycle, which then follows one cycle later. ``rh_jobseq`` kills the slot on the error report. Until the kill arrives the group goes on as a live group and keeps writing, but it sends no second report. Once its end marker has been written and its bursts are answered, it leaves the head of the queue without a report. A group whose kill arrives no later than its error response never reports the error.
+The tree can still deliver blocks of a killed slot after that quiet, from behind an older group, so ``rh_write`` drops the slot's root blocks until a group command of the slot is presented while the slot is neither killed nor failed. ``rh_jobseq`` presents each group command to ``rh_fetch`` and ``rh_write`` in the same cycle, and after a kill the next command of the slot comes only once the aborted job has been completed, so no block of a later group reaches the root before its command is shown.
+
+Write responses carry the group in their tag. The first response of a live group that is not OKAY (SLVERR or DECERR) is kept in the group's entry, and in the next cycle the group reports BUS_ERROR, with unit 4 and that response in the detail, wherever it sits in the queue and whether or not its end marker has been written. The same clock edge marks the group's slot failed, and a failed slot is handled exactly as a killed one. Every queued group of the slot is marked killed at that edge, a command of the slot that arrives while the mark stands is queued as killed, and the slot's root blocks are dropped. From the cycle after the error response no new request of the slot is therefore presented, and a request already presented stays up until it is taken. ``rh_jobseq`` kills the slot on the report, the kill clears the failed mark, and the slot is then reported quiet under the rules above. A killed group never reports, so the failed group sends no second report, later error responses of the slot change nothing, and a group whose kill arrives no later than its error response never reports the error. An error report takes the report port ahead of the head of the queue. A head group that is ready to report waits there, without retiring, and reports in the first cycle without an error report. Error reports never queue, because one response arrives per cycle and each error is reported in the cycle after it, so the head waits exactly as many cycles as error reports are sent in a row.
 
 PERF_RECORDS grows by the index entries that leave in W beats. Each burst of a final pass carries a flag to the data channel, and for every W beat of such a burst that the port takes ``rh_write`` puts the number of strobed 4-byte words on ``perf_records_o`` in the next cycle. The beats of the bursts that a kill skips, its closed open burst included, never leave and are not counted. A burst whose request was already presented at the kill is completed and counted.
-
-The tree can still deliver blocks of a killed slot after that quiet, from behind an older group, so ``rh_write`` drops the slot's root blocks until a group command of the slot is next presented. ``rh_jobseq`` presents each group command to ``rh_fetch`` and ``rh_write`` in the same cycle, and after a kill the next command of the slot comes only once the aborted job has been completed, so no block of a later group reaches the root before its command is shown.
 
 Word banks and read ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
