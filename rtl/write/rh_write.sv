@@ -91,6 +91,7 @@ module rh_write
   } group_t;
 
   logic [RhSlots-1:0] killing;
+  logic [RhSlots-1:0] failing;
   logic [RhSlots-1:0] dropping_q;
   logic [Groups-1:0] group_killed;
   logic [Groups-1:0] group_final;
@@ -169,7 +170,7 @@ module rh_write
       dropping_q <= '0;
     end else begin
       for (int unsigned s = 0; s < RhSlots; s++) begin
-        if (killing[s]) begin
+        if (killing[s] || failing[s]) begin
           dropping_q[s] <= 1'b1;
         end else if (cmd_valid_i && cmd_i.slot == RhSlotW'(s)) begin
           dropping_q[s] <= 1'b0;
@@ -480,7 +481,34 @@ module rh_write
 
   assign perf_records_o = 8'(index_words);
 
-  // write errors, reported as they arrive
+  // A write error marks its slot failed at once, and the slot is then handled as killed, so no new
+  // request of it is presented while the report travels to rh_jobseq and its kill comes back.
+  // The kill clears the mark.
+  logic               fail_now;
+  logic [RhSlotW-1:0] fail_slot;
+  logic [RhSlots-1:0] failed_q;
+
+  assign fail_slot = group_q[done_group].cmd.slot;
+  assign fail_now = done_valid && done_resp != AxiRespOkay && group_valid(
+      done_group
+  ) && !group_q[done_group].killed && !killing[fail_slot];
+
+  always_comb begin
+    failing = failed_q;
+    if (fail_now) begin
+      failing[fail_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q <= '0;
+    end else begin
+      failed_q <= failing & ~killing;
+    end
+  end
+
+  // error reports, at most one new per cycle
   logic [Groups-1:0] error_pending;
   logic              error_report;
   logic [GroupW-1:0] error_group;
@@ -489,8 +517,7 @@ module rh_write
     error_report = 1'b0;
     error_group  = '0;
     for (int g = Groups - 1; g >= 0; g--) begin
-      error_pending[g] = group_valid(GroupW'(g)) && group_q[g].error && !group_q[g].reported &&
-          !group_q[g].killed;
+      error_pending[g] = group_valid(GroupW'(g)) && group_q[g].error && !group_q[g].reported;
       if (error_pending[g]) begin
         error_report = 1'b1;
         error_group  = GroupW'(g);
@@ -505,16 +532,14 @@ module rh_write
   logic head_closed;
   logic cur_skip;
 
-  // A group that has reported an error still runs until its kill arrives, and at the head it
-  // retires without a second report.
+  // a head ready to report waits while an error report holds the port
   assign head_closed = head_valid && head_ptr_q != cur_ptr_q && head_entry.ended
                        && head_entry.bursts == '0 && !head_entry.killed;
-  assign head_report = head_closed && !head_entry.error && !error_report;
+  assign head_report = head_closed && !error_report;
   assign head_blocks = rq_q.valid && rq_q.group == head_group || d1_q.valid && d1_q.group == head_group
                        || d2_q.valid && d2_q.group == head_group
                        || jn_q.valid && jn_q.group == head_group;
-  assign head_retire = head_report || head_closed && head_entry.reported
-                       || head_valid && head_ptr_q != cur_ptr_q
+  assign head_retire = head_report || head_valid && head_ptr_q != cur_ptr_q
                        && head_entry.bursts == '0 && head_entry.killed && !pack_holds[head_group]
                        && !head_blocks;
   assign cur_skip = cur_valid && cur_entry.killed;
@@ -527,7 +552,8 @@ module rh_write
       head_ptr_q  <= '0;
     end else begin
       for (int unsigned g = 0; g < Groups; g++) begin
-        if (kill_valid_i && group_q[g].cmd.slot == kill_slot_i) begin
+        if (kill_valid_i && group_q[g].cmd.slot == kill_slot_i
+            || fail_now && group_q[g].cmd.slot == fail_slot) begin
           group_q[g].killed <= 1'b1;
         end
         group_q[g].bursts <= group_q[g].bursts + 5'(cut_valid && cut_group == GroupW'(g))
@@ -535,10 +561,10 @@ module rh_write
                              - 5'(skip_valid && skip_group == GroupW'(g));
         group_q[g].sent <= group_q[g].sent + 5'(sent_valid && sent_group == GroupW'(g))
                            - 5'(done_valid && done_group == GroupW'(g));
-        if (done_valid && done_group == GroupW'(g) && done_resp != AxiRespOkay && !group_q[g].error) begin
-          group_q[g].error <= 1'b1;
-          group_q[g].resp  <= done_resp;
-        end
+      end
+      if (fail_now) begin
+        group_q[done_group].error <= 1'b1;
+        group_q[done_group].resp  <= done_resp;
       end
       if (error_report) begin
         group_q[error_group].reported <= 1'b1;
@@ -557,7 +583,7 @@ module rh_write
       end
       if (cmd_valid_i && cmd_ready_o) begin
         group_q[alloc_ptr_q[GroupW-1:0]] <= '{
-            killed: killing[cmd_i.slot],
+            killed: killing[cmd_i.slot] || failing[cmd_i.slot],
             started: 1'b0,
             ended: 1'b0,
             bursts: '0,
@@ -700,28 +726,28 @@ module rh_write
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_valid_o |-> quiet_clean)
   else $error("rh_write: quiet while the slot still holds a burst, a group, a block or a read");
 
-  // the first error response of a live group is reported in the next cycle
-  logic               error_arrives;
-  logic [RhSlotW-1:0] done_slot;
-
-  assign done_slot = group_q[done_group].cmd.slot;
-  assign error_arrives = done_valid && done_resp != AxiRespOkay && group_valid(
-      done_group
-  ) && !group_q[done_group].error && !group_q[done_group].killed &&
-      !(kill_valid_i && kill_slot_i == done_slot);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) error_arrives
+  // the first error response of a live group is reported in the next cycle, and its group is
+  // killed from then on, so it never reports again
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_now
     |=> rpt_valid_o && rpt_o.status == StatusBusError && rpt_o.slot == $past(
-      done_slot
+      fail_slot
   ))
   else $error("rh_write: write error not reported in the cycle after its response");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_report |-> !head_entry.reported)
-  else $error("rh_write: second report of a group");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q != '0 |-> !(wr_req_valid_o
+      && failed_q[wr_req_o.slot] && !$past(
+      wr_req_valid_o && !wr_req_ready_i
+  )))
+  else $error("rh_write: new request of a failed slot");
 
   for (genvar g = 0; g < Groups; g++) begin : gen_group_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) group_q[g].sent <= group_q[g].bursts)
     else $error("rh_write: more bursts sent than cut");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid(
+        GroupW'(g)
+    ) && group_q[g].error |-> group_q[g].killed)
+    else $error("rh_write: group with a write error still live");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) group_q[g].killed && group_valid(
         GroupW'(g)

@@ -16,7 +16,8 @@ module tb_rh_write;
   localparam int unsigned LateTrials = 1;
   localparam int unsigned BehindTrials = 9;
   localparam int unsigned BehindQuietBound = 2;
-  localparam int unsigned ErrorTrials = 5;
+  localparam int unsigned ErrorTrials = 6;
+  localparam int unsigned LateKillCycles = 300;
   localparam int unsigned PerfTrials = 2;
   localparam int unsigned WatchdogCycles = 300000;
 
@@ -302,7 +303,9 @@ module tb_rh_write;
       end
       load_buffers();
       if (!(root_valid_i && !root_ready_o)) begin
-        while (root_group < groups.size() && group_killed[root_group]) begin
+        while (root_group < groups.size() && group_dead(
+            root_group
+        )) begin
           root_group++;
           root_pos = 0;
         end
@@ -533,7 +536,7 @@ module tb_rh_write;
           b = int'(free_o[l].bank);
           // a killed group may leave some of its records unfreed, so its frees are matched by
           // position among its own records
-          if (b < Banks && free_expect[b].size() != 0 && group_killed.exists(
+          if (b < Banks && free_expect[b].size() != 0 && group_dead(
                   free_expect[b][0].index / 100000
               )) begin
             int unsigned killed_group;
@@ -594,18 +597,24 @@ module tb_rh_write;
   longint unsigned perf_total = 0;
   int unsigned     short_first = 0;
 
-  // write error injection: the responses of error_group wait until two of its bursts are
-  // outstanding, the first one then given carries error_resp and its later ones the other error
-  // code, and they are held for ErrorHold cycles after the first error
+  // Write error injection. The responses of error_group wait until two of its bursts are
+  // outstanding and while error_hold is set. The first one then given carries error_resp and its
+  // later ones the other error code, and they are held for ErrorHold cycles after the first error.
+  // With error_stall the address channel is held for ErrorStallCycles once two bursts of the group
+  // are outstanding, so that its bursts queue, and it is released in the cycle of the error.
   localparam int unsigned ErrorHold = 50;
+  localparam int unsigned ErrorStallCycles = 150;
   localparam int unsigned WriterUnit = 4;
   int                    error_group = -1;
   logic            [1:0] error_resp;
   bit                    error_given = 1'b0;
   longint unsigned       error_drive_cycle;
   bit                    aw_stall = 1'b0;
-  longint unsigned       index_words        [AllGroups];
-  longint unsigned       w_beats            [AllGroups];
+  bit                    error_hold = 1'b0;
+  bit                    error_stall = 1'b0;
+  longint unsigned       error_stall_end = 0;
+  longint unsigned       index_words         [AllGroups];
+  longint unsigned       w_beats             [AllGroups];
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -683,7 +692,9 @@ module tb_rh_write;
         older = 1'b0;
         for (int j = 0; j < k; j++) if (b_tag[j] == b_tag[k]) older = 1'b1;
         if (!older && b_due[k] <= cycle && b_group[k] != hold_group
-            && !(b_group[k] == error_group && !error_given && group_pending[b_group[k]] < 2)
+            && !(b_group[k] == error_group && !error_given
+                 && (group_pending[b_group[k]] < 2 || error_hold || error_stall
+                     && (error_stall_end == 0 || cycle < error_stall_end)))
             && !(b_group[k] == error_group && error_given
                  && cycle < error_drive_cycle + ErrorHold)) begin
           group_pending[b_group[k]]--;
@@ -695,6 +706,7 @@ module tb_rh_write;
             wr_rsp_i.resp <= error_resp;
             error_given = 1'b1;
             error_drive_cycle = cycle;
+            if (error_stall) aw_stall = 1'b0;
           end
           wr_rsp_i.tag <= RhTagW'(b_tag[k]);
           b_due.delete(k);
@@ -705,10 +717,22 @@ module tb_rh_write;
           break;
         end
       end
-      wr_req_ready_i  <= !aw_stall && (rate_mode || $urandom_range(0, 3) != 0);
+      if (error_stall && !error_given && error_stall_end == 0 && error_group >= 0
+          && group_pending[error_group] >= 2) begin
+        aw_stall = 1'b1;
+        error_stall_end = cycle + ErrorStallCycles;
+      end
+      wr_req_ready_i <= !aw_stall && (rate_mode || error_given && error_stall || $urandom_range(
+          0, 3
+      ) != 0);
       wr_data_ready_i <= rate_mode || $urandom_range(0, 4) != 0;
     end
   end
+
+  // a group killed by the bench, or failed by its write error, delivers and frees no more records
+  function automatic bit group_dead(int unsigned index);
+    return group_killed.exists(index) || int'(index) == error_group && error_given;
+  endfunction
 
   // a killed final group gets no check command
   function automatic bit check_wanted(int unsigned index);
@@ -763,6 +787,7 @@ module tb_rh_write;
   bit check_done[int];
   int unsigned error_reports = 0;
   longint unsigned error_report_cycle;
+  longint unsigned ok_report_cycle[int];
 
   always @(posedge clk_i) begin
     if (rst_ni && rpt_valid_o && sweep_active) begin
@@ -799,6 +824,7 @@ module tb_rh_write;
       g = groups[reports];
       if (int'(reports) == error_group)
         fail($sformatf("report of group %0d after its write error", error_group));
+      ok_report_cycle[reports] = cycle;
       if (rpt_o.slot != g.cmd.slot || rpt_o.status != StatusOk)
         fail($sformatf("report %0d: slot %0d status %h", reports, rpt_o.slot, rpt_o.status));
       if (group_pending[reports] != 0)
@@ -896,6 +922,14 @@ module tb_rh_write;
         if (wr_req_valid_o && !request_waiting && owner_of(longint'(wr_req_o.addr)) == killed_index)
           fail($sformatf("new write burst for group %0d after its kill", killed_index));
       end
+      // no new request of a failed slot from the cycle after its error response
+      if (error_group >= 0 && error_given && cycle >= error_drive_cycle + 2 && wr_req_valid_o
+          && !request_waiting && wr_req_o.slot == groups[error_group].cmd.slot)
+        fail($sformatf(
+             "new write burst of slot %0d %0d cycles after its error response",
+             wr_req_o.slot,
+             cycle - error_drive_cycle - 1
+             ));
       if (kill_valid) begin
         kills_pending[kill_slot]++;
       end
@@ -1168,16 +1202,18 @@ module tb_rh_write;
 
   // Write errors. A group of many bursts gets an error response while another of its bursts is
   // outstanding, at the head of the queue or behind an older group whose responses are held. The
-  // error must be reported in the next cycle and only once. The slot is then killed in the third
-  // cycle after the report, as rh_jobseq does, or once the group has ended and all its responses
-  // have returned, and its PERF_RECORDS count must equal the entries strobed in its W beats.
-  task automatic error_trial(bit behind, bit final_pass, bit late_kill, logic [1:0] resp,
-                             longint unsigned dst);
+  // error must be reported in the next cycle and only once, and no new request of the slot may be
+  // presented from the cycle after the response. The slot is then killed in the third cycle after
+  // the report, as rh_jobseq does, or kill_delay cycles after it, and its PERF_RECORDS count must
+  // equal the entries strobed in its W beats.
+  task automatic error_trial(bit behind, bit final_pass, int unsigned kill_delay, bit stall,
+                             logic [1:0] resp, longint unsigned dst);
     int unsigned     head_index;
     int unsigned     index;
     int unsigned     quiets_before;
     longint unsigned perf_before;
     longint unsigned start;
+    string           where;
     head_index = 0;
     if (behind) begin
       head_index = groups.size();
@@ -1186,13 +1222,15 @@ module tb_rh_write;
     end
     index = groups.size();
     add_group(SweepSlot, final_pass, 16 * $urandom_range(1, 3), dst + 64'h10_0000, 300, 150, Banks);
-    perf_before   = perf_total;
-    quiets_before = quiets;
-    error_resp    = resp;
-    error_given   = 1'b0;
-    error_reports = 0;
-    error_group   = int'(index);
-    start         = cycle;
+    perf_before     = perf_total;
+    quiets_before   = quiets;
+    error_resp      = resp;
+    error_given     = 1'b0;
+    error_reports   = 0;
+    error_stall     = stall;
+    error_stall_end = 0;
+    error_group     = int'(index);
+    start           = cycle;
     while (error_reports == 0 && cycle < start + 20000) @(posedge clk_i);
     if (!error_given)
       fail($sformatf("error trial: group %0d never had two bursts outstanding", index));
@@ -1200,15 +1238,7 @@ module tb_rh_write;
     if (behind && reports > head_index)
       fail("error trial: the older group retired before the error report");
 
-    if (late_kill) begin
-      while (root_group <= index && cycle < start + 40000) @(posedge clk_i);
-      repeat (100) @(posedge clk_i);
-      while (group_pending[index] != 0 && cycle < start + 40000) @(posedge clk_i);
-      repeat (20) @(posedge clk_i);
-      if (group_pending[index] != 0) fail("error trial: responses of the group never returned");
-    end else begin
-      while (cycle < error_report_cycle + 2) @(posedge clk_i);
-    end
+    while (cycle < error_report_cycle + (kill_delay == 0 ? 2 : kill_delay)) @(posedge clk_i);
     main_kill_valid <= 1'b1;
     main_kill_slot  <= RhSlotW'(SweepSlot);
     @(posedge clk_i);
@@ -1218,10 +1248,12 @@ module tb_rh_write;
     main_kill_valid <= 1'b0;
     while (quiets == quiets_before && cycle < start + 60000) @(posedge clk_i);
     if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", SweepSlot));
+    where = behind ? "behind an older group" : "at the head";
+    if (stall) where = {where, " with its bursts queued"};
     if (error_reports != 0)
       $display(
           "write error %0s, group of %0d records %0s: reported %0d cycle after the response, kill %0d cycles later, quiet after %0d",
-          behind ? "behind an older group" : "at the head",
+          where,
           groups[index].recs.size(),
           final_pass ? "final" : "intermediate",
           error_report_cycle - error_drive_cycle - 1,
@@ -1245,6 +1277,70 @@ module tb_rh_write;
            perf_total - perf_before,
            index_words[index]
            ));
+    killed_index = -1;
+    error_group  = -1;
+    error_stall  = 1'b0;
+    forget_group(index);
+    follow_group(SweepSlot, dst + 64'h18_0000);
+  endtask
+
+  // Report port conflict. A group of slot 0 waits for its held responses at the head, a second
+  // group of slot 0 behind it has completed, and a group of another slot with bursts outstanding
+  // follows. Both holds are released together, so the head's last response is followed at once
+  // by the error response of the third group. The second group is then ready to report in the
+  // cycle of the error report and must report, once, in the cycle after it.
+  task automatic conflict_trial(longint unsigned dst);
+    int unsigned     head_index;
+    int unsigned     ready_index;
+    int unsigned     index;
+    int unsigned     quiets_before;
+    longint unsigned start;
+    head_index = groups.size();
+    add_group(0, 1'b0, 16 * $urandom_range(1, 3), dst, 8);
+    hold_group  = int'(head_index);
+    ready_index = groups.size();
+    add_group(0, 1'b0, 16 * $urandom_range(1, 3), dst + 64'h08_0000, 8);
+    index = groups.size();
+    add_group(SweepSlot, 1'b0, 16 * $urandom_range(1, 3), dst + 64'h10_0000, 300, 150, Banks);
+    quiets_before = quiets;
+    error_resp    = AxiRespSlverr;
+    error_given   = 1'b0;
+    error_reports = 0;
+    error_hold    = 1'b1;
+    error_group   = int'(index);
+    start         = cycle;
+    while ((root_group <= ready_index || group_pending[index] < 2) && cycle < start + 20000)
+      @(posedge clk_i);
+    repeat (300) @(posedge clk_i);
+    if (group_pending[ready_index] != 0 || group_pending[index] < 2 || reports > head_index)
+      fail("conflict trial: setup not reached");
+    hold_group = -1;
+    error_hold = 1'b0;
+    while ((error_reports == 0 || reports <= ready_index) && cycle < start + 40000)
+      @(posedge clk_i);
+    if (error_reports == 0 || reports <= ready_index) begin
+      fail("conflict trial: a report is missing");
+    end else if (ok_report_cycle[ready_index] != error_report_cycle + 1) begin
+      fail($sformatf(
+           "conflict trial: the waiting group reported %0d cycles after the error report",
+           longint'(ok_report_cycle[ready_index]) - longint'(error_report_cycle)
+           ));
+    end
+    $display("report port conflict: error report in cycle %0d, waiting head report in cycle %0d",
+             error_report_cycle - start, ok_report_cycle[ready_index] - start);
+    repeat (2) @(posedge clk_i);
+    main_kill_valid <= 1'b1;
+    main_kill_slot  <= RhSlotW'(SweepSlot);
+    @(posedge clk_i);
+    kill_cycle = cycle;
+    killed_index = int'(index);
+    group_killed[index] = 1'b1;
+    main_kill_valid <= 1'b0;
+    while (quiets == quiets_before && cycle < start + 60000) @(posedge clk_i);
+    if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", SweepSlot));
+    repeat (20) @(posedge clk_i);
+    if (error_reports != 1) fail($sformatf("%0d error reports for one group", error_reports));
+    if (reports == index) reports++;
     killed_index = -1;
     error_group  = -1;
     forget_group(index);
@@ -1491,15 +1587,17 @@ module tb_rh_write;
     dst += 64'h20_0000;
     behind_trial(1'b1, 1'b0, 0, SweepSlot, 1'b0, dst);
     dst += 64'h20_0000;
-    error_trial(1'b0, 1'b0, 1'b0, AxiRespSlverr, dst);
+    error_trial(1'b0, 1'b0, 0, 1'b1, AxiRespSlverr, dst);
     dst += 64'h20_0000;
-    error_trial(1'b0, 1'b1, 1'b0, AxiRespDecerr, dst);
+    error_trial(1'b0, 1'b1, 0, 1'b0, AxiRespDecerr, dst);
     dst += 64'h20_0000;
-    error_trial(1'b0, 1'b0, 1'b1, AxiRespSlverr, dst);
+    error_trial(1'b0, 1'b0, LateKillCycles, 1'b0, AxiRespSlverr, dst);
     dst += 64'h20_0000;
-    error_trial(1'b1, 1'b0, 1'b0, AxiRespDecerr, dst);
+    error_trial(1'b1, 1'b0, 0, 1'b1, AxiRespDecerr, dst);
     dst += 64'h20_0000;
-    error_trial(1'b1, 1'b1, 1'b1, AxiRespSlverr, dst);
+    error_trial(1'b1, 1'b1, LateKillCycles, 1'b0, AxiRespSlverr, dst);
+    dst += 64'h20_0000;
+    conflict_trial(dst);
     dst += 64'h20_0000;
     for (int unsigned k = 0; k < PerfTrials; k++) begin
       perf_trial(k % RhSlots, dst);
