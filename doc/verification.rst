@@ -395,7 +395,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, and in the same two cases a record queue filled to its bound (described below), bus error, kill, scheduler choices against a model; engine word and write granule reads against a port model of the request buffers, bank map and grant order, with every grant, credit, tag and latency and every word and granule of a live record checked, bank conflicts on one leaf, a kill with reads of the killed run buffered and at least one of them presented or in flight; a kill whose bursts the memory holds for 20,000 cycles, quiet within four cycles of the kill and before the group ahead reports, with the killed slot reused in the same leaves behind the held bursts and its records checked (``fetch_f8_l4_kill_held``, ``fetch_f16_l2_kill_held``); reads written while the ports are idle so that two ports of one class share a word, two classes meet on one bank at two rows, a class is granted past a refused lower one, and a refused read is granted when presented again in the next cycle, each counted and required (``grant_cases``); write reads at full rate with no refusal at LANES 2 and 4 (``granule_map``); all 32 engine ports on the banks of the write reads at other rows, every write read granted when presented and every engine read answered once the write reads stop (``port_priority``); the register files on their models with the read data lost in every cycle without a read, at LANES 2 and 4 (``macro_read``)
    * - ``test-write``
      - ``rh_write``, ``rh_check``
-     - output byte-exact with strobes and burst rules; the granule ports served from a model of the stream buffers with the order, credit and latency of ``rh_fetch_granule_port`` (at LANES 8 a two-entry buffer per port, 40 % of grants refused at random up to the port's wait bound, credits down to 0), every read checked against its credit and the live records of its leaf; frees in run order and only once every granule of the record has been answered; kills at eight points of a group with exactly one quiet each and no write outstanding at quiet; kills in a cycle in which the group presents granule reads, with every port holding its grants for 16 cycles at LANES 8, and quiet only after every read of the slot is answered; at LANES 8 late granules, one port and later every port holding its grants for 16 and 12 cycles while a group of 48-byte records is read; the read rate of each record size in both passes over a group of full blocks, which must reach the table value of the architecture manual (Granule reads) less 5 % at LANES 4; check details for corrupted streams
+     - output byte-exact with strobes and burst rules; the granule ports served from a model of the stream buffers with the order, credit and latency of ``rh_fetch_granule_port`` (at LANES 8 a two-entry buffer per port, 40 % of grants refused at random up to the port's wait bound, credits down to 0), every read checked against its credit and the live records of its leaf; frees in run order and only once every granule of the record has been answered; kills at eight points of a group with exactly one quiet each and no write outstanding at quiet; kills in a cycle in which the group presents granule reads, with every port holding its grants for 16 cycles at LANES 8, and quiet only after every read of the slot is answered; at LANES 8 late granules, one port and later every port holding its grants for 16 and 12 cycles while a group of 48-byte records is read; the read rate of each record size in both passes over a group of full blocks, which must reach the table value of the architecture manual (Granule reads) less 5 % at LANES 4; write errors at the head of the group queue and behind a group whose responses are held, some with the address channel held so that bursts of the group are queued, each reported once in the cycle after its response with no request of the slot first presented after that cycle, and an error report meeting a waiting head report, which must follow in the next cycle; PERF_RECORDS equal to the index entries strobed in W beats, also for final groups killed after a write error or after four W beats behind a held address channel; check details for corrupted streams
    * - ``test-mtree``
      - ``rh_mtree``, ``rh_tiebreak``
      - a node and 8-way trees at LANES 2, 4 and 8 against a stable merge model, with a behavioral engine of random latency (2 to 12 and 2 to 60 cycles) and with ``rh_tiebreak`` behind a cycle model of the ``rh_fetch`` word ports (two root entries and three others per port with a registered credit, one read presented a cycle from a register, the leaf's grant seen a cycle later, a read presented again when its port has nothing else of its kind and never granted twice, the bank map of the architecture manual (Word banks and read ports), four leaf word outputs per leaf granted root first and then by port number, one read per bank and cycle with reads of one word sharing, words two cycles after the grant, and bank pairs held at any row by write reads at random, 8 % a cycle unless ``+refuse`` sets it); the directed case ``word_port`` at LANES 4 and 8: the root round trip on free banks, the root's reads ahead dropped when its end prefixes differ, slots of one context sharing a port only at LANES 8, and a kill while the root's reads are held in the request buffers, with quiet only after every one of them has returned; every reply checked against positions and settled counts computed from the full keys; requests checked for a cross prefix tie or a tied previous reply, no gap in their items and ended flags only at an input's last record; duplicates across a buffer wrap, the review cases S1, T2 and T3, back-to-back groups of different key lengths with the root stalled 70 % of the time, kills of tied groups at three points and at each cycle of a root round trip, a second kill one cycle before, in and after each unit's quiet cycle, at every kill no block of the killed slot at the root after the tree's quiet and the quiet within its bound (Rhine-MSE architecture, Quiet of the merge tree), while the next group's first block may leave before it, the kill of a group whose first block waits in the last leaf's queue behind blocks of an older group while the root is held, which must be reported before the root is let go (``kill_queued``); three kill cases of the quiet rule, each failing when its timing is not reached: slot 3 killed after a root step of its group and slots 0 and 1 killed one and two cycles later, with and without blocks of their own in the tree, both reported ahead of slot 3 (``kill_lower_slots``), the root queue full of the killed slot's blocks, the root not ready in the kill cycle and then taking a block in every cycle as ``rh_write`` does, with a second slot killed where its earliest report meets the first slot's, against both bounds (``kill_write_drop``), and a later group of the killed job in the root queue behind the end marker of another job's group with the root held until k + log2(2 x LANES) + 2, whose blocks must leave after that group and before the quiet (``kill_later_group``); root rates untied, tied with 24-byte and with 40-byte keys, each printed with the cycles that waiting root reads and reads of other nodes lose by cause (behind a granted read presented again, behind another read of the port, refused on a pair held by a write read, on a bank taken at another row or to another read of the class) and the cycles an engine read waits for credit; outside ``make test-mtree``, the 32-way tree at LANES 4 (``make test-mtree-wide``) and one run holding the smallest tied 48-byte keys at 64/8 against a modeled 4 KiB buffer (``buffer_bound``, ``make test-mtree-bound``)
