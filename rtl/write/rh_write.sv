@@ -85,13 +85,16 @@ module rh_write
     logic [4:0]    bursts;
     logic [4:0]    sent;
     logic          error;
+    logic          reported;
     logic [1:0]    resp;
     rh_group_cmd_t cmd;
   } group_t;
 
   logic [RhSlots-1:0] killing;
+  logic [RhSlots-1:0] failing;
   logic [RhSlots-1:0] dropping_q;
   logic [Groups-1:0] group_killed;
+  logic [Groups-1:0] group_final;
 
   // group table
   group_t [Groups-1:0] group_q;
@@ -154,6 +157,7 @@ module rh_write
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
       group_killed[g] = group_q[g].killed;
+      group_final[g]  = group_q[g].cmd.final_pass;
     end
   end
 
@@ -166,7 +170,7 @@ module rh_write
       dropping_q <= '0;
     end else begin
       for (int unsigned s = 0; s < RhSlots; s++) begin
-        if (killing[s]) begin
+        if (killing[s] || failing[s]) begin
           dropping_q[s] <= 1'b1;
         end else if (cmd_valid_i && cmd_i.slot == RhSlotW'(s)) begin
           dropping_q[s] <= 1'b0;
@@ -417,23 +421,23 @@ module rh_write
     end
   end
 
-  assign chk_slot_o     = jn_q.slot;
-  assign chk_mask_o     = jn_packed;
-  assign chk_recs_o     = jn_joined;
-  assign chk_last_o     = jn_q.end_marker;
-  assign perf_records_o = first_fire && jn_final ? 8'(jn_count) : '0;
+  assign chk_slot_o = jn_q.slot;
+  assign chk_mask_o = jn_packed;
+  assign chk_recs_o = jn_joined;
+  assign chk_last_o = jn_q.end_marker;
 
   // packer and bursts
-  logic              cut_valid;
-  logic [GroupW-1:0] cut_group;
-  logic              done_valid;
-  logic [GroupW-1:0] done_group;
-  logic [       1:0] done_resp;
-  logic              skip_valid;
-  logic [GroupW-1:0] skip_group;
-  logic              sent_valid;
-  logic [GroupW-1:0] sent_group;
-  logic [Groups-1:0] pack_holds;
+  logic                  cut_valid;
+  logic [    GroupW-1:0] cut_group;
+  logic                  done_valid;
+  logic [    GroupW-1:0] done_group;
+  logic [           1:0] done_resp;
+  logic                  skip_valid;
+  logic [    GroupW-1:0] skip_group;
+  logic                  sent_valid;
+  logic [    GroupW-1:0] sent_group;
+  logic [    Groups-1:0] pack_holds;
+  logic [WordCountW-1:0] index_words;
 
   rh_write_pack #(
       .Cfg   (Cfg),
@@ -451,6 +455,7 @@ module rh_write
       .step_count_i   (step_count),
       .step_words_i   (step_words),
       .group_killed_i (group_killed),
+      .group_final_i  (group_final),
       .wr_req_valid_o (wr_req_valid_o),
       .wr_req_ready_i (wr_req_ready_i),
       .wr_req_o       (wr_req_o),
@@ -470,17 +475,67 @@ module rh_write
       .skip_group_o   (skip_group),
       .sent_valid_o   (sent_valid),
       .sent_group_o   (sent_group),
-      .holds_group_o  (pack_holds)
+      .holds_group_o  (pack_holds),
+      .index_words_o  (index_words)
   );
+
+  assign perf_records_o = 8'(index_words);
+
+  // A write error marks its slot failed at once, and the slot is then handled as killed, so no new
+  // request of it is presented while the report travels to rh_jobseq and its kill comes back.
+  // The kill clears the mark.
+  logic               fail_now;
+  logic [RhSlotW-1:0] fail_slot;
+  logic [RhSlots-1:0] failed_q;
+
+  assign fail_slot = group_q[done_group].cmd.slot;
+  assign fail_now = done_valid && done_resp != AxiRespOkay && group_valid(
+      done_group
+  ) && !group_q[done_group].killed && !killing[fail_slot];
+
+  always_comb begin
+    failing = failed_q;
+    if (fail_now) begin
+      failing[fail_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q <= '0;
+    end else begin
+      failed_q <= failing & ~killing;
+    end
+  end
+
+  // error reports, at most one new per cycle
+  logic [Groups-1:0] error_pending;
+  logic              error_report;
+  logic [GroupW-1:0] error_group;
+
+  always_comb begin
+    error_report = 1'b0;
+    error_group  = '0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      error_pending[g] = group_valid(GroupW'(g)) && group_q[g].error && !group_q[g].reported;
+      if (error_pending[g]) begin
+        error_report = 1'b1;
+        error_group  = GroupW'(g);
+      end
+    end
+  end
 
   // group bookkeeping
   logic head_report;
   logic head_retire;
   logic head_blocks;
+  logic head_closed;
   logic cur_skip;
 
-  assign head_report = head_valid && head_ptr_q != cur_ptr_q && head_entry.ended
+  // a head ready to report waits while an error report holds the port
+  assign head_closed = head_valid && head_ptr_q != cur_ptr_q && head_entry.ended
                        && head_entry.bursts == '0 && !head_entry.killed;
+  assign head_report = head_closed && !error_report;
   assign head_blocks = rq_q.valid && rq_q.group == head_group || d1_q.valid && d1_q.group == head_group
                        || d2_q.valid && d2_q.group == head_group
                        || jn_q.valid && jn_q.group == head_group;
@@ -497,7 +552,8 @@ module rh_write
       head_ptr_q  <= '0;
     end else begin
       for (int unsigned g = 0; g < Groups; g++) begin
-        if (kill_valid_i && group_q[g].cmd.slot == kill_slot_i) begin
+        if (kill_valid_i && group_q[g].cmd.slot == kill_slot_i
+            || fail_now && group_q[g].cmd.slot == fail_slot) begin
           group_q[g].killed <= 1'b1;
         end
         group_q[g].bursts <= group_q[g].bursts + 5'(cut_valid && cut_group == GroupW'(g))
@@ -505,10 +561,13 @@ module rh_write
                              - 5'(skip_valid && skip_group == GroupW'(g));
         group_q[g].sent <= group_q[g].sent + 5'(sent_valid && sent_group == GroupW'(g))
                            - 5'(done_valid && done_group == GroupW'(g));
-        if (done_valid && done_group == GroupW'(g) && done_resp != AxiRespOkay && !group_q[g].error) begin
-          group_q[g].error <= 1'b1;
-          group_q[g].resp  <= done_resp;
-        end
+      end
+      if (fail_now) begin
+        group_q[done_group].error <= 1'b1;
+        group_q[done_group].resp  <= done_resp;
+      end
+      if (error_report) begin
+        group_q[error_group].reported <= 1'b1;
       end
       if (first_fire) begin
         group_q[jn_q.group].started <= 1'b1;
@@ -524,12 +583,13 @@ module rh_write
       end
       if (cmd_valid_i && cmd_ready_o) begin
         group_q[alloc_ptr_q[GroupW-1:0]] <= '{
-            killed: killing[cmd_i.slot],
+            killed: killing[cmd_i.slot] || failing[cmd_i.slot],
             started: 1'b0,
             ended: 1'b0,
             bursts: '0,
             sent: '0,
             error: 1'b0,
+            reported: 1'b0,
             resp: '0,
             cmd: cmd_i
         };
@@ -539,13 +599,14 @@ module rh_write
   end
 
   always_comb begin
-    rpt_valid_o  = head_report;
+    rpt_valid_o  = error_report || head_report;
     rpt_o        = '0;
     rpt_o.slot   = head_entry.cmd.slot;
     rpt_o.status = StatusOk;
-    if (head_entry.error) begin
+    if (error_report) begin
+      rpt_o.slot   = group_q[error_group].cmd.slot;
       rpt_o.status = StatusBusError;
-      rpt_o.detail = 24'({4'(UnitWrite), head_entry.resp});
+      rpt_o.detail = 24'({4'(UnitWrite), group_q[error_group].resp});
     end
   end
 
@@ -665,9 +726,28 @@ module rh_write
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_valid_o |-> quiet_clean)
   else $error("rh_write: quiet while the slot still holds a burst, a group, a block or a read");
 
+  // the first error response of a live group is reported in the next cycle, and its group is
+  // killed from then on, so it never reports again
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_now
+    |=> rpt_valid_o && rpt_o.status == StatusBusError && rpt_o.slot == $past(
+      fail_slot
+  ))
+  else $error("rh_write: write error not reported in the cycle after its response");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q != '0 |-> !(wr_req_valid_o
+      && failed_q[wr_req_o.slot] && !$past(
+      wr_req_valid_o && !wr_req_ready_i
+  )))
+  else $error("rh_write: new request of a failed slot");
+
   for (genvar g = 0; g < Groups; g++) begin : gen_group_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) group_q[g].sent <= group_q[g].bursts)
     else $error("rh_write: more bursts sent than cut");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) group_valid(
+        GroupW'(g)
+    ) && group_q[g].error |-> group_q[g].killed)
+    else $error("rh_write: group with a write error still live");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) group_q[g].killed && group_valid(
         GroupW'(g)
