@@ -9,5 +9,7 @@ link_design $::env(RH_TOP)
 
 # the clock alone, because the uncertainty and the port delays apply where the model is used
 create_clock -name core_clock -period 2500 [get_ports clk_i]
+# The reset is left out of the model, because the linked block is timed without recovery and
+# removal checks (sta.tcl). Every unit layout checks them on its own reset input.
 set_false_path -from [get_ports rst_ni]
 write_timing_model -library_name $::env(RH_TOP)_model $::env(RH_MODEL)

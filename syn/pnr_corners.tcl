@@ -8,6 +8,7 @@ if {![file exists $::env(RESULTS_DIR)/6_final.spef]} {
 }
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
 
 # Routing can move the earliest sink, so the ports are timed against the earliest sink of the
 # routed tree, not the one that the repair after the clock tree took.

@@ -16,7 +16,10 @@ FIGURES = [
     ("drc_errors", "5_2_route.json", "detailedroute__route__drc_errors"),
 ]
 
-# rh_corners.txt holds, per corner and check, a heading and the slack of every path group
+# rh_corners.txt holds, per corner and check, a heading and the slack of every path group. Recovery
+# and removal checks of the asynchronous resets form the group "asynchronous", which every run must
+# report, because every unit holds flops with an asynchronous reset.
+ASYNC_GROUP = "asynchronous"
 HEADING = re.compile(r"^corner (\S+) (max|min) Group\s+Slack$")
 RULE = re.compile(r"^-+$")
 GROUP = re.compile(r"^(\S+)\s+(-?[0-9]+\.[0-9]+)$")
@@ -107,7 +110,7 @@ def main():
     corners_path = reports / "rh_corners.txt"
     if not corners_path.exists():
         fail(f"no {corners_path}")
-    slack = {}
+    slack, reset_slack = {}, {}
     current = None
     for line in corners_path.read_text().splitlines():
         line = line.strip()
@@ -119,12 +122,16 @@ def main():
         elif group and current:
             value = float(group.group(2))
             slack[current] = min(value, slack.get(current, value))
+            if group.group(1) == ASYNC_GROUP:
+                reset_slack[current] = value
         else:
             fail(f"unparsed line in {corners_path.name}: {line!r}")
     for corner in ("WC", "BC"):
         for check in ("max", "min"):
             if (corner, check) not in slack:
                 fail(f"no {check} slack at {corner}")
+            if (corner, check) not in reset_slack:
+                fail(f"no {'recovery' if check == 'max' else 'removal'} slack at {corner}")
 
     latency = {stage: read_latency(reports / file_name)
                for stage, file_name in (("cts", "rh_cts_latency.txt"), ("route", "rh_latency.txt"))}
@@ -135,7 +142,9 @@ def main():
         print(f"{label} {values[label]}")
     print(f"hold_buffers {hold_buffers}")
     for corner in ("WC", "BC"):
-        print(f"{corner} setup_ps {slack[(corner, 'max')]:.1f} hold_ps {slack[(corner, 'min')]:.1f}")
+        print(f"{corner} setup_ps {slack[(corner, 'max')]:.1f} hold_ps {slack[(corner, 'min')]:.1f}"
+              f" recovery_ps {reset_slack[(corner, 'max')]:.1f}"
+              f" removal_ps {reset_slack[(corner, 'min')]:.1f}")
     for stage, (tree, port, reference) in latency.items():
         for corner in ("WC", "BC"):
             print(f"{stage} {corner} tree_min_ps {tree[corner]:.1f} port_latency_ps {port[corner]:.1f}"

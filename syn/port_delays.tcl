@@ -1,17 +1,58 @@
+# Every boundary between two units is budgeted once: the cycle less the clock uncertainty is split
+# in half between the output delay of the driving unit and the input delay of the receiving unit.
+# A path from an input port to an output port with no flop between therefore has no time left.
+set rh_clock_uncertainty 50
+set rh_port_minimum 50
+
 # Port delays of a unit against core_clock. With a reference pin the ports launch and capture at
 # the clock arrival on that pin at each corner, and without one at the clock edge itself.
 proc rh_port_delays { reference } {
   set period [get_property [get_clocks core_clock] period]
+  set budget [expr {($period - $::rh_clock_uncertainty) / 2.0}]
   set options {}
   if { $reference ne "" } {
     set options [list -reference_pin [get_pins $reference]]
   }
   set inputs [all_inputs -no_clocks]
   set outputs [all_outputs]
-  foreach {check delay} [list max [expr {$period * 0.3}] min 50] {
+  foreach {check delay} [list max $budget min $::rh_port_minimum] {
     set_input_delay -$check $delay -clock core_clock {*}$options $inputs
     set_output_delay -$check $delay -clock core_clock {*}$options $outputs
   }
+}
+
+# True if every flop that the reset port clears takes nothing but constants, the reset and the
+# outputs of those same flops, as the stages of a reset synchronizer do.
+proc rh_reset_synchronizer_only { port } {
+  set reset [get_ports $port]
+  set ends [get_fanout -from $reset -endpoints_only -flat]
+  if { [llength $ends] == 0 } {
+    return 0
+  }
+  set allowed [dict create [get_full_name $reset] 1]
+  foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+      dict set allowed [get_full_name $source] 1
+    }
+  }
+  set inputs {}
+  foreach end $ends {
+    if { [get_property $end is_port] } {
+      return 0
+    }
+    foreach pin [get_pins -of_objects [get_cells -of_objects $end]] {
+      dict set allowed [get_full_name $pin] 1
+      if { [get_property $pin direction] eq "input" } {
+        lappend inputs $pin
+      }
+    }
+  }
+  foreach start [get_fanin -to $inputs -startpoints_only -flat] {
+    if { ![dict exists $allowed [get_full_name $start]] } {
+      return 0
+    }
+  }
+  return 1
 }
 
 # sink of the smallest tree latency at one corner, from the min column of the latency report
