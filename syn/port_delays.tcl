@@ -4,20 +4,55 @@
 set rh_clock_uncertainty 50
 set rh_port_minimum 50
 
+# Wires of the block that a unit passes on from an input port to an output port with no flop
+# between. A row names the driving unit and its port, the receiving unit and its port, and the
+# share of the cycle less the uncertainty that the driving side may take, which the receiving run
+# takes as its maximum input delay. The driving run takes the rest as its maximum output delay, so
+# the two sides of the wire sum to the cycle less the uncertainty.
+set rh_boundaries {
+  {rh_write chk_valid_o rh_check chk_valid_i 900}
+  {rh_write chk_slot_o rh_check chk_slot_i 900}
+  {rh_check chk_ready_o rh_write chk_ready_i 1550}
+  {rh_jobseq kill_valid_o rh_check kill_valid_i 900}
+  {rh_jobseq kill_slot_o rh_check kill_slot_i 900}
+  {rh_check quiet_valid_o rh_jobseq quiet_valid_i[6] 1550}
+  {rh_check quiet_slot_o rh_jobseq {quiet_slot_i[12] quiet_slot_i[13]} 1550}
+  {rh_check rpt_valid_o rh_jobseq check_rpt_valid_i 1550}
+}
+
 # Port delays of a unit against core_clock. With a reference pin the ports launch and capture at
 # the clock arrival on that pin at each corner, and without one at the clock edge itself.
 proc rh_port_delays { reference } {
   set period [get_property [get_clocks core_clock] period]
-  set budget [expr {($period - $::rh_clock_uncertainty) / 2.0}]
+  set cycle [expr {$period - $::rh_clock_uncertainty}]
   set options {}
   if { $reference ne "" } {
     set options [list -reference_pin [get_pins $reference]]
   }
   set inputs [all_inputs -no_clocks]
   set outputs [all_outputs]
-  foreach {check delay} [list max $budget min $::rh_port_minimum] {
+  foreach {check delay} [list max [expr {$cycle / 2.0}] min $::rh_port_minimum] {
     set_input_delay -$check $delay -clock core_clock {*}$options $inputs
     set_output_delay -$check $delay -clock core_clock {*}$options $outputs
+  }
+
+  # an output that drives several listed wires takes the largest of their delays
+  set design [current_design]
+  set output_delays [dict create]
+  foreach row $::rh_boundaries {
+    lassign $row driver output receiver input share
+    if { $design eq $receiver } {
+      set_input_delay -max $share -clock core_clock {*}$options [get_ports $input]
+    }
+    if { $design eq $driver } {
+      set delay [expr {$cycle - $share}]
+      if { ![dict exists $output_delays $output] || [dict get $output_delays $output] < $delay } {
+        dict set output_delays $output $delay
+      }
+    }
+  }
+  dict for {output delay} $output_delays {
+    set_output_delay -max $delay -clock core_clock {*}$options [get_ports $output]
   }
 }
 

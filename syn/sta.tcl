@@ -88,6 +88,26 @@ if {[llength $internal] > 0} {
   puts $report "flop to flop worst slack max none"
 }
 close $report
+
+# Paths from an input port to an output port with no flop between. Under the half-cycle port budgets
+# they have no time at all, so every output that has one is listed with its worst slack and every
+# input port that reaches it.
+set through [find_timing_paths -path_delay max -from [all_inputs -no_clocks] -to [all_outputs] \
+  -group_path_count 100000 -endpoint_path_count 1]
+set report [open $::env(RH_REPORT) a]
+puts $report "port to port paths [llength $through]"
+foreach path $through {
+  set end [get_property $path endpoint]
+  set starts {}
+  foreach start [get_fanin -to $end -startpoints_only -flat] {
+    if {[get_property $start is_port] && [get_property $start direction] eq "input"} {
+      lappend starts [get_full_name $start]
+    }
+  }
+  puts $report [format "port to port slack %.1f to %s from %s" [get_property $path slack] \
+    [get_full_name $end] [join [lsort -dictionary $starts] " "]]
+}
+close $report
 report_tns -digits 1 >> $::env(RH_REPORT)
 report_worst_slack -max -digits 1 >> $::env(RH_REPORT)
 report_worst_slack -min -digits 1 >> $::env(RH_REPORT)

@@ -65,7 +65,7 @@ define syn_sta
 	  RH_REPO=$(REPO) RH_SDC=$(REPO)/syn/constraints.sdc RH_PLATFORM=$(SYN_PLATFORM) \
 	  RH_REPORT=$(SYN_BUILD)/$(1)/sta_wc.txt \
 	  sta -no_splash -exit $(REPO)/syn/sta.tcl > $(SYN_BUILD)/$(1)/sta_wc.log 2>&1
-	@grep -E "^(cells|black boxes|flop to flop|tns|worst slack)" $(SYN_BUILD)/$(1)/sta_wc.txt
+	@grep -E "^(cells|black boxes|flop to flop|port to port paths|tns|worst slack)" $(SYN_BUILD)/$(1)/sta_wc.txt
 endef
 
 .PHONY: synth synth-small synth-default sta-small sta-default synth-glue sta-linked-default \
