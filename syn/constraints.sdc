@@ -1,7 +1,7 @@
 # one clock at 400 MHz; ASAP7 libraries work in picoseconds
 source [file join $::env(RH_REPO) syn port_delays.tcl]
 create_clock -name core_clock -period 2500 [get_ports clk_i]
-set_clock_uncertainty $rh_clock_uncertainty [get_clocks core_clock]
+set_clock_uncertainty $::rh_clock_uncertainty [get_clocks core_clock]
 
 # In the block every port of a unit faces a flop of another unit on the same tree. The ports are
 # timed against the clock edge until the tree is built, and then against the clock arrival at the

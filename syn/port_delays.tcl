@@ -1,15 +1,15 @@
 # Every boundary between two units is budgeted once: the cycle less the clock uncertainty is split
 # in half between the output delay of the driving unit and the input delay of the receiving unit.
 # A path from an input port to an output port with no flop between therefore has no time left.
-set rh_clock_uncertainty 50
-set rh_port_minimum 50
+set ::rh_clock_uncertainty 50
+set ::rh_port_minimum 50
 
 # Wires of the block that a unit passes on from an input port to an output port with no flop
 # between. A row names the driving unit and its port, the receiving unit and its port, and the
 # share of the cycle less the uncertainty that the driving side may take, which the receiving run
 # takes as its maximum input delay. The driving run takes the rest as its maximum output delay, so
 # the two sides of the wire sum to the cycle less the uncertainty.
-set rh_boundaries {
+set ::rh_boundaries {
   {rh_write chk_valid_o rh_check chk_valid_i 900}
   {rh_write chk_slot_o rh_check chk_slot_i 900}
   {rh_check chk_ready_o rh_write chk_ready_i 1550}
