@@ -18,6 +18,12 @@ set ::rh_boundaries {
   {rh_check quiet_valid_o rh_jobseq quiet_valid_i[6] 1550}
   {rh_check quiet_slot_o rh_jobseq {quiet_slot_i[12] quiet_slot_i[13]} 1550}
   {rh_check rpt_valid_o rh_jobseq check_rpt_valid_i 1550}
+  {rh_jobseq kill_valid_o rh_write kill_valid_i 900}
+  {rh_jobseq kill_slot_o rh_write kill_slot_i 900}
+  {rh_write quiet_valid_o rh_jobseq quiet_valid_i[5] 1550}
+  {rh_write quiet_slot_o rh_jobseq {quiet_slot_i[10] quiet_slot_i[11]} 1550}
+  {rh_fetch granule_credit_o rh_write granule_credit_i 1125}
+  {rh_write granule_req_valid_o rh_fetch granule_req_valid_i 1325}
 }
 
 # Port delays of a unit against core_clock. With a reference pin the ports launch and capture at
