@@ -1,17 +1,99 @@
+# Every boundary between two units is budgeted once: the cycle less the clock uncertainty is split
+# in half between the output delay of the driving unit and the input delay of the receiving unit.
+# A path from an input port to an output port with no flop between therefore has no time left.
+set ::rh_clock_uncertainty 50
+set ::rh_port_minimum 50
+
+# Wires of the block that a unit passes on from an input port to an output port with no flop
+# between. A row names the driving unit and its port, the receiving unit and its port, and the
+# share of the cycle less the uncertainty that the driving side may take, which the receiving run
+# takes as its maximum input delay. The driving run takes the rest as its maximum output delay, so
+# the two sides of the wire sum to the cycle less the uncertainty.
+set ::rh_boundaries {
+  {rh_write chk_valid_o rh_check chk_valid_i 900}
+  {rh_write chk_slot_o rh_check chk_slot_i 900}
+  {rh_check chk_ready_o rh_write chk_ready_i 1550}
+  {rh_jobseq kill_valid_o rh_check kill_valid_i 900}
+  {rh_jobseq kill_slot_o rh_check kill_slot_i 900}
+  {rh_check quiet_valid_o rh_jobseq quiet_valid_i[6] 1550}
+  {rh_check quiet_slot_o rh_jobseq {quiet_slot_i[12] quiet_slot_i[13]} 1550}
+  {rh_check rpt_valid_o rh_jobseq check_rpt_valid_i 1550}
+  {rh_jobseq kill_valid_o rh_write kill_valid_i 900}
+  {rh_jobseq kill_slot_o rh_write kill_slot_i 900}
+  {rh_write quiet_valid_o rh_jobseq quiet_valid_i[5] 1550}
+  {rh_write quiet_slot_o rh_jobseq {quiet_slot_i[10] quiet_slot_i[11]} 1550}
+  {rh_fetch granule_credit_o rh_write granule_credit_i 1125}
+  {rh_write granule_req_valid_o rh_fetch granule_req_valid_i 1325}
+}
+
 # Port delays of a unit against core_clock. With a reference pin the ports launch and capture at
 # the clock arrival on that pin at each corner, and without one at the clock edge itself.
 proc rh_port_delays { reference } {
   set period [get_property [get_clocks core_clock] period]
+  set cycle [expr {$period - $::rh_clock_uncertainty}]
   set options {}
   if { $reference ne "" } {
     set options [list -reference_pin [get_pins $reference]]
   }
   set inputs [all_inputs -no_clocks]
   set outputs [all_outputs]
-  foreach {check delay} [list max [expr {$period * 0.3}] min 50] {
+  foreach {check delay} [list max [expr {$cycle / 2.0}] min $::rh_port_minimum] {
     set_input_delay -$check $delay -clock core_clock {*}$options $inputs
     set_output_delay -$check $delay -clock core_clock {*}$options $outputs
   }
+
+  # an output that drives several listed wires takes the largest of their delays
+  set design [current_design]
+  set output_delays [dict create]
+  foreach row $::rh_boundaries {
+    lassign $row driver output receiver input share
+    if { $design eq $receiver } {
+      set_input_delay -max $share -clock core_clock {*}$options [get_ports $input]
+    }
+    if { $design eq $driver } {
+      set delay [expr {$cycle - $share}]
+      if { ![dict exists $output_delays $output] || [dict get $output_delays $output] < $delay } {
+        dict set output_delays $output $delay
+      }
+    }
+  }
+  dict for {output delay} $output_delays {
+    set_output_delay -max $delay -clock core_clock {*}$options [get_ports $output]
+  }
+}
+
+# True if every flop that the reset port clears takes nothing but constants, the reset and the
+# outputs of those same flops, as the stages of a reset synchronizer do.
+proc rh_reset_synchronizer_only { port } {
+  set reset [get_ports $port]
+  set ends [get_fanout -from $reset -endpoints_only -flat]
+  if { [llength $ends] == 0 } {
+    return 0
+  }
+  set allowed [dict create [get_full_name $reset] 1]
+  foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+      dict set allowed [get_full_name $source] 1
+    }
+  }
+  set inputs {}
+  foreach end $ends {
+    if { [get_property $end is_port] } {
+      return 0
+    }
+    foreach pin [get_pins -of_objects [get_cells -of_objects $end]] {
+      dict set allowed [get_full_name $pin] 1
+      if { [get_property $pin direction] eq "input" } {
+        lappend inputs $pin
+      }
+    }
+  }
+  foreach start [get_fanin -to $inputs -startpoints_only -flat] {
+    if { ![dict exists $allowed [get_full_name $start]] } {
+      return 0
+    }
+  }
+  return 1
 }
 
 # sink of the smallest tree latency at one corner, from the min column of the latency report
