@@ -19,7 +19,7 @@ The testbench is plain SystemVerilog for Verilator 5.052, built with ``--binary 
      - Instantiates ``rh_top`` with the configuration given by ``RH_FAN_IN``, ``RH_LANES`` and ``RH_MAX_KEY``, drives clock and reset, runs the case script, dumps results and prints measurements. It also holds the reset checks and the cycle watchdog. The memory model has a reset of its own, so that the block can be reset alone while the memory keeps running.
    * - ``rh_axi_mem_model``
      - ``dv/tb/rh_axi_mem_model.sv``
-     - AXI4 slave over a sparse byte memory. Random or fixed latency per burst, reordering across IDs with order kept within an ID, read data of different IDs interleaved beat by beat as an option, random stalls on AR, R, AW, W and B, SLVERR or DECERR injection by address range or rate, for reads, writes or both, a patch of up to 64 bytes that is written into memory when the first read overlapping a given range is accepted, and a hold of the read bursts of one slot (see Read hold). It checks INCR bursts of full, beat-aligned beats, at most 1 KiB, no 4 KiB crossing, WLAST on the last beat, AxCACHE and AxPROT zero, and stable payload while VALID waits for READY.
+     - AXI4 slave over a sparse byte memory. Random or fixed latency per burst, reordering across IDs with order kept within an ID, read data of different IDs interleaved beat by beat as an option, random stalls on AR, R, AW, W and B, SLVERR or DECERR injection by address range or rate, for reads, writes or both, or on the nth burst of one client that starts inside a range (on one read beat or on every beat), a patch of up to 64 bytes that is written into memory when the first read overlapping a given range is accepted, and a hold of the read bursts of one slot (see Read hold). It checks INCR bursts of full, beat-aligned beats, at most 1 KiB, no 4 KiB crossing, WLAST on the last beat, AxCACHE and AxPROT zero, and stable payload while VALID waits for READY.
    * - ``rh_host_model``
      - ``dv/tb/rh_host_model.sv``
      - AXI4-Lite register driver, descriptor ring writer and completion ring reader. Completions are serviced on ``irq_o``, with a poll every 256 cycles as a fallback.
@@ -60,7 +60,7 @@ AXI4 lets a memory return the bursts of one ID long after those of other IDs, an
      - Holds ARREADY low for that many cycles from the next clock edge, on top of the random AR stalls. The end of the hold is printed as an ``ARHOLD END`` line with the number of cycles in which an AR waited.
    * - ``{"do": "quiet", "job": 1}``
      - ``QUIET 1``
-     - Error unless the job was aborted and completed, held a slot at its completion entry, and issued at least one AR under that slot before the entry. The counts are printed as a ``QUIET`` line.
+     - Error unless the job was aborted or received an error response, completed, held a slot at its completion entry, and issued at least one AR under that slot before the entry. The counts are printed as a ``QUIET`` line.
 
 A hold that has taken no burst by its end or release is an error (HOLD_EMPTY), and so is a release that finds no burst still held (HOLD_RELEASE), so a case cannot pass without the late data it is meant to exercise. Every held burst is printed as a ``HOLD`` line with its cycle, ID, address and the cycle it is held until, and a release as a ``RELEASE`` line with the number of bursts it released. An ``await`` step with ``"or_limit": true`` goes on to the next step at its limit instead of ending the case, so that a release still comes when the awaited writes are stuck behind a held burst of the same ID.
 
@@ -90,7 +90,7 @@ The testbench knows the windows of every job it submitted, computed by the refer
    * - Slot
      - A request of a bound slot lies inside a window of the slot's job. Host requests carry slot 0.
    * - Aborted slot
-     - After the completion entry of an aborted job, no AR or AW of a block client carries that job's slot until a request of the slot fits only the windows of another job in flight.
+     - After the completion entry of an aborted job, or of a job that received an error response, no AR or AW of a block client carries that job's slot until a request of the slot fits only the windows of another job in flight.
    * - Slot order
      - A client issues a burst under one slot only while none of its bursts with the same tag under another slot is outstanding on the same channel pair. A burst is outstanding from its AR until its last R beat, or from its AW until its B. Every R last beat and B answers an outstanding burst of its ID.
    * - Write strobes
@@ -98,7 +98,7 @@ The testbench knows the windows of every job it submitted, computed by the refer
 
 The AXI ID carries the job's slot in bits 9:8 above the client and its tag. The monitor binds a slot to the job whose windows hold the slot's first request, and from then on checks every request of that slot against that job's windows alone. The binding ends when the job's completion entry is written, so a request of an aborted or failed job after its completion entry fails the check, because it either fits no job in flight or binds the slot to a job whose windows do not hold it. Such a request is reported with the number of the completed job whose windows hold it. A request that fits windows of two jobs, a job bound to two slots and a host request with a nonzero slot are errors too. Cases place the jobs of one case apart by at least 4 KiB, so the first request of a slot names exactly one job.
 
-The completion entry of an aborted job also makes its slot quiet. From then on every AR or AW whose ID carries that slot is an error (VIOL_ABORTED_SLOT), whatever its address, until a request of the slot fits the windows of another job in flight and none of the aborted job's windows. That request is the first of a new job in the slot, and the rule ends there. Host requests are not checked by this rule, because they always carry slot 0. The monitor counts the ARs under each job's slot up to its completion entry, and the ``quiet`` step fails a case in which the aborted job issued none, so the rule cannot pass a case that never exercised it.
+The completion entry of an aborted job also makes its slot quiet, and so does that of a job that received an SLVERR or DECERR response on an R beat or B carrying its slot, because a bus error ends a job as an abort does. From then on every AR or AW whose ID carries that slot is an error (VIOL_ABORTED_SLOT), whatever its address, until a request of the slot fits the windows of another job in flight and none of the aborted job's windows. That request is the first of a new job in the slot, and the rule ends there. Host requests are not checked by this rule, because they always carry slot 0. The monitor counts the ARs under each job's slot up to its completion entry, and the ``quiet`` step fails a case in which the aborted job issued none, so the rule cannot pass a case that never exercised it.
 
 Reference model and independent check
 -------------------------------------
@@ -128,7 +128,7 @@ A test fails when any of the following holds.
 * The trace output or a scratch region differs from the model.
 * A measurement is missing or misses its target.
 
-Aborted jobs must complete with ABORTED, count 0 and checksum 0, unless their completion was written before the ABORT write. The detail field of ABORTED is not checked, because the specification does not define it. A bus error must give BUS_ERROR with the unit and AXI response in the detail field. A job whose region 0 the memory altered between run generation and the first merge pass is predicted by merging the altered runs group by group, each merge keeping the order of its inputs and taking the lower run on equal keys. The detail bits follow from that output: bit 0 when a key is smaller than the one before it, bit 1 when the number of indexes differs from count, and bit 2 when the index checksum differs from that of 0 to count - 1. The completion, the index list and region 0 must match the prediction, and every patch must have been applied.
+Aborted jobs must complete with ABORTED, count 0 and checksum 0, unless their completion was written before the ABORT write. The detail field of ABORTED is not checked, because the specification does not define it. A bus error must give BUS_ERROR with the unit and AXI response in the detail field. A ``measure_bus_error`` step prints three figures of one job: the cycles from its first error response at the port to its completion entry (``NAME_cycles``, which has a target), the requests of its slot issued after that response (``NAME_requests``) and the cycles from the response to the last of them (``NAME_last_request``). A job whose region 0 the memory altered between run generation and the first merge pass is predicted by merging the altered runs group by group, each merge keeping the order of its inputs and taking the lower run on equal keys. The detail bits follow from that output: bit 0 when a key is smaller than the one before it, bit 1 when the number of indexes differs from count, and bit 2 when the index checksum differs from that of 0 to count - 1. The completion, the index list and region 0 must match the prediction, and every patch must have been applied.
 
 Top-level cases
 ---------------
@@ -198,6 +198,14 @@ Top-level cases
      - Random multi-job cases at the small configuration, described below.
    * - ``fetch_error_beside_three_pass``
      - A fixed random batch at the small configuration with its own memory settings: GLOBAL 0x400 (run cap 16, output check off), a DECERR on a run generation write, an SLVERR on a region 0 read by fetch, and two exact jobs, one of them in three passes.
+   * - ``bus_error_bound_rungen_write``
+     - One job of 8,192 records with one 8-byte key field and a stride of 8 bytes in runs of 1,024, so one merge pass, and a job of 1,500 records behind it. The memory answers every request after 20 cycles, in order and with no stalls. The third run generation write burst of the first job gets SLVERR. That job must end with BUS_ERROR from run generation, its completion entry must be written within 4,096 cycles of the error response, and no request of its slot may follow the entry. The second job must be exact.
+   * - ``bus_error_bound_fetch_read``
+     - As ``bus_error_bound_rungen_write``, with read data returned in 30 % of the cycles and SLVERR on the first beat of the third fetch read burst of the first job, which must end with BUS_ERROR from fetch.
+   * - ``bus_error_bound_writer_scratch``
+     - As ``bus_error_bound_fetch_read`` with 8,448 records in runs of 256 (1,024 at the small build), so two passes whose first group merges 8,192 records into region 1. The third scratch write burst of the writer gets SLVERR, and the job must end with BUS_ERROR from the writer.
+   * - ``bus_error_bound_writer_index``
+     - As ``bus_error_bound_fetch_read``, with SLVERR on the third index-list write burst of the first job, which must end with BUS_ERROR from the writer.
    * - ``tied_write_backpressure``
      - A job of 3,000 records with 24-byte keys whose 8-byte prefix is the same for every record, in runs of 128, and a job of 1,200 records with 16-byte keys of the same kind, in runs of 64. The memory holds AWREADY and WREADY low in 70 % of the cycles, withholds write responses in 60 % and stalls AR and R in 10 %.
    * - ``suffix_port_progress``

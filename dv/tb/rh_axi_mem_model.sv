@@ -23,6 +23,7 @@ module rh_axi_mem_model
     longint unsigned ready;
     longint unsigned held_until;
     logic [1:0] resp;
+    int err_beat;
   } burst_t;
 
   typedef struct {
@@ -63,6 +64,17 @@ module rh_axi_mem_model
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom%candidates.size()];
+  endfunction
+
+  // an armed nth-burst error overrides the range errors of the burst
+  function automatic void nth_error(ref burst_t item, input bit is_write);
+    int hit = mem_cfg.nth_error(item.addr, is_write, int'(item.id[7:6]));
+    item.err_beat = -1;
+    if (hit < 0) return;
+    item.resp = mem_cfg.nth_resp[hit];
+    if (!is_write) item.err_beat = mem_cfg.nth_beat[hit];
+    tb_note($sformatf(
+            "ERRNTH %0d %0d %03h %012h %0d", cycle, is_write, item.id, item.addr, item.resp));
   endfunction
 
   function automatic void check_request(string channel, logic [IdW-1:0] id, longint unsigned addr,
@@ -113,6 +125,7 @@ module rh_axi_mem_model
           tb_note($sformatf("HOLD %0d %03h %012h %0d", cycle, req_i.ar.id, addr, item.held_until));
         end
         item.resp = mem_cfg.response(addr, addr + (longint'(req_i.ar.len) + 1) * BeatBytes, 0);
+        nth_error(item, 0);
         mem_cfg.apply_patches(addr, addr + (longint'(req_i.ar.len) + 1) * BeatBytes, mem);
         reads.push_back(item);
       end
@@ -160,7 +173,7 @@ module rh_axi_mem_model
           next.r_valid = 1'b1;
           next.r.id = item.id;
           next.r.data = value[DataW-1:0];
-          next.r.resp = item.resp;
+          next.r.resp = item.err_beat < 0 || item.beat == item.err_beat ? item.resp : 2'b00;
           next.r.last = item.beat == item.len;
         end
       end
@@ -179,6 +192,7 @@ module rh_axi_mem_model
         item.ready = 0;
         item.held_until = 0;
         item.resp = mem_cfg.response(addr, addr + (longint'(req_i.aw.len) + 1) * BeatBytes, 1);
+        nth_error(item, 1);
         writes.push_back(item);
       end
       next.aw_ready = !stall(mem_cfg.stall_aw);

@@ -160,6 +160,10 @@ module rh_port_monitor
         job.slot_reads++;
         if (job.aborted) job.reads_after_abort++;
       end
+      if (job.error_cycle != 0 && cycle > job.error_cycle) begin
+        job.requests_after_error++;
+        job.last_request_after_error = cycle;
+      end
       if (!job_fits(job, is_write, client, lo, hi, client_ok, 1))
         env.violation("VIOL_SLOT_WINDOW", $sformatf(
                       "%s outside the windows of job %0d in slot %0d%s",
@@ -276,7 +280,7 @@ module rh_port_monitor
           else env.cpl_tries[tag] = 1;
           if (job != null) begin
             foreach (env.slot_job[s])
-            if (job.aborted && env.slot_job[s] == job) begin
+            if ((job.aborted || job.error_cycle != 0) && env.slot_job[s] == job) begin
               env.quiet_job[s] = job;
               job.quiet_slot = s;
               job.reads_at_done = job.slot_reads;
@@ -309,6 +313,16 @@ module rh_port_monitor
     outstanding[is_write][source][slot]++;
   endfunction
 
+  // a bus error ends the job as an abort does, so its slot goes quiet at the completion too
+  function automatic void error_response(bit is_write, logic [IdW-1:0] id, logic [1:0] resp);
+    job_t job;
+    if (IdW <= 8 || id[7:6] == 2'd0) return;
+    job = env.slot_job[int'(id>>8)];
+    if (job == null || job.error_cycle != 0) return;
+    job.error_cycle = cycle;
+    tb_note($sformatf("BUSERRRESP %0d %0d %0d %03h %0d", job.uid, cycle, is_write, id, resp));
+  endfunction
+
   function automatic void answer(bit is_write, logic [IdW-1:0] id);
     int source = int'(id[7:0]);
     int slot = IdW > 8 ? int'(id >> 8) : 0;
@@ -326,6 +340,10 @@ module rh_port_monitor
       foreach (env.quiet_job[s]) env.quiet_job[s] = null;
       foreach (outstanding[d, c, s]) outstanding[d][c][s] = 0;
     end else begin
+      if (rsp_i.r_valid && req_i.r_ready && rsp_i.r.resp[1])
+        error_response(0, rsp_i.r.id, rsp_i.r.resp);
+      if (rsp_i.b_valid && req_i.b_ready && rsp_i.b.resp[1])
+        error_response(1, rsp_i.b.id, rsp_i.b.resp);
       if (rsp_i.r_valid && req_i.r_ready && rsp_i.r.last) answer(0, rsp_i.r.id);
       if (rsp_i.b_valid && req_i.b_ready) answer(1, rsp_i.b.id);
       if (req_i.ar_valid && rsp_i.ar_ready) begin

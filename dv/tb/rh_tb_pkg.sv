@@ -110,6 +110,14 @@ package rh_tb_pkg;
     bit err_write[$];
     int unsigned err_rate = 0;
     logic [1:0] err_rate_resp = 2'b10;
+    // error on the nth burst of one client that starts inside a range, on one read beat or all
+    longint unsigned nth_lo[$];
+    longint unsigned nth_hi[$];
+    bit nth_write[$];
+    int unsigned nth_client[$];
+    int unsigned nth_left[$];
+    logic [1:0] nth_resp[$];
+    int nth_beat[$];
     // patches applied at the first read that overlaps their trigger range
     longint unsigned patch_lo[$];
     longint unsigned patch_hi[$];
@@ -137,6 +145,18 @@ package rh_tb_pkg;
         return err_resp[i];
       if (err_rate != 0 && ($urandom % 1000) < err_rate) return err_rate_resp;
       return 2'b00;
+    endfunction
+
+    // the entry whose count runs out at this burst, or -1
+    function int nth_error(longint unsigned addr, bit is_write, int unsigned client);
+      int hit = -1;
+      foreach (nth_lo[i]) begin
+        if (nth_left[i] == 0 || nth_write[i] != is_write || nth_client[i] != client) continue;
+        if (addr < nth_lo[i] || addr >= nth_hi[i]) continue;
+        nth_left[i]--;
+        if (nth_left[i] == 0) hit = i;
+      end
+      return hit;
     endfunction
 
     function void apply_patches(longint unsigned lo, longint unsigned hi, sparse_mem target);
@@ -211,6 +231,10 @@ package rh_tb_pkg;
     longint unsigned reads_at_done;
     int quiet_slot = -1;
     longint unsigned quiet_requests;
+    // first error response under the job's slot, and the requests of the slot after it
+    longint unsigned error_cycle;
+    longint unsigned requests_after_error;
+    longint unsigned last_request_after_error;
   endclass
 
   class env_state;

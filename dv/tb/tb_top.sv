@@ -256,8 +256,8 @@ module tb_top;
         job_t job;
         code = $fscanf(case_fd, "%d", a);
         job  = env.find_uid(int'(a));
-        if (job == null || !job.aborted || !job.done)
-          tb_error("QUIET", $sformatf("job %0d was not aborted and completed", a));
+        if (job == null || !(job.aborted || job.error_cycle != 0) || !job.done)
+          tb_error("QUIET", $sformatf("job %0d was not aborted or failed, and completed", a));
         else if (job.quiet_slot < 0)
           tb_error("QUIET", $sformatf("job %0d held no slot at its completion entry", a));
         else if (job.reads_at_done == 0)
@@ -289,7 +289,27 @@ module tb_top;
         mem_cfg.err_read.push_back(d[0]);
         mem_cfg.err_write.push_back(d[1]);
       end
+      "ERRNTH": begin
+        // range, write, client, burst number, response and read beat (-1 for every beat)
+        longint unsigned resp;
+        int beat;
+        code = $fscanf(case_fd, "%h %h %d %d %d %d %d", a, b, c, d, e, resp, beat);
+        mem_cfg.nth_lo.push_back(a);
+        mem_cfg.nth_hi.push_back(b);
+        mem_cfg.nth_write.push_back(c[0]);
+        mem_cfg.nth_client.push_back(int'(d));
+        mem_cfg.nth_left.push_back(int'(e));
+        mem_cfg.nth_resp.push_back(resp[1:0]);
+        mem_cfg.nth_beat.push_back(beat);
+      end
       "ERRCLR": begin
+        mem_cfg.nth_lo.delete();
+        mem_cfg.nth_hi.delete();
+        mem_cfg.nth_write.delete();
+        mem_cfg.nth_client.delete();
+        mem_cfg.nth_left.delete();
+        mem_cfg.nth_resp.delete();
+        mem_cfg.nth_beat.delete();
         mem_cfg.err_lo.delete();
         mem_cfg.err_hi.delete();
         mem_cfg.err_resp.delete();
@@ -702,6 +722,22 @@ module tb_top;
           tb_error("MEASURE", {name, " job was not aborted and completed"});
         else tb_note($sformatf("MEASURE %s %0d", name, job.done_cycle - job.abort_cycle));
       end
+      "MEASURE_BUSERR": begin
+        job_t job;
+        code = $fscanf(case_fd, "%s %d", name, a);
+        job  = env.find_uid(int'(a));
+        if (job == null || !job.done || job.error_cycle == 0) begin
+          tb_error("MEASURE", {name, " job saw no error response or did not complete"});
+        end else begin
+          tb_note($sformatf("MEASURE %s_cycles %0d", name, job.done_cycle - job.error_cycle));
+          tb_note($sformatf("MEASURE %s_requests %0d", name, job.requests_after_error));
+          tb_note($sformatf(
+                  "MEASURE %s_last_request %0d",
+                  name,
+                  job.requests_after_error != 0 ? job.last_request_after_error - job.error_cycle : 0
+                  ));
+        end
+      end
       default: tb_error("CASE_FILE", {"unknown command ", command});
     endcase
   endtask
@@ -738,6 +774,15 @@ module tb_top;
     repeat (20) @(tbif.cb);
     foreach (mem_cfg.patch_addr[i])
     tb_error("CORRUPT", $sformatf("patch at %012h never applied", mem_cfg.patch_addr[i]));
+    foreach (mem_cfg.nth_left[i])
+    if (mem_cfg.nth_left[i] != 0)
+      tb_error("ERRNTH", $sformatf(
+               "%0d more bursts of client %0d at %012h..%012h needed for the error",
+               mem_cfg.nth_left[i],
+               mem_cfg.nth_client[i],
+               mem_cfg.nth_lo[i],
+               mem_cfg.nth_hi[i]
+               ));
     tb_note($sformatf("MON %0d %0d %0d %0d", env.ar_count, env.aw_count, env.wbeats, env.violations
             ));
     tb_note($sformatf("IRQPOLLS %0d", host.irq_polls));

@@ -39,6 +39,7 @@ TYPES = {"u": model.TYPE_UNSIGNED, "s": model.TYPE_SIGNED, "f": model.TYPE_FLOAT
 RINGS = {"high": 0, "normal": 1}
 UNITS = {"host": 0, "extract": 1, "rungen": 2, "fetch": 3, "writer": 4, "gather": 5}
 READ_CLIENTS = {"host": 0, "extract": 1, "fetch": 2, "gather": 3, "any": 4}
+WRITE_CLIENTS = {"host": 0, "rungen": 1, "writer": 2, "gather": 3}
 
 FLOAT32_SPECIAL = [0x7FC00000, 0xFFC00000, 0x7F800001, 0xFF800001, 0x7FBFFFFF, 0xFFFFFFFF,
                    0x7F800000, 0xFF800000, 0x80000000, 0x00000000, 0x00000001, 0x80000001,
@@ -668,6 +669,8 @@ class CaseBuilder:
                 self.emit("ABORT", f"{tag:x}")
             elif action == "error":
                 self.error_range(step)
+            elif action == "error_burst":
+                self.error_burst(step)
             elif action == "corrupt":
                 self.corrupt_scratch(step)
             elif action == "active":
@@ -724,6 +727,13 @@ class CaseBuilder:
             elif action == "measure_abort":
                 self.emit("MEASURE_ABORT", step["name"], step["job"])
                 self.measures.append(step)
+            elif action == "measure_bus_error":
+                # cycles from the job's first error response to its completion entry, and the
+                # requests of its slot in between
+                self.emit("MEASURE_BUSERR", step["name"], step["job"])
+                self.measures.append({"name": step["name"] + "_cycles", "max": step["max"]})
+                self.measures.append({"name": step["name"] + "_requests"})
+                self.measures.append({"name": step["name"] + "_last_request"})
             else:
                 raise ValueError(f"unknown step {action}")
 
@@ -800,6 +810,19 @@ class CaseBuilder:
         resp = int(step.get("resp", 2))
         access = {"read": 1, "write": 2, "both": 3}[step.get("access", "read")]
         self.emit("ERR", f"{point:x}", f"{point + self.cfg.beat:x}", resp, access)
+
+    def error_burst(self, step):
+        """An error response on the nth burst of one client that starts inside a window of the
+        job, counted from this step. A read burst carries it on one beat, or on every beat."""
+        job = self.jobs[step["job"]]
+        window = next(w for w in job["windows"] if w[0] == step["window"])
+        lo = model.round_down(window[1], self.cfg.beat)
+        hi = model.round_up(window[2], self.cfg.beat)
+        write = step["access"] == "write"
+        client = (WRITE_CLIENTS if write else READ_CLIENTS)[step["client"]]
+        beat = step.get("beat", "all")
+        self.emit("ERRNTH", f"{lo:x}", f"{hi:x}", int(write), client, int(step["nth"]),
+                  int(step.get("resp", 2)), -1 if beat == "all" else int(beat))
 
     def abort_in_output(self, step):
         """Where an ABORT landed in the job's index list, and whether the next job's runs were

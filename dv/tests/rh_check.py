@@ -95,7 +95,8 @@ class Results:
                 elif tag == "END":
                     self.ended = True
                 elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET", "POLL", "EVENTS", "HOLD", "RELEASE",
-                             "SLOT", "ARHOLD", "QUIET", "QUIETFROM", "QUIETEND"):
+                             "SLOT", "ARHOLD", "QUIET", "QUIETFROM", "QUIETEND", "ERRNTH",
+                             "BUSERRRESP"):
                     pass
                 else:
                     self.unparsed.append(raw.strip())
