@@ -202,6 +202,8 @@ Top-level cases
      - One job of 8,192 records with one 8-byte key field and a stride of 8 bytes in runs of 1,024, so one merge pass, and a job of 1,500 records behind it. The memory answers every request after 20 cycles, in order and with no stalls. The third run generation write burst of the first job gets SLVERR. That job must end with BUS_ERROR from run generation, its completion entry must be written within 4,096 cycles of the error response, and no request of its slot may follow the entry. The second job must be exact.
    * - ``bus_error_bound_fetch_read``
      - As ``bus_error_bound_rungen_write``, with read data returned in 30 % of the cycles and SLVERR on the first beat of the third fetch read burst of the first job, which must end with BUS_ERROR from fetch.
+   * - ``bus_error_bound_fetch_read_queued``
+     - The memory of ``bus_error_bound_fetch_read``. A one-pass job of 12,288 records in 24 runs of 512 (8,192 in 8 runs of 1,024 at the small build), whose runs hold nearly disjoint key ranges, and a job of 256 records in runs of 16 behind it, whose group therefore waits in ``rh_fetch`` behind the first job's group. The first beat of the second job's third fetch read burst gets SLVERR. At that burst the first job must be in flight and must have written at most 8 index-list bursts (12 at the small build). The second job must end with BUS_ERROR from fetch within 4,096 cycles of the error response, no request of its slot may follow its completion entry, and the first job must be exact.
    * - ``bus_error_bound_writer_scratch``
      - As ``bus_error_bound_fetch_read`` with 8,448 records in runs of 256 (1,024 at the small build), so two passes whose first group merges 8,192 records into region 1. The third scratch write burst of the writer gets SLVERR, and the job must end with BUS_ERROR from the writer.
    * - ``bus_error_bound_writer_index``
