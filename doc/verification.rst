@@ -25,7 +25,7 @@ The testbench is plain SystemVerilog for Verilator 5.052, built with ``--binary 
      - AXI4-Lite register driver, descriptor ring writer and completion ring reader. Completions are serviced on ``irq_o``, with a poll every 256 cycles as a fallback.
    * - ``rh_port_monitor``
      - ``dv/tb/rh_port_monitor.sv``
-     - Window and strobe checks on every request and write beat, completion detection and output-rate bookkeeping.
+     - Window and strobe checks on every request and write beat, completion detection and output-rate bookkeeping. When a case asks for it, it prints every descriptor read and completion entry with its address.
    * - ``rh_tb_pkg``, ``rh_tb_if``
      - ``dv/tb/rh_tb_pkg.sv``, ``dv/tb/rh_tb_if.sv``
      - Shared memory, memory settings, the job table, and the register interface with its clocking block.
@@ -126,9 +126,10 @@ A test fails when any of the following holds.
 * A job has no completion, more than one, or a completion whose tag, status, detail, count, checksum or reserved bytes differ from the model.
 * The index list differs from the model, the model differs from lexsort, the list is not a permutation, keys decrease, or equal keys leave input order.
 * The trace output or a scratch region differs from the model.
+* A descriptor read or completion entry lies at another address than the rings as laid out give, or PERF_RECORDS differs from the index-list bytes strobed at the port divided by 4, in the cases that check them.
 * A measurement is missing or misses its target.
 
-Aborted jobs must complete with ABORTED, count 0 and checksum 0, unless their completion was written before the ABORT write. The detail field of ABORTED is not checked, because the specification does not define it. A bus error must give BUS_ERROR with the unit and AXI response in the detail field. A job whose region 0 the memory altered between run generation and the first merge pass is predicted by merging the altered runs group by group, each merge keeping the order of its inputs and taking the lower run on equal keys. The detail bits follow from that output: bit 0 when a key is smaller than the one before it, bit 1 when the number of indexes differs from count, and bit 2 when the index checksum differs from that of 0 to count - 1. The completion, the index list and region 0 must match the prediction, and every patch must have been applied.
+Aborted jobs must complete with ABORTED, count 0 and checksum 0, unless their completion was written before the ABORT write. The detail field of ABORTED is not checked, because the specification does not define it. A bus error must give BUS_ERROR with the unit and AXI response in the detail field, and a window fault must give WINDOW_FAULT with the unit in detail bits 5:2, count 0 and checksum 0. Detail bits that the specification does not assign to a status are expected to be zero, as the model gives them. A job whose region 0 the memory altered between run generation and the first merge pass is predicted by merging the altered runs group by group, each merge keeping the order of its inputs and taking the lower run on equal keys. The detail bits follow from that output: bit 0 when a key is smaller than the one before it, bit 1 when the number of indexes differs from count, and bit 2 when the index checksum differs from that of 0 to count - 1. The completion, the index list and region 0 must match the prediction, and every patch must have been applied.
 
 Top-level cases
 ---------------
@@ -206,6 +207,12 @@ Top-level cases
      - Three jobs in flight under write backpressure: AWREADY and WREADY low in 70 % of the cycles, write responses withheld in 60 % and AR and R stalled in 10 %. The first job holds 4,096 records in runs of 256 (512 at the small build) whose 40-byte keys (24-byte at the small build) share one 8-byte prefix and tie in four classes through the second key word. Behind it come a two-pass job of 2,200 records (1,500) with 24-byte keys (16-byte) whose prefixes tie in three classes, and a job of 2,000 records (1,500) with random 8-byte keys. At the first job's third index-list burst the write channel is held for 600 cycles and then runs again for 150 cycles, and the first job is aborted. All three jobs must be in flight at the ABORT write, and the first must have written at most 12 index-list bursts. The abort must complete within 4,096 cycles, no request of the aborted job may follow its completion entry, and the other two jobs must be exact.
    * - ``ties_last_byte_latency_steps``
      - A job of 4,096 records in runs of 128 (2,048 in runs of 256) with 40-byte keys (24-byte) in three prefix classes, and a job of 2,000 records in runs of 64 (1,000 in runs of 128) with 36-byte keys (20-byte) in two. Within a class the keys are equal in every byte but the last, so every tied request compares every key word of every item, and the last word of the second job is half masked. The later key words are a hash of the prefix, so the classes differ in every word. The read latency is 1 to 4 cycles until the first scratch read of each job and then changes twice during each job's pass, through 200 to 260, 1 to 300, 1 to 4 and 120 to 200 cycles.
+   * - ``ring_size_registers``
+     - HRING_SIZE, NRING_SIZE and CRING_SIZE are written 36, 1,000, 0x10004 and 0xFFFFFFFF in turn, with every ring disabled and HEAD and TAIL at 0, and must read back the value written. Each value lies outside 1 to 16 and acts as 1, so every ring has two entries. For each value three descriptors are published on each descriptor ring, one at a time after the previous completion, at entries 0, 1 and 0, and the six completions must be written at entries 0, 1, 0, 1, 0 and 1 of the completion ring. The port monitor prints every descriptor read and completion entry, and the checker compares their addresses in ring order with those of the rings as laid out, so the third descriptor of a ring must be read at ring base + 0x000. The 32 KiB past the two entries of each descriptor ring hold descriptors of field count 0, so a read there ends in a refused job. HEAD of both rings must read 1 and CRING_TAIL 0 under the ring mask, and PERF_JOBS 24.
+   * - ``perf_records_abort``
+     - The memory answers every read and write after 20 cycles, in order and without stalls. A one-pass job of 4,096 records with one 8-byte field is aborted once four of its index-list W beats have been paired with their AW at the port, and a job of 1,000 records then runs alone. At idle after each job, PERF_RECORDS must equal the index-list bytes strobed at the port since reset divided by 4, because the register counts the index entries written by the final passes of every job. The aborted job must have strobed part of its list and its abort must complete within 4,096 cycles, and the second job must be exact with all 4,000 of its index bytes strobed.
+   * - ``gather_index_window_fault``
+     - A gather job of 100 traces of 1,021 bytes beside a job of 2,500 records (5,000 at the default build) in runs of 64. When gather first reads the index-list beat of positions 60 and 61, the memory changes those two words to 100 and 102, so gather asks for traces that lie past its trace window and outside every window. The request must be refused inside the block, so the port monitor sees nothing outside the job's windows, and the job must end with WINDOW_FAULT and detail 0x14 (gather). Its index list must be the model's with the two changed words, and its runs in scratch must match the model. The other job must still be in flight at that completion and must be exact.
    * - ``abort_tied_queued_behind_tied_pass``
      - A one-pass job of 2,048 records in 32 runs of 64 (8 runs of 256 at the small build) with 40-byte keys (24-byte) that are equal in every word but the last, whose values lie in a separate range for each run. The order therefore passes through the leaves one after another, and every tied request compares every key word. Behind it comes a job of 512 records in 32 runs of 16 (256 in 8 runs of 32) with 24-byte keys (16-byte) that share one prefix. Once the first job has written its first index-list burst and the second has made four scratch reads, the second job is aborted. The first job must then be in flight with at most 6 index-list bursts written. The abort must complete within 4,096 cycles, the first job must be exact, and no request of the aborted job may follow its completion entry.
 
@@ -697,7 +704,7 @@ Coverage
 
 ``make coverage`` measures both shipped builds, small (FAN_IN 8, LANES 2, MAX_KEY 24) and default (FAN_IN 32, LANES 4, MAX_KEY 40), each on its own (``make coverage-small``, ``make coverage-default``). For each build it compiles the top-level testbench with Verilator line and user coverage, runs the ``top`` list, merges the coverage files and reports line and branch points per RTL file. A build fails below 90 % of lines or of branches, and on any cover bin of ``dv/tb/rh_tb_cover.sv`` that no case hits, unless the bin is excluded or the miss is listed in ``dv/tests/known_issues.txt``. It always fails when a step cannot run or its output cannot be parsed. Unit testbenches are not part of the figure.
 
-Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``, by function for RTL lines and by bin, optionally for named builds only, for cover bins. Every exclusion must match a point, or the report fails. The RTL exclusions are three functions of ``rh_rungen_sort16`` that run only at elaboration. Two cover bins are excluded. WINDOW_FAULT only follows a request outside the job's windows, which the design never issues, and the guard's rejection path is run in ``make test-host``. At FAN_IN 32 a third merge pass needs more than 1,024 runs, which no case of the list ``top`` reaches, so the three-pass bin is excluded at the default build.
+Exclusions are listed with their reasons in ``dv/coverage_exclusions.txt``, by function for RTL lines and by bin, optionally for named builds only, for cover bins. Every exclusion must match a point, or the report fails. The RTL exclusions are three functions of ``rh_rungen_sort16`` that run only at elaboration. One cover bin is excluded, at the default build only. At FAN_IN 32 a third merge pass needs more than 1,024 runs, which no case of the list ``top`` reaches, so the three-pass bin is excluded there.
 
 ``make coverage-regress``, part of ``make regress``, counts the ``top`` cases of the default build together with the list ``regress``, whose ``three_pass_short_runs`` hits the three-pass bin, so that bin is not excluded there. Both builds of ``make coverage`` run side by side under ``make -j``, each with half of ``nproc`` jobs for compiling and for cases (``COV_JOBS``).
 

@@ -224,6 +224,13 @@ def plan_job(desc, cfg, global_reg=1):
                 passes=passes, region_bytes=region, regions=regions)
 
 
+# rings
+
+def ring_log2(size_reg):
+    """Log2 of the entries of a ring whose SIZE register holds size_reg, all 32 bits."""
+    return size_reg if 1 <= size_reg <= 16 else 1
+
+
 # GLOBAL as each job takes it
 
 GLOBAL_RESET = 0x1
@@ -447,6 +454,20 @@ def run_job(desc, headers, cfg, global_reg=1, traces=None):
 
     return JobResult(status=OK, count=desc.count, checksum=index_checksum(order), plan=plan,
                      keys=keys, index=order, scratch=scratch, trace_out=trace_out)
+
+
+def window_fault(unit):
+    """Completion of a job that issued a request outside its windows. The output written before
+    the refused request stays in memory, and count and checksum are 0."""
+    return JobResult(status=WINDOW_FAULT, detail=unit << 2)
+
+
+def index_patch(index, changes):
+    """The index list with the words at the given positions replaced, as the memory returns them."""
+    out = np.array(index, dtype=np.int64)
+    for position, value in changes:
+        out[position] = value
+    return out
 
 
 # outcome when scratch region 0 is altered between run generation and the first merge pass

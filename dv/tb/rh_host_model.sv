@@ -168,6 +168,26 @@ package rh_host_pkg;
       move_cpl(base, log2, 0);
     endtask
 
+    // SIZE written with any value while the ring is disabled, HEAD and TAIL at 0, and the ring
+    // laid out with the entries that the value gives (ring 2 is the completion ring)
+    task automatic resize_ring(int ring, logic [31:0] value, int unsigned log2);
+      if (ring == 2) begin
+        cpl_log2   = log2;
+        cpl_head   = 0;
+        env.cpl_hi = cpl_base + (longint'(32) << log2);
+        write(RegCringSize, value);
+        write(RegCringHead, 0);
+        write(RegCringTail, 0);
+      end else begin
+        ring_log2[ring]   = log2;
+        ring_tail[ring]   = 0;
+        env.ring_hi[ring] = ring_base[ring] + (longint'(128) << log2);
+        write(ring_reg(ring, 'h8), value);
+        write(ring_reg(ring, 'hC), 0);
+        write(ring_reg(ring, 'h10), 0);
+      end
+    endtask
+
     // a stopped completion ring takes new place and indexes
     task automatic move_cpl(longint unsigned base, int unsigned log2, int unsigned index);
       cpl_base = base;

@@ -207,6 +207,30 @@ module rh_port_monitor
     end
   endfunction
 
+  // index-list beats and bytes, which PERF_RECORDS must count
+  function automatic void count_index_beat(job_t job, int unsigned strobed);
+    job.index_beats++;
+    env.index_bytes_total += strobed;
+  endfunction
+
+  // descriptor reads and completion entries by address, wherever they land
+  function automatic void log_ring_read(longint unsigned lo, longint unsigned hi);
+    if (env.ring_log) tb_note($sformatf("RINGREAD %0d %012h %012h", cycle, lo, hi));
+  endfunction
+
+  function automatic void log_cpl_beat(longint unsigned base, w_t beat);
+    if (!env.ring_log) return;
+    for (int offset = 0; offset < BeatBytes; offset += 32)
+    if (beat.strb[offset+:32] != '0)
+      tb_note($sformatf(
+              "RINGCPL %0d %012h %08h %0d",
+              cycle,
+              base + offset,
+              beat.data[8*offset+:32],
+              beat.strb[offset+:32] == '1
+              ));
+  endfunction
+
   // strobes must stay contained exact extents
   function automatic void check_beat(aw_t aw, w_t beat);
     longint unsigned base = aw.addr + longint'(aw.beat) * BeatBytes;
@@ -240,6 +264,8 @@ module rh_port_monitor
     if (bad >= 0)
       env.violation("VIOL_STROBE", $sformatf(
                     "id=%03h beat addr=%012h first bad byte %012h", aw.id, base, base + bad));
+    if (client == 2'd0) log_cpl_beat(base, beat);
+    if (index_job != null) count_index_beat(index_job, strobed);
 
     // index-list output rate
     if (index_job != null) begin
@@ -325,12 +351,15 @@ module rh_port_monitor
       foreach (env.slot_job[s]) env.slot_job[s] = null;
       foreach (env.quiet_job[s]) env.quiet_job[s] = null;
       foreach (outstanding[d, c, s]) outstanding[d][c][s] = 0;
+      env.index_bytes_total = 0;
     end else begin
       if (rsp_i.r_valid && req_i.r_ready && rsp_i.r.last) answer(0, rsp_i.r.id);
       if (rsp_i.b_valid && req_i.b_ready) answer(1, rsp_i.b.id);
       if (req_i.ar_valid && rsp_i.ar_ready) begin
         automatic longint unsigned lo = longint'(req_i.ar.addr);
         env.ar_count++;
+        if (req_i.ar.id[7:6] == 2'd0)
+          log_ring_read(lo, lo + (longint'(req_i.ar.len) + 1) * (1 << req_i.ar.size));
         issue(0, req_i.ar.id);
         check_request(0, req_i.ar.id, lo, lo + (longint'(req_i.ar.len) + 1) * (1 << req_i.ar.size));
       end

@@ -211,6 +211,8 @@ package rh_tb_pkg;
     longint unsigned reads_at_done;
     int quiet_slot = -1;
     longint unsigned quiet_requests;
+    // index-list beats paired with their AW
+    longint unsigned index_beats;
   endclass
 
   class env_state;
@@ -235,6 +237,10 @@ package rh_tb_pkg;
     job_t slot_job[4];
     // aborted job whose completion entry is written, per slot, until a new job takes the slot
     job_t quiet_job[4];
+    // strobed index-list bytes of every job since the block's reset
+    longint unsigned index_bytes_total;
+    // print descriptor reads and completion entries
+    bit ring_log;
 
     function job_t find_uid(int uid);
       foreach (jobs[i]) if (jobs[i].uid == uid) return jobs[i];

@@ -329,6 +329,38 @@ module tb_top;
         code = $fscanf(case_fd, "%h %d", a, b);
         host.setup_cpl(a, b);
       end
+      "RINGSIZE": begin
+        code = $fscanf(case_fd, "%d %h %d", a, b, c);
+        host.resize_ring(int'(a), 32'(b), int'(c));
+      end
+      "RINGLOG": begin
+        env.ring_log = 1;
+      end
+      "WAITBEATS": begin
+        // index-list beats of a job paired with their AW at the port
+        job_t job;
+        longint unsigned start = cycle;
+        code = $fscanf(case_fd, "%d %d %d", a, b, c);
+        job  = env.find_uid(int'(a));
+        while (job.index_beats < b && job.active) begin
+          if (cycle - start > c)
+            tb_watchdog($sformatf("job %0d wrote %0d of %0d index beats", a, job.index_beats, b));
+          @(tbif.cb);
+        end
+        tb_note($sformatf("WAITBEATS %0d %0d %0d", a, job.index_beats, cycle));
+      end
+      "RECORDS": begin
+        // PERF_RECORDS beside the index-list bytes strobed at the port since the reset
+        job_t job;
+        logic [31:0] value;
+        code = $fscanf(case_fd, "%d", a);
+        job  = env.find_uid(int'(a));
+        host.read(RegPerfRecords, value);
+        tb_note(
+            $sformatf(
+            "RECORDS %0d %0d %0d %0d %0d", a, value, env.index_bytes_total, job.index_bytes, cycle
+            ));
+      end
       "CMOVE": begin
         code = $fscanf(case_fd, "%h %d %d", a, b, c);
         host.move_cpl(a, int'(b), int'(c));

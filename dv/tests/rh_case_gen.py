@@ -37,6 +37,7 @@ REGISTERS = {
 
 TYPES = {"u": model.TYPE_UNSIGNED, "s": model.TYPE_SIGNED, "f": model.TYPE_FLOAT, "r": 3}
 RINGS = {"high": 0, "normal": 1}
+SIZE_RINGS = {"high": 0, "normal": 1, "completion": 2}
 UNITS = {"host": 0, "extract": 1, "rungen": 2, "fetch": 3, "writer": 4, "gather": 5}
 READ_CLIENTS = {"host": 0, "extract": 1, "fetch": 2, "gather": 3, "any": 4}
 
@@ -409,6 +410,13 @@ class CaseBuilder:
         self.races = []
         self.midouts = []
         self.handovers = []
+        self.records = []
+        # ring addresses expected at the port once ring logging is on
+        self.ring_log = False
+        self.ring_tail = {0: 0, 1: 0}
+        self.ring_reads = {0: [], 1: []}
+        self.cpl_next = 0
+        self.cpl_addrs = []
         self.global_reg = model.GLOBAL_RESET
         self.ring_log2 = case.get("ring_log2", {"high": 4, "normal": 4})
         self.cpl_log2 = case.get("cpl_log2", 5)
@@ -549,12 +557,22 @@ class CaseBuilder:
     def setup(self, step):
         for name, ring in RINGS.items():
             self.emit("RING", ring, f"{RING_BASE + ring * 0x10000:x}", self.ring_log2.get(name, 4))
+            self.ring_tail[ring] = 0
         self.cpl_base = int(str(step.get("cpl_base", CPL_BASE)), 0)
         self.emit("CRING", f"{self.cpl_base:x}", self.cpl_log2)
+        self.cpl_next = 0
         self.emit("W", "10", f"{step.get('ctrl', 7):x}")
 
     def post(self, uid):
         job = self.jobs[uid]
+        ring = job["ring"]
+        name = next(key for key, value in RINGS.items() if value == ring)
+        if self.ring_log:
+            self.ring_reads[ring].append(RING_BASE + ring * 0x10000 + 128 * self.ring_tail[ring])
+            if job["expect"] != "none":
+                self.cpl_addrs.append(self.cpl_base + 32 * self.cpl_next)
+                self.cpl_next = (self.cpl_next + 1) % (1 << self.cpl_log2)
+        self.ring_tail[ring] = (self.ring_tail[ring] + 1) % (1 << self.ring_log2.get(name, 4))
         self.emit("JOB", uid, f"{job['tag']:x}", len(job["windows"]))
         for name, lo, hi, read, write in job["windows"]:
             self.emit("WIN", name, f"{lo:x}", f"{hi:x}", read, write)
@@ -710,6 +728,20 @@ class CaseBuilder:
                 self.handovers.append({"job": step["job"], "next": step["next"]})
             elif action == "clear_errors":
                 self.emit("ERRCLR")
+            elif action == "ring_size":
+                self.ring_size(step)
+            elif action == "ring_log":
+                # descriptor reads and completion writes are printed and checked from here on
+                self.emit("RINGLOG")
+                self.ring_log = True
+            elif action == "corrupt_index":
+                self.corrupt_index(step)
+            elif action == "await_index_beats":
+                self.emit("WAITBEATS", step["job"], int(per_cfg(step["beats"], self.cfg_name)),
+                          int(step.get("limit", 500_000)))
+            elif action == "records":
+                self.emit("RECORDS", step["job"])
+                self.records.append({"job": step["job"]})
             elif action == "memory":
                 if "latency" in step:
                     self.emit("LAT", *step["latency"])
@@ -853,16 +885,74 @@ class CaseBuilder:
         self.emit("CORRUPT", f"{lo:x}", f"{hi:x}", f"{lo:x}", len(chunk),
                   f"{int.from_bytes(chunk, 'little'):x}")
 
+    def ring_size(self, step):
+        """A SIZE register written with any 32-bit value while its ring is disabled, with HEAD and
+        TAIL set to 0. The host lays the ring out with the entries the value gives."""
+        ring = SIZE_RINGS[step["ring"]]
+        value = int(str(step["value"]), 0) & 0xFFFFFFFF
+        log2 = model.ring_log2(value)
+        if ring == 2:
+            self.cpl_log2 = log2
+            self.cpl_next = 0
+        else:
+            self.ring_log2[step["ring"]] = log2
+            self.ring_tail[ring] = 0
+            # Memory past the ring holds descriptors of field count 0, so a read there ends in a
+            # refused job rather than in a job at random addresses.
+            clear = int(step.get("clear", 0))
+            if clear:
+                self.mem(RING_BASE + ring * 0x10000 + (128 << log2), bytes(clear - (128 << log2)))
+        self.emit("RINGSIZE", ring, f"{value:x}", log2)
+
+    def corrupt_index(self, step):
+        """Index-list words of a gather job that the memory returns changed to trace indexes from
+        count up. The memory patches the final list at the first read of its beats, which gather
+        makes only after the list's write responses."""
+        uid = step["job"]
+        job = self.jobs[uid]
+        desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
+        if not desc.gather:
+            raise ValueError(f"job {uid} does not gather")
+        position = int(desc.count * float(step.get("at", 0.5)))
+        changes = [(position + number, desc.count + int(offset))
+                   for number, offset in enumerate(step["offsets"])]
+        if not 1 <= len(changes) <= 4 or position + len(changes) > desc.count:
+            raise ValueError(f"job {uid} index changes {changes} do not fit its list")
+        for _, value in changes:
+            if not desc.count <= value <= desc.count + 1000:
+                raise ValueError(f"job {uid} index value {value} is not from count to count + 1000")
+            # the trace that gather asks for must lie outside every window of every job
+            lo = model.round_down(desc.trace_base + value * desc.trace_len, self.cfg.beat)
+            hi = model.round_up(desc.trace_base + (value + 1) * desc.trace_len, self.cfg.beat)
+            for other in self.jobs.values():
+                for name, wlo, whi, _, _ in other["windows"]:
+                    wlo = model.round_down(wlo, self.cfg.beat)
+                    whi = model.round_up(whi, self.cfg.beat)
+                    # the first beat of trace count can share a beat with the last trace
+                    if name == "trace" and other is job:
+                        continue
+                    if lo < whi and wlo < hi:
+                        raise ValueError(f"job {uid} trace {value} meets the {name} window of "
+                                         f"job {other['uid']}")
+        job["index_changes"] = changes
+        lo = desc.index_base + 4 * changes[0][0]
+        chunk = np.array([value for _, value in changes], dtype="<u4").tobytes()
+        self.emit("CORRUPT", f"{model.round_down(lo, self.cfg.beat):x}",
+                  f"{model.round_up(lo + len(chunk), self.cfg.beat):x}", f"{lo:x}", len(chunk),
+                  f"{int.from_bytes(chunk, 'little'):x}")
+
     def dump_outputs(self):
         for uid, job in self.jobs.items():
-            if not job["submitted"] or job["expect"] not in ("model", "check_error", "abort_any"):
+            fault = job["expect"].startswith("window_fault")
+            if not job["submitted"] or not (fault or job["expect"] in ("model", "check_error", "abort_any")):
                 continue
             desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
             if model.validate(desc, self.cfg, job["global"]) != model.OK or desc.count == 0:
                 continue
             plan = model.plan_job(desc, self.cfg, job["global"])
             self.emit("DUMP", f"{desc.index_base:x}", 4 * desc.count)
-            if desc.gather:
+            # the trace output of a faulted gather is left part written
+            if desc.gather and not fault:
                 self.emit("DUMP", f"{desc.trace_out_base:x}", desc.count * desc.trace_len)
             if job["dump_scratch"]:
                 for region in range(plan.regions if plan.passes > 1 else 1):
@@ -876,7 +966,11 @@ class CaseBuilder:
                 "cfg_values": [self.cfg.fan_in, self.cfg.lanes, self.cfg.max_key],
                 "jobs": self.jobs, "reads": self.reads, "measures": self.measures,
                 "tries": self.tries, "races": self.races, "midouts": self.midouts,
-                "handovers": self.handovers}
+                "handovers": self.handovers, "records": self.records}
+        if self.ring_log:
+            meta["ring_reads"] = {str(ring): reads for ring, reads in self.ring_reads.items()}
+            meta["ring_bases"] = {str(ring): RING_BASE + ring * 0x10000 for ring in RINGS.values()}
+            meta["cpl_addrs"] = self.cpl_addrs
         (self.out / "case.json").write_text(json.dumps(meta, indent=1))
         np.savez_compressed(self.out / "data.npz", **self.arrays)
 

@@ -31,6 +31,9 @@ class Results:
         self.races = []
         self.midouts = []
         self.handovers = []
+        self.ring_reads = []
+        self.cpl_entries = []
+        self.records = []
         self.errors = []
         self.watchdog = None
         self.monitor = None
@@ -82,6 +85,13 @@ class Results:
                     self.midouts.append([int(w) for w in words[1:11]])
                 elif tag == "HANDOVER":
                     self.handovers.append([int(w) for w in words[1:8]])
+                elif tag == "RINGREAD":
+                    self.ring_reads.append((int(words[1]), int(words[2], 16), int(words[3], 16)))
+                elif tag == "RINGCPL":
+                    self.cpl_entries.append((int(words[1]), int(words[2], 16), int(words[3], 16),
+                                             int(words[4])))
+                elif tag == "RECORDS":
+                    self.records.append([int(w) for w in words[1:6]])
                 elif tag == "MEASURE":
                     self.measures[words[1]] = float(words[2])
                 elif tag == "MON":
@@ -95,7 +105,7 @@ class Results:
                 elif tag == "END":
                     self.ended = True
                 elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET", "POLL", "EVENTS", "HOLD", "RELEASE",
-                             "SLOT", "ARHOLD", "QUIET", "QUIETFROM", "QUIETEND"):
+                             "SLOT", "ARHOLD", "QUIET", "QUIETFROM", "QUIETEND", "WAITBEATS"):
                     pass
                 else:
                     self.unparsed.append(raw.strip())
@@ -160,6 +170,8 @@ class Checker:
         self.check_tries()
         self.check_races()
         self.check_abort_landing()
+        self.check_ring_addresses()
+        self.check_records()
         self.check_jobs()
         self.check_measures()
         return not self.failures
@@ -262,6 +274,79 @@ class Checker:
                               f"job {behind} first index beat {first - abort:+d} "
                               f"({first - last:+d} after job {job}'s last)")
 
+    def check_ring_addresses(self):
+        """Descriptor reads and completion entries at the addresses that the rings as laid out
+        give, in ring order. A descriptor can be read in more than one burst, so bursts that
+        continue one another inside one 128-byte entry count as one read."""
+        if "ring_reads" not in self.meta:
+            return
+        res = self.results
+        bases = {int(ring): base for ring, base in self.meta["ring_bases"].items()}
+        names = {0: "high", 1: "normal"}
+        seen = {ring: [] for ring in bases}
+        last = {ring: None for ring in bases}
+        for _, lo, hi in res.ring_reads:
+            ring = next((r for r, base in bases.items() if base <= lo < base + 0x10000), None)
+            if ring is None:
+                self.fail(f"descriptor read {lo:012x}..{hi:012x} in neither ring")
+                continue
+            entry = bases[ring] + (lo - bases[ring]) // 128 * 128
+            if hi > entry + 128:
+                self.fail(f"descriptor read {lo:012x}..{hi:012x} crosses a 128-byte entry")
+            if last[ring] is not None and last[ring][0] == entry and last[ring][1] == lo:
+                last[ring] = (entry, hi)
+                continue
+            seen[ring].append(lo)
+            last[ring] = (entry, hi)
+        for ring, base in bases.items():
+            want = self.meta["ring_reads"][str(ring)]
+            got = seen[ring]
+            self.notes.append(f"RINGS {names[ring]} descriptor reads at base + "
+                              + " ".join(f"{addr - base:#x}" for addr in got))
+            position = first_difference(want, got)
+            if position is not None:
+                self.fail(f"{names[ring]} ring descriptor read {position}: expected base + "
+                          f"{want[position] - base:#x}, seen "
+                          + (f"base + {got[position] - base:#x}" if position < len(got) else "nothing")
+                          + f" ({len(got)} reads, {len(want)} expected)")
+        want = self.meta["cpl_addrs"]
+        got = [addr for _, addr, _, _ in res.cpl_entries]
+        base = min(want) if want else 0
+        self.notes.append("RINGS completion entries at base + "
+                          + " ".join(f"{addr - base:#x}" for addr in got))
+        for _, addr, tag, full in res.cpl_entries:
+            if not full:
+                self.fail(f"completion write at {addr:012x} strobes part of its 32 bytes")
+        position = first_difference(want, got)
+        if position is not None:
+            self.fail(f"completion entry {position}: expected base + {want[position] - base:#x}, seen "
+                      + (f"base + {got[position] - base:#x}" if position < len(got) else "nothing")
+                      + f" ({len(got)} entries, {len(want)} expected)")
+
+    def check_records(self):
+        """PERF_RECORDS counts the index entries written since the reset, so it equals the
+        strobed index-list bytes at the port divided by 4, over every job."""
+        expected = self.meta.get("records", [])
+        seen = self.results.records
+        if len(seen) != len(expected) and self.results.ended:
+            self.fail(f"{len(seen)} PERF_RECORDS reads logged, {len(expected)} expected")
+        for want, (uid, value, total, job_bytes, cycle) in zip(expected, seen):
+            job = self.meta["jobs"][str(want["job"])]
+            list_bytes = 4 * model.Descriptor.unpack(bytes.fromhex(job["desc"])).count
+            self.notes.append(f"RECORDS cycle {cycle}: PERF_RECORDS {value}, index bytes strobed "
+                              f"{total} ({total // 4} entries), job {uid} {job_bytes} of {list_bytes}")
+            if total % 4:
+                self.fail(f"{total} index bytes strobed, not whole entries")
+            if value != (total // 4) & 0xFFFFFFFF:
+                self.fail(f"PERF_RECORDS {value} at cycle {cycle}, expected {total // 4} from the "
+                          f"{total} index bytes strobed at the port")
+            # an abort outside the list, or a list not written in full, leaves the check empty
+            if job["expect"] == "aborted" and not 0 < job_bytes < list_bytes:
+                self.fail(f"job {uid} wrote {job_bytes} of {list_bytes} index bytes, so the abort "
+                          f"did not land inside its index list")
+            elif job["expect"] == "model" and job_bytes != list_bytes:
+                self.fail(f"job {uid} strobed {job_bytes} index bytes, expected {list_bytes}")
+
     def check_jobs(self):
         by_tag = {}
         for entry in self.results.completions:
@@ -346,6 +431,9 @@ class Checker:
         if expect == "check_error":
             self.check_corrupted(name, job, desc, entry)
             return
+        if expect.startswith("window_fault"):
+            self.check_window_fault(name, job, desc, result, entry)
+            return
 
         want = (result.status, result.detail, result.count, result.checksum)
         seen = (entry["status"], entry["detail"], entry["count"], entry["checksum"])
@@ -404,6 +492,40 @@ class Checker:
                     record, byte = divmod(offset, plan.rec_bytes)
                     self.fail(f"{name}: scratch region {region} record {record} byte {byte}: "
                               f"expected {expected[offset]:02x}, seen {raw[offset]:02x}")
+
+    def check_window_fault(self, name, job, desc, result, entry):
+        """A gather job whose index list the memory returned with trace indexes past count. The
+        final pass wrote the whole list and its runs before gather read it."""
+        unit = {"extract": 1, "rungen": 2, "fetch": 3, "writer": 4, "gather": 5}[job["expect"].split(":")[1]]
+        fault = model.window_fault(unit)
+        want = (fault.status, fault.detail, fault.count, fault.checksum)
+        seen = (entry["status"], entry["detail"], entry["count"], entry["checksum"])
+        if want != seen:
+            self.fail(f"{name}: completion expected status {want[0]:02x} detail {want[1]:06x} "
+                      f"count 0 checksum 0, seen status {seen[0]:02x} detail {seen[1]:06x} "
+                      f"count {seen[2]} checksum {seen[3]:08x}")
+        changes = [tuple(change) for change in job.get("index_changes", [])]
+        patched = [p for p in self.results.patches
+                   if desc.index_base <= p[1] < desc.index_base + 4 * desc.count]
+        if not changes or len(patched) != 1:
+            self.fail(f"{name}: {len(patched)} index-list patches applied, 1 expected")
+        raw = self.results.dumps.get(desc.index_base)
+        if raw is None or len(raw) != 4 * desc.count:
+            self.fail(f"{name}: index list not dumped")
+        else:
+            index = np.frombuffer(raw, dtype="<u4").astype(np.int64)
+            expected = model.index_patch(result.index, changes)
+            position = first_difference(expected, index)
+            if position is not None:
+                self.fail(f"{name}: index list position {position}: expected {expected[position]}, "
+                          f"seen {index[position] if position < len(index) else 'nothing'}")
+        for region, records in result.scratch.items():
+            raw = self.results.dumps.get(desc.scratch_base + region * result.plan.region_bytes)
+            if raw is None:
+                self.fail(f"{name}: scratch region {region} not dumped")
+            elif raw != records.tobytes():
+                offset = first_difference(records.tobytes(), raw)
+                self.fail(f"{name}: scratch region {region} differs at byte {offset}")
 
     def check_corrupted(self, name, job, desc, entry):
         """A job whose region 0 the memory altered before the first merge pass read it."""
