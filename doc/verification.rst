@@ -208,7 +208,7 @@ Top-level cases
    * - ``ties_last_byte_latency_steps``
      - A job of 4,096 records in runs of 128 (2,048 in runs of 256) with 40-byte keys (24-byte) in three prefix classes, and a job of 2,000 records in runs of 64 (1,000 in runs of 128) with 36-byte keys (20-byte) in two. Within a class the keys are equal in every byte but the last, so every tied request compares every key word of every item, and the last word of the second job is half masked. The later key words are a hash of the prefix, so the classes differ in every word. The read latency is 1 to 4 cycles until the first scratch read of each job and then changes twice during each job's pass, through 200 to 260, 1 to 300, 1 to 4 and 120 to 200 cycles.
    * - ``ring_size_registers``
-     - HRING_SIZE, NRING_SIZE and CRING_SIZE are written 36, 1,000, 0x10004 and 0xFFFFFFFF in turn, with every ring disabled and HEAD and TAIL at 0, and must read back the value written. Each value lies outside 1 to 16 and acts as 1, so every ring has two entries. For each value three descriptors are published on each descriptor ring, one at a time after the previous completion, at entries 0, 1 and 0, and the six completions must be written at entries 0, 1, 0, 1, 0 and 1 of the completion ring. The port monitor prints every descriptor read and completion entry, and the checker compares their addresses in ring order with those of the rings as laid out, so the third descriptor of a ring must be read at ring base + 0x000. The 32 KiB past the two entries of each descriptor ring hold descriptors of field count 0, so a read there ends in a refused job. HEAD of both rings must read 1 and CRING_TAIL 0 under the ring mask, and PERF_JOBS 24.
+     - HRING_SIZE, NRING_SIZE and CRING_SIZE are written 36, 1,000, 0x10004 and 0xFFFFFFFF in turn, with every ring disabled and HEAD and TAIL at 0, and must read back the value written. Each value lies outside 1 to 16 and acts as 1, so every ring has two entries. For each value three descriptors are published on each descriptor ring, one at a time after the previous completion, at entries 0, 1 and 0, and the six completions must be written at entries 0, 1, 0, 1, 0 and 1 of the completion ring. The port monitor prints every descriptor read and completion entry, and the checker compares their addresses in ring order with those of the rings as laid out, so the third descriptor of a ring must be read at ring base + 0x000. From its third entry up to 32 KiB past its base, each descriptor ring area holds descriptors of field count 0, so a read there ends in a refused job. HEAD of both rings must read 1 and CRING_TAIL 0 under the ring mask, and PERF_JOBS 24.
    * - ``perf_records_abort``
      - The memory answers every read and write after 20 cycles, in order and without stalls. A one-pass job of 4,096 records with one 8-byte field is aborted once four of its index-list W beats have been paired with their AW at the port, and a job of 1,000 records then runs alone. At idle after each job, PERF_RECORDS must equal the index-list bytes strobed at the port since reset divided by 4, because the register counts the index entries written by the final passes of every job. The aborted job must have strobed part of its list and its abort must complete within 4,096 cycles, and the second job must be exact with all 4,000 of its index bytes strobed.
    * - ``gather_index_window_fault``
