@@ -46,7 +46,7 @@ UNIT_TESTS_CI := test-common \
   test-rungen-rate-rec32_runs16 test-rungen-rate-rec32_runs32 test-rungen-rate-rec48_runs16 \
   test-rungen-rate-rec48_runs32 \
   fetch-run-fetch_f8_l2_random fetch-run-fetch_f32_l4_small_run fetch-run-fetch_f8_l4_bus_error \
-  fetch-run-fetch_f8_l4_kill fetch-run-sched_n32 fetch-run-fetch_f8_l4_granule_map \
+  fetch-run-fetch_f8_l4_bus_error_head fetch-run-fetch_f8_l4_kill fetch-run-sched_n32 fetch-run-fetch_f8_l4_granule_map \
   fetch-run-fetch_f8_l2_granule_map fetch-run-fetch_f8_l4_port_priority \
   fetch-run-fetch_f8_l4_grant_cases fetch-run-granule_port_l8 \
   fetch-run-write_l2 fetch-run-write_l4 fetch-run-check_l2 fetch-run-check_l4 \
