@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks (Rhine-MSE architecture, Quiet of the merge tree) added U1 to U6, and a review of the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports) added W1 and W2. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks (Rhine-MSE architecture, Quiet of the merge tree) added U1 to U6, and a review of the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports) added W1 and W2, and a review of the report of a bus error when its response arrives (Rhine-MSE architecture, Errors and abort, Kills in ``rh_fetch``, Group queue and kills and the run writer) added E1 to E8. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -444,6 +444,8 @@ The rows U1 to U6 were worked on the rule for the order of the merge tree's quie
 
 The rows W1 and W2 were worked on the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports), against the RTL of the banks, the word ports, the bank wiring of the leaf, the read, join and free logic of ``rh_write`` and the step and request logic of ``rh_mtree_node``. The text keeps the rule of the RTL, which refuses the engine read at any row, where the architecture manual had let it share the pair at the write read's row. No timing report was read for the review and nothing was simulated. The review found no data corruption, hang or deadlock and no claim about ``lanes`` 2 and 4 that fails.
 
+The rows E1 to E8 were worked on the design texts of the early bus-error report of ``rh_rungen``, ``rh_fetch`` and ``rh_write`` before their RTL was committed, against the RTL of ``rh_jobseq`` and its report stage, the run writer, the group table of ``rh_fetch``, ``rh_write``, ``rh_write_pack`` and the failed-beat path of ``rh_extract``. Nothing was simulated for the review, and the cycle and request counts were worked by hand. ``rh_gather``, the kill path of ``rh_extract``, the PERF_RECORDS paragraph, resets in mid-operation and window faults meeting an early report were not part of it.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 40 8 28 20
@@ -493,3 +495,43 @@ The rows W1 and W2 were worked on the text that settles the refusal of an engine
      - low
      - The text gives the two granules of a row and says that a write read of g in the even entry refuses an engine read of g + 4 in every cycle in which they meet, while one in the odd entry meets only g - 4, of a record that has already left the root.
      - the grant of every engine read at ``lanes`` 8 against the port model of ``tb_rh_fetch``, which refuses a read on a held pair at any row (``fetch_f8_l8_random``, ``make test-fetch``). No case counts how often the read of g + 4 meets the write read of g.
+   * - E1
+     - After a write error in cycle c the text let the failed group of ``rh_write`` go on writing until the kill reached it at c + 4, so up to four new AW requests of the job (seven with three other kills pending) could follow the error.
+     - medium
+     - The error marks the slot failed at the response edge, and ``rh_write`` handles it as killed from c + 1. A presented request stays up until taken.
+     - the ``rh_write`` bench trials with AW held at the error (``make fetch-run-write_l2``, ``write_l4``), ``bus_error_bound_writer_scratch`` and ``bus_error_bound_writer_index`` (``make test-top``)
+   * - E2
+     - After a read error beat in cycle c nothing stopped the leaves of ``rh_fetch`` from issuing the job's runs until the kill at c + 5, up to five new AR requests (eight with other kills pending).
+     - medium
+     - The error report marks the slot failed from the group entry, never from the read ID, and no leaf offers a burst of a failed slot, so no AR of the job is first presented after c + 2.
+     - ``make fetch-run-fetch_f8_l4_bus_error`` and ``fetch_f8_l4_bus_error_head``, ``bus_error_bound_fetch_read`` and ``bus_error_bound_fetch_read_queued`` (``make test-top``)
+   * - E3
+     - The general rule stopped only the unit that took the error response. The other units of the job stop at the kill, and no text gave that figure.
+     - medium
+     - Errors and abort gives the kill latency after a report, and the unit that took the response stops at once.
+     - the ``measure_bus_error`` request counts of the five ``bus_error_bound_*`` cases (``make test-top``), each 0 requests after the error at the small build
+   * - E4
+     - ``rh_extract`` reported a header read error only once its bursts in flight had returned, about 200 cycles at a 200-cycle read latency, while run generation kept writing.
+     - medium
+     - ``rh_extract`` reports three cycles after the error beat and sends no end-of-job report for the failed job.
+     - ``make test-extract-l4k40`` and the other extract benches, ``slverr_header_read`` (``make test-top``). No top-level case reads headers at 200-cycle latency while a half drains.
+   * - E5
+     - The run writer text cleared the failed mark only at the kill that follows its report. An error response at or after an abort's kill would leave the mark set, and the next job in the slot would drop its writes and hang.
+     - medium
+     - An error response of a slot being killed marks nothing and sends no report, and the mark is cleared while the slot is killed.
+     - ``rungen_error_near_kill`` (``make test-rungen-lanes4``)
+   * - E6
+     - In ``rh_fetch`` a head OK report pushed back by one error report could meet a second error report in the next cycle and be lost, so a job with no error would never complete.
+     - low
+     - The head does not retire while the report register holds an error report, and its OK report leaves in the first free cycle.
+     - no bench case sends two error reports back to back; the one-report-per-group assertion of ``rh_fetch_groups`` runs in every fetch bench and top-level case
+   * - E7
+     - The same loss as E6 in ``rh_write``.
+     - low
+     - A head group ready to report waits without retiring while an error report holds the port.
+     - the report-port trial of the ``rh_write`` bench (one error group, ``make fetch-run-write_l2``)
+   * - E8
+     - The interface specification gave no outcome for an ABORT that meets a bus error of the same job, nor the unit named when two units report an error in one cycle, nor the completion bound after an error.
+     - low
+     - Errors gives the bound, and Concurrent events gives both outcomes.
+     - the five ``bus_error_bound_*`` cases check the bound. No case places an ABORT around an error response.

@@ -536,7 +536,7 @@ An aborted job stops issuing requests, its bursts already issued are completed, 
 Errors
 ------
 
-A bus error on a job access ends the job as if it was aborted, with status BUS_ERROR. A failed output check ends it with CHECK_ERROR after the output was written. Errors never affect other jobs.
+A bus error on a job access ends the job as if it was aborted, with status BUS_ERROR. Its completion is written within 4,096 cycles of the error response when the memory system answers in time. A failed output check ends it with CHECK_ERROR after the output was written. Errors never affect other jobs.
 
 Memory ordering
 ---------------
@@ -559,6 +559,12 @@ Concurrent events
      - Ignored with IRQ_STATUS bit 2, also when the descriptor has already been read.
    * - ABORT that takes effect at the edge at which HEAD moves past the descriptor
      - The abort finds the job.
+   * - ABORT and a bus error of the same job
+     - The job ends ABORTED if the ABORT is matched before the block has taken the error, and BUS_ERROR if the error is taken first or in the same cycle. The error is taken a few cycles after its response, so an ABORT written around that time can give either status. An ABORT matched after the error was taken finds the job and has no further effect.
+   * - bus errors of one job from two units in the same cycle
+     - The detail names the unit with the lower number.
+   * - window fault of a job that is ending on a bus error
+     - The job ends WINDOW_FAULT.
    * - TAIL write while the block reads that ring
      - The block sees the new TAIL from the next cycle. Entries are fetched in ring order.
    * - finished job with the completion ring full
