@@ -86,9 +86,11 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 
 ## Layout
 
-`make pnr` lays out each unit at the default up to 40,000 cells, otherwise at a reduced size or by a repeated part, and then the whole block at FAN_IN 8, LANES 2. Ports are launched at the earliest sink of the unit's own clock tree at each corner (`syn/README.rst`, Port timing). `syn/README.rst` has the table with every run's figures and hold buffer count.
+`make pnr` lays out each unit at the default up to 40,000 cells, otherwise at a reduced size or by a repeated part, and then the whole block at FAN_IN 8, LANES 2. Ports are launched at the earliest sink of the unit's own clock tree at each corner. Each boundary between units is budgeted once, half the cycle less the uncertainty on each side, with a per-wire table where a unit passes an input straight to an output, and `rst_ni` is timed in every unit run, so recovery and removal are checked (`syn/README.rst`, Constraints and Port timing). `syn/README.rst` has the table with every run's figures and hold buffer count.
 
-- Routed with every check met: `rh_check` (default, 96837a4), `rh_write` (8/2/24, aa238cc), the merge node (32/2/40, 6820eac), and `rh_host` and the read multiplexer each alone (default, 020c1a9).
+- Routed with every check met under these constraints: `rh_check` (default, 4f7fff9) and `rh_host` alone (default, RTL of 17088ae with the flow files of aaacbcb).
+- Routed with every check met under the earlier constraints (30 % port budgets, `rst_ni` a false path), not yet laid out again: `rh_write` (8/2/24, aa238cc), the merge node (32/2/40, 6820eac) and the read multiplexer alone (default, 020c1a9).
+- Under the half-cycle budgets the synthesized netlists of the multiplexers, the merge node, the tie engine, the first `rh_rungen` stage, `rh_gather`, the `rh_fetch` leaf and `rh_write` have paths from an input port to an output port with no flop that miss (worst -989.9 ps in the tie engine). These need RTL changes (`syn/README.rst`, Port budgets).
 - The tie engine part of `rh_tiebreak` is routed with no DRC violation but misses setup by 97.3 ps at WC on a path from `context_level_i` to `less_o` with no flop (21f49f9, first attempt).
 - The write multiplexer alone at the default has not been run.
 - `rh_gather` at LANES 2 is missed after two attempts, because detailed routing passed 16 GB with 3,619 violations and was stopped.
@@ -107,6 +109,8 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 - `rh_fetch` misses its target, mostly in the word banks (about 204,000 cells).
 - `rh_rungen` misses both targets, because its flops hold records that cannot shrink without losing rate.
 - `make pnr` does not pass, for the units listed under Layout.
+- `rh_write` passes `chk_ready_i` from `rh_check` to `root_ready_o` and `free_valid_o` with no flop, so its unit run misses setup under the half-cycle budgets (-705.5 ps in synthesis at 8/2/24).
+- No case places an ABORT around a bus error response of the same job, and no bench sends two error reports of `rh_fetch` or `rh_write` in consecutive cycles.
 - `make synth-default` has not been run, because OpenSTA would need about 18 GB, so the default is timed with unit models good to about 65 ps.
 - One port reference pin serves both corners. Where the corners name different earliest sinks it falls back to their common driver (the root buffer in `rh_host` after clock tree synthesis), so some hold buffers may not be needed. `rh_check`, `rh_write` and the merge node were laid out with an 80 ps virtual clock or an ideal edge.
 - 28 BC Liberty arcs of HAxp5, XOR2 and XNOR2 have no WC match, and their BC timing is not checked.
@@ -115,7 +119,7 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 - The node proof with ties reaches no tied step and no second group, which only `formal-sva` checks. `formal-induct` fails for want of invariants.
 - The refill bound is proven for starved leaves at four leaves only, against a model of its caller that must follow `rh_fetch`.
 - An abort waits for the job's write responses, the read bursts of `rh_extract` and `rh_gather` and ARREADY, so a memory that holds them delays it. No case reads STATUS while such a burst is held.
-- A refused read holds the shared grant queue until earlier bursts of its client and slot return. No top-level case reaches a refusal.
+- A refused read holds the shared grant queue until earlier bursts of its client and slot return. Only `gather_index_window_fault` reaches a refusal at the top level, with no other burst of its client and slot held.
 - Clients that reuse one tag across jobs are held at a change of slot for up to one memory round trip.
 - `rh_gather` takes a command only after the previous one reports, which costs about two read latencies per job.
 - The register port spaces writes two cycles apart, so `descriptor_read_ctrl_race` cannot place a CTRL write in the cycle a descriptor read is decided.
