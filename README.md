@@ -49,7 +49,7 @@ The interface is specified in `doc/interface.rst` and the design in `doc/archite
 | `regress` | no | all unit tests, random cases, list `regress`, use cases over seeds, more builds |
 | `synth`, `pnr`, `gate` | no | see `syn/README.rst` |
 
-The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (8, 2, 24). A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within 120 minutes on two cores. A clean `.ci/run` of 061273f with an empty HOME passed on eight cores in 13 min 52 s, with 87.9 core-minutes of CPU time and a largest process of 1.5 GB.
+The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (8, 2, 24). A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within 120 minutes on two cores. A clean `.ci/run` of c2a9161 with an empty HOME passed on eight cores in 25 min 7 s (`make ci`) while a layout ran on two of them.
 
 ## Results
 
@@ -63,11 +63,11 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 | Use case 3, idle write cycles, second job's runs ready or still generating | at most 256 | 74 ready, 3,395 and 8,639 generating (missed) | `measure` | 061273f |
 | Use case 4, cycles from ABORT to completion, mid-pass, mid-gather alone and beside two jobs | at most 4,096 | 19, 56 and 117 | `measure` | 061273f |
 | Use case 4, queued aborts, held reads, ARREADY low and aborts in mid-group, both builds | at most 4,096 | 14 to 510 | `test-top` | 061273f |
-| Exact against the reference model | all jobs exact | 36 cases (default) and 44 (small) on 061273f, 13 random at each build on e79327c | `test-top`, `test-random` | 061273f, e79327c |
+| Exact against the reference model | all jobs exact | 44 cases (default) and 52 (small) on c2a9161, 13 random at each build on e79327c | `test-top`, `test-random` | c2a9161, e79327c |
 | Index order against NumPy lexsort | equal | equal in the same cases | `test-top`, `test-random` | 061273f, e79327c |
 | Whole block slack, 8/2/24 | at least 0 | +300.1 ps | `sta-small` | e79327c |
 | Whole block slack, linked netlists | at least 0 | +147.7 ps | `sta-linked-default` | 61ecb15, 96837a4 |
-| Coverage, lines and branches | 90 % | 95.6 and 96.6 % (default), 94.6 and 97.0 % (small), every cover bin hit but those excluded with reasons | `coverage` | 061273f |
+| Coverage, lines and branches | 90 % | 95.8 and 97.4 % (default), 94.8 and 97.7 % (small), every cover bin hit but one excluded with its reason | `coverage` | c2a9161 |
 | Mutants | 30 rows, at most 2 waived | 43 rows, 39 killed by a test, M01 proven equivalent by eqy and M49 to M51 by an SBY miter, none waived | `mutants` | 061273f |
 | Merge node proofs, with tie model and untied | proof | bounded, 7 cycles, untied 10 (order) and 9 (count) | `formal` | 061273f |
 | Refill bound, 4 decisions, 4 leaves | proof | unbounded | `formal` | 061273f |
