@@ -1090,6 +1090,31 @@ A unit reports a bus error of a job when the error response arrives, ahead of th
 
 An ABORT matched in the cycle in which ``rh_jobseq`` takes an error report of the job ends the job with that error, and one matched in an earlier cycle ends it ABORTED. When several units report an error of one job in the same cycle, the completion carries the error of the first of extract, run generation, fetch, writer and gather. A window fault of the job replaces BUS_ERROR until the completion is committed.
 
+Kills in ``rh_gather``
+~~~~~~~~~~~~~~~~~~~~~~
+
+``rh_gather`` registers ``kill_valid_i`` and ``kill_slot_i`` and acts on a kill in the cycle after it arrives, so that no output of the unit depends on an input port through logic. Let k be the cycle in which the kill is on the port. In cycle k the unit can still present and issue a read or write request of the slot and send its report of the slot. From k + 1 it presents no request of the slot, withdraws a request that is presented and not taken, sends no report of the slot and stops its command. The W beats of write bursts whose address has been taken are still sent, the data of bursts not yet requested are dropped, and every response of a burst already issued is awaited.
+
+The quiet output is also a register. The unit chooses the quiet from the killed slots that it will not hold in the next cycle, that is, every killed slot except the slot of a command that is held and not finishing in this cycle, or that is being taken in this cycle. The lowest such slot is reported in the next cycle, one slot per cycle. A quiet in cycle q therefore answers every kill of its slot up to cycle q - 2, and a kill of the slot in cycle q - 1 or q is answered by a later quiet of its own. ``rh_jobseq`` kills a slot again only once it has taken every quiet of the earlier kill and the slot has been completed, at least four cycles after the quiet, so in the block each kill has its own quiet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State of the unit at the kill
+     - Quiet of the slot
+   * - No command of the slot is held, or the command is on another slot
+     - k + 2
+   * - The command of the slot is held with no request or burst of it outstanding
+     - k + 2
+   * - The command of the slot has bursts in flight
+     - the second cycle after the last read beat or write response of those bursts
+   * - The command of the slot is taken in cycle k or k + 1
+     - the third cycle after it is taken, and no request of the command is presented
+
+Each other slot reported quiet first adds one cycle, three at most. Compared with a kill that acts in its own cycle, the quiet of a slot with no command held comes one cycle later, and a slot with a command can have one more burst to drain, the one issued in cycle k. Reads in flight stay within the 32 bursts of the unit and writes within its 32 outstanding write bursts, so the drain named in the use case 4 row of the budgets grows by one cycle and one burst at most. The registers add six flops (kill valid and slot, quiet valid and slot) beside the four killed flags that the unit already kept.
+
+``rh_jobseq`` withdraws a gather command from the cycle after it decides the kill, and the kill pulse reaches the unit one cycle later at the earliest, so a command of a killed slot is never taken after its kill. A command of a slot that is killed and not yet quiet is nevertheless held and stopped like any other, and the slot is reported quiet after it.
+
 Quiet of the merge tree
 ~~~~~~~~~~~~~~~~~~~~~~~
 
