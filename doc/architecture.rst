@@ -1093,7 +1093,9 @@ An ABORT matched in the cycle in which ``rh_jobseq`` takes an error report of th
 Kills in ``rh_gather``
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``rh_gather`` registers ``kill_valid_i`` and ``kill_slot_i`` and acts on a kill in the cycle after it arrives, so that no output of the unit depends on an input port through logic. Let k be the cycle in which the kill is on the port. In cycle k the unit can still present and issue a read or write request of the slot and send its report of the slot. From k + 1 it presents no request of the slot, withdraws a request that is presented and not taken, sends no report of the slot and stops its command. The W beats of write bursts whose address has been taken are still sent, the data of bursts not yet requested are dropped, and every response of a burst already issued is awaited.
+``rh_gather`` registers ``kill_valid_i`` and ``kill_slot_i`` and acts on a kill in the cycle after it arrives, so that no output of the unit depends on an input port through logic. Let k be the cycle in which the kill is on the port. In cycle k the unit can still present a new read or write request of the slot and send its report of the slot. From k + 1 it presents no new request of the slot, sends no report of the slot and stops its command. A request presented in cycle k or earlier stays up and unchanged until it is taken, as the request handshake requires, and its burst is completed. The W beats of every write burst whose address has been presented are sent, the data of bursts not yet presented are dropped, and every response of the slot's bursts is awaited.
+
+Read requests leave the unit from a request register, which is loaded from the index reader or the reorder buffer, index first, when it is empty or is being taken, so a request can leave in every cycle. The register holds a presented request unchanged while the multiplexer does not take it, also when the index reader asks in the meantime. A loaded request counts against the 32 read bursts of the unit. The raw kill port blocks only the load of the register, in cycle k, so that no read request of the slot is first presented at k + 1 or later. Write requests are presented from the head of the burst queue, and a flag that marks an address presented and not taken keeps it up after a stop.
 
 The quiet output is also a register. The unit chooses the quiet from the killed slots that it will not hold in the next cycle, that is, every killed slot except the slot of a command that is held and not finishing in this cycle, or that is being taken in this cycle. The lowest such slot is reported in the next cycle, one slot per cycle. A quiet in cycle q therefore answers every kill of its slot up to cycle q - 2, and a kill of the slot in cycle q - 1 or q is answered by a later quiet of its own. ``rh_jobseq`` kills a slot again only once it has taken every quiet of the earlier kill and the slot has been completed, at least four cycles after the quiet, so in the block each kill has its own quiet.
 
@@ -1102,18 +1104,16 @@ The quiet output is also a register. The unit chooses the quiet from the killed 
 
    * - State of the unit at the kill
      - Quiet of the slot
-   * - No command of the slot is held, or the command is on another slot
+   * - No command of the slot is held
      - k + 2
-   * - The command of the slot is held with no request or burst of it outstanding
-     - k + 2
-   * - The command of the slot has bursts in flight
-     - the second cycle after the last read beat or write response of those bursts
-   * - The command of the slot is taken in cycle k or k + 1
-     - the third cycle after it is taken, and no request of the command is presented
+   * - The command of the slot is held
+     - two cycles after the unit has finished the stopped command
 
-Each other slot reported quiet first adds one cycle, three at most. Compared with a kill that acts in its own cycle, the quiet of a slot with no command held comes one cycle later, and a slot with a command can have one more burst to drain, the one issued in cycle k. Reads in flight stay within the 32 bursts of the unit and writes within its 32 outstanding write bursts, so the drain named in the use case 4 row of the budgets grows by one cycle and one burst at most. The registers add six flops (kill valid and slot, quiet valid and slot) beside the four killed flags that the unit already kept.
+The unit finishes a stopped command once every response of its bursts has arrived and its queues are empty. From k + 1 each queue drops one entry per cycle, and the write data queue does so only after the W beats of every presented write burst have been sent. The deepest queue is the write data queue of 4 x 1,024 / (16 x ``lanes``) beats (128 at ``lanes`` 2). The quiet of a held command's slot therefore comes no later than the latest of the fifth cycle after the command was taken, the third cycle after the last read beat or write response of its bursts, and the cycle 4 x 1,024 / (16 x ``lanes``) + 3 after the later of k and the command's last W beat. Each other slot reported quiet first adds one cycle, three at most. Compared with a kill that acts in its own cycle, the quiet of a slot with no command held comes one cycle later, and a slot with a command can have one more burst to drain, the one first presented in cycle k. Reads stay within the 32 bursts of the unit and writes within its 32 outstanding write bursts, so the drain named in the use case 4 row of the budgets grows by one cycle and one burst at most. A read request takes one cycle longer to reach the port than from the unit's own request logic.
 
-``rh_jobseq`` withdraws a gather command from the cycle after it decides the kill, and the kill pulse reaches the unit one cycle later at the earliest, so a command of a killed slot is never taken after its kill. A command of a slot that is killed and not yet quiet is nevertheless held and stopped like any other, and the slot is reported quiet after it.
+A report of the slot that leaves in cycle k is an OK or BUS_ERROR report of a command that has finished. ``rh_jobseq`` ignores every report of a slot that it is killing, because the slot is in its kill state from the cycle after the kill decision, before the kill pulse leaves, so such a report changes neither the completion nor its status.
+
+``rh_jobseq`` withdraws a gather command from the cycle after it decides the kill, and the kill pulse reaches the unit one cycle later at the earliest, so a command of a killed slot is never taken after its kill. A command of a slot that is killed and not yet quiet, as a testbench can present it, is held and stopped without presenting a request, and the slot is reported quiet in the fifth cycle after the command was taken.
 
 Quiet of the merge tree
 ~~~~~~~~~~~~~~~~~~~~~~~
