@@ -61,17 +61,30 @@ module rh_gather
   logic                             error_q;
   logic           [            1:0] error_resp_q;
   logic                             stop;
+  logic                             kill_valid_q;
+  logic           [    RhSlotW-1:0] kill_slot_q;
   logic                             kill_now;
   logic                             finish;
   logic                             all_idle;
   logic           [     ReadsW-1:0] reads_q;
   logic                             read_allow;
+  logic                             read_load;
+  logic                             kill_arriving;
+  logic                             rd_req_valid_q;
+  rh_mem_req_t                      rd_req_q;
   logic                             rpt_valid_q;
   rh_report_t                       rpt_q;
   logic                             rpt_killed;
-  logic           [    RhSlots-1:0] slot_held;
-  logic           [    RhSlots-1:0] slot_killed;
-  logic           [    RhSlots-1:0] slot_killing;
+
+  // kill and quiet
+  logic           [    RhSlots-1:0] slot_kill;
+  logic           [    RhSlots-1:0] slot_held_next;
+  logic           [    RhSlots-1:0] slot_killed_q;
+  logic           [    RhSlots-1:0] slot_pending;
+  logic           [    RhSlots-1:0] quiet_ready;
+  logic           [    RhSlotW-1:0] quiet_pick;
+  logic                             quiet_valid_q;
+  logic           [    RhSlotW-1:0] quiet_slot_q;
 
   // index reader
   logic                             index_req_valid;
@@ -123,11 +136,12 @@ module rh_gather
   assign cmd_ready_o = ready_q;
   assign cmd_fire    = cmd_valid_i && ready_q;
   assign busy_d      = cmd_fire || (busy_q && !finish);
-  assign stop        = killed || error_q;
+  assign stop        = killed || kill_now || error_q;
 
-  // a kill is seen in its own cycle, so no request of the slot leaves after it
-  assign kill_now    = kill_valid_i && busy_q && kill_slot_i == cmd_q.slot;
-  assign killed      = busy_q && slot_killed[cmd_q.slot];
+  // the kill port is registered, so a request or report of the slot can still leave in the kill's
+  // own cycle and the quiet waits for it
+  assign kill_now    = kill_valid_q && busy_q && kill_slot_q == cmd_q.slot;
+  assign killed      = busy_q && slot_killed_q[cmd_q.slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,34 +175,51 @@ module rh_gather
     end
   end
 
-  // read bursts in flight, index and trace together
+  // read bursts loaded into the request register or in flight, index and trace together
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reads_q <= '0;
     end else begin
-      reads_q <= reads_q + ReadsW'(rd_req_valid_o && rd_req_ready_i) -
-                 ReadsW'(rd_rsp_valid_i && rd_rsp_i.last);
+      reads_q <= reads_q + ReadsW'(read_load) - ReadsW'(rd_rsp_valid_i && rd_rsp_i.last);
     end
   end
 
-  // read request, index list first
-  assign read_allow      = reads_q != ReadsW'(RhRdBursts) && !kill_now;
-  assign rd_req_valid_o  = (index_req_valid || burst_req_valid) && read_allow;
-  assign index_req_ready = rd_req_ready_i && read_allow && index_req_valid;
-  assign burst_req_ready = rd_req_ready_i && read_allow && !index_req_valid;
+  // read request register, index list first. The raw kill port only blocks the load, so a request
+  // of the slot is never first presented after the kill's cycle, and one already presented stays
+  // up until it is taken.
+  assign kill_arriving   = kill_valid_i && busy_q && kill_slot_i == cmd_q.slot;
+  assign read_allow      = reads_q != ReadsW'(RhRdBursts) && (!rd_req_valid_q || rd_req_ready_i);
+  assign read_load       = (index_req_valid || burst_req_valid) && read_allow && !kill_arriving;
+  assign index_req_ready = read_load && index_req_valid;
+  assign burst_req_ready = read_load && !index_req_valid;
 
-  always_comb begin
-    rd_req_o.slot = cmd_q.slot;
-    if (index_req_valid) begin
-      rd_req_o.addr = index_req_addr;
-      rd_req_o.len  = index_req_len;
-      rd_req_o.tag  = IndexTag;
-    end else begin
-      rd_req_o.addr = burst_req_addr;
-      rd_req_o.len  = burst_req_len;
-      rd_req_o.tag  = RhTagW'(burst_req_slot);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_req_valid_q <= 1'b0;
+    end else if (read_load) begin
+      rd_req_valid_q <= 1'b1;
+    end else if (rd_req_ready_i) begin
+      rd_req_valid_q <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (read_load) begin
+      rd_req_q.slot <= cmd_q.slot;
+      if (index_req_valid) begin
+        rd_req_q.addr <= index_req_addr;
+        rd_req_q.len  <= index_req_len;
+        rd_req_q.tag  <= IndexTag;
+      end else begin
+        rd_req_q.addr <= burst_req_addr;
+        rd_req_q.len  <= burst_req_len;
+        rd_req_q.tag  <= RhTagW'(burst_req_slot);
+      end
+    end
+  end
+
+  assign rd_req_valid_o  = rd_req_valid_q;
+  assign rd_req_o        = rd_req_q;
 
   assign index_rsp_valid = rd_rsp_valid_i && rd_rsp_i.tag == IndexTag;
   assign burst_rsp_valid = rd_rsp_valid_i && rd_rsp_i.tag != IndexTag;
@@ -298,7 +329,7 @@ module rh_gather
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (start_q),
-      .stop_i         (stop || kill_now),
+      .stop_i         (stop),
       .slot_i         (cmd_q.slot),
       .out_beat_i     (cmd_q.out_base[RhAddrW-1:BeatLog2]),
       .space_o        (space),
@@ -337,33 +368,58 @@ module rh_gather
     end
   end
 
-  // a kill that meets the report in the same cycle wins
-  assign rpt_killed  = rpt_valid_q && slot_killing[rpt_q.slot];
+  // a registered kill that meets the report wins
+  assign rpt_killed  = rpt_valid_q && slot_pending[rpt_q.slot];
   assign rpt_valid_o = rpt_valid_q && !rpt_killed;
   assign rpt_o       = rpt_q;
 
-  // the slot of the command being taken already counts as held, so a kill in that cycle is kept
-  // and stops the command
-  always_comb begin
-    for (int slot = 0; slot < RhSlots; slot++) begin
-      slot_held[slot] = busy_q && cmd_q.slot == RhSlotW'(slot) ||
-                        cmd_fire && cmd_i.slot == RhSlotW'(slot);
+  // kill register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_valid_q <= 1'b0;
+      kill_slot_q  <= '0;
+    end else begin
+      kill_valid_q <= kill_valid_i;
+      kill_slot_q  <= kill_slot_i;
     end
   end
 
-  rh_quiet_track #(
-      .Slots(RhSlots)
-  ) u_quiet (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .kill_valid_i (kill_valid_i),
-      .kill_slot_i  (kill_slot_i),
-      .held_i       (slot_held),
-      .killed_o     (slot_killed),
-      .killing_o    (slot_killing),
-      .quiet_valid_o(quiet_valid_o),
-      .quiet_slot_o (quiet_slot_o)
-  );
+  // the quiet is chosen from what the unit holds in the next cycle, so a command taken now
+  // already holds its slot
+  always_comb begin
+    for (int slot = 0; slot < RhSlots; slot++) begin
+      slot_kill[slot] = kill_valid_q && kill_slot_q == RhSlotW'(slot);
+      slot_held_next[slot] = busy_q && !finish && cmd_q.slot == RhSlotW'(slot) ||
+                             cmd_fire && cmd_i.slot == RhSlotW'(slot);
+    end
+  end
+
+  assign slot_pending = slot_killed_q | slot_kill;
+  assign quiet_ready  = slot_pending & ~slot_held_next;
+
+  always_comb begin
+    quiet_pick = '0;
+    for (int slot = RhSlots - 1; slot >= 0; slot--) begin
+      if (quiet_ready[slot]) begin
+        quiet_pick = RhSlotW'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_killed_q <= '0;
+      quiet_valid_q <= 1'b0;
+      quiet_slot_q  <= '0;
+    end else begin
+      slot_killed_q <= slot_pending & ~(|quiet_ready ? RhSlots'(1) << quiet_pick : '0);
+      quiet_valid_q <= |quiet_ready;
+      quiet_slot_q  <= quiet_pick;
+    end
+  end
+
+  assign quiet_valid_o = quiet_valid_q;
+  assign quiet_slot_o  = quiet_slot_q;
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net
@@ -375,9 +431,29 @@ module rh_gather
     rd_rsp_valid_i && rd_rsp_i.last |-> reads_q != '0)
   else $error("rh_gather: read response without a burst");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_load |-> busy_q && !stop)
+  else $error("rh_gather: read request loaded while idle or stopped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid_o |-> busy_q)
+  else $error("rh_gather: read request while idle");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_o || wr_req_valid_o |-> busy_q && !killed)
-  else $error("rh_gather: request while idle or killed");
+    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ))
+  else $error("rh_gather: read request withdrawn or changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quiet_valid_q |-> !(busy_q && cmd_q.slot == quiet_slot_q))
+  else $error("rh_gather: quiet while the slot is still held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quiet_valid_q |-> !slot_killed_q[quiet_slot_q])
+  else $error("rh_gather: killed flag kept after its quiet");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rpt_valid_o |-> !(quiet_valid_q && quiet_slot_q == rpt_o.slot))
+  else $error("rh_gather: report in the cycle of its quiet");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> !busy_q)
   else $error("rh_gather: ready while a command is held");

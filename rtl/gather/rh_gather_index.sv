@@ -204,11 +204,11 @@ module rh_gather_index
   else $error("rh_gather_index: burst crosses 1 KiB");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_o && !req_ready_i && !stop_i |=> req_valid_o && $stable(
+    req_valid_o && !req_ready_i |=> stop_i || (req_valid_o && $stable(
       req_addr_o
   ) && $stable(
       req_len_o
-  ))
+  )))
   else $error("rh_gather_index: request changed while waiting");
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -89,6 +89,7 @@ module rh_gather_write
   // verilator lint_on UNUSEDSIGNAL
 
   logic                              aw_fire;
+  logic                              aw_waiting_q;
   logic                              w_fire;
   logic   [            PendingW-1:0] pending_q;
   logic   [        OutstandingW-1:0] outstanding_q;
@@ -152,8 +153,10 @@ module rh_gather_write
       .count_o    (burst_count)
   );
 
-  // address, issued once the whole burst is held
-  assign wr_req_valid_o = burst_valid && !stop_i && outstanding_q != OutstandingW'(MaxOutstanding);
+  // address, issued once the whole burst is held. An address presented before a stop stays up
+  // until it is taken, and its data are sent.
+  assign wr_req_valid_o = burst_valid &&
+                          (aw_waiting_q || !stop_i && outstanding_q != OutstandingW'(MaxOutstanding));
   assign wr_req_o = '{
           slot: slot_i,
           addr: {burst_out.beat, BeatLog2'(0)},
@@ -161,7 +164,7 @@ module rh_gather_write
           tag: '0
       };
   assign aw_fire = wr_req_valid_o && wr_req_ready_i;
-  assign burst_pop = aw_fire || (burst_valid && stop_i);
+  assign burst_pop = aw_fire || (burst_valid && stop_i && !aw_waiting_q);
 
   // data of granted bursts, the rest is dropped after a stop
   assign wr_data_valid_o = data_valid && pending_q != '0;
@@ -169,14 +172,16 @@ module rh_gather_write
   assign wr_strb_o = data_out.strb;
   assign wr_data_last_o = data_out.last;
   assign w_fire = wr_data_valid_o && wr_data_ready_i;
-  assign data_pop = w_fire || (data_valid && stop_i && pending_q == '0);
+  assign data_pop = w_fire || (data_valid && stop_i && pending_q == '0 && !aw_waiting_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q     <= '0;
       outstanding_q <= '0;
       last_sent_q   <= 1'b0;
+      aw_waiting_q  <= 1'b0;
     end else begin
+      aw_waiting_q <= wr_req_valid_o && !wr_req_ready_i;
       pending_q <= pending_q + PendingW'(aw_fire) - PendingW'(w_fire && data_out.last);
       outstanding_q <= outstanding_q + OutstandingW'(aw_fire) - OutstandingW'(wr_rsp_valid_i);
       if (start_i) begin
@@ -208,10 +213,13 @@ module rh_gather_write
   else $error("rh_gather_write: burst requested before its data is held");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_req_valid_o && !wr_req_ready_i |=> stop_i || (wr_req_valid_o && $stable(
+    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
       wr_req_o
-  )))
-  else $error("rh_gather_write: request changed while waiting");
+  ))
+  else $error("rh_gather_write: request withdrawn or changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_req_valid_o && !aw_waiting_q |-> !stop_i)
+  else $error("rh_gather_write: request first presented after a stop");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_data_valid_o && !wr_data_ready_i |=> wr_data_valid_o && $stable(

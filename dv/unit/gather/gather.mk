@@ -5,8 +5,7 @@ VERILATOR ?= verilator
 
 GATHER_BUILD := $(REPO)/build/gather
 GATHER_TB := $(REPO)/dv/unit/gather/tb_rh_gather.sv
-GATHER_COMMON := $(addprefix $(REPO)/rtl/common/,rh_pkg.sv rh_fifo.sv rh_fifo_ram.sv rh_ram_1r1w.sv \
-  rh_quiet_track.sv)
+GATHER_COMMON := $(addprefix $(REPO)/rtl/common/,rh_pkg.sv rh_fifo.sv rh_fifo_ram.sv rh_ram_1r1w.sv)
 GATHER_RTL := $(GATHER_COMMON) $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/gather/rh_gather.f))
 GATHER_LANES := 2 4 8
 

@@ -135,7 +135,20 @@ module tb_rh_gather
   longint unsigned out_lo;
   longint unsigned out_hi;
   bit              active;
-  bit              killed;
+  bit              kill_taken;
+  longint unsigned kill_cycle;
+  longint unsigned last_rsp_cycle;
+  longint unsigned take_cycle;
+
+  // requests presented and not yet taken, with the cycle each was first presented
+  bit              rd_waiting;
+  rh_mem_req_t     rd_waiting_req;
+  longint unsigned rd_first_cycle;
+  bit              wr_waiting;
+  rh_mem_req_t     wr_waiting_req;
+  longint unsigned wr_first_cycle;
+  int unsigned     late_reads;
+  int unsigned     late_writes;
   int unsigned     trace_bursts;
   int              fail_trace_burst;
   bit              fail_index;
@@ -144,6 +157,7 @@ module tb_rh_gather
   int unsigned     reports;
   rh_report_t      last_report;
   int unsigned     quiets              [RhSlots];
+  longint unsigned quiet_log           [RhSlots]          [$];
   longint unsigned first_w_cycle;
   longint unsigned last_w_cycle;
   longint unsigned w_beats;
@@ -201,13 +215,33 @@ module tb_rh_gather
       write_rsps.delete();
       reads_in_flight  = 0;
       writes_in_flight = 0;
+      rd_waiting       = 1'b0;
+      wr_waiting       = 1'b0;
     end else begin
       cycle <= cycle + 1;
+
+      // a request stays up and unchanged until it is taken, and none is first presented after
+      // the kill's cycle
+      if (rd_waiting && (!rd_req_valid_o || rd_req_o != rd_waiting_req)) begin
+        fail("read request withdrawn or changed before it was taken");
+      end
+      if (rd_req_valid_o && !rd_waiting) rd_first_cycle = cycle;
+      rd_waiting     = rd_req_valid_o && !rd_req_ready_i;
+      rd_waiting_req = rd_req_o;
+      if (wr_waiting && (!wr_req_valid_o || wr_req_o != wr_waiting_req)) begin
+        fail("write request withdrawn or changed before it was taken");
+      end
+      if (wr_req_valid_o && !wr_waiting) wr_first_cycle = cycle;
+      wr_waiting     = wr_req_valid_o && !wr_req_ready_i;
+      wr_waiting_req = wr_req_o;
 
       // read address
       if (rd_req_valid_o && rd_req_ready_i) begin
         automatic read_burst_t burst;
-        if (!active || killed || kill_valid_i) fail("read request while idle or killed");
+        if (!active || kill_taken && rd_first_cycle > kill_cycle) begin
+          fail("read request while idle or first presented after the kill's cycle");
+        end
+        if (kill_taken) late_reads++;
         check_burst("read", rd_req_o);
         burst.tag   = rd_req_o.tag;
         burst.addr  = 64'(rd_req_o.addr);
@@ -257,6 +291,7 @@ module tb_rh_gather
           rd_rsp_i.tag   <= reads[chosen].tag;
           rd_rsp_i.resp  <= reads[chosen].resp;
           rd_rsp_i.last  <= reads[chosen].sent + 1 == reads[chosen].beats;
+          if (reads[chosen].sent + 1 == reads[chosen].beats) last_rsp_cycle <= cycle + 1;
           reads[chosen].sent++;
           if (reads[chosen].sent == reads[chosen].beats) begin
             reads.delete(chosen);
@@ -268,7 +303,10 @@ module tb_rh_gather
       // write address
       if (wr_req_valid_o && wr_req_ready_i) begin
         automatic write_burst_t burst;
-        if (!active || killed || kill_valid_i) fail("write request while idle or killed");
+        if (!active || kill_taken && wr_first_cycle > kill_cycle) begin
+          fail("write request while idle or first presented after the kill's cycle");
+        end
+        if (kill_taken) late_writes++;
         check_burst("write", wr_req_o);
         burst.addr     = 64'(wr_req_o.addr);
         burst.beats    = int'(wr_req_o.len) + 1;
@@ -318,6 +356,7 @@ module tb_rh_gather
       wr_rsp_valid_i  <= 1'b0;
       if (write_rsps.size() != 0 && write_rsps[0].due <= cycle) begin
         wr_rsp_valid_i <= 1'b1;
+        last_rsp_cycle <= cycle + 1;
         wr_rsp_i.tag   <= '0;
         wr_rsp_i.resp  <= write_rsps[0].resp;
         void'(write_rsps.pop_front());
@@ -328,38 +367,51 @@ module tb_rh_gather
       if (rpt_valid_o) begin
         reports++;
         last_report = rpt_o;
-        if (!active || killed) fail("report while idle or after a kill");
+        if (!active || kill_taken) fail("report while idle or after the kill's cycle");
         if (reads_in_flight != 0 || writes_in_flight != 0) fail("report with bursts in flight");
       end
       if (quiet_valid_o) begin
         quiets[quiet_slot_o]++;
+        quiet_log[quiet_slot_o].push_back(cycle);
         if (active && quiet_slot_o == cur.slot &&
             (reads_in_flight != 0 || writes_in_flight != 0 || writes.size() != 0)) begin
           fail("quiet with bursts in flight");
         end
       end
+
+      if (cmd_valid_i && cmd_ready_o) take_cycle = cycle;
+
+      // the unit acts on a kill from the next cycle
+      if (kill_valid_i && active && kill_slot_i == cur.slot && !kill_taken) begin
+        kill_taken = 1'b1;
+        kill_cycle = cycle;
+      end
     end
   end
 
-  // every kill leaves one quiet owed for its slot, and a quiet never shares a cycle with a kill
-  // of its own slot, because that kill would then go unanswered
+  // a quiet in cycle q answers every kill of its slot up to cycle q - 2, and a later kill is owed
+  // a quiet of its own
   bit              quiet_owed [RhSlots];
+  bit              kill_last  [RhSlots];
   longint unsigned quiet_cycle[RhSlots];
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      for (int s = 0; s < RhSlots; s++) quiet_owed[s] = 1'b0;
+      for (int s = 0; s < RhSlots; s++) begin
+        quiet_owed[s] = 1'b0;
+        kill_last[s]  = 1'b0;
+      end
     end else begin
       if (quiet_valid_o) begin
-        if (kill_valid_i && kill_slot_i == quiet_slot_o) begin
-          fail($sformatf("quiet of slot %0d in the cycle of its kill", quiet_slot_o));
-        end
         if (!quiet_owed[quiet_slot_o])
-          fail($sformatf("quiet of slot %0d without a kill", quiet_slot_o));
+          fail($sformatf("quiet of slot %0d without a kill two cycles before", quiet_slot_o));
         quiet_owed[quiet_slot_o]  = 1'b0;
         quiet_cycle[quiet_slot_o] = cycle;
       end
-      if (kill_valid_i) quiet_owed[kill_slot_i] = 1'b1;
+      for (int s = 0; s < RhSlots; s++) begin
+        if (kill_last[s]) quiet_owed[s] = 1'b1;
+        kill_last[s] = kill_valid_i && kill_slot_i == RhSlotW'(s);
+      end
     end
   end
 
@@ -438,7 +490,9 @@ module tb_rh_gather
     trace_bursts      = 0;
     write_bursts_seen = 0;
     reports           = 0;
-    killed            = 1'b0;
+    kill_taken        = 1'b0;
+    late_reads        = 0;
+    late_writes       = 0;
     active            = 1'b1;
     first_w_cycle     = 0;
     last_w_cycle      = 0;
@@ -546,10 +600,21 @@ module tb_rh_gather
     $display("lanes %0d: %s reported bus error %h", TbLanes, name, last_report.detail);
   endtask
 
+  // latest of the fifth cycle after the accept, the third after the last response, and the
+  // write data queue's depth plus three after the later of the kill and the last W beat
+  function automatic longint unsigned quiet_bound();
+    longint unsigned bound = take_cycle + 5;
+    longint unsigned drop_from = kill_cycle > last_w_cycle ? kill_cycle : last_w_cycle;
+    if (last_rsp_cycle + 3 > bound) bound = last_rsp_cycle + 3;
+    if (drop_from + 4 * MaxBurstBeats + 3 > bound) bound = drop_from + 4 * MaxBurstBeats + 3;
+    return bound;
+  endfunction
+
   task automatic run_kill(int unsigned delay);
     int unsigned indexes[$];
     int unsigned quiet_count;
     longint unsigned start;
+    longint unsigned bound;
     build_command(2, 65536, 17, indexes);
     quiet_count = quiets[2];
     start_command();
@@ -558,7 +623,6 @@ module tb_rh_gather
     kill_valid_i <= 1'b1;
     kill_slot_i  <= 2'd2;
     @(posedge clk_i);
-    killed = 1'b1;
     kill_valid_i <= 1'b0;
     start = cycle;
     while (quiets[2] == quiet_count) begin
@@ -572,9 +636,78 @@ module tb_rh_gather
     if (quiets[2] != quiet_count + 1) fail("more than one quiet for one kill");
     if (reports != 0) fail("report after a kill");
     if (delay > 1000 && written.num() == 0) fail("kill came before any output was written");
+    bound = quiet_bound();
+    if (quiet_cycle[2] > bound) begin
+      fail($sformatf(
+           "quiet %0d cycles after the kill and %0d after the last response",
+           quiet_cycle[2] - kill_cycle,
+           quiet_cycle[2] - last_rsp_cycle
+           ));
+    end
     $display(
-        "lanes %0d: kill after %0d cycles, quiet after %0d, %0d read bursts, %0d bytes written",
-        TbLanes, delay, cycle - start, trace_bursts, written.num());
+        "lanes %0d: kill after %0d cycles, quiet after %0d, %0d after the last response, %0d read bursts, %0d bytes written",
+        TbLanes, delay, quiet_cycle[2] - kill_cycle, quiet_cycle[2] - last_rsp_cycle, trace_bursts,
+        written.num());
+    active = 1'b0;
+  endtask
+
+  // a kill while a read and a write request wait with their ready low over the kill's cycle and
+  // the next; both stay up, are taken later and are answered before the quiet
+  task automatic run_kill_stalled();
+    int unsigned indexes[$];
+    int unsigned quiet_count;
+    longint unsigned start;
+    longint unsigned bound;
+    build_command(2, 65536, 17, indexes);
+    quiet_count = quiets[2];
+    start_command();
+    wait_cycles(500);
+    mem.ar_ready_pct = 0;
+    mem.aw_ready_pct = 0;
+    wait_cycles(2);
+    start = cycle;
+    while (!(rd_req_valid_o && wr_req_valid_o)) begin
+      @(posedge clk_i);
+      if (cycle - start > 20_000) begin
+        fail("stalled kill: no read and write request presented together");
+        set_random_memory();
+        return;
+      end
+    end
+    kill_valid_i <= 1'b1;
+    kill_slot_i  <= 2'd2;
+    @(posedge clk_i);
+    kill_valid_i <= 1'b0;
+    wait_cycles(10);
+    set_random_memory();
+    start = cycle;
+    while (quiets[2] == quiet_count) begin
+      @(posedge clk_i);
+      if (cycle - start > Watchdog) begin
+        fail("watchdog: no quiet after a stalled kill");
+        return;
+      end
+    end
+    wait_cycles(50);
+    if (quiets[2] != quiet_count + 1) fail("more than one quiet for one stalled kill");
+    if (reports != 0) fail("report after a stalled kill");
+    if (late_reads != 1 || late_writes != 1) begin
+      fail($sformatf(
+           "stalled kill: %0d reads and %0d writes taken after the kill, expected 1 each",
+           late_reads,
+           late_writes
+           ));
+    end
+    bound = quiet_bound();
+    if (quiet_cycle[2] > bound) begin
+      fail($sformatf(
+           "stalled kill: quiet %0d cycles after the kill and %0d after the last response",
+           quiet_cycle[2] - kill_cycle,
+           quiet_cycle[2] - last_rsp_cycle
+           ));
+    end
+    $display("lanes %0d: stalled kill, quiet after %0d, %0d after the last response", TbLanes,
+             quiet_cycle[2] - kill_cycle, quiet_cycle[2] - last_rsp_cycle);
     active = 1'b0;
   endtask
 
@@ -582,6 +715,7 @@ module tb_rh_gather
   task automatic run_foreign_kill();
     int unsigned indexes[$];
     int unsigned quiet_count;
+    longint unsigned killed_at;
     bit ok;
     build_command(0, 1023, 17, indexes);
     quiet_count = quiets[1];
@@ -590,9 +724,13 @@ module tb_rh_gather
     kill_valid_i <= 1'b1;
     kill_slot_i  <= 2'd1;
     @(posedge clk_i);
+    killed_at = cycle;
     kill_valid_i <= 1'b0;
     wait_cycles(10);
     if (quiets[1] != quiet_count + 1) fail("kill of another slot not answered by one quiet");
+    if (quiet_cycle[1] != killed_at + 2) begin
+      fail($sformatf("kill of another slot answered after %0d cycles", quiet_cycle[1] - killed_at));
+    end
     wait_report(ok);
     if (!ok) return;
     if (last_report.status != StatusOk) fail("command disturbed by a kill of another slot");
@@ -603,42 +741,51 @@ module tb_rh_gather
   task automatic run_kill_at_accept();
     int unsigned indexes[$];
     int unsigned quiet_count;
+    longint unsigned taken_at;
     build_command(3, 4097, 17, indexes);
     quiet_count  = quiets[3];
     trace_bursts = 0;
     reports      = 0;
-    killed       = 1'b1;
+    kill_taken   = 1'b0;
     active       = 1'b1;
     cmd_i        <= cur;
     cmd_valid_i  <= 1'b1;
     kill_valid_i <= 1'b1;
     kill_slot_i  <= 2'd3;
     do @(posedge clk_i); while (!cmd_ready_o);
+    taken_at = cycle;
     cmd_valid_i  <= 1'b0;
     kill_valid_i <= 1'b0;
     wait_cycles(100);
     if (quiets[3] != quiet_count + 1) fail("kill at accept not answered by one quiet");
+    if (quiet_cycle[3] != taken_at + 5) begin
+      fail($sformatf(
+           "kill at accept answered %0d cycles after the accept", quiet_cycle[3] - taken_at));
+    end
     if (reports != 0) fail("report after a kill at accept");
     if (trace_bursts != 0) fail("reads after a kill at accept");
     active = 1'b0;
   endtask
 
-  // a second kill lands in the cycle that would carry the quiet of a killed command, or one cycle
-  // either side, for the same slot and for another one; the first run measures that cycle
+  // a second kill lands two cycles before the quiet of a killed command, one cycle before, in its
+  // cycle or one cycle after, for the same slot and for an idle one; the first run measures the
+  // quiet cycle
   task automatic run_kill_at_quiet();
     int unsigned indexes[$];
     int unsigned delay;
     delay = 0;
     set_fixed_memory(20);
     build_command(2, 1023, 4, indexes);
-    for (int run = 0; run < 7; run++) begin
+    for (int run = 0; run < 9; run++) begin
       int              offset;
       int unsigned     other_slot;
       int unsigned     quiets_before[RhSlots];
       longint unsigned first_kill;
+      longint unsigned quiet_at;
+      longint unsigned second_kill;
       longint unsigned start;
-      offset        = (run + 2) % 3 - 1;
-      other_slot    = run >= 4 ? 3 : 2;
+      offset        = (run + 3) % 4 - 2;
+      other_slot    = run >= 5 ? 3 : 2;
       quiets_before = quiets;
       written.delete();
       start_command();
@@ -647,8 +794,9 @@ module tb_rh_gather
       kill_slot_i  <= 2'd2;
       @(posedge clk_i);
       first_kill = cycle;
-      killed = 1'b1;
       kill_valid_i <= 1'b0;
+      quiet_at    = first_kill + longint'(delay);
+      second_kill = quiet_at + longint'(offset);
       if (run > 0) begin
         repeat (int'(delay) + offset - 1) @(posedge clk_i);
         kill_valid_i <= 1'b1;
@@ -656,8 +804,9 @@ module tb_rh_gather
         @(posedge clk_i);
         kill_valid_i <= 1'b0;
       end
+      wait_cycles(2);
       start = cycle;
-      while (quiet_owed[2] || quiet_owed[other_slot]) begin
+      while (quiet_owed[2] || quiet_owed[other_slot] || kill_last[2] || kill_last[other_slot]) begin
         @(posedge clk_i);
         if (cycle - start > Watchdog) begin
           fail("watchdog: kill around the quiet never answered");
@@ -669,24 +818,33 @@ module tb_rh_gather
       if (run == 0) begin
         delay = int'(quiet_cycle[2] - first_kill);
         if (delay < 2) fail($sformatf("quiet %0d cycles after the kill", delay));
-      end else if (other_slot == 2 && offset < 1) begin
-        // the kill that meets the quiet holds it back one cycle
-        if (quiets[2] != quiets_before[2] + 1 ||
-            quiet_cycle[2] != first_kill + longint'(delay) + longint'(offset == 0)) begin
+      end else if (other_slot == 2) begin
+        // a kill two cycles before the quiet shares it, a later one gets its own two cycles later
+        automatic int unsigned gained = quiets[2] - quiets_before[2];
+        automatic int unsigned want = offset < -1 ? 1 : 2;
+        if (gained != want || quiet_log[2][quiets_before[2]] != quiet_at ||
+            (want == 2 && quiet_log[2][quiets_before[2]+1] != second_kill + 2)) begin
           fail($sformatf(
                "second kill at offset %0d: %0d quiet pulses, the last %0d cycles after the first kill",
                offset,
-               quiets[2] - quiets_before[2],
+               gained,
                quiet_cycle[2] - first_kill
                ));
         end
       end else begin
-        int unsigned gained;
-        gained = quiets[2] - quiets_before[2];
-        if (other_slot != 2) gained += quiets[other_slot] - quiets_before[other_slot];
-        if (gained != 2) begin
+        // the idle slot is quiet two cycles after its kill, or one later behind the lower slot
+        automatic longint unsigned other_at = second_kill + 2;
+        if (other_at == quiet_at) other_at++;
+        if (quiets[2] != quiets_before[2] + 1 || quiet_cycle[2] != quiet_at ||
+            quiets[other_slot] != quiets_before[other_slot] + 1 ||
+            quiet_cycle[other_slot] != other_at) begin
           fail($sformatf(
-               "second kill of slot %0d at offset %0d: %0d quiet pulses", other_slot, offset, gained
+               "kill of slot %0d at offset %0d: quiet of slot 2 at %0d and of slot %0d at %0d cycles after the first kill",
+               other_slot,
+               offset,
+               quiet_cycle[2] - first_kill,
+               other_slot,
+               quiet_cycle[other_slot] - first_kill
                ));
         end
       end
@@ -697,12 +855,17 @@ module tb_rh_gather
 
   task automatic run_idle_kill();
     int unsigned quiet_count = quiets[3];
+    longint unsigned killed_at;
     kill_valid_i <= 1'b1;
     kill_slot_i  <= 2'd3;
     @(posedge clk_i);
+    killed_at = cycle;
     kill_valid_i <= 1'b0;
     wait_cycles(10);
     if (quiets[3] != quiet_count + 1) fail("kill of an idle slot not answered by one quiet");
+    if (quiet_cycle[3] != killed_at + 2) begin
+      fail($sformatf("kill of an idle slot answered after %0d cycles", quiet_cycle[3] - killed_at));
+    end
   endtask
 
   // reset in mid-command, with the next command offered from the first cycle after it
@@ -723,7 +886,7 @@ module tb_rh_gather
     trace_bursts      = 0;
     write_bursts_seen = 0;
     reports           = 0;
-    killed            = 1'b0;
+    kill_taken        = 1'b0;
     cmd_i       <= cur;
     cmd_valid_i <= 1'b1;
     @(negedge clk_i);
@@ -771,7 +934,7 @@ module tb_rh_gather
     errors              = 0;
     cycle               = 0;
     active              = 1'b0;
-    killed              = 1'b0;
+    kill_taken          = 1'b0;
     fail_trace_burst    = -1;
     fail_index          = 1'b0;
     fail_write_burst    = -1;
@@ -831,6 +994,8 @@ module tb_rh_gather
     run_copy(1, 4097, 17);
     run_kill(40);
     run_copy(2, 255, 17);
+    run_kill_stalled();
+    run_copy(1, 1023, 17);
     run_foreign_kill();
     run_kill_at_accept();
     run_copy(3, 256, 2);
