@@ -1109,7 +1109,7 @@ The quiet output is also a register. The unit chooses the quiet from the killed 
    * - The command of the slot is held
      - two cycles after the unit has finished the stopped command
 
-The unit finishes a stopped command once every response of its bursts has arrived and its queues are empty. From k + 1 each queue drops one entry per cycle, and the write data queue does so only after the W beats of every presented write burst have been sent. The deepest queue is the write data queue of 4 x 1,024 / (16 x ``lanes``) beats (128 at ``lanes`` 2). The quiet of a held command's slot therefore comes no later than the latest of the fifth cycle after the command was taken, the third cycle after the last read beat or write response of its bursts, and the cycle 4 x 1,024 / (16 x ``lanes``) + 3 after the later of k and the command's last W beat. Each other slot reported quiet first adds one cycle, three at most. Compared with a kill that acts in its own cycle, the quiet of a slot with no command held comes one cycle later, and a slot with a command can have one more burst to drain, the one first presented in cycle k. Reads stay within the 32 bursts of the unit and writes within its 32 outstanding write bursts, so the drain named in the use case 4 row of the budgets grows by one cycle and one burst at most. A read request takes one cycle longer to reach the port than from the unit's own request logic.
+The unit finishes a stopped command once every response of its bursts has arrived and its queues are empty. From k + 1 each queue drops one entry per cycle, and the write data queue does so only after the W beats of every presented write burst have been sent. The deepest queue is the write data queue of 4 x 1,024 / (16 x ``lanes``) beats (128 at ``lanes`` 2). The quiet of a held command's slot therefore comes no later than the latest of the fifth cycle after the command was taken, the third cycle after the last read beat or write response of its bursts, and the cycle 4 x 1,024 / (16 x ``lanes``) + 3 after the later of k and the command's last W beat. Each other slot reported quiet first adds one cycle, three at most. Compared with a kill that acts in its own cycle, the quiet of a slot with no command held comes one cycle later, and a slot with a command can have one more burst to drain, the one first presented in cycle k. Reads stay within the 32 bursts of the unit and writes within its 32 outstanding write bursts, so the drain named in the use case 4 row of the budgets grows by one cycle and one burst at most. A read request takes one cycle longer to reach the port than from the unit's own request logic. The registers add 72 flops at ``lanes`` 2 (``make pnr-synth-rh_gather``): the read request register and its valid flag (65), the kill valid and slot (3), the quiet valid and slot (3) and the flag of a presented write address (1). The killed flags of the four slots were kept before as well.
 
 A report of the slot that leaves in cycle k is an OK or BUS_ERROR report of a command that has finished. ``rh_jobseq`` ignores every report of a slot that it is killing, because the slot is in its kill state from the cycle after the kill decision, before the kill pulse leaves, so such a report changes neither the completion nor its status.
 
