@@ -561,8 +561,8 @@ Concurrent events
      - The abort finds the job.
    * - ABORT and a bus error of the same job
      - The job ends ABORTED if the ABORT is matched before the block has taken the error, and BUS_ERROR if the error is taken first or in the same cycle. The error is taken a few cycles after its response, so an ABORT written around that time can give either status. An ABORT matched after the error was taken finds the job and has no further effect.
-   * - bus errors of one job from two units in the same cycle
-     - The detail names the unit with the lower number.
+   * - bus errors of one job from two units
+     - The detail names the unit whose error the block takes first, and the unit with the lower number if both are taken in the same cycle. An error of extract, run generation, fetch or the writer is taken one to three cycles after its response, so responses of two of these units that arrive within three cycles of each other can give either unit.
    * - window fault of a job that is ending on a bus error
      - The job ends WINDOW_FAULT.
    * - TAIL write while the block reads that ring
