@@ -429,7 +429,7 @@ The slot of a killed job is held in ``rh_fetch`` only by the items in the table 
 
 ``rh_fetch`` reports a killed slot quiet in the first cycle in which nothing holds it, no new kill of the slot arrives and no lower killed slot is ready, because one slot is reported per cycle. With its read requests taken when presented, a slot killed alone is reported quiet at most four cycles after its kill (cycle k + 4), whatever the memory does with the bursts in flight. Other slots reported quiet at about the same time can add one cycle each, three at most.
 
-A request that the read multiplexer has taken still passes its grant register, the window guard, the grant queue and the AR register before it is sent, and a request outside the slot's windows is answered locally only after every earlier burst of its client and slot. The multiplexer therefore counts, per slot, the requests it has taken and not yet sent on AR or answered locally, and ``rh_jobseq`` completes a killed job only once every unit is quiet and that count has been zero for a cycle (see Errors and abort). What ``rh_fetch`` adds to an abort therefore ends at the later of cycle k + 4 and the second cycle after the slot's last read request has left the multiplexer (sent on AR or answered locally), whatever the read latency. No AR of the job is sent after its completion, and its window fault, if one of its requests was refused, always arrives before the completion.
+A request that the read multiplexer has taken still passes its client buffer, the window guard, the grant queue and the AR register before it is sent, and a request outside the slot's windows is answered locally only after every earlier burst of its client and slot. The multiplexer therefore counts, per slot, the requests it has taken and not yet sent on AR or answered locally, and ``rh_jobseq`` completes a killed job only once every unit is quiet and that count has been zero for a cycle (see Errors and abort). What ``rh_fetch`` adds to an abort therefore ends at the later of cycle k + 4 and the second cycle after the slot's last read request has left the multiplexer (sent on AR or answered locally), whatever the read latency. No AR of the job is sent after its completion, and its window fault, if one of its requests was refused, always arrives before the completion.
 
 The read bursts of an aborted job can still be in flight when the job completes. They keep the read multiplexer busy, so STATUS bit 0 (idle) stays clear until they return, and a reset procedure that waits for idle also waits for them. Their data is dropped, and no request of the job is sent after the completion.
 
@@ -1078,6 +1078,8 @@ Memory traffic
 --------------
 
 The read multiplexer serves ``rh_host``, ``rh_extract``, ``rh_fetch`` and ``rh_gather``, and the write multiplexer ``rh_host``, ``rh_rungen``, ``rh_write`` and ``rh_gather``. The AXI ID is the job's slot, the client number and the client's own tag. A client that reuses one tag across jobs is held at a change of slot until its earlier bursts are answered, because AXI keeps order only within one ID. ``rh_fetch`` and ``rh_write`` never open one tag under two slots, so they are not held. Every client reserves room for all data of a read burst before it issues the burst and takes write responses at once, so RREADY and BREADY stay high. The write multiplexer passes W beats in AW order. Both multiplexers count the bursts in flight per client and slot from the slot field of RID and BID. A refused read gets its SLVERR beats once every earlier burst of its client and slot has returned, and a dropped write gets its SLVERR response once its data is discarded and every earlier burst of its client and slot has its B. Bursts of the same client under other slots can return before or after a local answer and interleave with its beats, as bursts of different IDs do at the port.
+
+Each client port of a multiplexer has its own two-entry skid buffer (``rh_skid``), and the port's ``req_ready_o`` is the buffer's registered ready. No input of a multiplexer therefore reaches one of its outputs without passing a flop. A buffer refuses a request only while both its entries are full, so every client can have one request taken per cycle, and up to four requests, one per client, are taken in one cycle. The round-robin arbiter and the slot hold work on the buffer heads, one grant per cycle, and the granted head goes straight into the first stage of the window guard with no grant register between. A request taken in cycle t can be granted in t + 1 and presented on AR or AW in t + 5 at the earliest. A held client whose next request waits for a change of slot can have two requests taken while it waits. The buffers take 4 x (2 x 64 + 3) = 524 flops in each multiplexer, and the grant register they replace had 67.
 
 The window guard acts where the multiplexer grants a request. A request outside the slot's windows is not sent. The multiplexer answers it locally (SLVERR beats for a read, and for a write an SLVERR response after the burst's data has been taken and discarded) and reports a window fault to ``rh_jobseq``.
 
