@@ -1079,7 +1079,7 @@ Memory traffic
 
 The read multiplexer serves ``rh_host``, ``rh_extract``, ``rh_fetch`` and ``rh_gather``, and the write multiplexer ``rh_host``, ``rh_rungen``, ``rh_write`` and ``rh_gather``. The AXI ID is the job's slot, the client number and the client's own tag. A client that reuses one tag across jobs is held at a change of slot until its earlier bursts are answered, because AXI keeps order only within one ID. ``rh_fetch`` and ``rh_write`` never open one tag under two slots, so they are not held. Every client reserves room for all data of a read burst before it issues the burst and takes write responses at once, so RREADY and BREADY stay high. The write multiplexer passes W beats in AW order. Both multiplexers count the bursts in flight per client and slot from the slot field of RID and BID. A refused read gets its SLVERR beats once every earlier burst of its client and slot has returned, and a dropped write gets its SLVERR response once its data is discarded and every earlier burst of its client and slot has its B. Bursts of the same client under other slots can return before or after a local answer and interleave with its beats, as bursts of different IDs do at the port.
 
-Each client port of a multiplexer has its own two-entry skid buffer (``rh_skid``), and the port's ``req_ready_o`` is the buffer's registered ready. No input of a multiplexer therefore reaches one of its outputs without passing a flop. A buffer refuses a request only while both its entries are full, so every client can have one request taken per cycle, and up to four requests, one per client, are taken in one cycle. The round-robin arbiter and the slot hold work on the buffer heads, one grant per cycle, and the granted head goes straight into the first stage of the window guard with no grant register between. A request taken in cycle t can be granted in t + 1 and presented on AR or AW in t + 5 at the earliest. A held client whose next request waits for a change of slot can have two requests taken while it waits. The buffers take 4 x (2 x 64 + 3) = 524 flops in each multiplexer, and the grant register they replace had 67.
+Each client port of a multiplexer has its own two-entry skid buffer (``rh_skid``), and the port's ``req_ready_o`` is the buffer's registered ready. No input of a multiplexer therefore reaches one of its outputs without passing a flop. A buffer refuses a request only while both its entries are full, so every client can have one request taken per cycle, and up to four requests, one per client, are taken in one cycle. The round-robin arbiter and the slot hold work on the buffer heads, one grant per cycle, and the granted head goes straight into the first stage of the window guard with no grant register between. A request taken in cycle t can be granted in t + 1 and presented on AR or AW in t + 5 at the earliest. A held client whose next request waits for a change of slot can have two requests taken while it waits. The per-slot count of the read multiplexer (Kills in ``rh_fetch``) adds every request taken in a cycle, up to four, from the cycle in which it enters its buffer. A request in a buffer keeps the multiplexer's idle output low, as one in the grant queue does. The buffers take 4 x (2 x 64 + 3) = 524 flops in each multiplexer, and the grant register they replace had 67.
 
 The window guard acts where the multiplexer grants a request. A request outside the slot's windows is not sent. The multiplexer answers it locally (SLVERR beats for a read, and for a write an SLVERR response after the burst's data has been taken and discarded) and reports a window fault to ``rh_jobseq``.
 
