@@ -397,7 +397,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - random push and pop with backpressure against a queue model, arbiter grants against a pointer model, both RAM wrappers on the macro models at 30 shapes (each macro type, depth and width tiling, arrays left in flops, and shapes just inside and outside the 1.25 rule) with the macro and tiling of each checked and every read compared with a reference array
    * - ``test-host``
      - ``rh_host``, ``rh_axi_rd_mux``, ``rh_axi_wr_mux``
-     - register map, rings and completions against a model, SIZE written 36, 1,000, 0x10004 and 0xFFFFFFFF on each ring and read back, with descriptors read at entries 0, 1 and 0 and completions written there of the two-entry ring each value gives, four clients against a memory with reordering, window edges, a rejected burst followed by another client's burst, the per-slot flag of read requests taken and not yet sent or answered against a count at the ports, every local answer against the bursts of its client and slot at the memory, and at least one read and one write answer given while a burst of another slot of the client was there, reset in traffic, at LANES 2, 4 and 8
+     - register map, rings and completions against a model, SIZE written 36, 1,000, 0x10004 and 0xFFFFFFFF on each ring and read back, with descriptors read at entries 0, 1 and 0 and completions written there of the two-entry ring each value gives, four clients against a memory with reordering, window edges, a rejected burst followed by another client's burst, the per-slot flag of read requests taken and not yet sent or answered against a count at the ports, every local answer against the bursts of its client and slot at the memory, and at least one read and one write answer given while a burst of another slot of the client was there, reset in traffic, idle outputs low while any taken request is unanswered, one client and then four streaming with no backpressure at the port (one AR, AW and W per cycle, one request taken per cycle at a single client, and the first AR five cycles after its request was taken), at LANES 2, 4 and 8
    * - ``test-jobseq``
      - ``rh_jobseq``
      - every validation status, window rounding for counts 1 to 17 with unaligned bases, group commands against a model, four jobs in flight, abort in every phase and the abort sweep around a completion, error kills, the completion of a killed slot held while the read multiplexer still has a request of it

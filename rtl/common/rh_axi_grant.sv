@@ -43,18 +43,32 @@ module rh_axi_grant
   logic        [  Clients-1:0][RhSlotW-1:0] open_slot_q;
   logic        [  Clients-1:0]              slot_ok;
 
-  logic                                     grant_valid_q;
-  logic        [RhClientW-1:0]              grant_client_q;
-  rh_mem_req_t                              grant_req_q;
+  logic        [  Clients-1:0]              buffer_valid;
+  rh_mem_req_t [  Clients-1:0]              buffer_req;
 
   logic                                     guard_valid;
   rh_grant_t                                guard_entry;
   logic                                     queue_ready;
   logic        [ReservedW-1:0]              queue_count;
 
+  // client buffers
+  for (genvar c = 0; c < Clients; c++) begin : gen_client
+    rh_skid #(
+        .T(rh_mem_req_t)
+    ) i_buffer (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (req_valid_i[c]),
+        .in_ready_o (req_ready_o[c]),
+        .in_data_i  (req_i[c]),
+        .out_valid_o(buffer_valid[c]),
+        .out_ready_i(arb_gnt[c]),
+        .out_data_o (buffer_req[c])
+    );
+  end
+
   // arbitration, only while the queue has room for every granted request
-  assign arb_req     = room_q ? req_valid_i & slot_ok : '0;
-  assign req_ready_o = arb_gnt;
+  assign arb_req = room_q ? buffer_valid & slot_ok : '0;
 
   rh_rr_arb #(
       .N(Clients)
@@ -72,7 +86,7 @@ module rh_axi_grant
   // AXI ID, so bursts of one client and tag under two slots could otherwise return out of order.
   always_comb begin
     for (int c = 0; c < Clients; c++) begin
-      slot_ok[c] = !SlotHold[c] || open_q[c] == '0 || req_i[c].slot == open_slot_q[c];
+      slot_ok[c] = !SlotHold[c] || open_q[c] == '0 || buffer_req[c].slot == open_slot_q[c];
     end
   end
 
@@ -84,38 +98,22 @@ module rh_axi_grant
       for (int c = 0; c < Clients; c++) begin
         open_q[c] <= open_q[c] + OpenW'(arb_gnt[c]) - OpenW'(answered_i[c]);
         if (arb_gnt[c]) begin
-          open_slot_q[c] <= req_i[c].slot;
+          open_slot_q[c] <= buffer_req[c].slot;
         end
       end
     end
   end
 
-  // grant register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_valid_q <= 1'b0;
-    end else begin
-      grant_valid_q <= arb_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (arb_valid) begin
-      grant_client_q <= arb_idx;
-      grant_req_q    <= req_i[arb_idx];
-    end
-  end
-
-  // window check
+  // window check, fed by the granted head
   rh_axi_guard #(
       .Cfg  (Cfg),
       .Write(Write)
   ) i_guard (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .in_valid_i  (grant_valid_q),
-      .in_client_i (grant_client_q),
-      .in_req_i    (grant_req_q),
+      .in_valid_i  (arb_valid),
+      .in_client_i (arb_idx),
+      .in_req_i    (buffer_req[arb_idx]),
       .windows_i   (windows_i),
       .out_valid_o (guard_valid),
       .out_client_o(guard_entry.client),
@@ -174,7 +172,7 @@ module rh_axi_grant
     end
   end
 
-  assign busy_o = reserved_q != '0;
+  assign busy_o = reserved_q != '0 || buffer_valid != '0;
 
 `ifndef SYNTHESIS
   // reset in the assertions reads as a synchronous use of an asynchronous net
@@ -185,7 +183,7 @@ module rh_axi_grant
 
     if (SlotHold[c]) begin : gen_hold_check
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_ready_o[c] && open_q[c] != '0 |-> req_i[c].slot == open_slot_q[c])
+        arb_gnt[c] && open_q[c] != '0 |-> buffer_req[c].slot == open_slot_q[c])
       else $error("rh_axi_grant: client %0d granted another slot with bursts open", c);
     end
   end
@@ -196,6 +194,12 @@ module rh_axi_grant
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i[0] |-> req_i[0].slot == '0)
   else $error("rh_axi_grant: host request with a slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(arb_gnt))
+  else $error("rh_axi_grant: two buffer heads granted in one cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (arb_gnt & ~buffer_valid) == '0)
+  else $error("rh_axi_grant: grant of an empty client buffer");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) guard_valid |-> queue_ready)
   else $error("rh_axi_grant: queue overflow");

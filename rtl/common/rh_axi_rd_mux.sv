@@ -214,7 +214,8 @@ module rh_axi_rd_mux
   // cycle after the guard.
   logic [RhSlots-1:0][PendingW-1:0] pending_q;
   logic [RhSlots-1:0]               released_q;
-  logic [RhSlots-1:0]               pending_take;
+  // every client buffer can take a request in the same cycle
+  logic [RhSlots-1:0][         2:0] pending_take;
   // an AR and the last local beat of another request can leave in one cycle
   logic [RhSlots-1:0][         1:0] pending_send;
 
@@ -223,7 +224,7 @@ module rh_axi_rd_mux
     pending_send = '0;
     for (int c = 0; c < Clients; c++) begin
       if (req_valid_i[c] && req_ready_o[c]) begin
-        pending_take[req_i[c].slot] = 1'b1;
+        pending_take[req_i[c].slot] = pending_take[req_i[c].slot] + 1'b1;
       end
     end
     if (ar_valid && axi_rsp_i.ar_ready) begin
@@ -296,10 +297,6 @@ module rh_axi_rd_mux
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o))
   else $error("rh_axi_rd_mux: response to two clients");
-
-  // one request is taken per cycle, and no request is sent that was not taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(req_valid_i & req_ready_o))
-  else $error("rh_axi_rd_mux: two requests taken in one cycle");
 
   for (genvar s = 0; s < RhSlots; s++) begin : gen_pending_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -192,6 +192,14 @@ module tb_rh_axi_mux
   int               r_valid_pct;
   int               max_latency;
 
+  // streaming clients, and the port cycles of their requests
+  bit               steady;
+  longint           rd_take_cycle [      $];
+  longint           ar_cycle      [      $];
+  longint           wr_take_cycle [      $];
+  longint           aw_cycle      [      $];
+  longint           w_cycle       [      $];
+
   function automatic void fail(string msg);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, msg);
@@ -491,7 +499,9 @@ module tb_rh_axi_mux
           else fault_expect[0][b.slot][unit_of(1'b0, c)]++;
         end
         if (rd_pending[c].size() != 0) begin
-          rd_req_valid[c] <= $urandom_range(0, 3) != 0 || (rd_req_valid[c] && !rd_req_ready[c]);
+          rd_req_valid[c] <= steady || $urandom_range(
+              0, 3
+          ) != 0 || (rd_req_valid[c] && !rd_req_ready[c]);
           rd_req[c] <= '{
               slot: RhSlotW'(rd_pending[c][0].slot),
               addr: RhAddrW'(rd_pending[c][0].addr),
@@ -513,7 +523,9 @@ module tb_rh_axi_mux
           else fault_expect[1][b.slot][unit_of(1'b1, c)]++;
         end
         if (wr_pending[c].size() != 0) begin
-          wr_req_valid[c] <= $urandom_range(0, 3) != 0 || (wr_req_valid[c] && !wr_req_ready[c]);
+          wr_req_valid[c] <= steady || $urandom_range(
+              0, 3
+          ) != 0 || (wr_req_valid[c] && !wr_req_ready[c]);
           wr_req[c] <= '{
               slot: RhSlotW'(wr_pending[c][0].slot),
               addr: RhAddrW'(wr_pending[c][0].addr),
@@ -534,7 +546,9 @@ module tb_rh_axi_mux
           end
         end
         if (wr_data_q[c].size() != 0) begin
-          wr_data_valid[c] <= $urandom_range(0, 4) != 0 || (wr_data_valid[c] && !wr_data_ready[c]);
+          wr_data_valid[c] <= steady || $urandom_range(
+              0, 4
+          ) != 0 || (wr_data_valid[c] && !wr_data_ready[c]);
           wr_data[c] <= wr_data_q[c][0].data[wr_beat[c]];
           wr_strb[c] <= wr_data_q[c][0].strb[wr_beat[c]];
           wr_last[c] <= wr_beat[c] == wr_data_q[c][0].len;
@@ -657,6 +671,35 @@ module tb_rh_axi_mux
         slot_model[s]  = 0;
         slot_zero_q[s] = 1'b0;
       end
+    end
+  end
+
+  // A taken request keeps its multiplexer busy until its last beat or its response has been
+  // delivered, wherever it waits inside.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < Clients; c++) begin
+        for (int t = 0; t < 64; t++) begin
+          if (rd_idle && rd_expect[c][t].size() != 0)
+            fail($sformatf("read mux idle with a request of client %0d tag %0d not answered", c, t
+                 ));
+          if (wr_idle && wr_expect[c][t].size() != 0)
+            fail($sformatf("write mux idle with a request of client %0d tag %0d not answered", c, t
+                 ));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && steady) begin
+      for (int c = 0; c < Clients; c++) begin
+        if (rd_req_valid[c] && rd_req_ready[c]) rd_take_cycle.push_back(cycle);
+        if (wr_req_valid[c] && wr_req_ready[c]) wr_take_cycle.push_back(cycle);
+      end
+      if (rd_axi_req.ar_valid && rd_axi_rsp.ar_ready) ar_cycle.push_back(cycle);
+      if (wr_axi_req.aw_valid && wr_axi_rsp.aw_ready) aw_cycle.push_back(cycle);
+      if (wr_axi_req.w_valid && wr_axi_rsp.w_ready) w_cycle.push_back(cycle);
     end
   end
 
@@ -959,6 +1002,87 @@ module tb_rh_axi_mux
     end
   endtask
 
+  // allowed bursts at fresh addresses of one window, so that nothing waits for a local answer
+  function automatic burst_c stream_burst(bit write, int client, int slot, int index, int len);
+    burst_c b;
+    int w;
+    w        = write ? 2 : 0;
+    b        = new();
+    b.client = client;
+    b.slot   = slot;
+    b.tag    = write ? pick_tag(1'b1, client, slot) : pick_tag(1'b0, client, slot);
+    b.len    = len;
+    b.addr   = longint'(windows[slot][w].base) + longint'(client * 64 + index) * RhMaxBurstBytes;
+    b.allow  = model_allow(write, client, slot, b.addr, b.len);
+    b.bad    = bad_page(b.addr);
+    for (int i = 0; write && i <= len; i++) begin
+      b.data.push_back(random_beat());
+      b.strb.push_back('1);
+    end
+    if (!b.allow) fail("streaming burst set up outside its window");
+    return b;
+  endfunction
+
+  // At full rate the events of a list span one cycle fewer than their number. Client ports in
+  // parallel can do better, so for them the span is only an upper bound.
+  function automatic void check_rate(string name, longint events[$], int expected,
+                                     bit parallel = 1'b0);
+    longint span;
+    checks++;
+    if (events.size() != expected) begin
+      fail($sformatf("%s: %0d events, expected %0d", name, events.size(), expected));
+      return;
+    end
+    span = events[$] - events[0];
+    $display("%s: %0d in %0d cycles", name, events.size(), span + 1);
+    if (parallel ? span > longint'(expected - 1) : span != longint'(expected - 1))
+      fail($sformatf("%s: %0d events took %0d cycles, not one per cycle", name, expected, span + 1
+           ));
+  endfunction
+
+  // every client streams with no backpressure at the port
+  task automatic rate_phase(int clients, int count);
+    int first;
+    first = clients == 1 ? 2 : 0;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    r_valid_pct = 100;
+    max_latency = 40;
+    rd_take_cycle.delete();
+    ar_cycle.delete();
+    wr_take_cycle.delete();
+    aw_cycle.delete();
+    w_cycle.delete();
+    for (int c = first; c < first + clients; c++) begin
+      for (int i = 0; i < count; i++) begin
+        rd_pending[c].push_back(stream_burst(1'b0, c, c == 0 ? 0 : 1, i, $urandom_range(0, 15)));
+        wr_budget[c] = i;
+        wr_pending[c].push_back(stream_burst(1'b1, c, c == 0 ? 0 : 1, i, 0));
+      end
+    end
+    @(negedge clk);
+    steady = 1'b1;
+    drain("rate");
+    steady = 1'b0;
+    check_rate($sformatf("%0d client read requests taken", clients), rd_take_cycle, clients * count,
+               clients > 1);
+    check_rate($sformatf("%0d client AR", clients), ar_cycle, clients * count);
+    check_rate($sformatf("%0d client write requests taken", clients), wr_take_cycle,
+               clients * count, clients > 1);
+    check_rate($sformatf("%0d client AW", clients), aw_cycle, clients * count);
+    check_rate($sformatf("%0d client W", clients), w_cycle, clients * count);
+    if (clients == 1) begin
+      checks++;
+      $display("read request to AR: %0d cycles", ar_cycle[0] - rd_take_cycle[0]);
+      if (ar_cycle[0] - rd_take_cycle[0] != 5)
+        fail($sformatf(
+             "first AR %0d cycles after its request was taken, expected 5",
+             ar_cycle[0] - rd_take_cycle[0]
+             ));
+    end
+  endtask
+
   initial begin
     void'($urandom(Seed));
     rd_req_valid  = '0;
@@ -971,6 +1095,7 @@ module tb_rh_axi_mux
     wr_last       = '0;
     windows       = '0;
     marker_seen   = 1'b0;
+    steady        = 1'b0;
     ar_ready_pct  = 70;
     aw_ready_pct  = 70;
     w_ready_pct   = 75;
@@ -1113,6 +1238,12 @@ module tb_rh_axi_mux
       drain("straddling edges");
     end
     check_phase("straddling windows");
+
+    // one client and then all four at full rate
+    rate_phase(1, 32);
+    check_phase("one client at full rate");
+    rate_phase(4, 16);
+    check_phase("four clients at full rate");
 
     if (!rd_idle || !wr_idle) fail("muxes not idle at the end");
     if (slot_pending_set == 0) fail("no read request was ever pending");
