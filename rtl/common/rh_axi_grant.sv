@@ -201,6 +201,14 @@ module rh_axi_grant
   assert property (@(posedge clk_i) disable iff (!rst_ni) (arb_gnt & ~buffer_valid) == '0)
   else $error("rh_axi_grant: grant of an empty client buffer");
 
+  for (genvar c = 0; c < Clients; c++) begin : gen_request_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i[c] && !req_ready_o[c] |=> req_valid_i[c] && $stable(
+        req_i[c]
+    ))
+    else $error("rh_axi_grant: client %0d withdrew or changed a request before it was taken", c);
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) guard_valid |-> queue_ready)
   else $error("rh_axi_grant: queue overflow");
 
