@@ -397,7 +397,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - random push and pop with backpressure against a queue model, arbiter grants against a pointer model, both RAM wrappers on the macro models at 30 shapes (each macro type, depth and width tiling, arrays left in flops, and shapes just inside and outside the 1.25 rule) with the macro and tiling of each checked and every read compared with a reference array
    * - ``test-host``
      - ``rh_host``, ``rh_axi_rd_mux``, ``rh_axi_wr_mux``
-     - register map, rings and completions against a model, SIZE written 36, 1,000, 0x10004 and 0xFFFFFFFF on each ring and read back, with descriptors read at entries 0, 1 and 0 and completions written there of the two-entry ring each value gives, four clients against a memory with reordering, window edges, a rejected burst followed by another client's burst, the per-slot flag of read requests taken and not yet sent or answered against a count at the ports, every local answer against the bursts of its client and slot at the memory, and at least one read and one write answer given while a burst of another slot of the client was there, reset in traffic, at LANES 2, 4 and 8
+     - register map, rings and completions against a model, SIZE written 36, 1,000, 0x10004 and 0xFFFFFFFF on each ring and read back, with descriptors read at entries 0, 1 and 0 and completions written there of the two-entry ring each value gives, four clients against a memory with reordering, window edges, a rejected burst followed by another client's burst, the per-slot flag of read requests taken and not yet sent or answered against a count at the ports, every local answer against the bursts of its client and slot at the memory, and at least one read and one write answer given while a burst of another slot of the client was there, reset in traffic, idle outputs low while any taken request is unanswered, one client and then four streaming with no backpressure at the port (one AR, AW and W per cycle, one request taken per cycle at a single client, and the first AR five cycles after its request was taken), at LANES 2, 4 and 8
    * - ``test-jobseq``
      - ``rh_jobseq``
      - every validation status, window rounding for counts 1 to 17 with unaligned bases, group commands against a model, four jobs in flight, abort in every phase and the abort sweep around a completion, error kills, the completion of a killed slot held while the read multiplexer still has a request of it
@@ -510,7 +510,7 @@ Every measurement is also checked for exact output, as in the test list.
 Changeover timeline
 ~~~~~~~~~~~~~~~~~~~
 
-The probe ``rh_tb_timeline`` (``dv/tb/rh_tb_timeline.sv``) is bound to ``rh_top`` in every top-level build and needs no change to ``tb_top``. When a job's first index-list beat leaves ``rh_write`` after the final pass of another job, the probe prints a block of ``TIMELINE`` lines to the simulator log of the case (``sim.log`` in the case folder). Each line gives the cycle of one event and its distance in cycles from the previous job's last index-list beat at ``rh_write``, negative when the event came first. The events are the new job's first token at each unit and, for reference, the last read burst, the root end marker, the last AW and the last write response of the previous job. A read burst or an AW is counted once when the unit raises it and again when the multiplexer grants it, because a multiplexer holds a client's first request under a new slot until all earlier bursts of that client are answered. The last line is the longest wait at any one leaf from the previous job's last burst there to the new job's first burst there.
+The probe ``rh_tb_timeline`` (``dv/tb/rh_tb_timeline.sv``) is bound to ``rh_top`` in every top-level build and needs no change to ``tb_top``. When a job's first index-list beat leaves ``rh_write`` after the final pass of another job, the probe prints a block of ``TIMELINE`` lines to the simulator log of the case (``sim.log`` in the case folder). Each line gives the cycle of one event and its distance in cycles from the previous job's last index-list beat at ``rh_write``, negative when the event came first. The events are the new job's first token at each unit and, for reference, the last read burst, the root end marker, the last AW and the last write response of the previous job. A read burst or an AW is counted once when the unit raises it and again when the multiplexer takes it, because a full client buffer of the multiplexer keeps it waiting at the port. The last line is the longest wait at any one leaf from the previous job's last burst there to the new job's first burst there.
 
 Known issues
 ------------
