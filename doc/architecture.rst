@@ -204,6 +204,8 @@ A store holds at most four blocks. Each block has a queue entry with its tag and
 
 The pair merger keeps a window of four records per side and, like the merge nodes of the tree, compares 64-bit slices one cycle ahead for the pairs of heads that can be current in the next cycle (both heads, A's next head against B's head, A's head against B's next head). A side's next head is its second record or, while the side holds at most one, the record arriving from the store's read data, so a side that holds a single record still pops every cycle. The drain's merge nodes do the same, and both use one window module (``rh_rungen_window``) that holds the two windows and their flags. A record stays in the entry where it was written, and one-hot head and tail pointers per side pick the head, the second record and the entry to write, so a pop moves a pointer and no record. The loop holds only the combine of those flags, the pop and the pointer step. Once one side has given its last record of the pair, the other side pops without a compare. The flags for the next pair are the ones already computed, because the side that finished first already shows the next pair's head. No cycle is spent between pairs or between runs.
 
+A stage takes its input through a skid register of one item (358 bits at ``max_key`` 40: the record, its tag and both end flags). The ready toward the stage before, or toward the group cut at stage 0, is that register's empty flag, so it comes straight from a flop and neither the tag's size code nor the room of the stores reaches the pair merger of the stage before within the cycle. An item that finds room in its store is written in the cycle in which it arrives. An item that finds none is parked in the register, the ready falls in the next cycle, and the parked item is written ahead of any other as soon as its store has room. The register therefore adds no latency and no lost cycle, and a stage still takes one record per cycle. A parked item is one that the stage before would otherwise have held in its output register, so the stage needs the drain no more than before.
+
 Halves and the drain
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -282,6 +284,9 @@ The halves are one-port RAM macros, and the stores of stages 3 and 4 are registe
    * - cascade windows and output registers
      - 45
      - 15,930
+   * - cascade input skid registers
+     - 5
+     - 1,790
    * - drain leaf queues, windows and output registers
      - 95
      - 33,630
@@ -299,7 +304,7 @@ Write backpressure stops the drain, then the fill once both halves hold runs, th
 Merge phase
 -----------
 
-``rh_fetch`` gives each run of a group one leaf, one stream buffer and one AXI ID. As soon as a leaf has issued the last burst of its current run it may start the same leaf's run of the next group, behind an end marker. Records are decoded as their beats arrive: the prefix goes into the leaf's record queue and the whole record stays in the stream buffer. A read beat is registered once for all leaves, because only one leaf takes a beat in any cycle. The leaf that owns its AXI ID writes it into its word banks from that register. One decode in ``rh_fetch`` serves every leaf: it takes the register and the receive state of the beat's leaf, and gives that leaf its next receive state and its record queue writes. The writes pass through one register stage shared by all leaves, so a row of prefixes can be read one cycle after it is complete. A run closes on the last beat of its last burst, which it fills up to a tail worked out from its record count when the run is queued, so the leaf keeps no count of remaining records. The leaf emits blocks of ``lanes`` records straight from the read data of its record queue (Leaves). It closes a run that is not a multiple of ``lanes`` with pad records, as in the padded frames scheme ("Padded Frames: A Novel Algorithm for Stable Scheduling in Load-Balanced Switches", IEEE/ACM Transactions on Networking, 2008, Section IV). Only the idea of closing a short frame with flagged filler is taken from it.
+``rh_fetch`` gives each run of a group one leaf, one stream buffer and one AXI ID. As soon as a leaf has issued the last burst of its current run it may start the same leaf's run of the next group, behind an end marker. Records are decoded as their beats arrive: the prefix goes into the leaf's record queue and the whole record stays in the stream buffer. A read beat is registered once for all leaves, because only one leaf takes a beat in any cycle. The leaf that owns its AXI ID writes it into its word banks from that register. One decode in ``rh_fetch`` serves every leaf: it takes the register and the receive state of the beat's leaf, and gives that leaf its next receive state and its record queue writes. The receive state shows whether the beat's burst is the last of its run, and the decode combines that with the last flag of the registered beat, so the flag reaches the decode without passing through a leaf. The writes pass through one register stage shared by all leaves, so a row of prefixes can be read one cycle after it is complete. A run closes on the last beat of its last burst, which it fills up to a tail worked out from its record count when the run is queued, so the leaf keeps no count of remaining records. The leaf emits blocks of ``lanes`` records straight from the read data of its record queue (Leaves). It closes a run that is not a multiple of ``lanes`` with pad records, as in the padded frames scheme ("Padded Frames: A Novel Algorithm for Stable Scheduling in Load-Balanced Switches", IEEE/ACM Transactions on Networking, 2008, Section IV). Only the idea of closing a short frame with flagged filler is taken from it.
 
 The refill scheduler picks, among leaves with data left and room for a burst, the one whose last received record has the smallest prefix. The tree consumes keys in ascending order, so this prefix forecasts when the buffer will drain, and the rule is earliest deadline first ("An Efficient Packet Scheduling Algorithm With Deadline Guarantees for Input-Queued Switches", IEEE/ACM Transactions on Networking, 2007, Section I, where EDF is the baseline). Only the earliest-deadline-first rule is taken from it. A leaf that has received nothing for its run goes first, and ties rotate round robin. Each leaf registers its offer of a burst, and ``rh_fetch`` issues the picked leaf's offer and then waits for the scheduler pipeline and one more cycle, in which the leaf applies the issue, so the next pick already sees it.
 
@@ -399,7 +404,7 @@ Kills in ``rh_fetch``
 
 A read error (SLVERR or DECERR) is reported as soon as its beat arrives, wherever its group sits in the table. The first error beat of a group that is not killed loads a report register, and the report (BUS_ERROR, unit 3 and the beat's response) leaves it in the next cycle, which is the second cycle after the beat was on ``rd_rsp_valid_i``. The error report takes the report port ahead of the head's OK report, and the head neither reports nor retires while the report register holds an error report. The load also marks the slot failed until its kill, which always follows the report. The mark comes from the group entry, never from the beat's ID. From the cycle after the load no leaf of a failed slot takes part in the pick and no offer of it is issued, so no read request of the job is first presented later than the second cycle after the error beat. A group whose error has been reported gives no second report. It retires silently at the head once its runs are issued and its bursts answered, or as a killed group if the kill comes first. ``rh_jobseq`` kills the job on the error report (Errors and abort), so a group behind a slow group, or a group whose runs still have many bursts to issue, ends its job without waiting for them.
 
-From the cycle of a kill no leaf offers a burst of the slot, although an offer registered in the cycle before can still be issued in it. The dispatcher drops the slot's command, each leaf drops its queued descriptors of the slot, the run being issued stops after the burst already taken, and a block of the slot on a leaf's output leaves without being offered. The kill does not wait for the slot's read bursts in flight. AXI keeps order only within one ID, so the memory can hold a burst behind any number of bursts of other IDs, and a quiet that waited for it would have no bound.
+From the cycle of a kill no leaf offers a burst of the slot, although an offer registered in the cycle before can still be issued in it. A leaf's eligibility for the pick looks only at its registered kill flags, so it still shows a run of the slot in the kill's cycle. From the next cycle the run's own kill mark withholds the leaf's registered offer, so a pick made from that stale eligibility finds no offer and issues nothing. The dispatcher drops the slot's command, each leaf drops its queued descriptors of the slot, the run being issued stops after the burst already taken, and a block of the slot on a leaf's output leaves without being offered. The kill does not wait for the slot's read bursts in flight. AXI keeps order only within one ID, so the memory can hold a burst behind any number of bursts of other IDs, and a quiet that waited for it would have no bound.
 
 A leaf keeps its run entries, stream buffer and record queue in ring order, and it can hold the tail of an older job's run with the killed job's run behind its end marker. A killed run therefore stays in the ring and is freed in turn behind the older runs, but it is marked dead, and the mark stays set after the slot has been reused. The dead run keeps its burst count and the stream-buffer rows that its issued bursts reserved. Beats of its bursts still arrive, are written into those rows and are counted, but they are not decoded and write no record-queue row. The dead run closes in the cycle in which the last beat of its last burst arrives, or, when no burst of it is left, in the first cycle in which it is the oldest open run of the leaf and issues nothing more. Its rows are freed when it leaves the ring. A leaf's output holds one block at most, so a block of a killed slot leaves in the first cycle after the kill and needs no mark.
 
@@ -618,14 +623,16 @@ An entry freed by a grant seen in cycle t + 1 can be written again in cycle t + 
 Write granule reads
 ^^^^^^^^^^^^^^^^^^^
 
-A write granule read at ``lanes`` 2 and 4 is presented straight from the port and is always granted in the cycle in which it is presented, because the reads of one cycle at one leaf are consecutive granules of one run and lie in different pairs. ``granule_credit_o`` then stays at 2. At ``lanes`` 8 a refused write read waits in an ordered two-entry buffer (``rh_fetch_granule_port``), later reads of the port queue behind it, and ``rh_write`` must present a read only while ``granule_credit_o`` is not zero. The buffer still takes its grant in the cycle in which it presents, a path through the leaves that the shipped builds (``lanes`` 2 and 4) do not contain. The granules of a port return in the order of its reads. The port swaps the halves of a granule that lies in an odd entry, once for all leaves.
+A write granule read at ``lanes`` 2 and 4 is presented straight from the port and is always granted in the cycle in which it is presented, because the reads of one cycle at one leaf are consecutive granules of one run and lie in different pairs. ``granule_credit_o`` then stays at 2. At ``lanes`` 8 a refused write read waits in an ordered two-entry buffer (``rh_fetch_granule_port``), later reads of the port queue behind it, and ``rh_write`` must present a read only while ``granule_credit_o`` is not zero.
+
+The grant of a write read is decided once for all leaves in ``rh_fetch_granule_grant``, from the presented reads alone, by the rule that the leaf's banks apply: a read is granted when the lowest port that presents a read to the same leaf and bank pair asks for the same bank row. The leaves give no grant, so the path from a granule request to the grant passes through neither a leaf nor the ``fan_in``-wide OR of the leaves. A leaf selects the data of every write read that it takes, and the data of a refused read is dropped because its port loads no leaf pick for it. The buffer at ``lanes`` 8 takes the grant in the cycle in which it presents. The granules of a port return in the order of its reads. The port swaps the halves of a granule that lies in an odd entry, once for all leaves.
 
 Leaf decision
 ^^^^^^^^^^^^^
 
 Every input of the decision is a register: the present registers of the engine ports and, for write reads, the request register of ``rh_write`` at ``lanes`` 2 and 4 or the head of the granule port buffer at ``lanes`` 8. In every cycle each leaf decides as follows:
 
-#. Write granule reads. The lowest write port that asks for a bank pair wins it, and every write port that asks for the same pair and bank row shares the read. Each granule port decodes the leaf field of its read to a one-hot once, as the word ports present theirs, and each leaf takes the write reads that carry its bit.
+#. Write granule reads. The lowest write port that asks for a bank pair wins it, and every write port that asks for the same pair and bank row shares the read. ``rh_fetch_granule_grant`` grants by the same rule. Each granule port decodes the leaf field of its read to a one-hot once, as the word ports present theirs, and each leaf takes the write reads that carry its bit.
 #. Port p asks this leaf when its present register is valid, its leaf one-hot has this leaf's bit, and it is not a read marked ``again`` that this leaf granted in the cycle before. A word read is open when it asks and no write read holds its bank pair in this cycle, at any row.
 #. Each of the four classes picks among its eight open reads, the root's read first and then the lowest port number. The four picks are made at once and do not depend on each other.
 #. For every bank the lowest class whose pick lies in that bank sets the bank row. A higher class whose pick lies in the same bank is granted when its row is that row and refused otherwise. The six pairwise compares of the picks' one-hot banks are formed in parallel.
@@ -655,7 +662,7 @@ The grant registers of the 32 ports, the bank rows at the macro inputs, the colu
    * - Word read on a pair held by a write read
      - Not open in that cycle, at any row, so it never takes part in a class pick. The check is the AND of the port's pair one-hot with the held pairs.
 
-Assertions in ``rh_fetch_bank`` check that no engine read is granted on a bank whose pair a write read holds (``write_first``), that no bank is read at two rows in one cycle, that no read is granted twice, and that at ``lanes`` 2 and 4 every write read is granted when presented (``write_bound``). At ``lanes`` 8 ``rh_fetch_granule_port`` checks that a write read waits fewer than 3 x ``lanes`` cycles (``write_bound``), and ``rh_fetch_word_port`` checks the credit against its buffer, that a port with a waiting read presents one, and that no read of another node is presented while a root read waits.
+Assertions in ``rh_fetch_bank`` check that no engine read is granted on a bank whose pair a write read holds (``write_first``), that no bank is read at two rows in one cycle, and that no read is granted twice. ``rh_fetch_granule_grant`` checks that at ``lanes`` 2 and 4 every write read is granted when presented (``write_bound``). At ``lanes`` 8 ``rh_fetch_granule_port`` checks that a write read waits fewer than 3 x ``lanes`` cycles (``write_bound``), and ``rh_fetch_word_port`` checks the credit against its buffer, that a port with a waiting read presents one, and that no read of another node is presented while a root read waits.
 
 Tie path
 ~~~~~~~~
