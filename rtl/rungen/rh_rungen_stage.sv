@@ -76,6 +76,12 @@ module rh_rungen_stage
   logic   [       TagW-1:0]                   out_tag_q;
   logic                                       out_run_last_q;
 
+  // input skid register
+  logic                                       skid_valid_q;
+  item_t                                      skid_item_q;
+  logic                                       item_valid;
+  item_t                                      item;
+
   // writer
   logic   [            1:0]                   in_code;
   logic   [       PtrW-1:0]                   in_size;
@@ -89,14 +95,19 @@ module rh_rungen_stage
   block_t                                     block_next;
   pair_t                                      pair_next;
 
-  assign in_code  = tag_code_i[in_item_i.tag];
-  assign in_size  = PtrW'(in_code) + 1'b1;
-  assign merges   = 32'(in_code) <= Stage;
-  assign starting = !block_open_q;
-  assign side     = starting ? pair_open_q : block_side_q;
+  // The ready toward the stage before is the empty flag of the skid register, so that neither the
+  // size code nor the store room reaches the previous stage's merger within the cycle.
+  assign in_ready_o = !skid_valid_q;
+  assign item_valid = skid_valid_q || in_valid_i;
+  assign item       = skid_valid_q ? skid_item_q : in_item_i;
 
-  // a block start needs a queue entry, and a first block also a pair entry; the free space of
-  // each store is kept in a register, so the ready toward the previous stage needs no subtract
+  assign in_code    = tag_code_i[item.tag];
+  assign in_size    = PtrW'(in_code) + 1'b1;
+  assign merges     = 32'(in_code) <= Stage;
+  assign starting   = !block_open_q;
+  assign side       = starting ? pair_open_q : block_side_q;
+
+  // a block start needs a queue entry, and a first block also a pair entry
   always_comb begin
     room = in_size <= free_q[side];
     if (starting && 32'(block_count_q[side]) == Queue) begin
@@ -107,8 +118,7 @@ module rh_rungen_stage
     end
   end
 
-  assign in_ready_o = room;
-  assign accept     = in_valid_i && room;
+  assign accept     = item_valid && room;
   assign block_slot = starting ? block_tail_q[side] : block_tail_q[side] - 1'b1;
   assign pair_slot  = starting && !side ? pair_tail_q : pair_tail_q - 1'b1;
 
@@ -116,21 +126,21 @@ module rh_rungen_stage
     block_next = block_q[side][block_slot];
     pair_next  = pair_q[pair_slot];
     if (starting) begin
-      block_next.tag   = in_item_i.tag;
+      block_next.tag   = item.tag;
       block_next.ended = 1'b0;
       if (!side) begin
-        pair_next.tag      = in_item_i.tag;
+        pair_next.tag      = item.tag;
         pair_next.alone    = !merges;
         pair_next.run_last = 1'b0;
       end
     end
-    if (in_item_i.last) begin
+    if (item.last) begin
       block_next.ended = 1'b1;
       block_next.stop  = write_ptr_q[side] + in_size;
-      if (!side && (!merges || in_item_i.run_last)) begin
+      if (!side && (!merges || item.run_last)) begin
         pair_next.alone = 1'b1;
       end
-      pair_next.run_last = in_item_i.run_last;
+      pair_next.run_last = item.run_last;
     end
   end
 
@@ -159,7 +169,7 @@ module rh_rungen_stage
         .write_i        (accept && side == s[0]),
         .write_granule_i(write_ptr_q[s][GranuleAddrW-1:0]),
         .write_code_i   (in_code),
-        .write_rec_i    (in_item_i.rec),
+        .write_rec_i    (item.rec),
         .read_i         (read_issue[s]),
         .read_granule_i (read_ptr_q[s][GranuleAddrW-1:0]),
         .read_code_i    (read_code[s]),
@@ -208,9 +218,9 @@ module rh_rungen_stage
             pair_tail_q <= pair_tail_q + 1'b1;
           end
         end
-        if (in_item_i.last) begin
+        if (item.last) begin
           block_open_q <= 1'b0;
-          pair_open_q  <= !side && merges && !in_item_i.run_last;
+          pair_open_q  <= !side && merges && !item.run_last;
         end else begin
           block_open_q <= 1'b1;
           block_side_q <= side;
@@ -227,11 +237,29 @@ module rh_rungen_stage
   always_ff @(posedge clk_i) begin
     if (accept) begin
       block_q[side][block_slot] <= block_next;
-      if ((starting && !side) || in_item_i.last) begin
+      if ((starting && !side) || item.last) begin
         pair_q[pair_slot] <= pair_next;
       end
     end
   end
+
+  // skid register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= item_valid && !accept;
+    end
+  end
+
+  rh_gated_reg #(
+      .T(item_t)
+  ) u_skid (
+      .clk_i   (clk_i),
+      .enable_i(in_valid_i && !skid_valid_q && !accept),
+      .data_i  (in_item_i),
+      .data_o  (skid_item_q)
+  );
 
   // pair merge
   assign pair_head = pair_q[pair_head_q];
@@ -291,15 +319,27 @@ module rh_rungen_stage
   else $error("rh_rungen_stage: input withdrawn");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    accept && !starting |-> in_item_i.tag == block_q[side][block_slot].tag)
+    accept && !starting |-> item.tag == block_q[side][block_slot].tag)
   else $error("rh_rungen_stage: block mixes runs");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_item_i.run_last |-> in_item_i.last)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) item.run_last |-> item.last)
   else $error("rh_rungen_stage: run end inside a block");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    accept && in_item_i.last && side && !starting |-> pair_count_q != '0)
+    accept && item.last && side && !starting |-> pair_count_q != '0)
   else $error("rh_rungen_stage: second block without a pair");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    skid_valid_q && !accept |=> skid_valid_q && $stable(
+      skid_item_q
+  ))
+  else $error("rh_rungen_stage: parked item lost or changed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && in_ready_o && !accept |=> skid_valid_q && skid_item_q == $past(
+      in_item_i
+  ))
+  else $error("rh_rungen_stage: refused item not parked");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pair_done |-> pair_count_q != '0)
   else $error("rh_rungen_stage: pair end without a pair");
