@@ -4,6 +4,9 @@ module rh_syn_fetch_leaf
   import rh_pkg::*;
   import rh_fetch_pkg::*;
 #(
+    // rh_fetch ties the index of every leaf to a constant, so the part takes it as a parameter
+    parameter int unsigned LeafIdx = 0,
+
     localparam rh_cfg_t Cfg = RhCfgDefault,
     localparam int unsigned Lanes = Cfg.lanes,
     localparam int unsigned Ports = RhEngineWordPorts,
@@ -20,8 +23,6 @@ module rh_syn_fetch_leaf
 ) (
     input logic clk_i,
     input logic rst_ni,
-
-    input logic [RhRunW-1:0] leaf_idx_i,
 
     input  logic  desc_valid_i,
     output logic  desc_ready_o,
@@ -55,7 +56,7 @@ module rh_syn_fetch_leaf
 
     input  logic             [            Lanes-1:0]        granule_valid_i,
     input  rh_granule_req_t  [            Lanes-1:0]        granule_req_i,
-    output logic             [            Lanes-1:0]        granule_gnt_o,
+    input  logic             [            Lanes-1:0]        granule_gnt_i,
     input  logic             [            Ports-1:0]        word_valid_i,
     input  rh_word_present_t [            Ports-1:0]        word_req_i,
     output logic             [            Ports-1:0]        word_gnt_o,
@@ -65,11 +66,11 @@ module rh_syn_fetch_leaf
     input logic     [Lanes-1:0] free_valid_i,
     input rh_free_t [Lanes-1:0] free_i,
 
-    output logic                         leaf_valid_o,
-    input  logic                         leaf_ready_i,
-    output logic                         leaf_end_o,
-    output logic         [  RhSlotW-1:0] leaf_slot_o,
-    output rh_tree_rec_t [    Lanes-1:0] leaf_recs_o,
+    output logic                       leaf_valid_o,
+    input  logic                       leaf_ready_i,
+    output logic                       leaf_end_o,
+    output logic         [RhSlotW-1:0] leaf_slot_o,
+    output rh_tree_rec_t [  Lanes-1:0] leaf_recs_o,
 
     output logic [RhSlots-1:0] holds_slot_o
 );
@@ -88,7 +89,7 @@ module rh_syn_fetch_leaf
   ) u_leaf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .leaf_idx_i      (leaf_idx_i),
+      .leaf_idx_i      (RhRunW'(LeafIdx)),
       .desc_valid_i    (desc_valid_i),
       .desc_ready_o    (desc_ready_o),
       .desc_i          (desc_i),
@@ -116,7 +117,7 @@ module rh_syn_fetch_leaf
       .rq_wdata_i      (rq_wdata_i),
       .granule_valid_i (granule_valid_i),
       .granule_req_i   (granule_req_i),
-      .granule_gnt_o   (granule_gnt_o),
+      .granule_gnt_i   (granule_gnt_i),
       .word_valid_i    (word_valid_i),
       .word_req_i      (word_req_i),
       .word_gnt_o      (word_gnt_o),

@@ -12,6 +12,7 @@ rtl/fetch/rh_fetch_leaf_runs.sv
 rtl/fetch/rh_fetch_leaf.sv
 rtl/fetch/rh_fetch_word_port.sv
 rtl/fetch/rh_fetch_granule_port.sv
+rtl/fetch/rh_fetch_granule_grant.sv
 rtl/fetch/rh_fetch_dispatch.sv
 rtl/fetch/rh_fetch_groups.sv
 rtl/fetch/rh_fetch.sv

@@ -124,7 +124,6 @@ module rh_fetch
   logic       [   FanIn-1:0]                       leaf_done_valid;
   logic       [   FanIn-1:0][   GroupW-1:0]        leaf_done_group;
   logic       [   FanIn-1:0][   GroupW-1:0]        leaf_rx_group;
-  logic       [   FanIn-1:0][    Lanes-1:0]        leaf_granule_gnt;
   logic       [   FanIn-1:0][    Ports-1:0]        leaf_word_gnt;
   logic       [   FanIn-1:0][  Outputs-1:0][ 63:0] leaf_word;
   logic       [   FanIn-1:0][    Lanes-1:0][127:0] leaf_granule;
@@ -175,9 +174,10 @@ module rh_fetch
       .rx_state_t (rx_state_t),
       .rx_update_t(rx_update_t)
   ) u_decode (
-      .beat_i  (r_data_q),
-      .state_i (rx_state),
-      .update_o(rx_update)
+      .beat_i     (r_data_q),
+      .beat_last_i(r_rsp_q.last),
+      .state_i    (rx_state),
+      .update_o   (rx_update)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,13 +212,24 @@ module rh_fetch
   logic             [FanIn-1:0][Lanes-1:0] leaf_granule_valid;
 
   always_comb begin
-    word_gnt    = '0;
-    granule_gnt = '0;
+    word_gnt = '0;
     for (int unsigned i = 0; i < FanIn; i++) begin
-      word_gnt    = word_gnt | leaf_word_gnt[i];
-      granule_gnt = granule_gnt | leaf_granule_gnt[i];
+      word_gnt = word_gnt | leaf_word_gnt[i];
     end
   end
+
+  // write granule grants, decided once from the presented reads rather than by the leaves
+  rh_fetch_granule_grant #(
+      .Cfg          (Cfg),
+      .Leaves       (FanIn),
+      .granule_req_t(granule_req_t)
+  ) u_granule_grant (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .present_i    (granule_present),
+      .present_req_i(granule_present_req),
+      .gnt_o        (granule_gnt)
+  );
 
   always_comb begin
     for (int unsigned i = 0; i < FanIn; i++) begin
@@ -328,7 +339,7 @@ module rh_fetch
         .rq_wdata_i      (rq_wdata_q),
         .granule_valid_i (leaf_granule_valid[i]),
         .granule_req_i   (granule_present_req),
-        .granule_gnt_o   (leaf_granule_gnt[i]),
+        .granule_gnt_i   (granule_gnt),
         .word_valid_i    (leaf_word_valid[i]),
         .word_req_i      (word_present_req),
         .word_gnt_o      (leaf_word_gnt[i]),

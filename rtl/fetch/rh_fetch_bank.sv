@@ -16,9 +16,9 @@ module rh_fetch_bank
     input logic [      RowIdxW-1:0] write_row_i,
     input logic [Cfg.lanes*128-1:0] write_data_i,
 
-    input  logic         [Cfg.lanes-1:0] granule_valid_i,
-    input  granule_req_t [Cfg.lanes-1:0] granule_req_i,
-    output logic         [Cfg.lanes-1:0] granule_gnt_o,
+    input logic         [Cfg.lanes-1:0] granule_valid_i,
+    input granule_req_t [Cfg.lanes-1:0] granule_req_i,
+    input logic         [Cfg.lanes-1:0] granule_gnt_i,
 
     input  logic      [Ports-1:0] word_valid_i,
     input  word_req_t [Ports-1:0] word_req_i,
@@ -106,7 +106,8 @@ module rh_fetch_bank
     end
   end
 
-  // write granule reads: the lowest port wins a pair, and ports on the same row share it
+  // Write granule reads. The lowest port wins a pair, and ports on the same row share it. The grant
+  // by the same rule comes from rh_fetch_granule_grant, formed once for all leaves.
   logic [Lanes-1:0]               granule_ask;
   logic [Lanes-1:0][PairIdxW-1:0] granule_pair;
   logic [Lanes-1:0][BankRowW-1:0] granule_row;
@@ -130,9 +131,6 @@ module rh_fetch_bank
         pair_held[granule_pair[n]] = 1'b1;
         pair_row[granule_pair[n]]  = granule_row[n];
       end
-    end
-    for (int unsigned n = 0; n < Lanes; n++) begin
-      granule_gnt_o[n] = granule_ask[n] && pair_row[granule_pair[n]] == granule_row[n];
     end
   end
 
@@ -287,7 +285,7 @@ module rh_fetch_bank
         out_half_q[c] <= EntriesPerRow == 2 && pick_addr[c][3];
       end
       for (int unsigned n = 0; n < Lanes; n++) begin
-        granule_pick_q[n]   <= granule_gnt_o[n] ? Pairs'(1) << granule_pair[n] : '0;
+        granule_pick_q[n] <= granule_ask[n] && granule_gnt_i[n] ? Pairs'(1) << granule_pair[n] : '0;
         granule_parity_q[n] <= granule_parity[n];
       end
     end
@@ -363,11 +361,12 @@ module rh_fetch_bank
   end
 
   for (genvar n = 0; n < Lanes; n++) begin : gen_granule_check
-    // write_bound at 2 and 4 lanes, where four consecutive granules lie in four pairs
-    if (Lanes <= 4) begin : gen_bound
-      assert property (@(posedge clk_i) disable iff (!rst_ni) granule_ask[n] |-> granule_gnt_o[n])
-      else $error("rh_fetch_bank %0d: write read of port %0d refused", leaf_idx_i, n);
-    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      granule_ask[n] |-> granule_gnt_i[n] == (pair_row[granule_pair[n]] == granule_row[n]))
+    else
+      $error(
+          "rh_fetch_bank %0d: write grant of port %0d differs from the bank read", leaf_idx_i, n
+      );
   end
   // verilator lint_on SYNCASYNCNET
 `endif

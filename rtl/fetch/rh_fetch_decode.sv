@@ -6,6 +6,7 @@ module rh_fetch_decode
     parameter type rx_update_t = logic
 ) (
     input  logic       [Cfg.lanes*128-1:0] beat_i,
+    input  logic                           beat_last_i,
     input  rx_state_t                      state_i,
     output rx_update_t                     update_o
 );
@@ -40,6 +41,7 @@ module rh_fetch_decode
   logic [LaneLog2-1:0] last_lane;
   logic                any_taken;
   logic                last_open;
+  logic                last_beat;
   logic                run_end;
   logic [  LaneLog2:0] end_granule;
   logic [  LaneLog2:0] lane_sum;
@@ -67,7 +69,8 @@ module rh_fetch_decode
 
     // the run fills its last beat up to its tail, every other beat whole
     end_granule = {state_i.tail == '0, state_i.tail};
-    run_end     = state_i.valid && !state_i.killed && state_i.last_beat;
+    last_beat   = state_i.last_burst && beat_last_i;
+    run_end     = state_i.valid && !state_i.killed && last_beat;
 
     // take the starts that lie inside the run
     taken_count = '0;
@@ -75,7 +78,7 @@ module rh_fetch_decode
     for (int unsigned g = 0; g < Lanes; g++) begin
       order[g] = taken_count;
       taken[g] = state_i.valid && !state_i.killed && starts[g]
-                 && (!state_i.last_beat || 32'(g) < 32'(end_granule));
+                 && (!last_beat || 32'(g) < 32'(end_granule));
       if (taken[g]) begin
         taken_count = taken_count + 1'b1;
         last_lane   = LaneLog2'(g);

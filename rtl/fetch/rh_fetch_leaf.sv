@@ -22,7 +22,7 @@ module rh_fetch_leaf
     output logic  desc_ready_o,
     input  desc_t desc_i,
 
-    // slots killed now or earlier, registered once in every leaf
+    // slots killed now or earlier, registered in every leaf before any use
     input logic [RhSlots-1:0] killing_i,
 
     // refill requests
@@ -55,7 +55,7 @@ module rh_fetch_leaf
     // word banks
     input  logic         [        Cfg.lanes-1:0]        granule_valid_i,
     input  granule_req_t [        Cfg.lanes-1:0]        granule_req_i,
-    output logic         [        Cfg.lanes-1:0]        granule_gnt_o,
+    input  logic         [        Cfg.lanes-1:0]        granule_gnt_i,
     input  logic         [            Ports-1:0]        word_valid_i,
     input  word_req_t    [            Ports-1:0]        word_req_i,
     output logic         [            Ports-1:0]        word_gnt_o,
@@ -259,10 +259,11 @@ module rh_fetch_leaf
 
   // rh_fetch issues the registered offer, and the leaf applies the issue in the next cycle with the
   // offer held still. The cool-down in rh_fetch keeps the next issue away until the offer has seen it.
-  assign elig          = iss_active_q && !killing_i[ri_q[iss_entry_q].slot] && room != '0
+  // The eligibility sees a kill a cycle late, so the run's own kill mark withholds the offer instead.
+  assign elig          = iss_active_q && !iss_killed && room != '0
                          && slot_clear && (32'(room) >= 32'(full_burst) || starved);
   assign elig_o = elig;
-  assign offer_o = offer_q;
+  assign offer_o = offer_q && !iss_killed;
   assign burst_beats_o = offer_beats_q;
   assign burst_addr_o = iss_addr_q;
   assign burst_slot_o = ri_q[iss_entry_q].slot;
@@ -293,16 +294,16 @@ module rh_fetch_leaf
 
   logic                      rx_valid;
   logic      [  RunIdxW-1:0] rx_entry;
-  logic                      rx_last_beat;
+  logic                      rx_last_burst;
   logic                      rx_killed;
   logic                      rx_apply;
   logic                      rx_kill_close;
   rx_state_t                 rx_state;
 
   // The last beat of the run's last burst closes the run. Its final burst has been counted and
-  // marked by the time any beat of it arrives, because the issue is applied the cycle after it.
-  assign rx_last_beat = beat_last_i && ri_q[rx_entry].issued_all
-                        && ri_q[rx_entry].bursts == InflightW'(1);
+  // marked by the time any beat of it arrives, because the issue is applied the cycle after it. The
+  // shared decode adds the beat's last flag.
+  assign rx_last_burst = ri_q[rx_entry].issued_all && ri_q[rx_entry].bursts == InflightW'(1);
   assign rx_killed = entry_killed[rx_entry];
   assign rx_apply = beat_valid_i && rx_valid && !rx_killed;
   // A dead run closes on the last beat of its last burst, as a live one does, because the next
@@ -316,7 +317,7 @@ module rh_fetch_leaf
     rx_state.valid        = rx_valid;
     rx_state.killed       = rx_killed;
     rx_state.rec_code     = ri_q[rx_entry].rec_code;
-    rx_state.last_beat    = rx_last_beat;
+    rx_state.last_burst   = rx_last_burst;
     rx_state.tail         = ri_q[rx_entry].tail;
     rx_state.phase        = rx_phase_q;
     rx_state.wr_row       = wr_row_q;
@@ -579,7 +580,7 @@ module rh_fetch_leaf
       .write_data_i   (beat_data_i),
       .granule_valid_i(granule_valid_i),
       .granule_req_i  (granule_req_i),
-      .granule_gnt_o  (granule_gnt_o),
+      .granule_gnt_i  (granule_gnt_i),
       .word_valid_i   (word_valid_i),
       .word_req_i     (word_req_i),
       .word_gnt_o     (word_gnt_o),
@@ -601,7 +602,7 @@ module rh_fetch_leaf
   // reset in the assertions reads as a synchronous use of an asynchronous net
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_i |-> offer_q && !issue_q && iss_active_q && !iss_killed)
+    issue_i |-> offer_o && !issue_q && iss_active_q && !iss_killed)
   else $error("rh_fetch_leaf %0d: burst issued without an offer", leaf_idx_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) used <= RowPtrW'(Rows))

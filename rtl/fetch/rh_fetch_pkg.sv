@@ -41,7 +41,7 @@ package rh_fetch_pkg;
       logic                valid;
       logic                killed;
       logic [1:0]          rec_code;
-      logic                last_beat;
+      logic                last_burst;
       logic [LaneLog2-1:0] tail;
       logic [1:0]          phase;
       logic [RowPtrW-1:0]  wr_row;
