@@ -625,7 +625,7 @@ Write granule reads
 
 A write granule read at ``lanes`` 2 and 4 is presented straight from the port and is always granted in the cycle in which it is presented, because the reads of one cycle at one leaf are consecutive granules of one run and lie in different pairs. ``granule_credit_o`` then stays at 2. At ``lanes`` 8 a refused write read waits in an ordered two-entry buffer (``rh_fetch_granule_port``), later reads of the port queue behind it, and ``rh_write`` must present a read only while ``granule_credit_o`` is not zero.
 
-The grant of a write read is decided once for all leaves in ``rh_fetch_granule_grant``, from the presented reads alone, by the rule that the leaf's banks apply: a read is granted when the lowest port that presents a read to the same leaf and bank pair asks for the same bank row. The leaves give no grant, so the path from a granule request to the grant passes through neither a leaf nor the ``fan_in``-wide OR of the leaves. A leaf selects the data of every write read that it takes, and the data of a refused read is dropped because its port loads no leaf pick for it. The buffer at ``lanes`` 8 takes the grant in the cycle in which it presents. The granules of a port return in the order of its reads. The port swaps the halves of a granule that lies in an odd entry, once for all leaves.
+The grant of a write read is decided once for all leaves in ``rh_fetch_granule_grant``, from the presented reads alone, by the rule that the leaf's banks apply: a read is granted when the lowest port that presents a read to the same leaf and bank pair asks for the same bank row. The leaves give no grant, so the path from a granule request to the grant passes through neither a leaf nor the ``fan_in``-wide OR of the leaves. ``rh_write`` sees no grant at ``lanes`` 2 and 4. The port loads its leaf pick from the grant, and at ``lanes`` 8 its buffer pops on it in the cycle in which it presents. Each leaf still chooses the row that each bank pair reads by its own copy of the rule, and it takes the grant only to pick the granule data of a granted read. An assertion in ``rh_fetch_bank`` checks that the grant of every write read that the leaf takes agrees with the leaf's own choice. The granules of a port return in the order of its reads. The port swaps the halves of a granule that lies in an odd entry, once for all leaves.
 
 Leaf decision
 ^^^^^^^^^^^^^
