@@ -514,7 +514,7 @@ The rows E1 to E8 were worked on the design texts of the early bus-error report 
      - ``rh_extract`` reported a header read error only once its bursts in flight had returned, about 200 cycles at a 200-cycle read latency, while run generation kept writing.
      - medium
      - ``rh_extract`` reports three cycles after the error beat and sends no end-of-job report for the failed job.
-     - ``make test-extract-l4k40`` and the other extract benches, ``slverr_header_read`` (``make test-top``). No top-level case reads headers at 200-cycle latency while a half drains.
+     - ``make test-extract-l4k40`` and the other extract benches, ``slverr_header_read`` and ``bus_error_header_read_slow`` (``make test-top``), which reads headers at 200-cycle latency and places the error response while run generation drains its first half
    * - E5
      - The run writer text cleared the failed mark only at the kill that follows its report. An error response at or after an abort's kill would leave the mark set, and the next job in the slot would drop its writes and hang.
      - medium
@@ -524,14 +524,14 @@ The rows E1 to E8 were worked on the design texts of the early bus-error report 
      - In ``rh_fetch`` a head OK report pushed back by one error report could meet a second error report in the next cycle and be lost, so a job with no error would never complete.
      - low
      - The head does not retire while the report register holds an error report, and its OK report leaves in the first free cycle.
-     - no bench case sends two error reports back to back; the one-report-per-group assertion of ``rh_fetch_groups`` runs in every fetch bench and top-level case
+     - ``bus_error_pair_fetch_two_jobs`` (``make test-top``), whose head group and queued group of ``rh_fetch`` take read errors one cycle apart beside a third job that must be exact, and the one-report-per-group assertion of ``rh_fetch_groups`` in every fetch bench and top-level case. No case places an OK report of a third job's head group in those cycles.
    * - E7
      - The same loss as E6 in ``rh_write``.
      - low
      - A head group ready to report waits without retiring while an error report holds the port.
-     - the report-port trial of the ``rh_write`` bench (one error group, ``make fetch-run-write_l2``)
+     - the report-port trial of the ``rh_write`` bench (one error group, ``make fetch-run-write_l2``) and ``bus_error_pair_writer_two_jobs`` (``make test-top``), whose head and queued groups take write errors one cycle apart. At the small build that case cannot place the errors and is a known issue.
    * - E8
      - The interface specification gave no outcome for an ABORT that meets a bus error of the same job, nor the unit named when two units report an error in one cycle, nor the completion bound after an error.
      - low
      - Errors gives the bound, and Concurrent events gives both outcomes.
-     - the five ``bus_error_bound_*`` cases check the bound. No case places an ABORT around an error response.
+     - the five ``bus_error_bound_*`` cases check the bound, ``abort_at_error_rungen_write`` and ``abort_at_error_fetch_read`` place an ABORT 3 cycles before, in the cycle of and 3 and 24 cycles after an error response, and ``bus_error_pair_one_job`` places the errors of two units one cycle apart and in one cycle (``make test-top``). The last fails and is a known issue.

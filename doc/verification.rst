@@ -64,6 +64,40 @@ AXI4 lets a memory return the bursts of one ID long after those of other IDs, an
 
 A hold that has taken no burst by its end or release is an error (HOLD_EMPTY), and so is a release that finds no burst still held (HOLD_RELEASE), so a case cannot pass without the late data it is meant to exercise. Every held burst is printed as a ``HOLD`` line with its cycle, ID, address and the cycle it is held until, and a release as a ``RELEASE`` line with the number of bursts it released. An ``await`` step with ``"or_limit": true`` goes on to the next step at its limit instead of ending the case, so that a release still comes when the awaited writes are stuck behind a held burst of the same ID.
 
+Gated errors
+~~~~~~~~~~~~
+
+An error placed on the nth burst of a client can be gated, so that its response reaches the port in a cycle that the script chooses. A gated burst is held in the memory from its AR or AW. Once its latency has run out and no older burst of its ID is left, the memory marks it ready. The script then gives it a cycle, and the memory presents the response (the error beat of a read, or the B of a write) one cycle earlier, past any random stall and ahead of other bursts, so that its handshake falls in that cycle. A read burst of another ID that is under way is interleaved, as AXI4 allows. Cases without a gated error are unchanged.
+
+Cycles are those of the port monitor, in which an ABORT is matched at the edge at which the host sees its write response. Before it writes the ABORT, the ``abort_at_error`` step times a write to the undefined address 0xFF0 and places the error response relative to the ABORT from that figure. Every presented response is printed as an ``ERRGATE`` line with its cycle. A gated error that is never presented is an error (ERRGATE), and so is one that is not ready in its cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case step
+     - Script line
+     - Effect
+   * - ``{"do": "error_burst", ..., "gate": "head"}``
+     - ``ERRNTH ... 1``
+     - Gates the error of the step under the name given. With ``"tail": 1024`` only bursts that start in the last KiB of the window count.
+   * - ``{"do": "abort_at_error", "job": 0, "error": "head", "offset": -3}``
+     - ``ABORTERR 100 0 -3 200000``
+     - Waits until the gated error is ready and writes ABORT for the job so that the error response comes ``offset`` cycles after the ABORT is matched. Prints an ``ABORTERR`` line with both register write times and the cycle of the match.
+   * - ``{"do": "error_pair", "errors": ["head", "queued"], "spacing": 1}``
+     - ``GATEPAIR 1 0 1 200000``
+     - Waits until both gated errors are ready and presents them ``spacing`` cycles apart, the first one first. Prints a ``GATEPAIR`` line with both cycles.
+   * - ``{"do": "abort_miss", "job": 0}``
+     - ``R 018``, ``W 018 4``
+     - Reads IRQ_STATUS for the checker and clears bit 2.
+   * - ``{"do": "drained"}``
+     - ``DRAINED``
+     - Error unless every burst seen at the port has been answered, every AW has all its W beats and every W beat its AW, and the memory holds no transaction.
+   * - ``{"do": "error_during_rungen", "job": 0, "within": 65536}``
+     - none
+     - The checker fails the case unless the job's first error response came after some of its run bytes and before the first ``within`` of them.
+
+``rh_check.py`` fails a case in which an ABORT lands at another offset from its error response than the case asks for, in which two paired responses are not ``spacing`` cycles apart or are not the first error response of their job, or in which the count of ``DRAINED`` lines differs from the script's.
+
 Reset
 ~~~~~
 
@@ -209,6 +243,18 @@ Top-level cases
      - As ``bus_error_bound_fetch_read`` with 8,448 records in runs of 256 (1,024 at the small build), so two passes whose first group merges 8,192 records into region 1. The third scratch write burst of the writer gets SLVERR, and the job must end with BUS_ERROR from the writer.
    * - ``bus_error_bound_writer_index``
      - As ``bus_error_bound_fetch_read``, with SLVERR on the third index-list write burst of the first job, which must end with BUS_ERROR from the writer.
+   * - ``abort_at_error_rungen_write``
+     - The memory answers every burst after 20 cycles, in order and without stalls. Four jobs of 4,096 records in runs of 512 run one after another, each beside a job of 700 records. The B response of each job's third run-generation write burst is SLVERR and gated (see Gated errors), and the job is aborted so that the response reaches the port 3 cycles after the ABORT is matched, in the cycle of the match, 3 cycles before it and 24 cycles before it. A job whose ABORT is matched before the response must end ABORTED. An ABORT matched in the response's cycle or up to 15 cycles after it may give ABORTED or BUS_ERROR from run generation, and one matched 16 cycles or more after it must give BUS_ERROR, because the interface has the block take an error a few cycles after its response and gives no figure. The completion must be written within 4,096 cycles of the ABORT write for ABORTED and of the error response for BUS_ERROR. IRQ_STATUS bit 2 must be clear after an ABORTED job and set when the completion reached the port before the match. No request of the job's slot may follow its completion entry, every burst must be answered at idle (``drained``), and the other jobs must be exact.
+   * - ``abort_at_error_fetch_read``
+     - As ``abort_at_error_rungen_write``, with DECERR on the first beat of each job's third fetch read burst and a 6-byte key of two fields. The allowed status near the response is ABORTED or BUS_ERROR from fetch.
+   * - ``bus_error_pair_one_job``
+     - The memory of ``abort_at_error_rungen_write``. A job of 4,096 records in runs of 512 gets DECERR on the first beat of its 40th fetch read burst and SLVERR on the B response of its first index-list burst, both gated and presented one cycle apart, the fetch error first. It must end with BUS_ERROR from fetch or from the writer, with that unit's response. A second such job gets both responses in the same cycle and must end with BUS_ERROR from fetch (detail 0x0F), the lower unit number. Each runs beside a job of 700 records, which must be exact. Each must complete within 4,096 cycles of its first error response, no request of its slot may follow the completion entry and every burst must be answered at idle.
+   * - ``bus_error_pair_fetch_two_jobs``
+     - The memory of ``abort_at_error_rungen_write`` and the first two jobs of ``bus_error_bound_fetch_read_queued``, followed by a job of 700 records. The second job's third fetch read burst gets DECERR on its first beat. Once it has been requested and the first job is in flight, the first job's second fetch read burst from then on gets SLVERR on its first beat. Both are gated and presented one cycle apart, the first job's first, so the group at the head of the group table of ``rh_fetch`` and the group queued behind it fail in consecutive cycles. Both jobs must end with BUS_ERROR from fetch with their own responses within 4,096 cycles of their error responses, no request of either slot may follow its completion entry, every burst must be answered at idle, and the third job must be exact.
+   * - ``bus_error_pair_writer_two_jobs``
+     - The memory of ``abort_at_error_rungen_write``. A job of 4,096 records in runs of 512, a job of 256 records in runs of 16 behind it and a job of 700 records. The B responses of the first index-list burst that starts in the last KiB of the first job's list (SLVERR) and of the second job's first index-list burst (DECERR) are gated and presented one cycle apart, the first job's first. Both jobs must end with BUS_ERROR from the writer with their own responses, and the checks of ``bus_error_pair_fetch_two_jobs`` apply. The wait for both bursts is limited to 30,000 cycles.
+   * - ``bus_error_header_read_slow``
+     - The memory answers reads after 200 cycles and writes after 20. A job of 12,288 records with one 8-byte field in 16-byte headers runs alone until run generation has written its first beat. The next header read burst then gets SLVERR on its first beat, and a job of 700 records is published. The error response must reach the port after some of the first job's run bytes and before the first 64 KiB of them, that is, while run generation drains its first half. The job must end with BUS_ERROR from the extract unit within 4,096 cycles of the response, no request of its slot may follow the completion entry, every burst must be answered at idle, and the second job must be exact. The requests of the slot between the error response and the completion are printed.
    * - ``tied_write_backpressure``
      - A job of 3,000 records with 24-byte keys whose 8-byte prefix is the same for every record, in runs of 128, and a job of 1,200 records with 16-byte keys of the same kind, in runs of 64. The memory holds AWREADY and WREADY low in 70 % of the cycles, withholds write responses in 60 % and stalls AR and R in 10 %.
    * - ``suffix_port_progress``

@@ -24,6 +24,7 @@ module rh_axi_mem_model
     longint unsigned held_until;
     logic [1:0] resp;
     int err_beat;
+    int gate;
   } burst_t;
 
   typedef struct {
@@ -51,13 +52,20 @@ module rh_axi_mem_model
 
   // Pick a burst whose latency has run out and that is the oldest of its id. A held burst is
   // passed over, also without reordering, but still keeps the younger bursts of its id behind it.
+  // Those younger bursts are passed over too when the held burst is a gated one, because in
+  // order they would otherwise stop every other id until the gate opens.
   function automatic int pick(ref burst_t queue[$], input bit reorder);
     int candidates[$];
     int unsigned free = 0;
     foreach (queue[i]) begin
       bit older_same_id = 0;
+      bit behind_gate = 0;
       if (!reorder && free != 0) break;
       if (queue[i].held_until > now) continue;
+      for (int j = 0; j < i; j++)
+      if (queue[j].id == queue[i].id && queue[j].gate >= 0 && queue[j].held_until > now)
+        behind_gate = 1;
+      if (behind_gate) continue;
       free++;
       for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older_same_id = 1;
       if (!older_same_id && queue[i].ready <= now) candidates.push_back(i);
@@ -66,13 +74,49 @@ module rh_axi_mem_model
     return candidates[$urandom%candidates.size()];
   endfunction
 
+  // A gated burst is ready once its latency has run out and no older burst of its id is left.
+  // It is presented, past any stall, in the cycle before its handshake is due.
+  function automatic int gated(ref burst_t queue[$]);
+    int due = -1;
+    foreach (queue[i]) begin
+      bit older_same_id = 0;
+      int gate = queue[i].gate;
+      if (gate < 0 || mem_cfg.gate_sent[gate] != 0) continue;
+      for (int j = 0; j < i; j++) if (queue[j].id == queue[i].id) older_same_id = 1;
+      mem_cfg.gate_ready[gate] = !older_same_id && queue[i].ready <= now;
+      if (mem_cfg.gate_at[gate] != 0 && cycle + 1 >= mem_cfg.gate_at[gate]) begin
+        if (!mem_cfg.gate_ready[gate])
+          tb_error("ERRGATE", $sformatf("gated error %0d not ready at its cycle", gate));
+        else if (due < 0) due = i;
+      end
+    end
+    return due;
+  endfunction
+
+  function automatic void gate_sent(ref burst_t queue[$], input int index);
+    mem_cfg.gate_sent[queue[index].gate] = cycle + 1;
+    queue[index].held_until = 0;
+    tb_note($sformatf(
+            "ERRGATE %0d %0d %03h %012h",
+            queue[index].gate,
+            cycle + 1,
+            queue[index].id,
+            queue[index].addr
+            ));
+  endfunction
+
   // an armed nth-burst error overrides the range errors of the burst
   function automatic void nth_error(ref burst_t item, input bit is_write);
     int hit = mem_cfg.nth_error(item.addr, is_write, int'(item.id[7:6]));
     item.err_beat = -1;
+    item.gate = -1;
     if (hit < 0) return;
     item.resp = mem_cfg.nth_resp[hit];
     if (!is_write) item.err_beat = mem_cfg.nth_beat[hit];
+    if (mem_cfg.nth_gate[hit]) begin
+      item.gate = hit;
+      item.held_until = '1;
+    end
     tb_note($sformatf(
             "ERRNTH %0d %0d %03h %012h %0d", cycle, is_write, item.id, item.addr, item.resp));
   endfunction
@@ -165,9 +209,15 @@ module rh_axi_mem_model
         end
       end
       if (!rsp_o.r_valid || req_i.r_ready) begin
+        automatic int due = gated(reads);
         next.r_valid = 1'b0;
+        // a due gated burst goes ahead, interleaved with a burst of another id if need be
+        if (due >= 0) begin
+          current = due;
+          gate_sent(reads, due);
+        end
         if (current < 0) current = pick(reads, mem_cfg.reorder);
-        if (current >= 0 && !stall(mem_cfg.stall_r)) begin
+        if (current >= 0 && (due >= 0 || !stall(mem_cfg.stall_r))) begin
           automatic burst_t item = reads[current];
           automatic beat_t  value = mem.read_beat(item.addr + item.beat * BeatBytes, BeatBytes);
           next.r_valid = 1'b1;
@@ -233,8 +283,10 @@ module rh_axi_mem_model
       // write responses
       if (rsp_o.b_valid && req_i.b_ready) next.b_valid = 1'b0;
       if (!next.b_valid) begin
-        automatic int index = pick(responses, mem_cfg.reorder);
-        if (index >= 0 && !stall(mem_cfg.stall_b)) begin
+        automatic int due = gated(responses);
+        automatic int index = due >= 0 ? due : pick(responses, mem_cfg.reorder);
+        if (due >= 0) gate_sent(responses, due);
+        if (index >= 0 && (due >= 0 || !stall(mem_cfg.stall_b))) begin
           next.b_valid = 1'b1;
           next.b.id = responses[index].id;
           next.b.resp = responses[index].resp;

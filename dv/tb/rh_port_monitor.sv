@@ -346,7 +346,35 @@ module rh_port_monitor
     job = env.slot_job[int'(id>>8)];
     if (job == null || job.error_cycle != 0) return;
     job.error_cycle = cycle;
-    tb_note($sformatf("BUSERRRESP %0d %0d %0d %03h %0d", job.uid, cycle, is_write, id, resp));
+    tb_note($sformatf(
+            "BUSERRRESP %0d %0d %0d %03h %0d %0d %0d",
+            job.uid,
+            cycle,
+            is_write,
+            id,
+            resp,
+            job.rungen_bytes,
+            job.rungen_last
+            ));
+  endfunction
+
+  // bursts seen at the port and not yet answered, and write beats not yet paired with their AW
+  function automatic int unsigned unanswered(output string where);
+    int unsigned total = 0;
+    where = "";
+    foreach (outstanding[d, c, s])
+    if (outstanding[d][c][s] != 0) begin
+      total += outstanding[d][c][s];
+      if (where == "") where = $sformatf("%s id=%03h", d ? "AW" : "AR", (s << 8) | c);
+    end
+    if (aw_queue.size() != 0 || w_queue.size() != 0) begin
+      total += aw_queue.size() + w_queue.size();
+      where = {
+        where,
+        $sformatf(" %0d AW without data, %0d W beats without AW", aw_queue.size(), w_queue.size())
+      };
+    end
+    return total;
   endfunction
 
   function automatic void answer(bit is_write, logic [IdW-1:0] id);

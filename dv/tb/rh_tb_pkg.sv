@@ -118,6 +118,13 @@ package rh_tb_pkg;
     int unsigned nth_left[$];
     logic [1:0] nth_resp[$];
     int nth_beat[$];
+    // A gated error response waits in the memory until the script gives it a cycle. The memory
+    // sets ready once it could present the response in order, and presents it so that its
+    // handshake falls on cycle at, then sets sent.
+    bit nth_gate[$];
+    bit gate_ready[$];
+    longint unsigned gate_at[$];
+    longint unsigned gate_sent[$];
     // patches applied at the first read that overlaps their trigger range
     longint unsigned patch_lo[$];
     longint unsigned patch_hi[$];

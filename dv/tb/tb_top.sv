@@ -177,6 +177,44 @@ module tb_top;
     end
   endfunction
 
+  task automatic write_abort(logic [31:0] tag);
+    job_t job = env.find_active_tag(tag);
+    host.write(RegAbort, tag);
+    if (job != null) begin
+      job.aborted = 1;
+      job.abort_cycle = cycle;
+    end
+    foreach (env.jobs[j]) begin
+      env.jobs[j].rungen_bytes_at_abort  = env.jobs[j].rungen_bytes;
+      env.jobs[j].index_bytes_at_abort   = env.jobs[j].index_bytes;
+      env.jobs[j].scratch_reads_at_abort = 0;
+      foreach (env.jobs[j].windows[w])
+      if (env.jobs[j].windows[w].kind == KindScratch)
+        env.jobs[j].scratch_reads_at_abort += env.jobs[j].windows[w].read_events;
+    end
+    tb_note($sformatf("ABORT %08h %0d %0d", tag, cycle, job != null));
+  endtask
+
+  // gated errors held in the memory and ready to be presented
+  task automatic wait_gates(int first, int second, longint unsigned limit);
+    longint unsigned start = cycle;
+    if (first >= mem_cfg.nth_gate.size() || second >= mem_cfg.nth_gate.size()
+        || !mem_cfg.nth_gate[first] || !mem_cfg.nth_gate[second])
+      tb_watchdog($sformatf("errors %0d and %0d are not both gated", first, second));
+    while (!mem_cfg.gate_ready[first] || !mem_cfg.gate_ready[second]) begin
+      if (cycle - start > limit)
+        tb_watchdog($sformatf(
+                    "gated errors %0d and %0d not ready after %0d cycles (%0d and %0d bursts to go)",
+                    first,
+                    second,
+                    limit,
+                    mem_cfg.nth_left[first],
+                    mem_cfg.nth_left[second]
+                    ));
+      @(tbif.cb);
+    end
+  endtask
+
   task automatic run_case(string path);
     string command;
     int code;
@@ -290,10 +328,11 @@ module tb_top;
         mem_cfg.err_write.push_back(d[1]);
       end
       "ERRNTH": begin
-        // range, write, client, burst number, response and read beat (-1 for every beat)
+        // range, write, client, burst number, response, read beat (-1 for every beat) and gate
         longint unsigned resp;
+        longint unsigned gate;
         int beat;
-        code = $fscanf(case_fd, "%h %h %d %d %d %d %d", a, b, c, d, e, resp, beat);
+        code = $fscanf(case_fd, "%h %h %d %d %d %d %d %d", a, b, c, d, e, resp, beat, gate);
         mem_cfg.nth_lo.push_back(a);
         mem_cfg.nth_hi.push_back(b);
         mem_cfg.nth_write.push_back(c[0]);
@@ -301,6 +340,10 @@ module tb_top;
         mem_cfg.nth_left.push_back(int'(e));
         mem_cfg.nth_resp.push_back(resp[1:0]);
         mem_cfg.nth_beat.push_back(beat);
+        mem_cfg.nth_gate.push_back(gate != 0);
+        mem_cfg.gate_ready.push_back(0);
+        mem_cfg.gate_at.push_back(0);
+        mem_cfg.gate_sent.push_back(0);
       end
       "ERRCLR": begin
         mem_cfg.nth_lo.delete();
@@ -310,6 +353,10 @@ module tb_top;
         mem_cfg.nth_left.delete();
         mem_cfg.nth_resp.delete();
         mem_cfg.nth_beat.delete();
+        mem_cfg.nth_gate.delete();
+        mem_cfg.gate_ready.delete();
+        mem_cfg.gate_at.delete();
+        mem_cfg.gate_sent.delete();
         mem_cfg.err_lo.delete();
         mem_cfg.err_hi.delete();
         mem_cfg.err_resp.delete();
@@ -566,23 +613,57 @@ module tb_top;
               ));
       end
       "ABORT": begin
-        job_t job;
         code = $fscanf(case_fd, "%h", a);
-        job  = env.find_active_tag(a);
-        host.write(RegAbort, 32'(a));
-        if (job != null) begin
-          job.aborted = 1;
-          job.abort_cycle = cycle;
-        end
-        foreach (env.jobs[j]) begin
-          env.jobs[j].rungen_bytes_at_abort  = env.jobs[j].rungen_bytes;
-          env.jobs[j].index_bytes_at_abort   = env.jobs[j].index_bytes;
-          env.jobs[j].scratch_reads_at_abort = 0;
-          foreach (env.jobs[j].windows[w])
-          if (env.jobs[j].windows[w].kind == KindScratch)
-            env.jobs[j].scratch_reads_at_abort += env.jobs[j].windows[w].read_events;
-        end
-        tb_note($sformatf("ABORT %08h %0d %0d", a, cycle, job != null));
+        write_abort(32'(a));
+      end
+      "ABORTERR": begin
+        // the gated error response comes offset cycles after the ABORT is matched, before it
+        // when negative
+        longint lead;
+        longint write_cycles;
+        longint unsigned start;
+        int offset;
+        code = $fscanf(case_fd, "%h %d %d %d", a, b, offset, c);
+        wait_gates(int'(b), int'(b), c);
+
+        // The register port answers a write after a fixed number of cycles when it is idle, and
+        // the ABORT is matched at the edge at which the host sees its response.
+        start = cycle;
+        host.write(12'hFF0, 32'h0);
+        write_cycles = longint'(cycle - start);
+        // the write starts at least three cycles after the last one, which the port spaces out
+        lead = write_cycles + offset < 1 ? 4 - write_cycles - offset : 3;
+        mem_cfg.gate_at[b] = longint'(cycle) + lead + write_cycles + longint'(offset);
+        host.tick(int'(lead));
+        start = cycle;
+        write_abort(32'(a));
+        tb_note(
+            $sformatf(
+            "ABORTERR %08h %0d %0d %0d %0d %0d", a, b, offset, write_cycles, cycle - start, cycle));
+      end
+      "GATEPAIR": begin
+        // two gated errors whose responses arrive a given number of cycles apart
+        code = $fscanf(case_fd, "%d %d %d %d", a, b, c, d);
+        wait_gates(int'(a), int'(b), d);
+        mem_cfg.gate_at[a] = cycle + 4;
+        mem_cfg.gate_at[b] = cycle + 4 + c;
+        host.tick(int'(c) + 6);
+        tb_note($sformatf(
+                "GATEPAIR %0d %0d %0d %0d %0d", a, b, c, mem_cfg.gate_sent[a], mem_cfg.gate_sent[b]
+                ));
+      end
+      "DRAINED": begin
+        // every burst issued at the port is answered and every write burst has its data
+        string where;
+        int unsigned left = u_monitor.unanswered(where);
+        if (left != 0 || env.mem_outstanding != 0)
+          tb_error("DRAINED", $sformatf(
+                   "%0d bursts or beats unanswered at the port (%s), %0d in the memory",
+                   left,
+                   where,
+                   env.mem_outstanding
+                   ));
+        tb_note($sformatf("DRAINED %0d", cycle));
       end
       "MIDOUT": begin
         // The ABORT must land while the job's index list is being written, with bytes still to
@@ -806,6 +887,9 @@ module tb_top;
     repeat (20) @(tbif.cb);
     foreach (mem_cfg.patch_addr[i])
     tb_error("CORRUPT", $sformatf("patch at %012h never applied", mem_cfg.patch_addr[i]));
+    foreach (mem_cfg.nth_gate[i])
+    if (mem_cfg.nth_gate[i] && mem_cfg.gate_sent[i] == 0)
+      tb_error("ERRGATE", $sformatf("gated error %0d was never presented", i));
     foreach (mem_cfg.nth_left[i])
     if (mem_cfg.nth_left[i] != 0)
       tb_error("ERRNTH", $sformatf(

@@ -412,6 +412,13 @@ class CaseBuilder:
         self.midouts = []
         self.handovers = []
         self.records = []
+        # gated errors by label, aborts placed at them, error pairs and errors during run generation
+        self.gates = {}
+        self.errors_armed = 0
+        self.error_aborts = []
+        self.pairs = []
+        self.rungen_errors = []
+        self.drained = 0
         # ring addresses expected at the port once ring logging is on
         self.ring_log = False
         self.ring_tail = {0: 0, 1: 0}
@@ -731,6 +738,21 @@ class CaseBuilder:
                 self.handovers.append({"job": step["job"], "next": step["next"]})
             elif action == "clear_errors":
                 self.emit("ERRCLR")
+                self.errors_armed = 0
+                self.gates = {}
+            elif action == "abort_at_error":
+                self.abort_at_error(step)
+            elif action == "error_pair":
+                self.error_pair(step)
+            elif action == "abort_miss":
+                self.abort_miss(step)
+            elif action == "drained":
+                self.emit("DRAINED")
+                self.drained += 1
+            elif action == "error_during_rungen":
+                # the job's first error response must come after the first run bytes and before
+                # the end of the first within bytes
+                self.rungen_errors.append({"job": step["job"], "within": int(step["within"])})
             elif action == "ring_size":
                 self.ring_size(step)
             elif action == "ring_log":
@@ -845,16 +867,62 @@ class CaseBuilder:
 
     def error_burst(self, step):
         """An error response on the nth burst of one client that starts inside a window of the
-        job, counted from this step. A read burst carries it on one beat, or on every beat."""
+        job, or inside its last tail bytes, counted from this step. A read burst carries it on one
+        beat, or on every beat."""
         job = self.jobs[step["job"]]
         window = next(w for w in job["windows"] if w[0] == step["window"])
         lo = model.round_down(window[1], self.cfg.beat)
         hi = model.round_up(window[2], self.cfg.beat)
+        # only bursts that start in the last tail bytes of the window count
+        if "tail" in step:
+            lo = max(lo, hi - int(step["tail"]))
         write = step["access"] == "write"
         client = (WRITE_CLIENTS if write else READ_CLIENTS)[step["client"]]
         beat = step.get("beat", "all")
-        self.emit("ERRNTH", f"{lo:x}", f"{hi:x}", int(write), client, int(step["nth"]),
-                  int(step.get("resp", 2)), -1 if beat == "all" else int(beat))
+        nth = int(per_cfg(step["nth"], self.cfg_name))
+        label = step.get("gate")
+        if label is not None:
+            if label in self.gates:
+                raise ValueError(f"gate {label} named twice")
+            self.gates[label] = {"index": self.errors_armed, "job": step["job"],
+                                 "unit": step["client"],
+                                 "resp": int(step.get("resp", 2))}
+        self.errors_armed += 1
+        self.emit("ERRNTH", f"{lo:x}", f"{hi:x}", int(write), client, nth,
+                  int(step.get("resp", 2)), -1 if beat == "all" else int(beat), int(label is not None))
+
+    def abort_at_error(self, step):
+        """An ABORT of the job matched offset cycles after the response of a gated error of the
+        same job, or before it when offset is negative."""
+        uid = step["job"]
+        gate = self.gates[step["error"]]
+        if gate["job"] != uid:
+            raise ValueError(f"gate {step['error']} belongs to job {gate['job']}, not job {uid}")
+        offset = int(step["offset"])
+        self.emit("ABORTERR", f"{self.jobs[uid]['tag']:x}", gate["index"], offset,
+                  int(step.get("limit", 200_000)))
+        self.error_aborts.append({"job": uid, "offset": offset, "gate": gate["index"],
+                                  "unit": gate["unit"], "resp": gate["resp"]})
+
+    def error_pair(self, step):
+        """Two gated errors whose responses arrive spacing cycles apart, the first one first."""
+        first, second = (self.gates[label] for label in step["errors"])
+        spacing = int(step["spacing"])
+        self.emit("GATEPAIR", first["index"], second["index"], spacing,
+                  int(step.get("limit", 200_000)))
+        self.pairs.append({"gates": [first["index"], second["index"]],
+                           "jobs": [first["job"], second["job"]], "spacing": spacing})
+
+    def abort_miss(self, step):
+        """IRQ_STATUS read after an abort placed at an error, then bit 2 cleared."""
+        uid = step["job"]
+        record = next((e for e in self.error_aborts if e["job"] == uid), None)
+        if record is None:
+            raise ValueError(f"job {uid} has no abort placed at an error")
+        record["irq_read"] = len(self.reads)
+        self.emit("R", f"{REGISTERS['IRQ_STATUS']:x}")
+        self.reads.append({"reg": "IRQ_STATUS", "expect": None, "mask": 0xFFFFFFFF})
+        self.emit("W", f"{REGISTERS['IRQ_STATUS']:x}", "4")
 
     def abort_in_output(self, step):
         """Where an ABORT landed in the job's index list, and whether the next job's runs were
@@ -989,7 +1057,9 @@ class CaseBuilder:
                 "cfg_values": [self.cfg.fan_in, self.cfg.lanes, self.cfg.max_key],
                 "jobs": self.jobs, "reads": self.reads, "measures": self.measures,
                 "tries": self.tries, "races": self.races, "midouts": self.midouts,
-                "handovers": self.handovers, "records": self.records}
+                "handovers": self.handovers, "records": self.records,
+                "error_aborts": self.error_aborts, "pairs": self.pairs,
+                "rungen_errors": self.rungen_errors, "drained": self.drained}
         if self.ring_log:
             meta["ring_reads"] = {str(ring): reads for ring, reads in self.ring_reads.items()}
             meta["ring_bases"] = {str(ring): RING_BASE + ring * 0x10000 for ring in RINGS.values()}

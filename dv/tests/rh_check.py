@@ -14,7 +14,11 @@ sys.path.insert(0, str(HERE.parent / "model"))
 import rh_lexsort as lexsort  # noqa: E402
 import rh_model as model  # noqa: E402
 
-from rh_case_gen import CONFIGS  # noqa: E402
+from rh_case_gen import CONFIGS, UNITS  # noqa: E402
+
+# The specification has the block take an error a few cycles after its response. An ABORT
+# matched this many cycles after the response must find the error taken.
+ERROR_TAKEN_BY = 16
 
 
 class Results:
@@ -34,6 +38,10 @@ class Results:
         self.ring_reads = []
         self.cpl_entries = []
         self.records = []
+        self.abort_errors = {}
+        self.error_responses = {}
+        self.gate_pairs = []
+        self.drained = 0
         self.errors = []
         self.watchdog = None
         self.monitor = None
@@ -92,6 +100,20 @@ class Results:
                                              int(words[4])))
                 elif tag == "RECORDS":
                     self.records.append([int(w) for w in words[1:6]])
+                elif tag == "ABORTERR":
+                    tag_value, gate, offset, calibration, write, cycle = words[1:7]
+                    self.abort_errors[int(tag_value, 16)] = {
+                        "gate": int(gate), "offset": int(offset), "write": int(write),
+                        "calibration": int(calibration), "cycle": int(cycle)}
+                elif tag == "BUSERRRESP":
+                    self.error_responses[int(words[1])] = {
+                        "cycle": int(words[2]), "write": int(words[3]), "id": int(words[4], 16),
+                        "resp": int(words[5]), "rungen_bytes": int(words[6]),
+                        "rungen_last": int(words[7])}
+                elif tag == "GATEPAIR":
+                    self.gate_pairs.append([int(w) for w in words[1:6]])
+                elif tag == "DRAINED":
+                    self.drained += 1
                 elif tag == "MEASURE":
                     self.measures[words[1]] = float(words[2])
                 elif tag == "MON":
@@ -106,7 +128,7 @@ class Results:
                     self.ended = True
                 elif tag in ("IRQPOLLS", "CYCLES", "WAITWIN", "RESET", "POLL", "EVENTS", "HOLD", "RELEASE",
                              "SLOT", "ARHOLD", "QUIET", "QUIETFROM", "QUIETEND", "ERRNTH",
-                             "BUSERRRESP", "WAITBEATS"):
+                             "WAITBEATS", "ERRGATE"):
                     pass
                 else:
                     self.unparsed.append(raw.strip())
@@ -174,6 +196,7 @@ class Checker:
         self.check_ring_addresses()
         self.check_records()
         self.check_jobs()
+        self.check_error_timing()
         self.check_measures()
         return not self.failures
 
@@ -348,6 +371,113 @@ class Checker:
             elif job["expect"] == "model" and job_bytes != list_bytes:
                 self.fail(f"job {uid} strobed {job_bytes} index bytes, expected {list_bytes}")
 
+    def check_error_timing(self):
+        """Gated error responses at the cycles the case asked for, errors that had to meet run
+        generation, and the drain checks of the testbench, each of which must have run."""
+        res = self.results
+        if res.drained != self.meta.get("drained", 0) and res.ended:
+            self.fail(f"{res.drained} DRAINED lines logged, {self.meta.get('drained', 0)} expected")
+        pairs = self.meta.get("pairs", [])
+        if len(res.gate_pairs) != len(pairs) and res.ended:
+            self.fail(f"{len(res.gate_pairs)} error pairs logged, {len(pairs)} expected")
+        for want, (first, second, spacing, first_sent, second_sent) in zip(pairs, res.gate_pairs):
+            if [first, second] != want["gates"] or spacing != want["spacing"]:
+                self.fail(f"error pair {first} {second} {spacing} logged, {want} expected")
+                continue
+            if not first_sent or not second_sent or second_sent - first_sent != spacing:
+                self.fail(f"error responses {first} and {second} at cycles {first_sent} and "
+                          f"{second_sent}, expected {spacing} cycles apart")
+            for uid, sent in zip(want["jobs"], (first_sent, second_sent)):
+                seen = res.error_responses.get(uid)
+                earliest = min(s for u, s in zip(want["jobs"], (first_sent, second_sent)) if u == uid)
+                if seen is None or seen["cycle"] != earliest:
+                    self.fail(f"job {uid}: first error response at "
+                              f"{seen['cycle'] if seen else 'no cycle'}, expected cycle {earliest}")
+                    break
+            self.notes.append(f"PAIR error responses at cycles {first_sent} and {second_sent} "
+                              f"(jobs {want['jobs'][0]} and {want['jobs'][1]})")
+        for want in self.meta.get("rungen_errors", []):
+            uid = want["job"]
+            job = self.meta["jobs"][str(uid)]
+            desc = model.Descriptor.unpack(bytes.fromhex(job["desc"]))
+            plan = model.plan_job(desc, self.cfg, job["global"])
+            total = desc.count * plan.rec_bytes
+            seen = res.error_responses.get(uid)
+            if seen is None:
+                self.fail(f"job {uid}: no error response reached the port")
+                continue
+            gap = seen["cycle"] - seen["rungen_last"]
+            self.notes.append(f"RUNGEN job {uid} error response at cycle {seen['cycle']}, "
+                              f"{seen['rungen_bytes']} of {total} run bytes written, last run "
+                              f"beat {gap} cycles before")
+            if not 0 < seen["rungen_bytes"] < min(total, want["within"]):
+                self.fail(f"job {uid}: the error response came with {seen['rungen_bytes']} of "
+                          f"{total} run bytes written, so not while run generation wrote its "
+                          f"first {want['within']} bytes")
+
+    def check_error_abort(self, name, uid, job, entry):
+        """An ABORT placed around the response of a gated error of the same job.
+
+        The offset is the cycle of the error response less that of the ABORT match. An ABORT
+        matched before the response reaches the port leaves the block no error to take, so the
+        job must end ABORTED. The block takes an error a few cycles after its response, so an
+        ABORT matched in the response's cycle or shortly after may give either status, and one
+        matched ERROR_TAKEN_BY cycles or more after it must give BUS_ERROR. The bound runs from
+        the ABORT write for ABORTED and from the error response for BUS_ERROR.
+        """
+        res = self.results
+        record = next((e for e in self.meta["error_aborts"] if e["job"] == uid), None)
+        placed = res.abort_errors.get(job["tag"])
+        response = res.error_responses.get(uid)
+        if record is None or placed is None:
+            self.fail(f"{name}: no ABORT was placed at its error")
+            return
+        if response is None:
+            self.fail(f"{name}: no error response of the job reached the port")
+            return
+        offset = response["cycle"] - placed["cycle"]
+        if offset != record["offset"] or placed["write"] != placed["calibration"]:
+            self.fail(f"{name}: error response {offset:+d} cycles from the ABORT match, the case "
+                      f"means {record['offset']:+d} (register write {placed['write']} cycles, "
+                      f"{placed['calibration']} before)")
+        if offset > 0:
+            allowed = (model.ABORTED,)
+        elif offset > -ERROR_TAKEN_BY:
+            allowed = (model.ABORTED, model.BUS_ERROR)
+        else:
+            allowed = (model.BUS_ERROR,)
+        unit = UNITS[record["unit"]]
+        details = {model.ABORTED: 0, model.BUS_ERROR: (unit << 2) | record["resp"]}
+        status = entry["status"]
+        seen = (status, entry["detail"], entry["count"], entry["checksum"])
+        if status not in allowed or seen != (status, details[status], 0, 0):
+            wants = " or ".join(f"status {s:02x} detail {details[s]:06x}" for s in allowed)
+            self.fail(f"{name}: error response {offset:+d} cycles from the ABORT match, expected "
+                      f"{wants} with count 0, seen status {seen[0]:02x} detail {seen[1]:06x} "
+                      f"count {seen[2]} checksum {seen[3]:08x}")
+        write = next((w[0] for w in res.cpl_writes if w[1] == job["tag"]), None)
+        if write is None:
+            self.fail(f"{name}: no completion write seen")
+            return
+        start = placed["cycle"] if status == model.ABORTED else response["cycle"]
+        if write - start > 4096:
+            self.fail(f"{name}: completion written {write - start} cycles after the "
+                      f"{'ABORT' if status == model.ABORTED else 'error response'}, more than 4096")
+        # the abort misses only a job whose completion was committed before the match
+        if "irq_read" in record and record["irq_read"] < len(res.regs):
+            missed = bool(res.regs[record["irq_read"]][1] & 0x4)
+            if status == model.ABORTED and missed:
+                self.fail(f"{name}: ended ABORTED, yet IRQ_STATUS bit 2 says the ABORT missed")
+            elif write < placed["cycle"] and not missed:
+                self.fail(f"{name}: completion written before the ABORT match, yet IRQ_STATUS "
+                          f"bit 2 is clear")
+        elif "irq_read" in record:
+            self.fail(f"{name}: IRQ_STATUS read missing")
+        self.notes.append(f"ABORTERR {name}: error response {offset:+d} cycles from the ABORT "
+                          f"match, status {status:02x}, completion {write - placed['cycle']:+d} "
+                          f"cycles from the ABORT match and {write - response['cycle']:+d} from "
+                          f"the error response")
+
     def check_jobs(self):
         by_tag = {}
         for entry in self.results.completions:
@@ -417,16 +547,24 @@ class Checker:
                           f"expected ABORTED")
                 return
             expect = "model"
+        if expect.startswith("error_abort"):
+            self.check_error_abort(name, uid, job, entry)
+            return
         if expect.startswith("bus_error"):
-            parts = expect.split(":")
-            unit = {"host": 0, "extract": 1, "rungen": 2, "fetch": 3, "writer": 4, "gather": 5}[parts[1]]
-            resp = int(parts[2]) if len(parts) > 2 else 2
-            want = (model.BUS_ERROR, (unit << 2) | resp, 0, 0)
+            # alternatives, as bus_error:fetch:3|writer:2, where the order of two errors is free
+            wants = []
+            for choice in expect.split(":", 1)[1].split("|"):
+                parts = choice.split(":")
+                resp = int(parts[1]) if len(parts) > 1 else 2
+                wants.append((model.BUS_ERROR, (UNITS[parts[0]] << 2) | resp, 0, 0))
             seen = (entry["status"], entry["detail"], entry["count"], entry["checksum"])
-            if seen != want:
-                self.fail(f"{name}: expected status {want[0]:02x} detail {want[1]:06x} count 0, "
-                          f"seen status {seen[0]:02x} detail {seen[1]:06x} count {seen[2]} "
-                          f"checksum {seen[3]:08x}")
+            if seen not in wants:
+                self.fail(f"{name}: expected status {wants[0][0]:02x} detail "
+                          + " or ".join(f"{want[1]:06x}" for want in wants)
+                          + f" count 0, seen status {seen[0]:02x} detail {seen[1]:06x} "
+                          f"count {seen[2]} checksum {seen[3]:08x}")
+            elif len(wants) > 1:
+                self.notes.append(f"{name}: BUS_ERROR detail {seen[1]:06x}")
             return
 
         if expect == "check_error":
