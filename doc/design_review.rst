@@ -534,4 +534,4 @@ The rows E1 to E8 were worked on the design texts of the early bus-error report 
      - The interface specification gave no outcome for an ABORT that meets a bus error of the same job, nor the unit named when two units report an error in one cycle, nor the completion bound after an error.
      - low
      - Errors gives the bound, and Concurrent events gives both outcomes.
-     - the five ``bus_error_bound_*`` cases check the bound, ``abort_at_error_rungen_write`` and ``abort_at_error_fetch_read`` place an ABORT 3 cycles before, in the cycle of and 3 and 24 cycles after an error response, and ``bus_error_pair_one_job`` places the errors of two units one cycle apart and in one cycle (``make test-top``). The last fails and is a known issue.
+     - the five ``bus_error_bound_*`` cases check the bound, ``abort_at_error_rungen_write`` and ``abort_at_error_fetch_read`` place an ABORT 3 cycles before, in the cycle of and 3 and 24 cycles after an error response, and ``bus_error_pair_one_job`` places the errors of two units one cycle apart, in one cycle and four cycles apart (``make test-top``).

@@ -248,7 +248,7 @@ Top-level cases
    * - ``abort_at_error_fetch_read``
      - As ``abort_at_error_rungen_write``, with DECERR on the first beat of each job's third fetch read burst and a 6-byte key of two fields. The allowed status near the response is ABORTED or BUS_ERROR from fetch.
    * - ``bus_error_pair_one_job``
-     - The memory of ``abort_at_error_rungen_write``. A job of 4,096 records in runs of 512 gets DECERR on the first beat of its 40th fetch read burst and SLVERR on the B response of its first index-list burst, both gated and presented one cycle apart, the fetch error first. It must end with BUS_ERROR from fetch or from the writer, with that unit's response. A second such job gets both responses in the same cycle and must end with BUS_ERROR from fetch (detail 0x0F), the lower unit number. Each runs beside a job of 700 records, which must be exact. Each must complete within 4,096 cycles of its first error response, no request of its slot may follow the completion entry and every burst must be answered at idle.
+     - The memory of ``abort_at_error_rungen_write``. A job of 4,096 records in runs of 512 gets DECERR on the first beat of its 40th fetch read burst and SLVERR on the B response of its first index-list burst, both gated and presented one cycle apart, the fetch error first. It must end with BUS_ERROR from fetch or from the writer, with that unit's response. A second such job gets both responses in the same cycle, and it too may end with either unit, because an error is taken one to three cycles after its response. A third gets the writer's response four cycles before the fetch response and must end with BUS_ERROR from the writer (detail 0x12), whose error is taken first. Each runs beside a job of 700 records, which must be exact. Each must complete within 4,096 cycles of its first error response, no request of its slot may follow the completion entry and every burst must be answered at idle.
    * - ``bus_error_pair_fetch_two_jobs``
      - The memory of ``abort_at_error_rungen_write`` and the first two jobs of ``bus_error_bound_fetch_read_queued``, followed by a job of 700 records. The second job's third fetch read burst gets DECERR on its first beat. Once it has been requested and the first job is in flight, the first job's second fetch read burst from then on gets SLVERR on its first beat. Both are gated and presented one cycle apart, the first job's first, so the group at the head of the group table of ``rh_fetch`` and the group queued behind it fail in consecutive cycles. Both jobs must end with BUS_ERROR from fetch with their own responses within 4,096 cycles of their error responses, no request of either slot may follow its completion entry, every burst must be answered at idle, and the third job must be exact.
    * - ``bus_error_pair_writer_two_jobs``

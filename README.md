@@ -110,8 +110,7 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 - `rh_rungen` misses both targets, because its flops hold records that cannot shrink without losing rate.
 - `make pnr` does not pass, for the units listed under Layout.
 - `rh_write` passes `chk_ready_i` from `rh_check` to `root_ready_o` and `free_valid_o` with no flop, so its unit run misses setup under the half-cycle budgets (-705.5 ps in synthesis at 8/2/24).
-- A fetch read error and a writer write error of one job whose responses reach the port in the same cycle end the job with the writer named (detail 0x12) instead of fetch (`bus_error_pair_one_job`).
-- At the small build, while the memory holds a write response of one job's index list, no index-list burst of a later job is issued, so `bus_error_pair_writer_two_jobs` cannot place two writer errors of different jobs one cycle apart there. It passes at the default build.
+- At the small build, while the memory holds the B response of one job's last index-list burst, no index-list burst of any later job is issued for 30,000 cycles and more, so `bus_error_pair_writer_two_jobs` cannot place two writer errors of different jobs one cycle apart there. The cause is not traced. The case passes at the default build.
 - `make synth-default` has not been run, because OpenSTA would need about 18 GB, so the default is timed with unit models good to about 65 ps.
 - One port reference pin serves both corners. Where the corners name different earliest sinks it falls back to their common driver (the root buffer in `rh_host` after clock tree synthesis), so some hold buffers may not be needed. `rh_check`, `rh_write` and the merge node were laid out with an 80 ps virtual clock or an ideal edge.
 - 28 BC Liberty arcs of HAxp5, XOR2 and XNOR2 have no WC match, and their BC timing is not checked.
