@@ -360,7 +360,9 @@ module rh_mtree_node
       .data_o  (items_q)
   );
 
-  assign tie_req_valid_o = request_q && !group_dead;
+  // The request register drives the port alone. rh_tiebreak refuses a request of a slot in the
+  // cycle of its kill, and the register is clear from the next cycle.
+  assign tie_req_valid_o = request_q;
   assign tie_req_hdr_o = hdr_q;
   assign tie_req_items_o = items_q;
 
@@ -386,7 +388,19 @@ module rh_mtree_node
       .busy_side_o(net_busy_side)
   );
 
-  assign out_valid_o = net_valid && !dead_i[net_side.slot];
+  // The output is gated with the dead flags of the cycle before, so no output follows dead_i. A
+  // block that leaves in the cycle of a kill is queued dead by the parent or the root queue.
+  logic [RhSlots-1:0] dead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= dead_i;
+    end
+  end
+
+  assign out_valid_o = net_valid && !dead_q[net_side.slot];
   assign out_end_o   = net_side.last;
   assign out_slot_o  = net_side.slot;
 
@@ -514,6 +528,10 @@ module rh_mtree_node
       tie_req_hdr_o
   ) || group_dead)
   else $error("rh_mtree_node %0d: tie request changed while waiting", node_id_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tie_req_valid_o && dead_i[hdr_q.slot] |-> !dead_q[hdr_q.slot])
+  else $error("rh_mtree_node %0d: tie request of a slot killed before this cycle", node_id_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) reply_hit |-> apply || group_dead)
   else $error("rh_mtree_node %0d: reply without a matching request", node_id_i);
