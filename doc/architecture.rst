@@ -311,7 +311,7 @@ When the key is longer than 8 bytes and prefixes tie, the node settles its order
 
 A root block passes through a request stage, two wait stages and the join stage, and holds one of four block entries from the cycle it is taken until it leaves the join stage. The join stage reads its block's entry, and in a final pass it also drives the check port to ``rh_check`` directly. The block is offered to ``rh_check`` before or with its write step, and the step waits until the offer is taken. The ready of the check port therefore reaches the request stage in the same cycle, but it reaches no output of the unit.
 
-The root port has a skid register of one block. ``root_ready_o`` is the inverse of its valid flag, so it comes from a flop. A block that arrives while the request stage can neither take nor drop it is placed in the skid register, and the request stage serves the skid register ahead of the port. The skid register is therefore empty again one cycle after a stall ends, while the request stage goes on taking a block in every cycle in which the stages ahead of it move, so the rate at the root is kept. A block that is taken at once sees no added latency, and a block that waits in the skid register is taken in the cycle after the port would have taken it. The register holds ``lanes`` tree records with the slot, the end flag and the valid flag (324 flops at the default, 164 at ``lanes`` 2).
+The root port has a skid register of one block. ``root_ready_o`` is the inverse of its valid flag, so it comes from a flop. A block that arrives while the request stage can neither take nor drop it is placed in the skid register, and the request stage serves the skid register ahead of the port. The skid register is therefore empty again one cycle after a stall ends, while the request stage goes on taking a block in every cycle in which the stages ahead of it move, so the rate at the root is kept. A block that is taken at once sees no added latency, and a block that waits in the skid register is taken in the cycle after the port would have taken it. The register holds ``lanes`` tree records with the slot, the end flag and the valid flag (324 flops at the default, 164 at ``lanes`` 2). A block in the skid register holds its slot for the quiet, and a block of a slot that is being dropped leaves it in the next cycle.
 
 The frees of a block, ``free_valid_o`` and ``free_o``, leave from a register one cycle after the block's first write step (18 flops per lane). A pending free holds its slot for the quiet. The write granule reads are presented against a registered credit. In every cycle ``rh_write`` keeps the ``granule_credit_i`` of each port and whether it presented a read on it, and it presents a read only while that credit less that read is not zero. The port's credit can fall by at most the one read presented in the cycle before, so the registered figure never exceeds it. At ``lanes`` 2 and 4 the credit stays at 2 and a read is presented on every port in every cycle as before. At ``lanes`` 8 a credit returned by the port is seen one cycle later.
 
@@ -510,7 +510,7 @@ The write reads of one leaf in one cycle belong to one run, and because a block 
 Group queue and kills
 ~~~~~~~~~~~~~~~~~~~~~
 
-``rh_write`` keeps up to four group commands in a queue in command order and retires them in that order. A live group reports at the head of the queue once its end marker has been written as a step and every one of its bursts has been answered. ``kill_valid_i`` and ``kill_slot_i`` are registered on entry, and the unit acts on a kill in the cycle after it arrives (three flops). Let k be the cycle in which the kill is on the port. In cycle k + 1 the kill marks every queued group of the slot, wherever it sits in the queue, and from k + 2 a killed group takes no root block, loads no read step, starts no free and writes no step. Reads already loaded into the request register are still presented, and the granules of a killed block's reads still arrive and are written into its entry, which the block gives up only once none of its reads is outstanding. Its open burst is closed, and its queued bursts are skipped when they reach the head of the address queue, with their beats discarded. A request that was already presented stays up until it is taken and its burst is completed. A killed group holds its slot only while one of its bursts is granted and not yet answered, while its request is presented or its burst is open, while its block in the join stage has offered a check entry that ``rh_check`` has not taken, and while a block entry of the slot has granule reads outstanding. Its queue entry stays until it reaches the head, so the order of the live groups does not change, but the entry holds nothing and does not wait for the groups ahead of it. The held flags are registered, and a killed group that holds nothing is reported quiet three cycles after the kill (k + 3). Since the kill is registered and the quiet is chosen from the registered held flags and the killed flags, no output of the unit depends on ``kill_valid_i`` or ``kill_slot_i`` through logic.
+``rh_write`` keeps up to four group commands in a queue in command order and retires them in that order. A live group reports at the head of the queue once its end marker has been written as a step and every one of its bursts has been answered. ``kill_valid_i`` and ``kill_slot_i`` are registered on entry (three flops). Let k be the cycle in which the kill is on the port. In cycle k + 1 the registered kill marks every queued group of the slot, wherever it sits in the queue, and it already counts as the mark in that cycle. From k + 1 a killed group therefore takes no root block, loads no read step, starts no free, writes no step and sends no report. Reads already loaded into the request register are still presented, and the granules of a killed block's reads still arrive and are written into its entry, which the block gives up only once none of its reads is outstanding. Its open burst is closed, and its queued bursts are skipped when they reach the head of the address queue, with their beats discarded. A request that was already presented stays up until it is taken and its burst is completed. A killed group holds its slot only while one of its bursts is granted and not yet answered, while its request is presented or its burst is open, while its block in the join stage has offered a check entry that ``rh_check`` has not taken, and while a block entry of the slot has granule reads outstanding. Its queue entry stays until it reaches the head, so the order of the live groups does not change, but the entry holds nothing and does not wait for the groups ahead of it. The held flags are registered, and a killed group that holds nothing is reported quiet three cycles after the kill (k + 3). Since the kill is registered and the quiet is chosen from the registered held flags and the killed flags, no output of the unit depends on ``kill_valid_i`` or ``kill_slot_i`` through logic.
 
 The tree can still deliver blocks of a killed slot after that quiet, from behind an older group, so ``rh_write`` drops the slot's root blocks until a group command of the slot is presented while the slot is neither killed nor failed. ``rh_jobseq`` presents each group command to ``rh_fetch`` and ``rh_write`` in the same cycle, and after a kill the next command of the slot comes only once the aborted job has been completed, so no block of a later group reaches the root before its command is shown.
 
@@ -1101,16 +1101,16 @@ Let k be the cycle in which ``kill_valid_i`` names a slot. From cycle k no merge
 
 ``rh_mtree`` reports the slot quiet in the first cycle, from k + 4 on, in which no node holds a window, a merge network register or a tie request of the slot, no block of the slot is in the root queue, no new kill of the slot arrives and no lower slot is reported quiet. The node flags are registered, and the fixed age of four cycles covers them. From the quiet until the first block of a group of the slot that ``rh_jobseq`` presents after the job's completion, no block of the slot leaves the root.
 
-The quiet comes no later than the later of k + log2(2 x ``lanes``) + 2 and the cycle after the slot's last block has left the root queue, plus one cycle for each other slot reported quiet before it (three at most). A root port that takes a block of a killed slot in every cycle from k + 1 gives, when no block of another slot is ahead of them in the root queue, the tree's quiet by k + log2(2 x ``lanes``) + 4 (k + 7 at the default), plus the same one cycle for each other slot reported first. ``rh_write`` takes them in every cycle from k + 3 at the latest, because a block that waits in its skid register is dropped in cycle k + 2 and the port is ready again from k + 3, so with ``rh_write`` at the root the bound is up to two cycles later.
+The quiet comes no later than the later of k + log2(2 x ``lanes``) + 2 and the cycle after the slot's last block has left the root queue, plus one cycle for each other slot reported quiet before it (three at most). A root port that takes a block of a killed slot in every cycle from k + 1 gives, when no block of another slot is ahead of them in the root queue, the tree's quiet by k + log2(2 x ``lanes``) + 4 (k + 7 at the default), plus the same one cycle for each other slot reported first. ``rh_write`` takes them in every cycle from k + 2 at the latest, because a block that waits in its skid register at k + 1 is dropped in that cycle and the port is ready again from k + 2, so with ``rh_write`` at the root the bound is up to one cycle later.
 
 The quiet is not ordered against the blocks of other slots at the root. When the killed group's last blocks or its end marker are already in the root queue or in the root node's merge network, with the next group's blocks behind them, the next group's first block can leave the root in the cycle after the slot's last block. This can be before the quiet, in its cycle or after it. When the kill finds the group still merging in the root node, the next group's blocks enter the root node's windows at k + 1 at the earliest and leave the root at k + log2(2 x ``lanes``) + 4 at the earliest.
 
 ``rh_write`` and ``rh_check`` do not see the tree's quiet. It reaches only ``rh_jobseq``, which completes the job once all eight units are quiet. Both units act on the kill itself:
 
-- From k + 2 ``rh_write`` handles the slot's groups as killed and drops the slot's root blocks until a group command of the slot is next presented. A block of the slot taken in cycle k or k + 1 is taken for the killed group and goes no further than that group. ``rh_jobseq`` withdraws the slot's commands at the kill and presents the next one only after the completion, so the drop covers every block of the killed job that the tree can still deliver. The tree's quiet is what ensures that no such block is left when the drop ends.
-- ``rh_write`` takes a root block only for its current group and only while that group is live, and it skips one killed group per cycle. A block of the next group that reaches the root port before the quiet therefore waits there until the killed groups ahead of it are skipped, and it is taken for its own group. The block carries that group's slot because groups keep command order at every node input and at the root. The killed group is not yet marked in cycles k and k + 1, but a block of another slot can be at the head of the root queue in those cycles only if the killed group's end marker has already been taken, so the current group is then the next one. An assertion in ``rh_write`` fails a root block taken for a group of another slot.
-- Frees leave one cycle after the first write step of a block, with that block's slot and runs, and from k + 3 no free of a killed group leaves. A block of the next group frees its own entries. The killed job's entries are released by ``rh_fetch`` when its dead runs leave the leaf rings (Kills in ``rh_fetch``). A free of the killed job sent in cycles k to k + 2 does no harm, because a leaf applies a free only to a head run of the free's slot that is not killed, sets its free pointer from the sequence in the free, and moves it to the end of a dead run when that run leaves the ring.
-- ``rh_check`` drops the check entries of a killed slot from k + 1 until its own quiet and takes an entry only for the slot of its loaded command. ``rh_write`` offers no new check entry of a killed group after cycle k + 1, and an entry offered before stays up until ``rh_check`` takes or drops it. ``rh_check`` drops an entry of the slot in cycle k + 1, so no entry of the killed group waits past k + 1.
+- From k + 1 ``rh_write`` marks the slot's groups killed and drops the slot's root blocks until a group command of the slot is next presented. ``rh_jobseq`` withdraws the slot's commands at the kill and presents the next one only after the completion, so the drop covers every block of the killed job that the tree can still deliver. The tree's quiet is what ensures that no such block is left when the drop ends.
+- ``rh_write`` takes a root block only for its current group and only while that group is live, and it skips one killed group per cycle. A block of the next group that reaches the root port before the quiet therefore waits there until the killed groups ahead of it are skipped, and it is taken for its own group. The block carries that group's slot because groups keep command order at every node input and at the root. The killed group is not yet marked in cycle k, but a block of another slot can be at the head of the root queue in that cycle only if the killed group's end marker has already been taken, so the current group is then the next one. An assertion in ``rh_write`` fails a root block taken for a group of another slot.
+- Frees leave one cycle after the first write step of a block, with that block's slot and runs, and from k + 2 no free of a killed group leaves. A block of the next group frees its own entries. The killed job's entries are released by ``rh_fetch`` when its dead runs leave the leaf rings (Kills in ``rh_fetch``). A free of the killed job sent in cycle k or k + 1 does no harm, because a leaf applies a free only to a head run of the free's slot that is not killed, sets its free pointer from the sequence in the free, and moves it to the end of a dead run when that run leaves the ring.
+- ``rh_check`` drops the check entries of a killed slot from k + 1 until its own quiet and takes an entry only for the slot of its loaded command. ``rh_write`` offers no check entry of a killed group after cycle k, and an entry offered before the kill stays up until ``rh_check`` takes or drops it.
 
 Holding the next group's block at the root until the quiet would put the kill state into the root's valid path and cost root cycles at every kill, and it would protect nothing that the units above rely on.
 
@@ -1132,9 +1132,9 @@ Holding the next group's block at the root until the quiet would put the kill st
    * - The slot is given to a new job after the completion.
      - The new job's first group command ends the drop in ``rh_write``.
      - No live block of the killed job is left in a node or in the root queue. Its blocks still queued in node input queues behind older blocks stay dead and are dropped at the head, ahead of the new job's blocks.
-   * - The killed group's end marker is at the root port in cycle k or k + 1.
-     - ``rh_write`` can take it in that cycle and move to the next group.
-     - The marker closes nothing that is written, because the group is handled as killed from k + 2, before the marker reaches the join stage.
+   * - The killed group's end marker is at the root port in cycle k.
+     - ``rh_write`` can take it in cycle k and move to the next group.
+     - The marker closes nothing that is written, because the group is marked killed from k + 1.
 
 For every kill of ``make test-mtree`` the tree testbench checks that no block of the killed slot leaves the root after the tree's quiet, that the quiet comes within the first bound above, counting the other slots reported first, and that the next group is exact. It takes a block of the killed slot after the next group's first block only for a later group of the killed job, and only after the next group's end marker. One of its scenarios queues such a group behind another job's group in the root queue, and another checks the second bound with a root that takes a block in every cycle from k + 1. Assertions in ``rh_mtree`` fail a quiet while a block of the slot is at the head of the root queue, and assertions in ``rh_write`` fail a root block taken for a group of another slot and a quiet while the slot still holds a block, a burst or a check entry.
 
