@@ -1101,7 +1101,7 @@ Let k be the cycle in which ``kill_valid_i`` names a slot. From cycle k no merge
 
 ``rh_mtree`` reports the slot quiet in the first cycle, from k + 4 on, in which no node holds a window, a merge network register or a tie request of the slot, no block of the slot is in the root queue, no new kill of the slot arrives and no lower slot is reported quiet. The node flags are registered, and the fixed age of four cycles covers them. From the quiet until the first block of a group of the slot that ``rh_jobseq`` presents after the job's completion, no block of the slot leaves the root.
 
-The quiet comes no later than the later of k + log2(2 x ``lanes``) + 2 and the cycle after the slot's last block has left the root queue, plus one cycle for each other slot reported quiet before it (three at most). A root port that takes a block of a killed slot in every cycle from k + 1 gives, when no block of another slot is ahead of them in the root queue, the tree's quiet by k + log2(2 x ``lanes``) + 4 (k + 7 at the default), plus the same one cycle for each other slot reported first. ``rh_write`` takes them in every cycle from k + 2 at the latest, because a block that waits in its skid register at k + 1 is dropped in that cycle and the port is ready again from k + 2, so with ``rh_write`` at the root the bound is up to one cycle later.
+The quiet comes no later than the later of k + log2(2 x ``lanes``) + 2 and the cycle after the slot's last block has left the root queue, plus one cycle for each other slot reported quiet before it (three at most). A root port that takes a block of a killed slot in every cycle from k + 1 gives, when no block of another slot is ahead of them in the root queue, the tree's quiet by k + log2(2 x ``lanes``) + 4 (k + 7 at the default), plus the same one cycle for each other slot reported first. ``rh_write`` takes them in every cycle from k + 2 at the latest, because a block that waits in its skid register at k + 1 is dropped in that cycle and the port is ready again from k + 2, so with ``rh_write`` at the root the bound is up to one cycle later. This figure follows from the skid rule and has not been measured, because the tree testbench models the root port without a skid register.
 
 The quiet is not ordered against the blocks of other slots at the root. When the killed group's last blocks or its end marker are already in the root queue or in the root node's merge network, with the next group's blocks behind them, the next group's first block can leave the root in the cycle after the slot's last block. This can be before the quiet, in its cycle or after it. When the kill finds the group still merging in the root node, the next group's blocks enter the root node's windows at k + 1 at the earliest and leave the root at k + log2(2 x ``lanes``) + 4 at the earliest.
 

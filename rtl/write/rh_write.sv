@@ -94,6 +94,7 @@ module rh_write
   logic [RhSlots-1:0] failing;
   logic [RhSlots-1:0] dropping_q;
   logic [Groups-1:0] group_killed;
+  logic [Groups-1:0] kill_hit;
   logic [Groups-1:0] group_final;
 
   // group table
@@ -154,10 +155,61 @@ module rh_write
   logic rq_more;
   logic rq_killed;
 
+  // The registered kill is applied at once to the groups of its slot, so a kill acts in the cycle
+  // after it arrives, as an unregistered kill acted through the killed flags.
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
-      group_killed[g] = group_q[g].killed;
+      kill_hit[g]     = kill_valid_q && group_q[g].cmd.slot == kill_slot_q;
+      group_killed[g] = group_q[g].killed || kill_hit[g];
       group_final[g]  = group_q[g].cmd.final_pass;
+    end
+  end
+
+  // kill register
+  logic               kill_valid_q;
+  logic [RhSlotW-1:0] kill_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_valid_q <= 1'b0;
+      kill_slot_q  <= '0;
+    end else begin
+      kill_valid_q <= kill_valid_i;
+      kill_slot_q  <= kill_slot_i;
+    end
+  end
+
+  // root skid register, served ahead of the port
+  logic                       skid_valid_q;
+  logic                       skid_end_q;
+  logic         [RhSlotW-1:0] skid_slot_q;
+  rh_tree_rec_t [  Lanes-1:0] skid_recs_q;
+  logic                       root_valid;
+  logic                       root_end;
+  logic         [RhSlotW-1:0] root_slot;
+  rh_tree_rec_t [  Lanes-1:0] root_recs;
+
+  assign root_valid   = skid_valid_q || root_valid_i;
+  assign root_end     = skid_valid_q ? skid_end_q : root_end_i;
+  assign root_slot    = skid_valid_q ? skid_slot_q : root_slot_i;
+  assign root_recs    = skid_valid_q ? skid_recs_q : root_recs_i;
+  assign root_ready_o = !skid_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= !(root_take || root_drop);
+    end else begin
+      skid_valid_q <= root_valid_i && !(root_take || root_drop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!skid_valid_q) begin
+      skid_end_q  <= root_end_i;
+      skid_slot_q <= root_slot_i;
+      skid_recs_q <= root_recs_i;
     end
   end
 
@@ -181,10 +233,9 @@ module rh_write
 
   // The first read step of a block is loaded as the block is taken, so a block of one step moves
   // on in every cycle.
-  assign root_drop = root_valid_i && dropping_q[root_slot_i];
-  assign root_take    = root_valid_i && !root_drop && cur_valid && !cur_entry.killed
-                        && (!rq_q.valid || rq_adv) && read_take_ready;
-  assign root_ready_o = root_take || root_drop;
+  assign root_drop = root_valid && (dropping_q[root_slot] || kill_valid_q && root_slot == kill_slot_q);
+  assign root_take = root_valid && !root_drop && cur_valid && !group_killed[cur_group]
+                     && (!rq_q.valid || rq_adv) && read_take_ready;
 
   assign rq_killed = group_killed[rq_q.group];
   assign rq_done = rq_q.valid && (rq_killed || !rq_more);
@@ -219,11 +270,11 @@ module rh_write
       end
       if (root_take) begin
         rq_q.valid      <= 1'b1;
-        rq_q.end_marker <= root_end_i;
-        rq_q.slot       <= root_slot_i;
+        rq_q.end_marker <= root_end;
+        rq_q.slot       <= root_slot;
         rq_q.group      <= cur_group;
         rq_q.id         <= next_id_q;
-        rq_q.recs       <= root_recs_i;
+        rq_q.recs       <= root_recs;
         next_id_q       <= next_id_q + 1'b1;
       end
     end
@@ -243,11 +294,11 @@ module rh_write
       .rst_ni             (rst_ni),
       .take_i             (root_take),
       .take_ready_o       (read_take_ready),
-      .take_recs_i        (root_recs_i),
-      .take_end_i         (root_end_i),
+      .take_recs_i        (root_recs),
+      .take_end_i         (root_end),
       .take_code_i        (cur_entry.cmd.rec_code),
       .take_id_i          (next_id_q),
-      .take_slot_i        (root_slot_i),
+      .take_slot_i        (root_slot),
       .rq_live_i          (rq_q.valid && !rq_killed),
       .rq_recs_i          (rq_q.recs),
       .rq_code_i          (group_q[rq_q.group].cmd.rec_code),
@@ -407,24 +458,36 @@ module rh_write
     end
   end
 
-  // frees leave with the first step
-  logic first_fire;
+  // frees leave in the cycle after the first step
+  logic                 first_fire;
+  logic     [Lanes-1:0] free_valid_q;
+  rh_free_t [Lanes-1:0] free_q;
 
   assign first_fire = step_fire && jn_step_q == '0;
 
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      free_valid_o[l]   = first_fire && jn_real[l];
-      free_o[l].slot    = jn_q.slot;
-      free_o[l].bank    = jn_q.recs[l].run;
-      free_o[l].seq_end = jn_q.recs[l].seq + RhSeqW'(jn_granule_count);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= '0;
+      free_q       <= '0;
+    end else begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        free_valid_q[l] <= first_fire && jn_real[l];
+        if (first_fire) begin
+          free_q[l].slot    <= jn_q.slot;
+          free_q[l].bank    <= jn_q.recs[l].run;
+          free_q[l].seq_end <= jn_q.recs[l].seq + RhSeqW'(jn_granule_count);
+        end
+      end
     end
   end
 
-  assign chk_slot_o = jn_q.slot;
-  assign chk_mask_o = jn_packed;
-  assign chk_recs_o = jn_joined;
-  assign chk_last_o = jn_q.end_marker;
+  assign free_valid_o = free_valid_q;
+  assign free_o       = free_q;
+
+  assign chk_slot_o   = jn_q.slot;
+  assign chk_mask_o   = jn_packed;
+  assign chk_recs_o   = jn_joined;
+  assign chk_last_o   = jn_q.end_marker;
 
   // packer and bursts
   logic                  cut_valid;
@@ -491,7 +554,7 @@ module rh_write
   assign fail_slot = group_q[done_group].cmd.slot;
   assign fail_now = done_valid && done_resp != AxiRespOkay && group_valid(
       done_group
-  ) && !group_q[done_group].killed && !killing[fail_slot];
+  ) && !group_killed[done_group] && !killing[fail_slot];
 
   always_comb begin
     failing = failed_q;
@@ -517,7 +580,8 @@ module rh_write
     error_report = 1'b0;
     error_group  = '0;
     for (int g = Groups - 1; g >= 0; g--) begin
-      error_pending[g] = group_valid(GroupW'(g)) && group_q[g].error && !group_q[g].reported;
+      error_pending[g] = group_valid(GroupW'(g)) && group_q[g].error && !group_q[g].reported &&
+          !kill_hit[g];
       if (error_pending[g]) begin
         error_report = 1'b1;
         error_group  = GroupW'(g);
@@ -534,15 +598,15 @@ module rh_write
 
   // a head ready to report waits while an error report holds the port
   assign head_closed = head_valid && head_ptr_q != cur_ptr_q && head_entry.ended
-                       && head_entry.bursts == '0 && !head_entry.killed;
+                       && head_entry.bursts == '0 && !group_killed[head_group];
   assign head_report = head_closed && !error_report;
   assign head_blocks = rq_q.valid && rq_q.group == head_group || d1_q.valid && d1_q.group == head_group
                        || d2_q.valid && d2_q.group == head_group
                        || jn_q.valid && jn_q.group == head_group;
   assign head_retire = head_report || head_valid && head_ptr_q != cur_ptr_q
-                       && head_entry.bursts == '0 && head_entry.killed && !pack_holds[head_group]
+                       && head_entry.bursts == '0 && group_killed[head_group] && !pack_holds[head_group]
                        && !head_blocks;
-  assign cur_skip = cur_valid && cur_entry.killed;
+  assign cur_skip = cur_valid && group_killed[cur_group];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -552,9 +616,11 @@ module rh_write
       head_ptr_q  <= '0;
     end else begin
       for (int unsigned g = 0; g < Groups; g++) begin
-        if (kill_valid_i && group_q[g].cmd.slot == kill_slot_i
-            || fail_now && group_q[g].cmd.slot == fail_slot) begin
+        if (kill_hit[g] || fail_now && group_q[g].cmd.slot == fail_slot) begin
           group_q[g].killed <= 1'b1;
+        end
+        if (kill_hit[g]) begin
+          group_q[g].reported <= 1'b1;
         end
         group_q[g].bursts <= group_q[g].bursts + 5'(cut_valid && cut_group == GroupW'(g))
                              - 5'(done_valid && done_group == GroupW'(g))
@@ -575,7 +641,7 @@ module rh_write
       if (step_fire && jn_q.end_marker) begin
         group_q[jn_q.group].ended <= 1'b1;
       end
-      if (root_take && root_end_i || cur_skip) begin
+      if (root_take && root_end || cur_skip) begin
         cur_ptr_q <= cur_ptr_q + 1'b1;
       end
       if (head_retire) begin
@@ -620,7 +686,7 @@ module rh_write
     slot_held = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
       group_holds[g] = group_valid(GroupW'(g)) &&
-          (!group_q[g].killed || group_q[g].sent != '0 || pack_holds[g]);
+          (!group_killed[g] || group_q[g].sent != '0 || pack_holds[g]);
       if (group_holds[g]) begin
         slot_held[group_q[g].cmd.slot] = 1'b1;
       end
@@ -632,6 +698,14 @@ module rh_write
     end
     if (chk_valid_o) begin
       slot_held[jn_q.slot] = 1'b1;
+    end
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (free_valid_q[l]) begin
+        slot_held[free_q[l].slot] = 1'b1;
+      end
+    end
+    if (skid_valid_q) begin
+      slot_held[skid_slot_q] = 1'b1;
     end
   end
 
@@ -647,8 +721,8 @@ module rh_write
   rh_quiet_track u_quiet (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .kill_valid_i (kill_valid_i),
-      .kill_slot_i  (kill_slot_i),
+      .kill_valid_i (kill_valid_q),
+      .kill_slot_i  (kill_slot_q),
       .held_i       (slot_held_q),
       // the group entries keep their own killed flags
       // verilator lint_off PINCONNECTEMPTY
@@ -689,14 +763,25 @@ module rh_write
     jn_q.valid && (step_fire || chk_valid_o || jn_done) |-> !entry_busy[jn_q.id])
   else $error("rh_write: block joined with granule reads outstanding");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_o != '0 |-> jn_arrived)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_o != '0 |-> $past(jn_arrived))
   else $error("rh_write: entries freed before the block's granules arrived");
+
+  // a block that the request stage cannot take at the port waits in the skid register
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    root_valid_i && root_ready_o && !root_take && !root_drop |=> skid_valid_q && skid_recs_q == $past(
+      root_recs_i
+  ) && skid_slot_q == $past(
+      root_slot_i
+  ) && skid_end_q == $past(
+      root_end_i
+  ))
+  else $error("rh_write: root block lost at the skid register");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) jn_q.valid |-> group_valid(jn_q.group))
   else $error("rh_write: block of a retired group");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    root_take |-> root_slot_i == cur_entry.cmd.slot)
+    root_take |-> root_slot == cur_entry.cmd.slot)
   else $error("rh_write: root block taken for a group of another slot");
 
   // a slot reported quiet has no burst outstanding or presented, no live group or block, no
@@ -710,7 +795,7 @@ module rh_write
       if (group_valid(
               GroupW'(g)
           ) && group_q[g].cmd.slot == quiet_slot_o &&
-              (!group_q[g].killed || group_q[g].sent != '0 || pack_holds[g])) begin
+              (!group_killed[g] || group_q[g].sent != '0 || pack_holds[g])) begin
         quiet_clean = 1'b0;
       end
     end
@@ -718,6 +803,10 @@ module rh_write
       if (entry_busy[b] && entry_slot[b] == quiet_slot_o) quiet_clean = 1'b0;
     end
     if (rq_q.valid && !rq_killed && rq_q.slot == quiet_slot_o) quiet_clean = 1'b0;
+    if (skid_valid_q && skid_slot_q == quiet_slot_o) quiet_clean = 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (free_valid_o[l] && free_o[l].slot == quiet_slot_o) quiet_clean = 1'b0;
+    end
     if (d1_q.valid && !group_killed[d1_q.group] && d1_q.slot == quiet_slot_o) quiet_clean = 1'b0;
     if (d2_q.valid && !group_killed[d2_q.group] && d2_q.slot == quiet_slot_o) quiet_clean = 1'b0;
     if (jn_q.valid && !jn_killed && jn_q.slot == quiet_slot_o) quiet_clean = 1'b0;
@@ -726,10 +815,12 @@ module rh_write
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_valid_o |-> quiet_clean)
   else $error("rh_write: quiet while the slot still holds a burst, a group, a block or a read");
 
-  // the first error response of a live group is reported in the next cycle, and its group is
-  // killed from then on, so it never reports again
+  // the first error response of a live group is reported in the next cycle unless the registered
+  // kill of its slot arrives then, and its group is killed from then on, so it never reports again
   assert property (@(posedge clk_i) disable iff (!rst_ni) fail_now
     |=> rpt_valid_o && rpt_o.status == StatusBusError && rpt_o.slot == $past(
+      fail_slot
+  ) || kill_valid_q && kill_slot_q == $past(
       fail_slot
   ))
   else $error("rh_write: write error not reported in the cycle after its response");

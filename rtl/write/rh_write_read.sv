@@ -147,16 +147,31 @@ module rh_write_read
 
   // A step is loaded only in a cycle in which every read of the step before it is presented, so
   // the reads of a port stay in order and no read waits in the register behind a newer one.
-  logic         [Lanes-1:0] read_valid_q;
-  granule_req_t [Lanes-1:0] read_req_q;
-  read_tag_t                read_tag_q;
-  logic         [Lanes-1:0] credit_ok;
-  logic                     load_ready;
-  logic                     load;
+  logic         [Lanes-1:0]                    read_valid_q;
+  granule_req_t [Lanes-1:0]                    read_req_q;
+  read_tag_t                                   read_tag_q;
+  logic         [Lanes-1:0]                    credit_ok;
+  logic         [Lanes-1:0][RhWordCreditW-1:0] credit_q;
+  logic         [Lanes-1:0]                    presented_q;
+  logic                                        load_ready;
+  logic                                        load;
+
+  // The credit of the cycle before, less the read presented in it, is a lower bound of the port's
+  // credit now, because one read takes at most one entry. It keeps the credit input off the
+  // request valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q    <= '0;
+      presented_q <= '0;
+    end else begin
+      credit_q    <= granule_credit_i;
+      presented_q <= granule_req_valid_o;
+    end
+  end
 
   always_comb begin
     for (int unsigned j = 0; j < Lanes; j++) begin
-      credit_ok[j] = granule_credit_i[j] != '0;
+      credit_ok[j] = credit_q[j] != RhWordCreditW'(presented_q[j]);
     end
   end
 
@@ -271,6 +286,9 @@ module rh_write_read
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       granule_req_valid_o[j] |-> granule_credit_i[j] != '0)
     else $error("rh_write_read: write read presented with no credit");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) presented_q[j] |-> credit_q[j] != '0)
+    else $error("rh_write_read: credit bound below the read presented on it");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) granule_req_valid_o[j] |-> tag_ready[j])
     else $error("rh_write_read: more write reads in flight than the tag queue holds");

@@ -3,6 +3,8 @@
 // expected quiet in the first cycle it is killed, released and not killed again, lowest first.
 // The including testbench declares kill_valid, kill_slot, quiet_valid, quiet_slot, cycle, fail(),
 // sweep_active, sweep_cmd_valid and sweep_cmd, and supplies the command as sweep_command(slot).
+// It also declares KillLatency, the cycles from the kill port to the unit's own kill, and
+// kill_seen_valid and kill_seen_slot, the kill as the unit's quiet tracker sees it.
 localparam int unsigned SweepSlot = 1;
 localparam int unsigned SweepOther = 3;
 
@@ -37,7 +39,7 @@ always @(posedge clk_i) begin
     int pick;
     pick = -1;
     for (int s = 0; s < RhSlots; s++) begin
-      if (pick < 0 && model_killed[s] && !(kill_valid && kill_slot == RhSlotW'(s))
+      if (pick < 0 && model_killed[s] && !(kill_seen_valid && kill_seen_slot == RhSlotW'(s))
           && (s != SweepSlot || cycle >= sweep_release)) begin
         pick = s;
       end
@@ -57,7 +59,7 @@ always @(posedge clk_i) begin
       sweep_release = cycle;
     end
     if (quiet_valid) model_killed[quiet_slot] = 1'b0;
-    if (kill_valid) model_killed[kill_slot] = 1'b1;
+    if (kill_seen_valid) model_killed[kill_seen_slot] = 1'b1;
 
     case (sweep_state)
       SweepSend: begin
@@ -90,7 +92,7 @@ task automatic sweep_trial(bit check, int offset, int unsigned second);
   sweep_offset   = offset;
   sweep_second   = second;
   sweep_quiets   = 0;
-  sweep_expected = !check ? 1 : second == SweepSlot && offset <= 0 ? 1 : 2;
+  sweep_expected = !check ? 1 : second == SweepSlot && offset + int'(KillLatency) <= 0 ? 1 : 2;
   if (!check) sweep_release = 0;
   sweep_cmd = sweep_command(RhSlotW'(SweepSlot));
   @(posedge clk_i);

@@ -88,8 +88,15 @@ module tb_rh_fetch;
   rh_report_t                                                 rpt_o;
   logic                                                       kill_valid;
   logic            [          RhSlotW-1:0]                    kill_slot;
-  logic                                                       quiet_valid;
-  logic            [          RhSlotW-1:0]                    quiet_slot;
+  // the leaves act on the kill in its own cycle
+  localparam int unsigned KillLatency = 0;
+  logic               kill_seen_valid;
+  logic [RhSlotW-1:0] kill_seen_slot;
+
+  assign kill_seen_valid = kill_valid;
+  assign kill_seen_slot  = kill_slot;
+  logic               quiet_valid;
+  logic [RhSlotW-1:0] quiet_slot;
 
   rh_fetch #(
       .Cfg(Cfg)

@@ -15,7 +15,7 @@ module tb_rh_write;
   localparam int unsigned RateTrials = 6;
   localparam int unsigned LateTrials = 1;
   localparam int unsigned BehindTrials = 9;
-  localparam int unsigned BehindQuietBound = 2;
+  localparam int unsigned BehindQuietBound = 3;
   localparam int unsigned ErrorTrials = 6;
   localparam int unsigned LateKillCycles = 300;
   localparam int unsigned PerfTrials = 2;
@@ -67,8 +67,17 @@ module tb_rh_write;
   rh_extract_report_t                                    check_rpt;
   logic                                                  kill_valid;
   logic               [  RhSlotW-1:0]                    kill_slot;
-  logic                                                  quiet_valid;
-  logic               [  RhSlotW-1:0]                    quiet_slot;
+  // rh_write registers the kill before its quiet tracker
+  localparam int unsigned KillLatency = 1;
+  logic               kill_seen_valid = 1'b0;
+  logic [RhSlotW-1:0] kill_seen_slot = '0;
+
+  always @(posedge clk_i) begin
+    kill_seen_valid <= rst_ni && kill_valid;
+    kill_seen_slot  <= kill_slot;
+  end
+  logic               quiet_valid;
+  logic [RhSlotW-1:0] quiet_slot;
 
   rh_write #(
       .Cfg(Cfg)
@@ -1050,7 +1059,7 @@ module tb_rh_write;
       int pick;
       pick = -1;
       for (int s = 0; s < RhSlots; s++) begin
-        if (pick < 0 && behind_model_killed[s] && !(kill_valid && kill_slot == RhSlotW'(s))
+        if (pick < 0 && behind_model_killed[s] && !(kill_seen_valid && kill_seen_slot == RhSlotW'(s))
             && (s != SweepSlot || cycle >= behind_release)) begin
           pick = s;
         end
@@ -1066,7 +1075,7 @@ module tb_rh_write;
              pick
              ));
       if (quiet_valid) behind_model_killed[quiet_slot] = 1'b0;
-      if (kill_valid) behind_model_killed[kill_slot] = 1'b1;
+      if (kill_seen_valid) behind_model_killed[kill_seen_slot] = 1'b1;
     end
     if (rst_ni && quiet_valid) begin
       if (behind_quiets == 0) behind_first_quiet = cycle;
@@ -1124,7 +1133,7 @@ module tb_rh_write;
       main_kill_valid <= 1'b0;
       repeat (40) @(posedge clk_i);
       behind_check = 1'b0;
-      if (behind_quiets != (second == SweepSlot && offset <= 0 ? 1 : 2))
+      if (behind_quiets != (second == SweepSlot && offset + int'(KillLatency) <= 0 ? 1 : 2))
         fail($sformatf("behind offset %0d slot %0d: %0d quiet pulses", offset, second, behind_quiets
              ));
       foreach (behind_model_killed[s])
