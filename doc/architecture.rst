@@ -622,7 +622,7 @@ An entry freed by a grant seen in cycle t + 1 can be written again in cycle t + 
 Write granule reads
 ^^^^^^^^^^^^^^^^^^^
 
-A write granule read at ``lanes`` 2 and 4 is presented straight from the port and is always granted in the cycle in which it is presented, because the reads of one cycle at one leaf are consecutive granules of one run and lie in different pairs. ``granule_credit_o`` then stays at 2. At ``lanes`` 8 a refused write read waits in an ordered two-entry buffer (``rh_fetch_granule_port``), later reads of the port queue behind it, and ``rh_write`` must present a read only while ``granule_credit_o`` is not zero, which it checks against the credit of the cycle before less its read of that cycle. The buffer still takes its grant in the cycle in which it presents, a path through the leaves that the shipped builds (``lanes`` 2 and 4) do not contain. The granules of a port return in the order of its reads. The port swaps the halves of a granule that lies in an odd entry, once for all leaves.
+A write granule read at ``lanes`` 2 and 4 is presented straight from the port and is always granted in the cycle in which it is presented, because the reads of one cycle at one leaf are consecutive granules of one run and lie in different pairs. ``granule_credit_o`` then stays at 2. At ``lanes`` 8 a refused write read waits in an ordered two-entry buffer (``rh_fetch_granule_port``), later reads of the port queue behind it, and ``rh_write`` must present a read only while ``granule_credit_o`` is not zero. The buffer still takes its grant in the cycle in which it presents, a path through the leaves that the shipped builds (``lanes`` 2 and 4) do not contain. The granules of a port return in the order of its reads. The port swaps the halves of a granule that lies in an odd entry, once for all leaves.
 
 Leaf decision
 ^^^^^^^^^^^^^
