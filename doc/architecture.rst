@@ -1097,7 +1097,7 @@ An ABORT matched in the cycle in which ``rh_jobseq`` takes an error report of th
 Quiet of the merge tree
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Let k be the cycle in which ``kill_valid_i`` names a slot. From cycle k no merge node steps or closes a group of the slot, and the node clears its windows, its settled counts and its outstanding request at the end of cycle k. Each node registers the dead flags of the slots and gates its output with the registered copy, so ``out_valid_o`` comes from flops (four flops per node, 124 at ``fan_in`` 32). A block of the slot that leaves a node's merge network in cycle k is therefore still passed up. A parent queues it as dead, because the slot is dead at its input in that cycle, and drops it at the head, and in the root queue it is handled as the other blocks of the slot there. From k + 1 no node passes a block of the slot. The tie request (``tie_req_valid_o``) is the request register alone. In cycle k a request of the slot can therefore still be presented, and ``rh_tiebreak`` refuses it, because it takes no request of a slot whose kill is on its port in that cycle. The register is clear from k + 1. Blocks of the slot that wait in a node's input queue are dropped when they reach its head, and blocks of the slot already in the root queue leave it in queue order through the root port, where ``rh_write`` drops them.
+Let k be the cycle in which ``kill_valid_i`` names a slot. From cycle k no merge node steps or closes a group of the slot, and the node clears its windows, its settled counts and its outstanding request at the end of cycle k. Each node registers the dead flags of the slots and gates its output with the registered copy, so ``out_valid_o`` comes from flops (four flops per node, 124 at ``fan_in`` 32). A block of the slot that leaves a node's merge network in cycle k is therefore still passed up. A parent queues it as dead, because the slot is dead at its input in that cycle, and drops it at the head, and in the root queue it is handled as the other blocks of the slot there. From k + 1 no node passes a block of the slot. The tie request (``tie_req_valid_o``) is the request register alone. In cycle k a request of the slot can therefore still be presented, and the register is clear from k + 1. The node does not rely on ``rh_tiebreak`` refusing it. A request taken in cycle k belongs to a context of a killed slot, which sends no reply (Kill and changes of job), and the node ignores replies while it has no request outstanding. Blocks of the slot that wait in a node's input queue are dropped when they reach its head, and blocks of the slot already in the root queue leave it in queue order through the root port, where ``rh_write`` drops them.
 
 ``rh_mtree`` reports the slot quiet in the first cycle, from k + 4 on, in which no node holds a window, a merge network register or a tie request of the slot, no block of the slot is in the root queue, no new kill of the slot arrives and no lower slot is reported quiet. The node flags are registered, and the fixed age of four cycles covers them. From the quiet until the first block of a group of the slot that ``rh_jobseq`` presents after the job's completion, no block of the slot leaves the root.
 
