@@ -19,6 +19,7 @@ module tb_rh_write;
   localparam int unsigned ErrorTrials = 6;
   localparam int unsigned LateKillCycles = 300;
   localparam int unsigned PerfTrials = 2;
+  localparam int unsigned MeetTrials = 4;
   localparam int unsigned WatchdogCycles = 300000;
 
   logic clk_i = 1'b0;
@@ -177,7 +178,7 @@ module tb_rh_write;
   longint unsigned loaded_at[logic [31:0]];
   localparam int unsigned AllGroups = Groups + RateTrials + LateTrials + 2 * KillTrials
                                        + 2 * InFlightTrials + 2 * BehindTrials + 3 * ErrorTrials
-                                       + 2 * PerfTrials;
+                                       + 2 * PerfTrials + 2 * MeetTrials;
   int unsigned group_pending[AllGroups];
   int unsigned group_requests[AllGroups];
   int b_group[$];
@@ -1356,6 +1357,71 @@ module tb_rh_write;
     follow_group(SweepSlot, dst + 64'h18_0000);
   endtask
 
+  // Error response against the kill. The responses of a group are held with two bursts
+  // outstanding, and the first, an error, is released so that rh_write sees it offset cycles after
+  // the kill of its slot (negative: before it). An error response seen before the kill is
+  // reported in the next cycle, and one seen in the kill's cycle or later is never reported. A
+  // group of the same slot after the quiet must write exact.
+  task automatic kill_meet_trial(int offset, longint unsigned dst);
+    int unsigned     index;
+    int unsigned     quiets_before;
+    int              seen;
+    longint unsigned start;
+    index = groups.size();
+    add_group(SweepSlot, 1'b0, 16 * $urandom_range(1, 3), dst, 300, 150, Banks);
+    quiets_before = quiets;
+    error_resp    = AxiRespSlverr;
+    error_given   = 1'b0;
+    error_reports = 0;
+    error_hold    = 1'b1;
+    error_group   = int'(index);
+    start         = cycle;
+    while (group_pending[index] < 2 && cycle < start + 20000) @(posedge clk_i);
+    repeat (300) @(posedge clk_i);
+    if (group_pending[index] < 2 || error_given) fail("kill meet trial: setup not reached");
+
+    // the hold is released offset - 1 cycles after the kill is driven
+    for (int t = 0; t <= 4; t++) begin
+      if (t == 1 + offset) error_hold <= 1'b0;
+      if (t == 2) begin
+        main_kill_valid <= 1'b1;
+        main_kill_slot  <= RhSlotW'(SweepSlot);
+      end
+      if (t == 3) begin
+        kill_cycle = cycle;
+        killed_index = int'(index);
+        group_killed[index] = 1'b1;
+        main_kill_valid <= 1'b0;
+      end
+      @(posedge clk_i);
+    end
+    while (quiets == quiets_before && cycle < start + 60000) @(posedge clk_i);
+    if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", SweepSlot));
+    repeat (20) @(posedge clk_i);
+    if (!error_given) begin
+      fail("kill meet trial: no error response given");
+    end else begin
+      seen = int'(longint'(error_drive_cycle) + 1 - longint'(kill_cycle));
+      if (seen != offset)
+        fail($sformatf(
+             "kill meet trial: error response %0d cycles after the kill, meant %0d", seen, offset));
+      if (error_reports != (offset < 0 ? 1 : 0))
+        fail($sformatf(
+             "kill meet trial: %0d error reports for a response %0d cycles after the kill",
+             error_reports,
+             offset
+             ));
+      $display("error response %0d cycles after the kill: %0d error reports, quiet after %0d",
+               offset, error_reports, cycle - kill_cycle - 20);
+    end
+    if (reports == index) reports++;
+    error_hold   = 1'b0;
+    killed_index = -1;
+    error_group  = -1;
+    forget_group(index);
+    follow_group(SweepSlot, dst + 64'h18_0000);
+  endtask
+
   // Record count with a kill in mid-output. A final group of many bursts is killed after four of
   // its W beats and a long hold of the address channel, so that bursts wait behind the presented
   // one. PERF_RECORDS must grow by exactly the entries strobed in its W beats.
@@ -1608,6 +1674,10 @@ module tb_rh_write;
     dst += 64'h20_0000;
     conflict_trial(dst);
     dst += 64'h20_0000;
+    for (int offset = -1; offset + 1 < MeetTrials; offset++) begin
+      kill_meet_trial(offset, dst);
+      dst += 64'h20_0000;
+    end
     for (int unsigned k = 0; k < PerfTrials; k++) begin
       perf_trial(k % RhSlots, dst);
       dst += 64'h20_0000;
