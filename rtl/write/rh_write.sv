@@ -138,36 +138,26 @@ module rh_write
   endfunction
 
   // pipeline registers
-  block_t rq_q;
-  block_t d1_q;
-  block_t d2_q;
-  block_t jn_q;
-  logic [BlockW-1:0] next_id_q;
+  block_t               rq_q;
+  block_t               d1_q;
+  block_t               d2_q;
+  block_t               jn_q;
+  logic   [ BlockW-1:0] next_id_q;
 
-  logic rq_done;
-  logic rq_adv;
-  logic d1_adv;
-  logic d2_adv;
-  logic jn_done;
-  logic root_take;
-  logic root_drop;
-  logic read_take_ready;
-  logic rq_more;
-  logic rq_killed;
-
-  // The registered kill is applied at once to the groups of its slot, so a kill acts in the cycle
-  // after it arrives, as an unregistered kill acted through the killed flags.
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      kill_hit[g]     = kill_valid_q && group_q[g].cmd.slot == kill_slot_q;
-      group_killed[g] = group_q[g].killed || kill_hit[g];
-      group_final[g]  = group_q[g].cmd.final_pass;
-    end
-  end
+  logic                 rq_done;
+  logic                 rq_adv;
+  logic                 d1_adv;
+  logic                 d2_adv;
+  logic                 jn_done;
+  logic                 root_take;
+  logic                 root_drop;
+  logic                 read_take_ready;
+  logic                 rq_more;
+  logic                 rq_killed;
 
   // kill register
-  logic               kill_valid_q;
-  logic [RhSlotW-1:0] kill_slot_q;
+  logic                 kill_valid_q;
+  logic   [RhSlotW-1:0] kill_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,6 +166,16 @@ module rh_write
     end else begin
       kill_valid_q <= kill_valid_i;
       kill_slot_q  <= kill_slot_i;
+    end
+  end
+
+  // The registered kill is applied at once to the groups of its slot, so a kill acts in the cycle
+  // after it arrives, as an unregistered kill acted through the killed flags.
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      kill_hit[g]     = kill_valid_q && group_q[g].cmd.slot == kill_slot_q;
+      group_killed[g] = group_q[g].killed || kill_hit[g];
+      group_final[g]  = group_q[g].cmd.final_pass;
     end
   end
 
