@@ -15,10 +15,11 @@ module tb_rh_write;
   localparam int unsigned RateTrials = 6;
   localparam int unsigned LateTrials = 1;
   localparam int unsigned BehindTrials = 9;
-  localparam int unsigned BehindQuietBound = 2;
+  localparam int unsigned BehindQuietBound = 3;
   localparam int unsigned ErrorTrials = 6;
   localparam int unsigned LateKillCycles = 300;
   localparam int unsigned PerfTrials = 2;
+  localparam int unsigned MeetTrials = 4;
   localparam int unsigned WatchdogCycles = 300000;
 
   logic clk_i = 1'b0;
@@ -67,8 +68,17 @@ module tb_rh_write;
   rh_extract_report_t                                    check_rpt;
   logic                                                  kill_valid;
   logic               [  RhSlotW-1:0]                    kill_slot;
-  logic                                                  quiet_valid;
-  logic               [  RhSlotW-1:0]                    quiet_slot;
+  // rh_write registers the kill before its quiet tracker
+  localparam int unsigned KillLatency = 1;
+  logic               kill_seen_valid = 1'b0;
+  logic [RhSlotW-1:0] kill_seen_slot = '0;
+
+  always @(posedge clk_i) begin
+    kill_seen_valid <= rst_ni && kill_valid;
+    kill_seen_slot  <= kill_slot;
+  end
+  logic               quiet_valid;
+  logic [RhSlotW-1:0] quiet_slot;
 
   rh_write #(
       .Cfg(Cfg)
@@ -168,7 +178,7 @@ module tb_rh_write;
   longint unsigned loaded_at[logic [31:0]];
   localparam int unsigned AllGroups = Groups + RateTrials + LateTrials + 2 * KillTrials
                                        + 2 * InFlightTrials + 2 * BehindTrials + 3 * ErrorTrials
-                                       + 2 * PerfTrials;
+                                       + 2 * PerfTrials + 2 * MeetTrials;
   int unsigned group_pending[AllGroups];
   int unsigned group_requests[AllGroups];
   int b_group[$];
@@ -1050,7 +1060,7 @@ module tb_rh_write;
       int pick;
       pick = -1;
       for (int s = 0; s < RhSlots; s++) begin
-        if (pick < 0 && behind_model_killed[s] && !(kill_valid && kill_slot == RhSlotW'(s))
+        if (pick < 0 && behind_model_killed[s] && !(kill_seen_valid && kill_seen_slot == RhSlotW'(s))
             && (s != SweepSlot || cycle >= behind_release)) begin
           pick = s;
         end
@@ -1066,7 +1076,7 @@ module tb_rh_write;
              pick
              ));
       if (quiet_valid) behind_model_killed[quiet_slot] = 1'b0;
-      if (kill_valid) behind_model_killed[kill_slot] = 1'b1;
+      if (kill_seen_valid) behind_model_killed[kill_seen_slot] = 1'b1;
     end
     if (rst_ni && quiet_valid) begin
       if (behind_quiets == 0) behind_first_quiet = cycle;
@@ -1124,7 +1134,7 @@ module tb_rh_write;
       main_kill_valid <= 1'b0;
       repeat (40) @(posedge clk_i);
       behind_check = 1'b0;
-      if (behind_quiets != (second == SweepSlot && offset <= 0 ? 1 : 2))
+      if (behind_quiets != (second == SweepSlot && offset + int'(KillLatency) <= 0 ? 1 : 2))
         fail($sformatf("behind offset %0d slot %0d: %0d quiet pulses", offset, second, behind_quiets
              ));
       foreach (behind_model_killed[s])
@@ -1341,6 +1351,71 @@ module tb_rh_write;
     repeat (20) @(posedge clk_i);
     if (error_reports != 1) fail($sformatf("%0d error reports for one group", error_reports));
     if (reports == index) reports++;
+    killed_index = -1;
+    error_group  = -1;
+    forget_group(index);
+    follow_group(SweepSlot, dst + 64'h18_0000);
+  endtask
+
+  // Error response against the kill. The responses of a group are held with two bursts
+  // outstanding, and the first, an error, is released so that rh_write sees it offset cycles after
+  // the kill of its slot (negative: before it). An error response seen before the kill is
+  // reported in the next cycle, and one seen in the kill's cycle or later is never reported. A
+  // group of the same slot after the quiet must write exact.
+  task automatic kill_meet_trial(int offset, longint unsigned dst);
+    int unsigned     index;
+    int unsigned     quiets_before;
+    int              seen;
+    longint unsigned start;
+    index = groups.size();
+    add_group(SweepSlot, 1'b0, 16 * $urandom_range(1, 3), dst, 300, 150, Banks);
+    quiets_before = quiets;
+    error_resp    = AxiRespSlverr;
+    error_given   = 1'b0;
+    error_reports = 0;
+    error_hold    = 1'b1;
+    error_group   = int'(index);
+    start         = cycle;
+    while (group_pending[index] < 2 && cycle < start + 20000) @(posedge clk_i);
+    repeat (300) @(posedge clk_i);
+    if (group_pending[index] < 2 || error_given) fail("kill meet trial: setup not reached");
+
+    // the hold is released offset - 1 cycles after the kill is driven
+    for (int t = 0; t <= 4; t++) begin
+      if (t == 1 + offset) error_hold <= 1'b0;
+      if (t == 2) begin
+        main_kill_valid <= 1'b1;
+        main_kill_slot  <= RhSlotW'(SweepSlot);
+      end
+      if (t == 3) begin
+        kill_cycle = cycle;
+        killed_index = int'(index);
+        group_killed[index] = 1'b1;
+        main_kill_valid <= 1'b0;
+      end
+      @(posedge clk_i);
+    end
+    while (quiets == quiets_before && cycle < start + 60000) @(posedge clk_i);
+    if (quiets == quiets_before) fail($sformatf("no quiet for slot %0d after its kill", SweepSlot));
+    repeat (20) @(posedge clk_i);
+    if (!error_given) begin
+      fail("kill meet trial: no error response given");
+    end else begin
+      seen = int'(longint'(error_drive_cycle) + 1 - longint'(kill_cycle));
+      if (seen != offset)
+        fail($sformatf(
+             "kill meet trial: error response %0d cycles after the kill, meant %0d", seen, offset));
+      if (error_reports != (offset < 0 ? 1 : 0))
+        fail($sformatf(
+             "kill meet trial: %0d error reports for a response %0d cycles after the kill",
+             error_reports,
+             offset
+             ));
+      $display("error response %0d cycles after the kill: %0d error reports, quiet after %0d",
+               offset, error_reports, cycle - kill_cycle - 20);
+    end
+    if (reports == index) reports++;
+    error_hold   = 1'b0;
     killed_index = -1;
     error_group  = -1;
     forget_group(index);
@@ -1599,6 +1674,10 @@ module tb_rh_write;
     dst += 64'h20_0000;
     conflict_trial(dst);
     dst += 64'h20_0000;
+    for (int offset = -1; offset + 1 < MeetTrials; offset++) begin
+      kill_meet_trial(offset, dst);
+      dst += 64'h20_0000;
+    end
     for (int unsigned k = 0; k < PerfTrials; k++) begin
       perf_trial(k % RhSlots, dst);
       dst += 64'h20_0000;
