@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks (Rhine-MSE architecture, Quiet of the merge tree) added U1 to U6, and a review of the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports) added W1 and W2, and a review of the report of a bus error when its response arrives (Rhine-MSE architecture, Errors and abort, Kills in ``rh_fetch``, Group queue and kills and the run writer) added E1 to E8. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks (Rhine-MSE architecture, Quiet of the merge tree) added U1 to U6, and a review of the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports) added W1 and W2, and a review of the report of a bus error when its response arrives (Rhine-MSE architecture, Errors and abort, Kills in ``rh_fetch``, Group queue and kills and the run writer) added E1 to E8, and a review of the flops placed on the paths that ran from an input port of a unit to one of its outputs (Rhine-MSE architecture, Memory traffic, Kills in ``rh_gather``, Group queue and kills, Quiet of the merge tree, Merge cascade, Merge phase and Write granule reads) added V1 to V14. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -535,3 +535,85 @@ The rows E1 to E8 were worked on the design texts of the early bus-error report 
      - low
      - Errors gives the bound, and Concurrent events gives both outcomes.
      - the five ``bus_error_bound_*`` cases check the bound. No case places an ABORT around an error response.
+
+The rows V1 to V14 were worked on the design texts that register the ready of the multiplexers' client ports, the kill and quiet of ``rh_gather``, the root port, frees, kill and write read credit of ``rh_write``, the dead flags at the output of a merge node, the input of a stage of the merge cascade, the eligibility, last-beat flag and write granule grant of the ``rh_fetch`` leaves, and the request grant and kill of ``rh_tiebreak``. The RTL of these changes was being written while the review ran. The cases were worked against ``rh_skid``, ``rh_axi_guard``, ``rh_quiet_track``, the kill and quiet logic of ``rh_check``, the free match and offer of the ``rh_fetch`` leaf, the dead flags of the merge node and its input store and the request check of ``rh_tiebreak``, and against the changed RTL of the multiplexers, ``rh_write`` and ``rh_fetch`` as it stood during the review. Nothing was simulated for the review. No fault was found in the registered dead flags of the merge node, the root skid register of ``rh_write``, the registered eligibility of the leaves or the last-beat flag in the shared decode, which still leaves a dead run to close on its own last beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A descriptor read of ``rh_host``, which carries slot 0, and a read of ``rh_fetch`` for the job in slot 0 enter their client buffers in the same cycle while ARREADY is low, and slot 0 is then killed. The read multiplexer's count of requests taken and not yet sent added one per slot and cycle, so it reached zero with the fetch read still buffered, the job completed, and its AR left after the completion, checked against the windows of the slot's next job.
+     - medium
+     - The count adds every request taken in the cycle, up to four, from the cycle in which it enters a client buffer.
+     - ``host-mux-2`` and ``host-mux-4`` (``make test-host``), whose model counts every request taken. A copy with one count per slot and cycle fails ``host-mux-4``.
+   * - V2
+     - STATUS bit 0 must stay clear while a request waits in a client buffer, and the text did not count a buffered request as pending. The multiplexer testbench checked the idle outputs only against the bursts at its memory model.
+     - low
+     - The busy flag of the grant stage covers the buffers, and the text says so. The testbench fails an idle output while any request that it has had taken is unanswered.
+     - ``host-mux-2`` and ``host-mux-4`` (``make test-host``). A copy that leaves the buffers out of the busy flag fails at cycle 6.
+   * - V3
+     - With no grant register, the granted buffer head passes the round-robin arbiter, a 4:1 select and the 49-bit end address add of the window guard in one cycle, and the unchanged five cycles from a taken request to AR or AW rested on that path fitting the clock.
+     - low
+     - None needed. The flop-to-flop slack is +1,250.3 ps in the read multiplexer and +1,245.3 ps in the write multiplexer before placement.
+     - ``make pnr-synth-rh_syn_axi_rd_mux`` and ``make pnr-synth-rh_syn_axi_wr_mux``
+   * - V4
+     - An abort in mid-gather while the gather's client buffer in the read multiplexer is full, so ``rd_req_valid_o`` is up with ready low in the kill's cycle. The text had ``rh_gather`` withdraw the request at k + 1, against the request handshake that every other client keeps, and a multiplexer check that a refused request stays up and unchanged would fail on it.
+     - medium
+     - Read requests leave ``rh_gather`` from a request register that holds a presented request until it is taken, and the kill port only blocks its load in cycle k. A presented write address stays up and its W beats are sent. The quiet waits for the responses of both bursts.
+     - ``run_kill_stalled`` (``make test-gather``) with ARREADY and AWREADY low over k and k + 1, and the checks of the gather testbench that a presented request on either channel stays up and unchanged. A copy that drops the held write address is caught.
+   * - V5
+     - The quiet table gave a case for a gather command taken in the kill's cycle or the next, which cannot occur in the block, because ``rh_jobseq`` withdraws the command before the kill reaches the unit.
+     - low
+     - The row is removed, and the text gives the case only for a testbench that presents such a command, with its quiet in the fifth cycle after the take.
+     - the gather testbench, which measures that quiet
+   * - V6
+     - A report of the slot can now leave ``rh_gather`` in the kill's cycle, which the kill port gated before, and the text did not say why that changes no completion.
+     - low
+     - The text says that such a report is of a finished command and that ``rh_jobseq`` ignores every report of a slot in its kill state.
+     - no case places the last response of a gather in the kill's cycle
+   * - V7
+     - With the kill of ``rh_write`` registered, a write error response of a group of the slot in cycle k is taken before the kill marks the group, and the rule that a group whose kill arrives no later than its error response never reports the error could fail.
+     - low
+     - The registered kill counts as the group's mark in cycle k + 1 and sets its reported flag, so the report of an error taken in cycle k is masked, and the failed mark is cleared while the slot is killed.
+     - the report assertions of ``rh_write`` in every write bench and top-level case. No trial moves an error response across the kill's cycle.
+   * - V8
+     - The root skid register of ``rh_write`` moves the tree's quiet bound with ``rh_write`` at the root one cycle later, and neither the tree testbench, whose root port has no skid register, nor a top-level case measures it.
+     - low
+     - The text says that the figure is worked from the skid rule and not measured.
+     - none
+   * - V9
+     - At ``lanes`` 8 ``rh_write`` presents a write read against the registered credit less its read of the cycle before, so every refused write read costs one more cycle before the next read on that port.
+     - low
+     - None. At ``lanes`` 2 and 4 the credit stays at 2 and nothing changes. At ``lanes`` 8 the rate trials of the write bench give 8.00, 4.00 and 2.67 records per cycle for 16-, 32- and 48-byte records, but they have no refused read, so the cost of a refused read has not been measured against the earlier RTL.
+     - ``fetch-run-write_l8`` (``make test-write``), with 11,042 refused reads in its random groups and the data exact
+   * - V10
+     - The banks of a leaf still choose the write read that wins a bank pair, and ``rh_fetch_granule_grant`` forms the grant that the port acts on by the same rule, with nothing to check that the two agree. At ``lanes`` 8, with two write ports on one leaf and one pair at two rows, a difference would let the port drop a read whose bank was read for another port, or present again a read that was served, so a granule is lost or read twice.
+     - medium
+     - The leaf takes the grant of ``rh_fetch_granule_grant`` and selects data only for a read that asks and is granted, and ``rh_fetch_bank`` asserts for every asking write port that the grant equals its own decision of pair and row.
+     - the assertion in ``fetch_f8_l8_random`` (176 refused write reads), ``granule_port_l8`` and the fetch benches of ``make test-fetch``
+   * - V11
+     - The skid register at the input of each stage of the merge cascade is said to cost no cycle, and the rates of run generation had not been measured with it.
+     - low
+     - None needed. The rates are the same as without the skid registers: 0.9944 in the steady state and 0.870 from the first key for 16-byte records, 0.9918 and 0.9922 for 32 and 48 bytes, 0.8421 and 0.9143 for runs of 16 and 32 records of 32 bytes, and 0.8421 and 0.9126 for runs of 16 and 32 records of 48 bytes.
+     - the rates and kill trials of ``make test-rungen``
+   * - V12
+     - The text on write granule reads did not say where the new grant goes or that the leaf still decides the bank read itself.
+     - low
+     - The text gives both and the check of V10.
+     - no test, a text correction
+   * - V13
+     - The text of the merge tree's quiet had ``rh_tiebreak`` refuse a node's tie request presented in the kill's cycle, and the registered grant of ``rh_tiebreak`` has no kill term in its ready, so it can accept that request. Nothing is lost, because the node drops the request at the end of the cycle and the context is marked by the registered kill in the next cycle and sends no reply. The two texts disagree, and the check in ``rh_tiebreak`` that a node never withdraws a request must still allow the withdrawal in the cycle after a kill.
+     - medium
+     - Open.
+     - the kills swept over a root round trip in ``make test-mtree`` with the RTL engine, on the merged design
+   * - V14
+     - The root's ready now follows the registered busy flag of its context, and every other node waits one cycle more for its acceptance. The contexts are the smallest margin of the budget at use case 2.
+     - low
+     - Open until the tied rates are measured.
+     - ``test-mtree-rate-tied``, ``test-mtree-rate-tied-long`` and use case 2 of ``make measure``
