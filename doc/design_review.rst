@@ -536,7 +536,7 @@ The rows E1 to E8 were worked on the design texts of the early bus-error report 
      - Errors gives the bound, and Concurrent events gives both outcomes.
      - the five ``bus_error_bound_*`` cases check the bound, ``abort_at_error_rungen_write`` and ``abort_at_error_fetch_read`` place an ABORT 3 cycles before, in the cycle of and 3 and 24 cycles after an error response, and ``bus_error_pair_one_job`` places the errors of two units one cycle apart, in one cycle and four cycles apart (``make test-top``).
 
-The rows V1 to V14 were worked on the design texts that register the ready of the multiplexers' client ports, the kill and quiet of ``rh_gather``, the root port, frees, kill and write read credit of ``rh_write``, the dead flags at the output of a merge node, the input of a stage of the merge cascade, the eligibility, last-beat flag and write granule grant of the ``rh_fetch`` leaves, and the request grant and kill of ``rh_tiebreak``. The RTL of these changes was being written while the review ran. The cases were worked against ``rh_skid``, ``rh_axi_guard``, ``rh_quiet_track``, the kill and quiet logic of ``rh_check``, the free match and offer of the ``rh_fetch`` leaf, the dead flags of the merge node and its input store and the request check of ``rh_tiebreak``, and against the changed RTL of the multiplexers, ``rh_write`` and ``rh_fetch`` as it stood during the review. Nothing was simulated for the review. No fault was found in the registered dead flags of the merge node, the root skid register of ``rh_write``, the registered eligibility of the leaves or the last-beat flag in the shared decode, which still leaves a dead run to close on its own last beat.
+The rows V1 to V14 were worked on the design texts that register the ready of the multiplexers' client ports, the kill and quiet of ``rh_gather``, the root port, frees, kill and write read credit of ``rh_write``, the dead flags at the output of a merge node, the input of a stage of the merge cascade, the eligibility, last-beat flag and write granule grant of the ``rh_fetch`` leaves, and the request grant and kill of ``rh_tiebreak``. The last of these was not taken into the design (V14), so V13 stands for the merge tree's text only. The RTL of these changes was being written while the review ran. The cases were worked against ``rh_skid``, ``rh_axi_guard``, ``rh_quiet_track``, the kill and quiet logic of ``rh_check``, the free match and offer of the ``rh_fetch`` leaf, the dead flags of the merge node and its input store and the request check of ``rh_tiebreak``, and against the changed RTL of the multiplexers, ``rh_write`` and ``rh_fetch`` as it stood during the review. Nothing was simulated for the review. No fault was found in the registered dead flags of the merge node, the root skid register of ``rh_write``, the registered eligibility of the leaves or the last-beat flag in the shared decode, which still leaves a dead run to close on its own last beat.
 
 .. list-table::
    :header-rows: 1
@@ -615,5 +615,5 @@ The rows V1 to V14 were worked on the design texts that register the ready of th
    * - V14
      - The root's ready now follows the registered busy flag of its context, and every other node waits one cycle more for its acceptance. The contexts are the smallest margin of the budget at use case 2.
      - low
-     - None for the root, whose acceptance already followed the registered busy flag, so its round trip is unchanged. The cycle added to the other nodes is to be measured.
-     - ``test-mtree-rate-tied``, ``test-mtree-rate-tied-long`` and use case 2 of ``make measure``
+     - The change is not in the design. With it the tied root rate of the 8-way tree fell from 0.974 to 0.927 records per cycle, and use case 2 was not measured, so ``rh_tiebreak`` keeps its tie request ready and kill as they were and its paths from input to output ports stay a miss of its synthesis timing (Known issues of the README).
+     - ``test-mtree-rate-tied`` on the change
