@@ -610,8 +610,8 @@ The rows V1 to V14 were worked on the design texts that register the ready of th
    * - V13
      - The text of the merge tree's quiet had ``rh_tiebreak`` refuse a node's tie request presented in the kill's cycle, and the registered grant of ``rh_tiebreak`` has no kill term in its ready, so it can accept that request. Nothing is lost, because the node drops the request at the end of the cycle and the context is marked by the registered kill in the next cycle and sends no reply. The two texts disagree, and the check in ``rh_tiebreak`` that a node never withdraws a request must still allow the withdrawal in the cycle after a kill.
      - medium
-     - The merge tree's text no longer relies on a refusal. A request taken in the kill's cycle goes to a context that the registered kill marks in the next cycle and that sends no reply, and the node ignores replies with no request outstanding. The withdrawal check keeps the kill of the port, so a request refused in the kill's cycle may drop in the next. ``rh_tiebreak`` asserts that no context takes a request whose slot the registered kill names and that every request taken loads a context.
-     - the assertions of ``rh_tiebreak`` and ``rh_mtree_node`` in ``make test-mtree`` with the RTL engine. The two branches have not been run merged.
+     - The merge tree's text no longer relies on a refusal. A request of the slot presented in the kill's cycle is either refused or taken by a context that the kill marks and that sends no reply, and the node ignores replies with no request outstanding.
+     - the assertions of ``rh_mtree_node`` in ``make test-mtree`` with the RTL engine
    * - V14
      - The root's ready now follows the registered busy flag of its context, and every other node waits one cycle more for its acceptance. The contexts are the smallest margin of the budget at use case 2.
      - low
