@@ -24,6 +24,42 @@ set ::rh_boundaries {
   {rh_write quiet_slot_o rh_jobseq {quiet_slot_i[10] quiet_slot_i[11]} 1550}
   {rh_fetch granule_credit_o rh_write granule_credit_i 1125}
   {rh_write granule_req_valid_o rh_fetch granule_req_valid_i 1325}
+  {rh_jobseq kill_valid_o rh_tiebreak kill_valid_i 900}
+  {rh_jobseq kill_slot_o rh_tiebreak kill_slot_i 900}
+  {rh_tiebreak tie_rsp_valid_o rh_mtree_node tie_rsp_valid_i 1275}
+}
+
+# Ports of a part run are wires inside its unit, so their maximum delays come from the unit's
+# netlist (make part-budget-<unit>): the worst arrival at the part's input pins from the unit's
+# flops, and the worst delay from its output pins to the unit's flops. A row of kind "unit" gives
+# that figure, and the run takes it with rh_part_allowance added for the wires and buffers that
+# placement adds in the unit around the part. A row of kind "port" is a pin wired straight to a
+# port of the unit and takes the unit's own budget of that port as it is. A port with no row keeps
+# the half-cycle split. The figures are those of the unit's netlist on 879ca43.
+set ::rh_part_allowance 150
+set ::rh_part_ports {
+  {rh_tiebreak_engine input context_ready_i unit 526.6}
+  {rh_tiebreak_engine input context_first_i unit 124.7}
+  {rh_tiebreak_engine input context_level_i unit 128.0}
+  {rh_tiebreak_engine input context_word_i unit 99.4}
+  {rh_tiebreak_engine input context_byte_enable_i unit 394.7}
+  {rh_tiebreak_engine input context_end_word_i unit 105.4}
+  {rh_tiebreak_engine input context_finish_i unit 481.8}
+  {rh_tiebreak_engine input context_dead_i unit 243.4}
+  {rh_tiebreak_engine input context_hdr_i unit 106.5}
+  {rh_tiebreak_engine input context_valid_i unit 115.4}
+  {rh_tiebreak_engine input context_less_i unit 134.2}
+  {rh_tiebreak_engine input context_tied_i unit 101.9}
+  {rh_tiebreak_engine output context_compare_o unit 433.8}
+  {rh_tiebreak_engine output low_half_o unit 429.5}
+  {rh_tiebreak_engine output end_equal_o unit 341.4}
+  {rh_tiebreak_engine output differ_o unit 164.3}
+  {rh_tiebreak_engine output less_o unit 131.5}
+  {rh_tiebreak_engine output busy_o unit 333.4}
+  {rh_tiebreak_engine output busy_slot_o unit 328.5}
+  {rh_tiebreak_engine input kill_valid_i port 900}
+  {rh_tiebreak_engine input kill_slot_i port 900}
+  {rh_tiebreak_engine output rsp_valid_o port 1175}
 }
 
 # Port delays of a unit against core_clock. With a reference pin the ports launch and capture at
@@ -59,6 +95,14 @@ proc rh_port_delays { reference } {
   }
   dict for {output delay} $output_delays {
     set_output_delay -max $delay -clock core_clock {*}$options [get_ports $output]
+  }
+
+  foreach row $::rh_part_ports {
+    lassign $row part direction port kind figure
+    if { $design eq $part } {
+      set delay [expr {$kind eq "unit" ? $figure + $::rh_part_allowance : $figure}]
+      set_${direction}_delay -max $delay -clock core_clock {*}$options [get_ports $port]
+    }
   }
 }
 

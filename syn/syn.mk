@@ -30,6 +30,8 @@ PNR_PART_rh_fetch := rh_syn_fetch_leaf
 PNR_PART_rh_rungen := rh_syn_rungen_stage
 PNR_PART_rh_tiebreak := rh_tiebreak_engine
 pnr_runs = $(foreach unit,$(PNR_UNITS),$(or $(PNR_PART_$(unit)),$(unit)))
+# module of the part inside its unit, where the run takes it through a wrapper
+part_module = $(or $(PNR_PART_MODULE_$(1)),$(PNR_PART_$(1)))
 
 # Flow settings of one unit. The register files of rh_gather get a 3 micron halo, because with 2
 # microns its global routing ended with 1,248 overflows, nearly all on the tracks between them.
@@ -176,6 +178,16 @@ syn-unit-synth-%:
 # one unit through synthesis only, without timing
 syn-netlist-%:
 	$(call syn_run,$*,$*,,synth)
+
+# arrival at the input pins of a unit's part from the unit's flops, and output delay from its
+# output pins to them, on the unit's netlist at the default (part_budget.txt)
+part-budget-%: syn-netlist-%
+	cd $(SYN_BUILD)/$* && \
+	  RH_NETLIST=$(SYN_BUILD)/$*/results/asap7/$*/base/1_2_yosys.v RH_TOP=$* \
+	  RH_PART=$(call part_module,$*) RH_REPO=$(REPO) RH_SDC=$(REPO)/syn/constraints.sdc \
+	  RH_PLATFORM=$(SYN_PLATFORM) RH_REPORT=$(SYN_BUILD)/$*/part_budget.txt \
+	  sta -no_splash -exit $(REPO)/syn/part_budget.tcl > $(SYN_BUILD)/$*/part_budget.log 2>&1
+	@grep "^part" $(SYN_BUILD)/$*/part_budget.txt
 
 # the same at the size of its layout run
 pnr-synth-%:
