@@ -73,30 +73,23 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 | Refill bound, 4 decisions, 4 leaves | proof | unbounded | `formal` | 061273f |
 | Small netlist from X | outputs known | from the second edge | `gate-reset` | e79327c |
 | Small netlist, one case | passes | passes | `gate-top` | e79327c |
-| `rh_host` and multiplexers | slack at least 0 | 39,852 cells, 5,339 flops, +595.6 ps | `syn-unit-synth-rh_syn_host` | 9c433c1 |
-| `rh_jobseq` | slack at least 0 | 62,351 cells, 10,749 flops, +426.8 ps | `syn-unit-synth-rh_jobseq` | 752d9bf |
+| `rh_host` with the multiplexers, `rh_jobseq`, `rh_check`, `rh_gather` | slack at least 0 | +595.6, +426.8, +654.3 and +184.3 ps | `syn-unit-synth-<unit>` | 9c433c1, 752d9bf |
 | `rh_extract` | 150,000 cells | 182,626 cells (missed), 13,975 flops, +294.8 ps | `syn-unit-synth-rh_extract` | 752d9bf |
 | `rh_rungen` | 500,000 cells, 115,000 flops | 538,134 cells, 121,883 flops (both missed), +583.6 ps | `syn-unit-synth-rh_rungen` | 967550a |
 | `rh_fetch` | 350,000 cells | 470,518 cells (missed), 36,261 flops, +151.7 ps | `syn-unit-synth-rh_fetch` | 61ecb15 |
 | `rh_mtree_node` | 50,000 cells | 46,354 cells, 12,528 flops, +371.2 ps | `syn-unit-synth-rh_mtree_node` | 61ecb15 |
 | `rh_tiebreak` | 200,000 cells | 151,045 cells, 23,274 flops, +83.2 ps | `syn-unit-synth-rh_tiebreak` | 5327042 |
 | `rh_write` | 80,000 cells | 66,245 cells, 9,804 flops, +493.6 ps | `syn-unit-synth-rh_write` | 035f160 |
-| `rh_check` | slack at least 0 | 14,970 cells, 1,943 flops, +654.3 ps | `syn-unit-synth-rh_check` | 752d9bf |
-| `rh_gather` | slack at least 0 | 59,869 cells, 8,873 flops, +184.3 ps | `syn-unit-synth-rh_gather` | 752d9bf |
 
 ## Layout
 
-`make pnr` lays out each unit at the default up to 40,000 cells, otherwise at a reduced size or by a repeated part, and then the whole block at FAN_IN 8, LANES 2. Ports are launched at the earliest sink of the unit's own clock tree at each corner. Each boundary between units is budgeted once, half the cycle less the uncertainty on each side, with a per-wire table where a unit passes an input straight to an output, and `rst_ni` is timed in every unit run, so recovery and removal are checked (`syn/README.rst`, Constraints and Port timing). `syn/README.rst` has the table with every run's figures and hold buffer count.
+`make pnr` lays out each unit at the default up to 40,000 cells, otherwise at a reduced size or by a repeated part, and then the whole block at FAN_IN 8, LANES 2. Ports launch at the earliest sink of the unit's own clock tree at each corner. Each wire between units is budgeted once, half the cycle less the uncertainty on each side, with per-wire rows where a unit passes an input straight to an output and part budgets measured on the unit's netlist, and `rst_ni` is timed, so recovery and removal are checked. `syn/README.rst` gives every run's figures.
 
-- Routed with every check met under these constraints: `rh_check` (default, 4f7fff9) and `rh_host` alone (default, RTL of 17088ae with the flow files of aaacbcb).
-- Routed with every check met under the earlier constraints (30 % port budgets, `rst_ni` a false path), not yet laid out again: `rh_write` (8/2/24, aa238cc), the merge node (32/2/40, 6820eac) and the read multiplexer alone (default, 020c1a9).
-- Under the half-cycle budgets the synthesized netlists of the multiplexers, the merge node, the tie engine, the first `rh_rungen` stage, `rh_gather`, the `rh_fetch` leaf and `rh_write` have paths from an input port to an output port with no flop that miss (worst -989.9 ps in the tie engine). These need RTL changes (`syn/README.rst`, Port budgets).
-- The tie engine part of `rh_tiebreak` is routed with no DRC violation but misses setup by 97.3 ps at WC on a path from `context_level_i` to `less_o` with no flop (21f49f9, first attempt).
-- The write multiplexer alone at the default has not been run.
-- `rh_gather` at LANES 2 is missed after two attempts, because detailed routing passed 16 GB with 3,619 violations and was stopped.
-- `rh_fetch`, by one stream-buffer leaf, stopped in clock tree synthesis at its first attempt, because a delay buffer found no site.
-- The first cascade stage of `rh_rungen` and `rh_jobseq` (62,602 cells) have not been run. `rh_extract` has no layout, because it is past 40,000 cells at every size and its repeated part holds no flop.
-- The whole block has not been run, because its 1,015,518 cells would need 250 to 320 GB for detailed routing.
+- Routed with every check met under these constraints: `rh_check` (default, 4f7fff9) and `rh_host` alone (default, RTL of 17088ae).
+- Every output of the multiplexers, the merge node, `rh_write`, `rh_gather`, the first `rh_rungen` stage and the `rh_fetch` leaf is now driven from flops, and their synthesized netlists meet the half-cycle budgets (`pnr-synth-<run>`, worst +42.7 ps in `rh_write`). None of them has been laid out again since.
+- The tie engine and both multiplexers were being laid out when this was written. `rh_write` on its earlier RTL was stopped in detailed routing with no timing figures.
+- `rh_gather` at LANES 2 missed after two attempts (detailed routing past 16 GB with 3,619 violations), and the `rh_fetch` leaf stopped in clock tree synthesis at its one attempt.
+- `rh_jobseq` (62,602 cells) has no layout, and `rh_extract` none because it is past 40,000 cells at every size and its repeated part holds no flop. The whole block would need 250 to 320 GB for detailed routing.
 
 ## Known issues
 
@@ -109,12 +102,11 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 - `rh_fetch` misses its target, mostly in the word banks (about 204,000 cells).
 - `rh_rungen` misses both targets, because its flops hold records that cannot shrink without losing rate.
 - `make pnr` does not pass, for the units listed under Layout.
-- `rh_write` passes `chk_ready_i` from `rh_check` to `root_ready_o` and `free_valid_o` with no flop, so its unit run misses setup under the half-cycle budgets (-705.5 ps in synthesis at 8/2/24).
+- `rh_tiebreak` passes `tie_req_valid_i` to `tie_req_ready_o` and `word_credit_i` to `word_req_o` with no flop, so its synthesis timing misses the half-cycle budgets (-791.7 ps, `syn-unit-synth-rh_tiebreak`). Registering its request grant cost tied rate (0.974 to 0.927 in `test-mtree-rate-tied`) and was not taken. The port-to-port paths of the whole `rh_extract`, `rh_fetch` and `rh_rungen` have not been checked.
 - At the small build, while the memory holds the B response of one job's last index-list burst, no index-list burst of any later job is issued for 30,000 cycles and more, so `bus_error_pair_writer_two_jobs` cannot place two writer errors of different jobs one cycle apart there. The cause is not traced. The case passes at the default build.
 - `make synth-default` has not been run, because OpenSTA would need about 18 GB, so the default is timed with unit models good to about 65 ps.
 - One port reference pin serves both corners. Where the corners name different earliest sinks it falls back to their common driver (the root buffer in `rh_host` after clock tree synthesis), so some hold buffers may not be needed. `rh_check`, `rh_write` and the merge node were laid out with an 80 ps virtual clock or an ideal edge.
 - 28 BC Liberty arcs of HAxp5, XOR2 and XNOR2 have no WC match, and their BC timing is not checked.
-- The platform's flop models fail in Verilator 5.052, so Verilator gate runs use generated models.
 - `make gate-top` needs about 9 GB, and the `rh_rungen` netlist does not fit in `gate-units-top`.
 - The node proof with ties reaches no tied step and no second group, which only `formal-sva` checks. `formal-induct` fails for want of invariants.
 - The refill bound is proven for starved leaves at four leaves only, against a model of its caller that must follow `rh_fetch`.
@@ -123,6 +115,5 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 - Clients that reuse one tag across jobs are held at a change of slot for up to one memory round trip.
 - `rh_gather` takes a command only after the previous one reports, which costs about two read latencies per job.
 - The register port spaces writes two cycles apart, so `descriptor_read_ctrl_race` cannot place a CTRL write in the cycle a descriptor read is decided.
-- Clock gates are enable flops in RTL simulation and the proofs, so gated clocks run at gate level only.
 - The tree testbench models write reads as random bank-pair holds, not as the reads of `rh_write`.
 - Prefixes tied in groups of four give 0.87 records per cycle (`uc2_ties_of_four_rate`), with no target.
