@@ -244,7 +244,7 @@ Top-level cases
    * - ``bus_error_bound_writer_index``
      - As ``bus_error_bound_fetch_read``, with SLVERR on the third index-list write burst of the first job, which must end with BUS_ERROR from the writer.
    * - ``abort_at_error_rungen_write``
-     - The memory answers every burst after 20 cycles, in order and without stalls. Four jobs of 4,096 records in runs of 512 run one after another, each beside a job of 700 records. The B response of each job's third run-generation write burst is SLVERR and gated (see Gated errors), and the job is aborted so that the response reaches the port 3 cycles after the ABORT is matched, in the cycle of the match, 3 cycles before it and 24 cycles before it. A job whose ABORT is matched before the response must end ABORTED. An ABORT matched in the response's cycle or up to 15 cycles after it may give ABORTED or BUS_ERROR from run generation, and one matched 16 cycles or more after it must give BUS_ERROR, because the interface has the block take an error a few cycles after its response and gives no figure. The completion must be written within 4,096 cycles of the ABORT write for ABORTED and of the error response for BUS_ERROR. IRQ_STATUS bit 2 must be clear after an ABORTED job and set when the completion reached the port before the match. No request of the job's slot may follow its completion entry, every burst must be answered at idle (``drained``), and the other jobs must be exact.
+     - The memory answers every burst after 20 cycles, in order and without stalls. Four jobs of 4,096 records in runs of 512 run one after another, each beside a job of 700 records. The B response of each job's third run-generation write burst is SLVERR and gated (see Gated errors), and the job is aborted so that the response reaches the port 3 cycles after the ABORT is matched, in the cycle of the match, 3 cycles before it and 24 cycles before it. A job whose ABORT is matched before the response must end ABORTED. An ABORT matched in the response's cycle or up to 15 cycles after it may give ABORTED or BUS_ERROR from run generation, and one matched 16 cycles or more after it must give BUS_ERROR, because the interface has the block take an error a few cycles after its response and gives no figure. The completion must be written within 4,096 cycles of the ABORT write for ABORTED and of the error response for BUS_ERROR. IRQ_STATUS bit 2 must be clear after an ABORTED job and set when the completion reached the port before the match. No request of the job's slot may follow its completion entry, every burst must be answered at idle (``drained``), and the other jobs must be exact. It runs in the list ``top`` at the small build and in ``regress`` at the default build, as do ``abort_at_error_fetch_read``, ``bus_error_pair_one_job`` and ``bus_error_pair_fetch_two_jobs``, which take 77 to 180 s of one core at the default build.
    * - ``abort_at_error_fetch_read``
      - As ``abort_at_error_rungen_write``, with DECERR on the first beat of each job's third fetch read burst and a 6-byte key of two fields. The allowed status near the response is ABORTED or BUS_ERROR from fetch.
    * - ``bus_error_pair_one_job``
