@@ -116,4 +116,4 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 - `rh_gather` takes a command only after the previous one reports, which costs about two read latencies per job.
 - The register port spaces writes two cycles apart, so `descriptor_read_ctrl_race` cannot place a CTRL write in the cycle a descriptor read is decided.
 - The tree testbench models write reads as random bank-pair holds, not as the reads of `rh_write`.
-- Prefixes tied in groups of four give 0.87 records per cycle (`uc2_ties_of_four_rate`), with no target.
+- Prefixes tied in groups of four give 0.87 records per cycle (`uc2_ties_of_four_rate` in `regress`), with no target.
