@@ -49,7 +49,7 @@ The interface is specified in `doc/interface.rst` and the design in `doc/archite
 | `regress` | no | all unit tests, random cases, list `regress`, use cases over seeds, more builds |
 | `synth`, `pnr`, `gate` | no | see `syn/README.rst` |
 
-The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (8, 2, 24). A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within 120 minutes on two cores. A clean `.ci/run` of c2a9161 with an empty HOME passed on eight cores in 25 min 7 s (`make ci`) while a layout ran on two of them.
+The shipped builds are `default` (FAN_IN 32, LANES 4, MAX_KEY 40) and `small` (8, 2, 24). A clean `.ci/run` must stay under 180 core-minutes of CPU time, so that it passes within 120 minutes on two cores. A clean `.ci/run` of 725691e with an empty HOME passed on eight cores in 29 min 50 s (`make ci` 1,788 s) and used 174 core-minutes of CPU, while two layouts ran on four of the cores.
 
 ## Results
 
@@ -63,12 +63,12 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 | Use case 3, idle write cycles, second job's runs ready or still generating | at most 256 | 74 ready, 3,395 and 8,639 generating (missed) | `measure` | 061273f |
 | Use case 4, cycles from ABORT to completion, mid-pass, mid-gather alone and beside two jobs | at most 4,096 | 19, 56 and 117 | `measure` | 061273f |
 | Use case 4, queued aborts, held reads, ARREADY low and aborts in mid-group, both builds | at most 4,096 | 14 to 510 | `test-top` | 061273f |
-| Exact against the reference model | all jobs exact | 44 cases (default) and 52 (small) on c2a9161, 13 random at each build on e79327c | `test-top`, `test-random` | c2a9161, e79327c |
+| Exact against the reference model | all jobs exact | 46 cases (default) and 57 (small) on 725691e, 13 random at each build on e79327c | `test-top`, `test-random` | 725691e, e79327c |
 | Index order against NumPy lexsort | equal | equal in the same cases | `test-top`, `test-random` | 061273f, e79327c |
 | Whole block slack, 8/2/24 | at least 0 | +300.1 ps | `sta-small` | e79327c |
 | Whole block slack, linked netlists | at least 0 | +147.7 ps | `sta-linked-default` | 61ecb15, 96837a4 |
-| Coverage, lines and branches | 90 % | 95.8 and 97.4 % (default), 94.8 and 97.7 % (small), every cover bin hit but one excluded with its reason | `coverage` | c2a9161 |
-| Mutants | 30 rows, at most 2 waived | 43 rows, 39 killed by a test, M01 proven equivalent by eqy and M49 to M51 by an SBY miter, none waived | `mutants` | 061273f |
+| Coverage, lines and branches | 90 % | 95.8 and 97.4 % (default), 94.9 and 97.7 % (small, without the known-issue case that ends on its watchdog), every cover bin hit but one excluded at the default with its reason | `coverage` | 725691e |
+| Mutants | 30 rows, at most 2 waived | 43 rows, 39 killed by a test, M01 proven equivalent by eqy and M49 to M51 by an SBY miter, none waived | `mutants` | 725691e |
 | Merge node proofs, with tie model and untied | proof | bounded, 7 cycles, untied 10 (order) and 9 (count) | `formal` | 061273f |
 | Refill bound, 4 decisions, 4 leaves | proof | unbounded | `formal` | 061273f |
 | Small netlist from X | outputs known | from the second edge | `gate-reset` | e79327c |
@@ -85,9 +85,8 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 
 `make pnr` lays out each unit at the default up to 40,000 cells, otherwise at a reduced size or by a repeated part, and then the whole block at FAN_IN 8, LANES 2. Ports launch at the earliest sink of the unit's own clock tree at each corner. Each wire between units is budgeted once, half the cycle less the uncertainty on each side, with per-wire rows where a unit passes an input straight to an output and part budgets measured on the unit's netlist, and `rst_ni` is timed, so recovery and removal are checked. `syn/README.rst` gives every run's figures.
 
-- Routed with every check met under these constraints: `rh_check` (default, 4f7fff9) and `rh_host` alone (default, RTL of 17088ae).
-- Every output of the multiplexers, the merge node, `rh_write`, `rh_gather`, the first `rh_rungen` stage and the `rh_fetch` leaf is now driven from flops, and their synthesized netlists meet the half-cycle budgets (`pnr-synth-<run>`, worst +42.7 ps in `rh_write`). None of them has been laid out again since.
-- The tie engine and both multiplexers were being laid out when this was written. `rh_write` on its earlier RTL was stopped in detailed routing with no timing figures.
+- Routed with every check met under these constraints: `rh_check` (default, 4f7fff9), `rh_host` alone (default, RTL of 17088ae), the read multiplexer alone (default, RTL of aa9409d, flow files of 505c3a1) and the tie engine part of `rh_tiebreak` under its part budgets (default, RTL of 879ca43, flow files of 487f880).
+- Every output of the multiplexers, the merge node, `rh_write`, `rh_gather`, the first `rh_rungen` stage and the `rh_fetch` leaf is now driven from flops, and their synthesized netlists meet the half-cycle budgets (`pnr-synth-<run>`, worst +42.7 ps in `rh_write`). Apart from the read multiplexer, none of them has been laid out since. The write multiplexer's run was ended in global routing, and `rh_write` on its earlier RTL was stopped in detailed routing with no timing figures.
 - `rh_gather` at LANES 2 missed after two attempts (detailed routing past 16 GB with 3,619 violations), and the `rh_fetch` leaf stopped in clock tree synthesis at its one attempt.
 - `rh_jobseq` (62,602 cells) has no layout, and `rh_extract` none because it is past 40,000 cells at every size and its repeated part holds no flop. The whole block would need 250 to 320 GB for detailed routing.
 
