@@ -102,7 +102,7 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 - `rh_rungen` misses both targets, because its flops hold records that cannot shrink without losing rate.
 - `make pnr` does not pass, for the units listed under Layout.
 - `rh_tiebreak` passes `tie_req_valid_i` to `tie_req_ready_o` and `word_credit_i` to `word_req_o` with no flop, so its synthesis timing misses the half-cycle budgets (-791.7 ps, `syn-unit-synth-rh_tiebreak`). Registering its request grant cost tied rate (0.974 to 0.927 in `test-mtree-rate-tied`) and was not taken. The port-to-port paths of the whole `rh_extract`, `rh_fetch` and `rh_rungen` have not been checked.
-- At the small build, while the memory holds the B response of one job's last index-list burst, no index-list burst of any later job is issued for 30,000 cycles and more, so `bus_error_pair_writer_two_jobs` cannot place two writer errors of different jobs one cycle apart there. The cause is not traced. The case passes at the default build.
+- While the memory holds a write response of one pass, `rh_write` reports no later group, because it reports OK groups in order from the head of its group table. The next pass of a later job, and the completion of a later job whose final pass is written, wait for that response. `bus_error_pair_writer_two_jobs` holds job 0's response until job 1 presents an index-list burst, which at the small build needs job 1's first pass to be reported, so the case cannot finish there. It passes at the default build, where job 1 has one pass.
 - `make synth-default` has not been run, because OpenSTA would need about 18 GB, so the default is timed with unit models good to about 65 ps.
 - One port reference pin serves both corners. Where the corners name different earliest sinks it falls back to their common driver (the root buffer in `rh_host` after clock tree synthesis), so some hold buffers may not be needed. `rh_check`, `rh_write` and the merge node were laid out with an 80 ps virtual clock or an ideal edge.
 - 28 BC Liberty arcs of HAxp5, XOR2 and XNOR2 have no WC match, and their BC timing is not checked.
