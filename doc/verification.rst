@@ -481,7 +481,7 @@ Failures that stay in the unit suite are listed in ``dv/unit/known_issues.txt``.
 Measurements
 ------------
 
-``make measure`` runs the list ``measure`` at the default configuration. The two rate cases whose figure has no target (``uc2_long_keys_40_rate`` and ``uc2_ties_of_four_rate``) are in the list ``regress`` instead, because together they take about 11 minutes of one core, which the CI budget cannot take. It has a build of its own in ``build/tb-measure``, in which the per-cycle code is compiled with ``-O1`` (``MEASURE_OPT``). The compiler level changes only the speed of the simulation, never a cycle count. In the rate and changeover cases the memory answers every read after exactly 200 cycles and every write after 20 cycles, with no stalls and no reordering. The abort cases use the memory settings of the test list.
+``make measure`` runs the list ``measure`` at the default configuration. The two rate cases whose figure has no target (``uc2_long_keys_40_rate`` and ``uc2_ties_of_four_rate``) are in the list ``regress`` instead, because together they take about 11 minutes of one core, which the CI budget cannot take. The list ``measure`` has a build of its own in ``build/tb-measure``, in which the per-cycle code is compiled with ``-O1`` (``MEASURE_OPT``). The compiler level changes only the speed of the simulation, never a cycle count. In the rate and changeover cases the memory answers every read after exactly 200 cycles and every write after 20 cycles, with no stalls and no reordering. The abort cases use the memory settings of the test list.
 
 The port monitor pairs every W beat with its AW and counts a beat in the cycle in which both handshakes have taken place. The figures are taken from these beats.
 
