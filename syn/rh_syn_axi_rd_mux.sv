@@ -1,14 +1,17 @@
 `include "rh_axi_typedef.svh"
 
-`RH_AXI_TYPEDEF(syn_rd_axi, rh_pkg::RhAddrW, rh_pkg::RhAxiIdW, 512)
-
-// rh_axi_rd_mux alone at the default with the AXI types of rh_top_flat bound. Only the read
-// channels are ports, because the write channels of the structs are tied off or unread.
+// rh_axi_rd_mux alone with the AXI types of rh_top_flat bound for its configuration. Only the read
+// channels are ports, because the write channels of the structs are tied off or unread. The
+// structs are declared inside because they follow the bus width, and the channel ports are
+// vectors of their widths.
 module rh_syn_axi_rd_mux
   import rh_pkg::*;
 #(
-    localparam rh_cfg_t Cfg = RhCfgDefault,
-    localparam int unsigned BeatBits = rh_beat_bits(Cfg)
+    parameter rh_cfg_t Cfg = RhCfgDefault,
+    localparam int unsigned BeatBits = rh_beat_bits(Cfg),
+    // channel widths of RH_AXI_TYPEDEF
+    localparam int unsigned ArBits = RhAxiIdW + RhAddrW + 20,
+    localparam int unsigned RBits = RhAxiIdW + BeatBits + 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,16 +30,26 @@ module rh_syn_axi_rd_mux
     output logic [RhSlotW-1:0] fault_slot_o,
     output logic [        3:0] fault_unit_o,
 
-    output syn_rd_axi_ax_t ar_o,
-    output logic           ar_valid_o,
-    input  logic           ar_ready_i,
-    input  syn_rd_axi_r_t  r_i,
-    input  logic           r_valid_i,
-    output logic           r_ready_o,
+    output logic [ArBits-1:0] ar_o,
+    output logic              ar_valid_o,
+    input  logic              ar_ready_i,
+    input  logic [ RBits-1:0] r_i,
+    input  logic              r_valid_i,
+    output logic              r_ready_o,
 
     output logic               idle_o,
     output logic [RhSlots-1:0] slot_pending_o
 );
+
+  `RH_AXI_TYPEDEF(syn_rd_axi, RhAddrW, RhAxiIdW, BeatBits)
+
+  // port widths against the structs
+  if ($bits(syn_rd_axi_ax_t) != ArBits) begin : gen_ar_width_error
+    $error("ar_o is not as wide as its struct");
+  end
+  if ($bits(syn_rd_axi_r_t) != RBits) begin : gen_r_width_error
+    $error("r_i is not as wide as its struct");
+  end
 
   syn_rd_axi_req_t axi_req;
   syn_rd_axi_rsp_t axi_rsp;

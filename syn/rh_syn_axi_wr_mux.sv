@@ -1,15 +1,19 @@
 `include "rh_axi_typedef.svh"
 
-`RH_AXI_TYPEDEF(syn_wr_axi, rh_pkg::RhAddrW, rh_pkg::RhAxiIdW, 512)
-
-// rh_axi_wr_mux alone at the default with the AXI types of rh_top_flat bound. Only the write
-// channels are ports, because the read channels of the structs are tied off or unread.
+// rh_axi_wr_mux alone with the AXI types of rh_top_flat bound for its configuration. Only the write
+// channels are ports, because the read channels of the structs are tied off or unread. The
+// structs are declared inside because they follow the bus width, and the channel ports are
+// vectors of their widths.
 module rh_syn_axi_wr_mux
   import rh_pkg::*;
 #(
-    localparam rh_cfg_t Cfg = RhCfgDefault,
+    parameter rh_cfg_t Cfg = RhCfgDefault,
     localparam int unsigned BeatBits = rh_beat_bits(Cfg),
-    localparam int unsigned BeatBytes = rh_beat_bytes(Cfg)
+    localparam int unsigned BeatBytes = rh_beat_bytes(Cfg),
+    // channel widths of RH_AXI_TYPEDEF
+    localparam int unsigned AwBits = RhAxiIdW + RhAddrW + 20,
+    localparam int unsigned WBits = BeatBits + BeatBytes + 1,
+    localparam int unsigned BBits = RhAxiIdW + 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,18 +37,31 @@ module rh_syn_axi_wr_mux
     output logic [RhSlotW-1:0] fault_slot_o,
     output logic [        3:0] fault_unit_o,
 
-    output syn_wr_axi_ax_t aw_o,
-    output logic           aw_valid_o,
-    input  logic           aw_ready_i,
-    output syn_wr_axi_w_t  w_o,
-    output logic           w_valid_o,
-    input  logic           w_ready_i,
-    input  syn_wr_axi_b_t  b_i,
-    input  logic           b_valid_i,
-    output logic           b_ready_o,
+    output logic [AwBits-1:0] aw_o,
+    output logic              aw_valid_o,
+    input  logic              aw_ready_i,
+    output logic [ WBits-1:0] w_o,
+    output logic              w_valid_o,
+    input  logic              w_ready_i,
+    input  logic [ BBits-1:0] b_i,
+    input  logic              b_valid_i,
+    output logic              b_ready_o,
 
     output logic idle_o
 );
+
+  `RH_AXI_TYPEDEF(syn_wr_axi, RhAddrW, RhAxiIdW, BeatBits)
+
+  // port widths against the structs
+  if ($bits(syn_wr_axi_ax_t) != AwBits) begin : gen_aw_width_error
+    $error("aw_o is not as wide as its struct");
+  end
+  if ($bits(syn_wr_axi_w_t) != WBits) begin : gen_w_width_error
+    $error("w_o is not as wide as its struct");
+  end
+  if ($bits(syn_wr_axi_b_t) != BBits) begin : gen_b_width_error
+    $error("b_i is not as wide as its struct");
+  end
 
   syn_wr_axi_req_t axi_req;
   syn_wr_axi_rsp_t axi_rsp;

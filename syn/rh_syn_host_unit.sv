@@ -2,11 +2,12 @@
 
 `RH_AXIL_TYPEDEF(syn_host_axil, 12)
 
-// rh_host alone at the default, with the register port type of rh_top_flat bound
+// rh_host alone with the register port type of rh_top_flat bound, which does not depend on the
+// configuration
 module rh_syn_host_unit
   import rh_pkg::*;
 #(
-    localparam rh_cfg_t Cfg = RhCfgDefault,
+    parameter rh_cfg_t Cfg = RhCfgDefault,
     localparam int unsigned BeatBits = rh_beat_bits(Cfg),
     localparam int unsigned BeatBytes = rh_beat_bytes(Cfg)
 ) (
