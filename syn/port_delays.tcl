@@ -29,39 +29,6 @@ set ::rh_boundaries {
   {rh_tiebreak tie_rsp_valid_o rh_mtree_node tie_rsp_valid_i 1275}
 }
 
-# Ports of a part run are wires inside its unit, so their maximum delays come from the unit's
-# netlist (make part-budget-<unit>): the worst arrival at the part's input pins from the unit's
-# flops, and the worst delay from its output pins to the unit's flops. A row of kind "unit" gives
-# that figure, and the run takes it with rh_part_allowance added for the wires and buffers that
-# placement adds in the unit around the part. A row of kind "port" is a pin wired straight to a
-# port of the unit and takes the unit's own budget of that port as it is. A port with no row keeps
-# the half-cycle split. The figures are those of the unit's netlist on 879ca43.
-set ::rh_part_allowance 150
-set ::rh_part_ports {
-  {rh_tiebreak_engine input context_ready_i unit 526.6}
-  {rh_tiebreak_engine input context_first_i unit 124.7}
-  {rh_tiebreak_engine input context_level_i unit 128.0}
-  {rh_tiebreak_engine input context_word_i unit 99.4}
-  {rh_tiebreak_engine input context_byte_enable_i unit 394.7}
-  {rh_tiebreak_engine input context_end_word_i unit 105.4}
-  {rh_tiebreak_engine input context_finish_i unit 481.8}
-  {rh_tiebreak_engine input context_dead_i unit 243.4}
-  {rh_tiebreak_engine input context_hdr_i unit 106.5}
-  {rh_tiebreak_engine input context_valid_i unit 115.4}
-  {rh_tiebreak_engine input context_less_i unit 134.2}
-  {rh_tiebreak_engine input context_tied_i unit 101.9}
-  {rh_tiebreak_engine output context_compare_o unit 433.8}
-  {rh_tiebreak_engine output low_half_o unit 429.5}
-  {rh_tiebreak_engine output end_equal_o unit 341.4}
-  {rh_tiebreak_engine output differ_o unit 164.3}
-  {rh_tiebreak_engine output less_o unit 131.5}
-  {rh_tiebreak_engine output busy_o unit 333.4}
-  {rh_tiebreak_engine output busy_slot_o unit 328.5}
-  {rh_tiebreak_engine input kill_valid_i port 900}
-  {rh_tiebreak_engine input kill_slot_i port 900}
-  {rh_tiebreak_engine output rsp_valid_o port 1175}
-}
-
 # Port delays of a unit against core_clock. With a reference pin the ports launch and capture at
 # the clock arrival on that pin at each corner, and without one at the clock edge itself.
 proc rh_port_delays { reference } {
@@ -95,14 +62,6 @@ proc rh_port_delays { reference } {
   }
   dict for {output delay} $output_delays {
     set_output_delay -max $delay -clock core_clock {*}$options [get_ports $output]
-  }
-
-  foreach row $::rh_part_ports {
-    lassign $row part direction port kind figure
-    if { $design eq $part } {
-      set delay [expr {$kind eq "unit" ? $figure + $::rh_part_allowance : $figure}]
-      set_${direction}_delay -max $delay -clock core_clock {*}$options [get_ports $port]
-    }
   }
 }
 
@@ -140,52 +99,92 @@ proc rh_reset_synchronizer_only { port } {
   return 1
 }
 
-# sink of the smallest tree latency at one corner, from the min column of the latency report
+# sink of the smallest latency of core_clock at one corner and that latency, from the min column of
+# the latency report
 proc rh_earliest_sink { corner } {
   sta::redirect_string_begin
   report_clock_latency -clocks core_clock -scenes $corner
   set report [sta::redirect_string_end]
   foreach line [split $report "\n"] {
-    if { [regexp {^\s*-?[0-9.]+$} [string range $line 0 6]]
-      && [regexp {network latency (\S+)$} $line -> pin] } {
-      return $pin
+    if { [regexp {^\s*(-?[0-9.]+)\s+network latency (\S+)$} $line -> latency pin] } {
+      return [list $pin $latency]
     }
   }
   error "rh_earliest_sink: no sink latency of core_clock at $corner"
 }
 
-# pins of the tree from one sink back to the net of the clock port
-proc rh_clock_path { sink } {
-  set path [list $sink]
-  set pin [get_pins $sink]
-  while { 1 } {
-    set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction==output"]
-    if { [llength $drivers] != 1 } {
-      return $path
-    }
-    lappend path [get_full_name $drivers]
-    set pin {}
-    foreach input [get_pins -of_objects [get_cells -of_objects $drivers] -filter "direction==input"] {
-      if { [llength [get_property $input clocks]] > 0 } {
-        set pin $input
-      }
-    }
-    if { $pin eq {} } {
-      return $path
-    }
-    lappend path [get_full_name $pin]
+# early arrival of the rising clock edge at a pin of the tree, or nothing where the pin sees only
+# the inverted edge
+proc rh_early_arrival { pin corner } {
+  sta::redirect_string_begin
+  set failed [catch {report_arrival -scene $corner $pin} message]
+  set report [sta::redirect_string_end]
+  if { $failed } {
+    error "rh_early_arrival: [get_full_name $pin] at $corner: $message"
   }
+  foreach line [split $report "\n"] {
+    if { [regexp {^\(core_clock \^\) r (-?[0-9.]+):} $line -> arrival] } {
+      return $arrival
+    }
+  }
+  return {}
 }
 
-# Reference pin on a built tree: the earliest sink, if it is the same at every corner, and
-# otherwise the last pin of the tree that feeds the earliest sink of every corner, so that at no
-# corner do the ports launch later than the earliest sink. An empty result is the clock edge.
-proc rh_port_reference { } {
-  set sinks [lsort -unique [lmap corner $::env(CORNERS) {rh_earliest_sink $corner}]]
-  set common [rh_clock_path [lindex $sinks 0]]
-  foreach sink [lrange $sinks 1 end] {
-    set path [rh_clock_path $sink]
-    set common [lmap pin $common {expr {$pin in $path ? $pin : [continue]}}]
+# pins of the clock tree between the clock port and the sinks, as objects: the input and output of
+# every cell whose one output carries the clock, such as a buffer, an inverter or a clock gate
+proc rh_tree_pins { } {
+  set pins {}
+  set nets [lmap source [get_property [get_clocks core_clock] sources] {
+    get_nets [get_full_name $source]
+  }]
+  while { [llength $nets] > 0 } {
+    set next {}
+    foreach net $nets {
+      foreach load [get_pins -quiet -of_objects $net -filter "direction==input"] {
+        set driven [get_pins -quiet -of_objects [get_cells -of_objects $load] \
+          -filter "direction==output"]
+        if { [llength $driven] != 1 || [llength [get_property $driven clocks]] == 0 } {
+          continue
+        }
+        lappend pins $load $driven
+        lappend next {*}[get_nets -quiet -of_objects $driven]
+      }
+    }
+    set nets $next
   }
-  return [lindex $common 0]
+  return $pins
+}
+
+# Reference pin on a built tree: the pin of the tree whose rising clock arrives latest relative to
+# the earliest sink at every corner, among those where it arrives no later than the earliest sink
+# at any corner. The earliest sinks of the two corners often differ, and a pin shared by both
+# paths can be the root of the tree, so every buffer pin is a candidate, not only those paths. An
+# empty result is the clock edge.
+proc rh_port_reference { } {
+  set earliest [dict create]
+  set sinks {}
+  foreach corner $::env(CORNERS) {
+    lassign [rh_earliest_sink $corner] sink latency
+    dict set earliest $corner $latency
+    lappend sinks [get_pins $sink]
+  }
+  set best {}
+  set best_share 0.0
+  foreach pin [concat $sinks [rh_tree_pins]] {
+    set share 1.0
+    foreach corner $::env(CORNERS) {
+      set arrival [rh_early_arrival $pin $corner]
+      set limit [dict get $earliest $corner]
+      if { $arrival eq {} || $arrival > $limit || $limit <= 0.0 } {
+        set share -1.0
+        break
+      }
+      set share [expr {min($share, $arrival / $limit)}]
+    }
+    if { $share > $best_share } {
+      set best $pin
+      set best_share $share
+    }
+  }
+  return [expr {$best eq {} ? {} : [get_full_name $best]}]
 }

@@ -1,9 +1,9 @@
 `include "rh_axi_typedef.svh"
 
-// rh_axi_rd_mux alone with the AXI types of rh_top_flat bound for its configuration. Only the read
-// channels are ports, because the write channels of the structs are tied off or unread. The
-// structs are declared inside because they follow the bus width, and the channel ports are
-// vectors of their widths.
+// rh_axi_rd_mux alone with the AXI types and the slot hold of rh_top bound for its configuration.
+// Only the read channels are ports, because the write channels of the structs are tied off or
+// unread. The structs are declared inside because they follow the bus width, and the channel ports
+// are vectors of their widths.
 module rh_syn_axi_rd_mux
   import rh_pkg::*;
 #(
@@ -64,7 +64,8 @@ module rh_syn_axi_rd_mux
   rh_axi_rd_mux #(
       .Cfg      (Cfg),
       .axi_req_t(syn_rd_axi_req_t),
-      .axi_rsp_t(syn_rd_axi_rsp_t)
+      .axi_rsp_t(syn_rd_axi_rsp_t),
+      .SlotHold (~(4'b0001 << RdClientFetch))
   ) u_rd_mux (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -1,9 +1,9 @@
 `include "rh_axi_typedef.svh"
 
-// rh_axi_wr_mux alone with the AXI types of rh_top_flat bound for its configuration. Only the write
-// channels are ports, because the read channels of the structs are tied off or unread. The
-// structs are declared inside because they follow the bus width, and the channel ports are
-// vectors of their widths.
+// rh_axi_wr_mux alone with the AXI types and the slot hold of rh_top bound for its configuration.
+// Only the write channels are ports, because the read channels of the structs are tied off or
+// unread. The structs are declared inside because they follow the bus width, and the channel ports
+// are vectors of their widths.
 module rh_syn_axi_wr_mux
   import rh_pkg::*;
 #(
@@ -77,7 +77,8 @@ module rh_syn_axi_wr_mux
   rh_axi_wr_mux #(
       .Cfg      (Cfg),
       .axi_req_t(syn_wr_axi_req_t),
-      .axi_rsp_t(syn_wr_axi_rsp_t)
+      .axi_rsp_t(syn_wr_axi_rsp_t),
+      .SlotHold (~(4'b0001 << WrClientWrite))
   ) u_wr_mux (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

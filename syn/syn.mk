@@ -1,37 +1,38 @@
 # synthesis and layout with OpenROAD-flow-scripts, outside the per-landing CI
 FLOW_HOME ?= /opt/orfs/flow
 SYN_BUILD := $(BUILD)/syn
-SYN_CORES ?= 2
+SYN_CORES ?= $(shell nproc)
 # The wrappers bind the struct types of a module that has no usable default for them: the register
-# and AXI types of rh_host and each multiplexer alone, of rh_host with both multiplexers, and those
-# of the parts laid out in place of a unit.
-SYN_WRAPPERS := rh_syn_host rh_syn_host_unit rh_syn_axi_rd_mux rh_syn_axi_wr_mux rh_syn_fetch_leaf \
-  rh_syn_rungen_stage
+# and AXI types of rh_host and each multiplexer alone, and of rh_host with both multiplexers.
+SYN_WRAPPERS := rh_syn_host rh_syn_host_unit rh_syn_axi_rd_mux rh_syn_axi_wr_mux
 SYN_FILES = $(shell $(PYTHON) syn/flist.py $(REPO) $(RTL_F)) \
   $(foreach wrapper,$(SYN_WRAPPERS),$(REPO)/syn/$(wrapper).sv)
 SYN_PLATFORM := $(FLOW_HOME)/platforms/asap7
 
-PNR_UNITS := rh_syn_host_unit rh_syn_axi_rd_mux rh_syn_axi_wr_mux rh_jobseq rh_extract rh_rungen \
-  rh_fetch rh_mtree_node rh_tiebreak rh_write rh_check rh_gather
+# Both builds are past 40,000 cells, so each is laid out unit by unit, with rh_host and each
+# multiplexer through its wrapper.
+PNR_UNITS := rh_syn_host_unit rh_syn_axi_rd_mux rh_syn_axi_wr_mux rh_check rh_mtree_node rh_write \
+  rh_gather rh_tiebreak rh_jobseq rh_extract rh_fetch rh_rungen
 
-# Units past 40,000 cells at the default are laid out at a reduced size, given as FAN_IN, LANES and
-# MAX_KEY of their configuration struct, in a run folder of their own so that a synthesis at the
-# default in build/syn/<unit> is never taken up by the layout. rh_gather depends on LANES alone.
-PNR_CFG_rh_gather := 8 2 24
+# A unit past 40,000 cells at the default is laid out at a reduced size, given as FAN_IN, LANES and
+# MAX_KEY of its configuration struct, in a run folder of its own so that a synthesis at the default
+# in build/syn/<unit> is never taken up by the layout. The merge node keeps FAN_IN 32 and MAX_KEY
+# 40, because LANES 2 alone brings it below 40,000 cells and keeps every structure of the node.
+# rh_jobseq is past 40,000 cells at every size and no smaller at 8/2/24, so it keeps the default.
 PNR_CFG_rh_mtree_node := 32 2 40
 PNR_CFG_rh_write := 8 2 24
+PNR_CFG_rh_gather := 8 2 24
+PNR_CFG_rh_tiebreak := 8 2 24
+PNR_CFG_rh_extract := 8 2 24
+PNR_CFG_rh_fetch := 8 2 24
+PNR_CFG_rh_rungen := 8 2 24
 pnr_name = $(if $(PNR_CFG_$(1)),$(1)_reduced,$(1))
 
-# A unit past 40,000 cells at every size is laid out by one of its repeated parts at the default,
-# which pnr-units runs in place of the unit: a stream buffer leaf with its bank for rh_fetch, the
-# first merge cascade stage for rh_rungen, and a suffix-compare engine for rh_tiebreak. rh_extract
-# has no such part, because its repeated key map per lane holds no flop.
-PNR_PART_rh_fetch := rh_syn_fetch_leaf
-PNR_PART_rh_rungen := rh_syn_rungen_stage
-PNR_PART_rh_tiebreak := rh_tiebreak_engine
-pnr_runs = $(foreach unit,$(PNR_UNITS),$(or $(PNR_PART_$(unit)),$(unit)))
-# module of the part inside its unit, where the run takes it through a wrapper
-part_module = $(or $(PNR_PART_MODULE_$(1)),$(PNR_PART_$(1)))
+# The small build is laid out unit by unit at its own size. A unit whose run for the default is
+# already at that size shares that run.
+PNR_SMALL_CFG := 8 2 24
+same_text = $(if $(subst x$(1),,x$(2))$(subst x$(2),,x$(1)),,same)
+small_name = $(if $(call same_text,$(PNR_CFG_$(1)),$(PNR_SMALL_CFG)),$(1)_reduced,$(1)_small)
 
 # Flow settings of one unit. The register files of rh_gather get a 3 micron halo, because with 2
 # microns its global routing ended with 1,248 overflows, nearly all on the tracks between them.
@@ -138,23 +139,50 @@ sta-linked-default: synth-glue $(linked_needs) $(foreach unit,$(linked_models),$
 	  expected="$(linked_expected)"; \
 	  test "$$found" = "$${expected%,}" || { echo "sta-linked-default: black boxes $$found"; exit 1; }
 
-pnr-top:
-	$(call syn_run,top_small,rh_top_flat,FanIn 8 Lanes 2 MaxKey 24,finish)
-	$(call pnr_report,top_small,rh_top_flat,FanIn 8 Lanes 2 MaxKey 24)
-
 synth-units:
 	@for u in $(PNR_UNITS); do \
 	  $(MAKE) -s syn-unit-synth-$$u || exit 1; \
 	done
 
-pnr-units:
-	@for u in $(pnr_runs); do \
-	  $(MAKE) -s syn-unit-$$u || exit 1; \
+# Every run of a build is taken to its end even where an earlier one missed, and the target then
+# fails if any run missed or left no report. $(1) target prefix, $(2) run name function, $(3) title
+define pnr_build
+	@for u in $(PNR_UNITS); do \
+	  $(MAKE) -s $(1)-$$u || true; \
 	done
+	@echo "$(3):"; missed=0; \
+	  for run in $(foreach unit,$(PNR_UNITS),$(unit):$(call $(2),$(unit))); do \
+	    report=$(SYN_BUILD)/$${run#*:}/pnr_report.txt; \
+	    result=$$(tail -n 1 $$report 2>/dev/null | grep -E "^(PASS|MISS) " || echo "NO-REPORT $${run#*:}"); \
+	    echo "  $${run%%:*} $$result"; \
+	    case "$$result" in PASS*) ;; *) missed=1;; esac; \
+	  done; \
+	  test $$missed -eq 0
+endef
 
+pnr-units:
+	$(call pnr_build,syn-unit,pnr_name,default build unit by unit)
+
+pnr-top:
+	$(call pnr_build,syn-small,small_name,small build unit by unit)
+
+pnr:
+	@status=0; \
+	  $(MAKE) -s pnr-units || status=1; \
+	  $(MAKE) -s pnr-top || status=1; \
+	  exit $$status
+
+# one unit laid out for the default build, then its report
 syn-unit-%:
+	rm -f $(SYN_BUILD)/$(call pnr_name,$*)/pnr_report.txt
 	$(call syn_run,$(call pnr_name,$*),$*,,finish,$(PNR_CFG_$*))
 	$(call pnr_report,$(call pnr_name,$*),$*,,$(PNR_CFG_$*))
+
+# one unit laid out for the small build, then its report
+syn-small-%:
+	rm -f $(SYN_BUILD)/$(call small_name,$*)/pnr_report.txt
+	$(call syn_run,$(call small_name,$*),$*,,finish,$(PNR_SMALL_CFG))
+	$(call pnr_report,$(call small_name,$*),$*,,$(PNR_SMALL_CFG))
 
 # figures of a finished layout: slack at every corner with the routed parasitics, then the summary
 define pnr_report
@@ -166,7 +194,12 @@ endef
 pnr-report-%:
 	$(call pnr_report,$(call pnr_name,$*),$*,,$(PNR_CFG_$*))
 
-# one unit up to global routing, in the run folder of its layout, which finish can later resume
+# one unit up to global placement and resizing, which do not depend on the clock tree or its port
+# reference, in the run folder of its layout
+pnr-place-%:
+	$(call syn_run,$(call pnr_name,$*),$*,,place,$(PNR_CFG_$*))
+
+# one unit up to global routing, which finish can later resume
 pnr-grt-%:
 	$(call syn_run,$(call pnr_name,$*),$*,,grt,$(PNR_CFG_$*))
 
@@ -179,21 +212,9 @@ syn-unit-synth-%:
 syn-netlist-%:
 	$(call syn_run,$*,$*,,synth)
 
-# arrival at the input pins of a unit's part from the unit's flops, and output delay from its
-# output pins to them, on the unit's netlist at the default (part_budget.txt)
-part-budget-%: syn-netlist-%
-	cd $(SYN_BUILD)/$* && \
-	  RH_NETLIST=$(SYN_BUILD)/$*/results/asap7/$*/base/1_2_yosys.v RH_TOP=$* \
-	  RH_PART=$(call part_module,$*) RH_REPO=$(REPO) RH_SDC=$(REPO)/syn/constraints.sdc \
-	  RH_PLATFORM=$(SYN_PLATFORM) RH_REPORT=$(SYN_BUILD)/$*/part_budget.txt \
-	  sta -no_splash -exit $(REPO)/syn/part_budget.tcl > $(SYN_BUILD)/$*/part_budget.log 2>&1
-	@grep "^part" $(SYN_BUILD)/$*/part_budget.txt
-
-# the same at the size of its layout run
+# the same at the size of its layout run for the default build
 pnr-synth-%:
 	$(call syn_run,$(call pnr_name,$*),$*,,synth,$(PNR_CFG_$*))
 	$(call syn_sta,$(call pnr_name,$*),$*)
-
-pnr: pnr-units pnr-top
 
 -include dv/gate/gate.mk
