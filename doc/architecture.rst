@@ -66,7 +66,7 @@ Units
 
 Every unit takes the configuration struct ``Cfg`` (``fan_in``, ``lanes``, ``max_key``). The package ``rh_pkg`` holds the record, command and report types. Widths that depend on ``lanes`` or ``fan_in`` are array dimensions of the package types.
 
-The struct types that ``rh_fetch`` hands to its leaves, and the record and item types of ``rh_rungen``, are declared in a package of the unit (``rh_fetch_pkg``, ``rh_rungen_pkg``), as those of ``rh_extract`` are in ``rh_extract_pkg``. A package takes no parameter, so the types whose widths follow ``Cfg`` sit in a class of the package and are named with the configuration, as in ``rh_fetch_types#(Cfg)::desc_t``. The synthesis wrappers of the parts of both units (``rh_syn_fetch_leaf``, ``rh_syn_rungen_stage``) take their types from the same packages.
+The struct types that ``rh_fetch`` hands to its leaves, and the record and item types of ``rh_rungen``, are declared in a package of the unit (``rh_fetch_pkg``, ``rh_rungen_pkg``), as those of ``rh_extract`` are in ``rh_extract_pkg``. A package takes no parameter, so the types whose widths follow ``Cfg`` sit in a class of the package and are named with the configuration, as in ``rh_fetch_types#(Cfg)::desc_t``.
 
 Records and the total order
 ---------------------------

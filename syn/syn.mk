@@ -10,9 +10,11 @@ SYN_FILES = $(shell $(PYTHON) syn/flist.py $(REPO) $(RTL_F)) \
 SYN_PLATFORM := $(FLOW_HOME)/platforms/asap7
 
 # Both builds are past 40,000 cells, so each is laid out unit by unit, with rh_host and each
-# multiplexer through its wrapper.
-PNR_UNITS := rh_syn_host_unit rh_syn_axi_rd_mux rh_syn_axi_wr_mux rh_check rh_mtree_node rh_write \
-  rh_gather rh_tiebreak rh_jobseq rh_extract rh_fetch rh_rungen
+# multiplexer through its wrapper. The default build also lays out one merge node at the key width
+# of the default, since rh_mtree itself is laid out at 8/2/24.
+PNR_UNITS := rh_syn_host_unit rh_syn_axi_rd_mux rh_syn_axi_wr_mux rh_check rh_write rh_gather \
+  rh_tiebreak rh_jobseq rh_extract rh_mtree rh_fetch rh_rungen
+PNR_UNITS_DEFAULT := rh_mtree_node $(PNR_UNITS)
 
 # A unit past 40,000 cells at the default is laid out at a reduced size, given as FAN_IN, LANES and
 # MAX_KEY of its configuration struct, in a run folder of its own so that a synthesis at the default
@@ -24,6 +26,7 @@ PNR_CFG_rh_write := 8 2 24
 PNR_CFG_rh_gather := 8 2 24
 PNR_CFG_rh_tiebreak := 8 2 24
 PNR_CFG_rh_extract := 8 2 24
+PNR_CFG_rh_mtree := 8 2 24
 PNR_CFG_rh_fetch := 8 2 24
 PNR_CFG_rh_rungen := 8 2 24
 pnr_name = $(if $(PNR_CFG_$(1)),$(1)_reduced,$(1))
@@ -140,18 +143,19 @@ sta-linked-default: synth-glue $(linked_needs) $(foreach unit,$(linked_models),$
 	  test "$$found" = "$${expected%,}" || { echo "sta-linked-default: black boxes $$found"; exit 1; }
 
 synth-units:
-	@for u in $(PNR_UNITS); do \
+	@for u in $(PNR_UNITS_DEFAULT); do \
 	  $(MAKE) -s syn-unit-synth-$$u || exit 1; \
 	done
 
 # Every run of a build is taken to its end even where an earlier one missed, and the target then
-# fails if any run missed or left no report. $(1) target prefix, $(2) run name function, $(3) title
+# fails if any run missed or left no report. $(1) target prefix, $(2) run name function, $(3) title,
+# $(4) units
 define pnr_build
-	@for u in $(PNR_UNITS); do \
+	@for u in $(4); do \
 	  $(MAKE) -s $(1)-$$u || true; \
 	done
 	@echo "$(3):"; missed=0; \
-	  for run in $(foreach unit,$(PNR_UNITS),$(unit):$(call $(2),$(unit))); do \
+	  for run in $(foreach unit,$(4),$(unit):$(call $(2),$(unit))); do \
 	    report=$(SYN_BUILD)/$${run#*:}/pnr_report.txt; \
 	    result=$$(tail -n 1 $$report 2>/dev/null | grep -E "^(PASS|MISS) " || echo "NO-REPORT $${run#*:}"); \
 	    echo "  $${run%%:*} $$result"; \
@@ -161,10 +165,10 @@ define pnr_build
 endef
 
 pnr-units:
-	$(call pnr_build,syn-unit,pnr_name,default build unit by unit)
+	$(call pnr_build,syn-unit,pnr_name,default build unit by unit,$(PNR_UNITS_DEFAULT))
 
 pnr-top:
-	$(call pnr_build,syn-small,small_name,small build unit by unit)
+	$(call pnr_build,syn-small,small_name,small build unit by unit,$(PNR_UNITS))
 
 pnr:
 	@status=0; \

@@ -83,12 +83,11 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 
 ## Layout
 
-`make pnr` lays out each unit at the default up to 40,000 cells, otherwise at a reduced size or by a repeated part, and then the whole block at FAN_IN 8, LANES 2. Ports launch at the earliest sink of the unit's own clock tree at each corner. Each wire between units is budgeted once, half the cycle less the uncertainty on each side, with per-wire rows where a unit passes an input straight to an output and part budgets measured on the unit's netlist, and `rst_ni` is timed, so recovery and removal are checked. `syn/README.rst` gives every run's figures.
+`make pnr` lays out both builds unit by unit, every unit whole: at the default up to 40,000 cells, otherwise at 8/2/24 (the merge node at 32/2/40, `rh_jobseq` at the default), and prints a PASS or MISS line per unit. Ports launch at a pin of the unit's own clock tree no later than its earliest sink at each corner. Each wire between units is budgeted once, half the cycle less the uncertainty on each side, with per-wire rows where a unit passes an input straight to an output, and `rst_ni` is timed, so recovery and removal are checked. `syn/README.rst` gives every run's figures.
 
-- Routed with every check met under these constraints: `rh_check` (default, 4f7fff9), `rh_host` alone (default, RTL of 17088ae), the read multiplexer alone (default, RTL of aa9409d, flow files of 505c3a1) and the tie engine part of `rh_tiebreak` under its part budgets (default, RTL of 879ca43, flow files of 487f880).
-- Every output of the multiplexers, the merge node, `rh_write`, `rh_gather`, the first `rh_rungen` stage and the `rh_fetch` leaf is now driven from flops, and their synthesized netlists meet the half-cycle budgets (`pnr-synth-<run>`, worst +42.7 ps in `rh_write`). Apart from the read multiplexer, none of them has been laid out since. The write multiplexer's run was ended in global routing, and `rh_write` on its earlier RTL was stopped in detailed routing with no timing figures.
-- `rh_gather` at LANES 2 missed after two attempts (detailed routing past 16 GB with 3,619 violations), and the `rh_fetch` leaf stopped in clock tree synthesis at its one attempt.
-- `rh_jobseq` (62,602 cells) has no layout, and `rh_extract` none because it is past 40,000 cells at every size and its repeated part holds no flop. The whole block would need 250 to 320 GB for detailed routing.
+- Routed with every check met (`syn-unit-<run>`, flow of f84b67b, RTL of a89ebfd): `rh_check`, `rh_host` alone and the read multiplexer alone, at the default.
+- The write multiplexer, `rh_write`, the merge node, `rh_gather` and `rh_jobseq` reached global routing. The first three lost detailed routing to the out-of-memory killer while five layouts shared the machine.
+- `rh_tiebreak`, `rh_extract`, `rh_fetch`, `rh_mtree` and `rh_rungen` pass input ports to output ports with no flop (worst -472.9 ps in `rh_tiebreak`, `pnr-synth-<unit>` at 8/2/24), so they cannot pass a layout yet.
 
 ## Known issues
 
@@ -101,10 +100,11 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 - `rh_fetch` misses its target, mostly in the word banks (about 204,000 cells).
 - `rh_rungen` misses both targets, because its flops hold records that cannot shrink without losing rate.
 - `make pnr` does not pass, for the units listed under Layout.
-- `rh_tiebreak` passes `tie_req_valid_i` to `tie_req_ready_o` and `word_credit_i` to `word_req_o` with no flop, so its synthesis timing misses the half-cycle budgets (-791.7 ps, `syn-unit-synth-rh_tiebreak`). Registering its request grant cost tied rate (0.974 to 0.927 in `test-mtree-rate-tied`) and was not taken. The port-to-port paths of the whole `rh_extract`, `rh_fetch` and `rh_rungen` have not been checked.
+- `rh_tiebreak` passes `tie_req_valid_i` to `tie_req_ready_o` and `word_credit_i` to `word_req_o` with no flop (-472.9 ps at 8/2/24, -791.7 ps at the default). Registering its request grant cost tied rate (0.974 to 0.927 in `test-mtree-rate-tied`) and was not taken. `rh_extract`, `rh_fetch`, `rh_mtree` and `rh_rungen` pass their kill inputs to their quiet outputs with no flop (-223.3, -313.6, -204.4 and -228.8 ps), and `rh_rungen` also to `wr_req_valid_o`, `rpt_valid_o` and `key_ready_o` (-390.6 ps). A cut of the tree's kill must keep `rh_tiebreak` refusing a request of the killed slot in the kill's cycle, because it marks only contexts already busy at the kill.
+- A killed job whose command waits in `rh_rungen`'s two-entry command queue behind another job's is dropped only at the head, so its quiet can wait for the whole front of the older job (about 65,000 cycles for 65,536 records), above the 4,096-cycle abort bound. Found by reading, with no test yet.
 - While the memory holds a write response of one pass, `rh_write` reports no later group, because it reports OK groups in order from the head of its group table. The next pass of a later job, and the completion of a later job whose final pass is written, wait for that response. `bus_error_pair_writer_two_jobs` holds job 0's response until job 1 presents an index-list burst, which at the small build needs job 1's first pass to be reported, so the case cannot finish there. It passes at the default build, where job 1 has one pass.
-- `make synth-default` has not been run, because OpenSTA would need about 18 GB, so the default is timed with unit models good to about 65 ps.
-- One port reference pin serves both corners. Where the corners name different earliest sinks it falls back to their common driver (the root buffer in `rh_host` after clock tree synthesis), so some hold buffers may not be needed. `rh_check`, `rh_write` and the merge node were laid out with an 80 ps virtual clock or an ideal edge.
+- `make synth` was not run on this RTL here. Its `sta-default` needs about 18 GB, and the default is otherwise timed with unit models good to about 65 ps.
+- Detailed routing needs 10 to 13 GB for 30,000 to 50,000 cells, so `rh_mtree`, `rh_extract`, `rh_fetch` and `rh_rungen` at 8/2/24 (92,000 to 408,000 cells) are past what a 24 GB machine can route.
 - 28 BC Liberty arcs of HAxp5, XOR2 and XNOR2 have no WC match, and their BC timing is not checked.
 - `make gate-top` needs about 9 GB, and the `rh_rungen` netlist does not fit in `gate-units-top`.
 - The node proof with ties reaches no tied step and no second group, which only `formal-sva` checks. `formal-induct` fails for want of invariants.
