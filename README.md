@@ -85,8 +85,8 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 
 `make pnr` lays out both builds unit by unit, every unit whole: at the default up to 40,000 cells, otherwise at 8/2/24 (the merge node at 32/2/40, `rh_jobseq` at the default), and prints a PASS or MISS line per unit. Ports launch at a pin of the unit's own clock tree no later than its earliest sink at each corner. Each wire between units is budgeted once, half the cycle less the uncertainty on each side, with per-wire rows where a unit passes an input straight to an output, and `rst_ni` is timed, so recovery and removal are checked. `syn/README.rst` gives every run's figures.
 
-- Routed with every check met (`syn-unit-<run>`, flow of f84b67b, RTL of a89ebfd): `rh_check`, `rh_host` alone and the read multiplexer alone, at the default.
-- The write multiplexer, `rh_write`, the merge node, `rh_gather` and `rh_jobseq` reached global routing. The first three lost detailed routing to the out-of-memory killer while five layouts shared the machine.
+- Routed with every check met (`syn-unit-<run>`, flow of f84b67b, RTL of a89ebfd): `rh_check`, `rh_host` alone, the read multiplexer alone and the write multiplexer alone (its wrapper of a89ebfd, without the slot hold of `rh_top`), at the default.
+- `rh_write`, the merge node, `rh_gather` and `rh_jobseq` reached global routing. The first two lost detailed routing to the out-of-memory killer while five layouts shared the machine.
 - `rh_tiebreak`, `rh_extract`, `rh_fetch`, `rh_mtree` and `rh_rungen` pass input ports to output ports with no flop (worst -472.9 ps in `rh_tiebreak`, `pnr-synth-<unit>` at 8/2/24), so they cannot pass a layout yet.
 
 ## Known issues
