@@ -127,7 +127,7 @@ The group register holds each lane's eight field windows and trace indexes. In t
 
 Groups of a killed slot and end tokens leave the queue head without a handshake. The record count and the index checksum are accumulated at the queue head. At a job's last group the lane sums are added in log2(``lanes``) register stages and the report is sent, unless the slot is being killed or its bus error has been reported.
 
-A bus error is reported as soon as the error beat arrives. The tagger registers the beat at the edge that takes it, the slot is marked failed at the next edge, and the BUS_ERROR report, with a count and checksum of zero, leaves one cycle later. A job end that takes the report port in the same cycle goes first, and errors of several slots leave lowest slot first. The request generator issues no burst of a failed job, and the span assembler drops the job's beats up to its marker and closes the job there, so the slot's quiet after the kill waits for its bursts in flight as for an abort. The failed mark and a report not yet sent are cleared from the kill's cycle until the quiet, so an error beat of a killed slot sends no report.
+A bus error is reported as soon as the error beat arrives. The tagger registers the beat at the edge that takes it, the slot is marked failed at the next edge, and the BUS_ERROR report, with a count and checksum of zero, leaves one cycle later. A job end that takes the report port in the same cycle goes first, and errors of several slots leave lowest slot first. The request generator issues no burst of a failed job, and the span assembler drops the job's beats up to its marker and closes the job there, and the slot's quiet after the kill waits for its bursts in flight as for an abort (Kills). A report not yet sent is cleared from the kill's cycle until the quiet, so an error beat of a killed slot sends no report, and the failed mark is cleared at the quiet.
 
 .. list-table::
    :header-rows: 1
@@ -153,8 +153,26 @@ A bus error is reported as soon as the error beat arrives. The tagger registers 
    * - output queue, three groups of four 40-byte keys and indexes
      - 4,224
      - flops
+   * - kill state: burst counters, dead flags, queued and stale entry counts
+     - 62
+     - flops
 
 At the default, ``make syn-unit-synth-rh_extract`` gives 182,626 cells, 13,975 flops and the 48 macros on 752d9bf, with +294.8 ps of setup slack at 400 MHz at the slow corner before placement. The span assembler takes 78,711 cells and each of the four key selects about 12,100. The unit's target is 150,000 cells.
+
+Kills
+~~~~~
+
+Let k be the cycle in which the kill is on the port. A killed slot is held only by the request generator while it works on the slot's command and by the slot's read bursts that have been issued and not yet answered. A counter per slot (8 bits) counts these bursts. It rises when a burst is issued and falls when the tagger registers the last beat of a data burst of the slot. The request generator issues no burst of the slot from k + 1. A setup or a job not yet handed on is dropped at k + 1, and a job that is issuing moves to its marker, so the generator stops holding the slot at k + 2. A request already presented stays up until it is taken and is counted until its burst is answered.
+
+Beats, a queued job, groups and tokens of the slot that sit behind another job's work do not hold the slot. The read data buffer can hold 8 KiB of the previous job's headers ahead of the killed job's beats, which at an ``hdr_stride`` of 1 is 8,192 records, and ``rh_rungen`` takes about one record per cycle. The quiet therefore comes at the later of k + 2 and the second cycle after the last read beat of the slot arrives, plus one cycle for each other slot reported first (three at most). An end token of the slot that left the output queue before the quiet holds the slot until it has passed the log2(``lanes``) + 1 report stages. The slot's held and failed marks are cleared at the quiet.
+
+State of the killed job that is still in the unit at its quiet is marked dead, so that a later job in the reused slot never sees it:
+
+- The queued job carries a dead flag that is set in every cycle in which its slot is killed. The span assembler takes it over at activation and sets its own flag in every cycle in which the active job's slot is killed.
+- A dead job consumes its beats in order up to its marker or its last beat, so the next job starts on its own first beat, but it emits no group. Its end token is marked dead and is dropped at the queue head without reaching the report stages.
+- Groups and tokens of the slot that were queued live and are still in the group register or the output queue at the quiet are counted per slot at the quiet and dropped at the queue head as stale. They come before every entry of the next job in the slot, because the queue keeps order.
+
+The marker of a killed job needs a free beat of the read data buffer, and that can wait for earlier beats to be consumed. The quiet does not wait for the marker, but the request generator takes no next command until it has pushed it.
 
 Run generation
 --------------
