@@ -125,7 +125,7 @@ Keys and output
 
 The group register holds each lane's eight field windows and trace indexes. In the next cycle the key select of each lane puts every field in key byte order, applies the order-preserving map and masks the bytes past the field size. It then shifts each field to its key position and ORs the fields together. Field ``f`` starts at key byte ``f`` or later and at most 7 bytes later per field before it, so its shifter only covers that range. The key goes straight into the output queue of three groups, which has one queue per lane beside the control queue. The span assembler starts a group only when the queue and the group register hold fewer than three groups between them, so nothing stalls inside the unit, and a sink that is always ready takes ``lanes`` records per cycle.
 
-Groups of a killed slot and end tokens leave the queue head without a handshake. The record count and the index checksum are accumulated at the queue head. At a job's last group the lane sums are added in log2(``lanes``) register stages and the report is sent, unless the slot is being killed or its bus error has been reported.
+Groups of a killed slot, stale and dead entries (Kills) and end tokens leave the queue head without a handshake. The record count and the index checksum are accumulated at the queue head. At a job's last group the lane sums are added in log2(``lanes``) register stages and the report is sent, unless the slot is being killed or its bus error has been reported.
 
 A bus error is reported as soon as the error beat arrives. The tagger registers the beat at the edge that takes it, the slot is marked failed at the next edge, and the BUS_ERROR report, with a count and checksum of zero, leaves one cycle later. A job end that takes the report port in the same cycle goes first, and errors of several slots leave lowest slot first. The request generator issues no burst of a failed job, and the span assembler drops the job's beats up to its marker and closes the job there, and the slot's quiet after the kill waits for its bursts in flight as for an abort (Kills). A report not yet sent is cleared from the kill's cycle until the quiet, so an error beat of a killed slot sends no report, and the failed mark is cleared at the quiet.
 
@@ -154,23 +154,40 @@ A bus error is reported as soon as the error beat arrives. The tagger registers 
      - 4,224
      - flops
    * - kill state: burst counters, dead flags, queued and stale entry counts
-     - 62
+     - 54
      - flops
 
-At the default, ``make syn-unit-synth-rh_extract`` gives 182,626 cells, 13,975 flops and the 48 macros on 752d9bf, with +294.8 ps of setup slack at 400 MHz at the slow corner before placement. The span assembler takes 78,711 cells and each of the four key selects about 12,100. The unit's target is 150,000 cells.
+At the default, ``make syn-unit-synth-rh_extract`` gives 182,626 cells, 13,975 flops and the 48 macros on 752d9bf, with +294.8 ps of setup slack at 400 MHz at the slow corner before placement. The span assembler takes 78,711 cells and each of the four key selects about 12,100. The kill state was added later and has not been re-measured. The unit's target is 150,000 cells.
 
 Kills
 ~~~~~
 
-Let k be the cycle in which the kill is on the port. A killed slot is held only by the request generator while it works on the slot's command and by the slot's read bursts that have been issued and not yet answered. A counter per slot (8 bits) counts these bursts. It rises when a burst is issued and falls when the tagger registers the last beat of a data burst of the slot. The request generator issues no burst of the slot from k + 1. A setup or a job not yet handed on is dropped at k + 1, and a job that is issuing moves to its marker, so the generator stops holding the slot at k + 2. A request already presented stays up until it is taken and is counted until its burst is answered.
+Let k be the cycle in which the kill is on the port. A killed slot is held only by:
 
-Beats, a queued job, groups and tokens of the slot that sit behind another job's work do not hold the slot. The read data buffer can hold 8 KiB of the previous job's headers ahead of the killed job's beats, which at an ``hdr_stride`` of 1 is 8,192 records, and ``rh_rungen`` takes about one record per cycle. The quiet therefore comes at the later of k + 2 and the second cycle after the last read beat of the slot arrives, plus one cycle for each other slot reported first (three at most). An end token of the slot that left the output queue before the quiet holds the slot until it has passed the log2(``lanes``) + 1 report stages. The slot's held and failed marks are cleared at the quiet.
+- the request generator, while the slot's command is in setup, waits to be handed on or issues bursts;
+- the slot's read bursts that have been issued and not yet answered;
+- an end token of the slot in the report stages.
 
-State of the killed job that is still in the unit at its quiet is marked dead, so that a later job in the reused slot never sees it:
+A counter per slot counts the bursts. It rises when a burst is issued and falls when the tagger registers the last beat of a data burst of the slot. The read data buffer bounds the bursts in flight by its beats, and at ``lanes`` 2 it can hold 256 one-beat bursts, so the counter has log2(beats + 1) bits, rounded up (9 at ``lanes`` 2, 8 at ``lanes`` 4 and 7 at ``lanes`` 8).
 
-- The queued job carries a dead flag that is set in every cycle in which its slot is killed. The span assembler takes it over at activation and sets its own flag in every cycle in which the active job's slot is killed.
-- A dead job consumes its beats in order up to its marker or its last beat, so the next job starts on its own first beat, but it emits no group. Its end token is marked dead and is dropped at the queue head without reaching the report stages.
-- Groups and tokens of the slot that were queued live and are still in the group register or the output queue at the quiet are counted per slot at the quiet and dropped at the queue head as stale. They come before every entry of the next job in the slot, because the queue keeps order.
+The request generator issues no burst of the slot from k + 1. A setup or a job not yet handed on is dropped at k + 1, and a job that is issuing moves to its marker, so the generator stops holding the slot by k + 2. A request already presented stays up until it is taken and is counted until its burst is answered. An end token that left the output queue by k passes the log2(``lanes``) + 1 report stages with its report suppressed. An entry of the slot that leaves the queue head from k + 1 never enters them.
+
+Beats, a queued job, groups and tokens of the slot that sit behind another job's work do not hold the slot. The read data buffer can hold 8 KiB of the previous job's headers ahead of the killed job's beats, which at an ``hdr_stride`` of 1 is 8,192 records, and ``rh_rungen`` takes about one record per cycle. The quiet therefore comes in the latest of these cycles:
+
+- k + 1;
+- the cycle in which the request generator stops holding the slot, by k + 2;
+- the second cycle after the last read beat of the slot arrives;
+- the cycle after a token of the slot leaves the report stages, by k + log2(``lanes``) + 2.
+
+Each other slot reported first adds one cycle, three at most. The slot's failed mark is cleared at the quiet.
+
+From k + 1 no entry of the slot is presented to ``rh_rungen``. State of the killed job that is still in the unit at its quiet is marked dead or stale, so that a later job in the reused slot never receives it:
+
+- The entry of the job queue carries a dead flag. It is set when the entry is pushed while its slot is being killed and in every cycle in which its slot is being killed, the kill's cycle included. At activation the span assembler takes that flag ORed with the kill of the incoming job's slot in that cycle, and it sets its own flag in every cycle in which the active job's slot is being killed. Neither flag is cleared at the quiet.
+- A dead job consumes its beats in order up to its marker or its last beat, so the next job starts on its own first beat, but it emits no group. Its end token is marked dead. The token closes the record count at the queue head like any last entry and never enters the report stages.
+- Each slot keeps a count of its entries in the output queue that are not dead. At the quiet the slot's stale count is set to that count as it stands after the cycle's push and pop, stale entries left by an earlier kill of the slot included. An entry of the slot that is not dead and leaves the head while the stale count is above zero is dropped and lowers the count. A group emitted by k enters the output queue by the end of k + 1, the earliest quiet cycle, so the count includes it. Because the queue keeps order, stale entries come before every entry of the next job in the slot.
+
+Entries of a killed slot (from k + 1), stale and dead entries and tokens leave the queue head without a handshake.
 
 The marker of a killed job needs a free beat of the read data buffer, and that can wait for earlier beats to be consumed. The quiet does not wait for the marker, but the request generator takes no next command until it has pushed it.
 
