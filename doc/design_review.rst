@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks (Rhine-MSE architecture, Quiet of the merge tree) added U1 to U6, and a review of the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports) added W1 and W2, and a review of the report of a bus error when its response arrives (Rhine-MSE architecture, Errors and abort, Kills in ``rh_fetch``, Group queue and kills and the run writer) added E1 to E8, and a review of the flops placed on the paths that ran from an input port of a unit to one of its outputs (Rhine-MSE architecture, Memory traffic, Kills in ``rh_gather``, Group queue and kills, Quiet of the merge tree, Merge cascade, Merge phase and Write granule reads) added V1 to V14. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks (Rhine-MSE architecture, Quiet of the merge tree) added U1 to U6, and a review of the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports) added W1 and W2, and a review of the report of a bus error when its response arrives (Rhine-MSE architecture, Errors and abort, Kills in ``rh_fetch``, Group queue and kills and the run writer) added E1 to E8, and a review of the flops placed on the paths that ran from an input port of a unit to one of its outputs (Rhine-MSE architecture, Memory traffic, Kills in ``rh_gather``, Group queue and kills, Quiet of the merge tree, Merge cascade, Merge phase and Write granule reads) added V1 to V14, and a review of the ``rh_extract`` abort that no longer waits for the previous job's extraction (Rhine-MSE architecture, Extraction, Kills) added RX1 to RX4. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -617,3 +617,35 @@ The rows V1 to V14 were worked on the design texts that register the ready of th
      - low
      - The change is not in the design. With it the tied root rate of the 8-way tree fell from 0.974 to 0.927 records per cycle, and use case 2 was not measured, so ``rh_tiebreak`` keeps its tie request ready and kill as they were and its paths from input to output ports stay a miss of its synthesis timing (Known issues of the README).
      - ``test-mtree-rate-tied`` on the change
+
+The rows RX1 to RX4 were worked on the design text of the ``rh_extract`` abort that no longer waits for the previous job's extraction (Rhine-MSE architecture, Extraction, Kills) before its RTL was written, against that text, the RTL of ``rh_extract`` before the change, ``rh_quiet_track``, the read multiplexer with its grant stage and the report and withdrawal paths of ``rh_jobseq``. Nothing was simulated for the review, and every case was worked by hand. No fault was found in the generator's timing at a kill in the cycle of a command accept or of the job handoff, in the wait of a killed job's marker for room in the read data buffer, in the order in which a dead job consumes its beats ahead of the next job in the slot, or in a bus error followed by the kill. The review also found that ``rh_gather`` and ``rh_check`` hold no killed job's state behind another job's work, because each takes one command at a time and ``rh_jobseq`` withdraws the dead commands waiting for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RX1
+     - Default build, ``rh_rungen`` ready in every cycle, the active job's last three groups emitted at k - 2, k - 1 and k, no burst in flight, so the quiet comes at k + 1. The text counted the entries "in the group register or the output queue at the quiet" without saying whether the entry that leaves the head in the quiet cycle counts. Counted, the stale count is one too high, and the first group of the next job in the reused slot is dropped without a handshake, so that job's extract report is short and ``rh_check`` fails it. Not counted, a live end token taken off the head in the quiet cycle entered the report stages and sent an OK report of the killed slot after its quiet.
+     - high
+     - At the quiet the stale count is set to the entries of the slot that are not dead and remain in the output queue after that cycle's push and pop, earlier stale entries included, and it falls only when such an entry leaves the head. No entry that leaves the head from k + 1 enters the report stages, and a token in them holds the slot.
+     - ``kill_last_groups`` (``make test-extract``, nine builds), which kills a short job in each cycle from four before its last emit to two after, with the next job in the slot at once, checked exact, and fails unless some quiet finds entries of the slot in the output queue. A copy that counts the entry popped in the quiet cycle fails on the next job's indexes, and a copy whose report stages take tokens popped from k + 1 and hold nothing sends reports after the quiet.
+   * - RX2
+     - Job A active, job B queued behind it with all its bursts answered, B killed at k. B's quiet comes at k + 1, and in that cycle A ends and B is activated. A queued flag set from the registered kill is still clear when it is taken over, and the span assembler's own flag is never set because the kill is cleared at the quiet, so B emits groups that ``rh_rungen``, which reports the slot quiet at k + 2, takes as live.
+     - high
+     - Both dead flags are set from the kill's own cycle, and at activation the span assembler takes the queued flag ORed with the kill of the incoming job's slot in that cycle.
+     - ``kill_at_activation`` (``make test-extract``), which kills the queued job in each cycle from three before its activation to three after, requires the quiet at k + 1 and fails any key of the job after k. A copy whose flags follow the registered kill fails there, and the design before the change gives the quiet 13 to 19 cycles after the kill.
+   * - RX3
+     - ``lanes`` 2 gives a read data buffer and a burst queue of 256 beats, and a sparse job of one-beat spans issues 256 one-beat bursts. With the memory holding them for 300 cycles, an 8-bit burst counter reads 0, the quiet comes at k + 2 with every burst outstanding, and a SLVERR on a late burst is charged after the quiet or to the next job in the slot.
+     - medium
+     - The counter has log2(beats + 1) bits, rounded up: 9 at ``lanes`` 2, 8 at ``lanes`` 4 and 7 at ``lanes`` 8.
+     - ``kill_full_bursts`` (``make test-extract``, every build), which kills the job with as many one-beat bursts in flight as the buffer has beats, held for 400 cycles, the last with SLVERR, and requires the quiet exactly two cycles after the last beat, no report and the next job in the slot exact. A copy with 8-bit counters at ``lanes`` 2 reports the quiet with read data outstanding and ends the next job with BUS_ERROR.
+   * - RX4
+     - The text named two holders of a killed slot and gave the quiet as the later of k + 2 and the second cycle after the last read beat. With nothing held the quiet tracker gives k + 1, and a token taken off the head at k holds the slot until k + log2(``lanes``) + 2.
+     - low
+     - The text names three holders (the request generator, the bursts in flight and a token in the report stages) and gives the quiet once, as the latest of four cycles, plus one for each other slot reported first.
+     - the quiet of every kill of ``make test-extract`` against that bound, and the quiet at exactly k + 1 in ``kill_at_activation`` and ``kill_queued``

@@ -43,12 +43,15 @@ module rh_extract
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned Levels = $clog2(Lanes);
   localparam int unsigned LaneCountW = $clog2(Lanes + 1);
+  localparam int unsigned BufferBeats = RhxBufferBytes / rh_beat_bytes(Cfg);
+  localparam int unsigned BurstCountW = $clog2(BufferBeats + 1);
   localparam logic [3:0] UnitExtract = 4'd1;
 
   typedef struct packed {
     logic [RhSlotW-1:0]                slot;
     logic [Lanes-1:0]                  mask;
     logic                              last;
+    logic                              dead;
     logic                              error;
     logic [1:0]                        resp;
     logic [Lanes-1:0][31:0]            index;
@@ -59,6 +62,7 @@ module rh_extract
     logic [RhSlotW-1:0] slot;
     logic [Lanes-1:0]   mask;
     logic               last;
+    logic               dead;
     logic               error;
     logic [1:0]         resp;
   } out_control_t;
@@ -76,13 +80,17 @@ module rh_extract
   logic              [    RhSlots-1:0]                             error_sent_q;
   logic              [    RhSlots-1:0][            1:0]            error_resp_q;
   logic              [    RhSlots-1:0]                             killing;
+  logic              [    RhSlots-1:0]                             held;
+  logic              [    RhSlots-1:0][BurstCountW-1:0]            bursts_q;
 
   // request side
   logic                                                            drop_valid;
   logic              [    RhSlotW-1:0]                             drop_slot;
+  logic                                                            release_valid;
   logic                                                            job_valid;
   logic                                                            job_ready;
   rh_extract_job_t                                                 job;
+  logic                                                            job_dead_q;
   logic                                                            next_valid;
   logic                                                            next_ready;
   rh_extract_job_t                                                 next_job;
@@ -93,6 +101,8 @@ module rh_extract
   logic                                                            fail_valid;
   logic              [    RhSlotW-1:0]                             fail_slot;
   logic              [            1:0]                             fail_resp;
+  logic                                                            done_valid;
+  logic              [    RhSlotW-1:0]                             done_slot;
   logic                                                            beat_valid;
   logic                                                            beat_ready;
   rh_extract_beat_t                                                beat;
@@ -104,6 +114,7 @@ module rh_extract
   logic              [    RhSlotW-1:0]                             s1_slot;
   logic              [      Lanes-1:0]                             s1_mask;
   logic                                                            s1_last;
+  logic                                                            s1_dead;
   logic                                                            s1_error;
   logic              [            1:0]                             s1_resp;
   logic              [      Lanes-1:0][           31:0]            s1_index;
@@ -120,7 +131,12 @@ module rh_extract
   out_lane_t         [      Lanes-1:0]                             head_lane;
   logic              [  OutCountW-1:0]                             out_count;
   logic                                                            out_in_ready;
+  logic                                                            gone;
   logic                                                            drop_head;
+  logic                                                            closing;
+  logic              [    RhSlots-1:0][  OutCountW-1:0]            queued_q;
+  logic              [    RhSlots-1:0][  OutCountW-1:0]            queued_d;
+  logic              [    RhSlots-1:0][  OutCountW-1:0]            stale_q;
   logic                                                            sent;
   logic              [           31:0]                             count_q;
   logic              [      Lanes-1:0][           31:0]            sum_q;
@@ -146,25 +162,26 @@ module rh_extract
   rh_extract_req #(
       .Cfg(Cfg)
   ) u_req (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cmd_valid_i   (cmd_valid_i),
-      .cmd_ready_o   (cmd_ready_o),
-      .cmd_i         (cmd_i),
-      .stop_i        (killed | failed_q),
-      .drop_valid_o  (drop_valid),
-      .drop_slot_o   (drop_slot),
-      .job_valid_o   (next_valid),
-      .job_ready_i   (next_ready),
-      .job_o         (next_job),
-      .burst_valid_o (burst_valid),
-      .burst_ready_i (burst_ready),
-      .burst_o       (burst),
-      .burst_idle_i  (burst_idle),
-      .beat_pop_i    (beat_ready),
-      .rd_req_valid_o(rd_req_valid_o),
-      .rd_req_ready_i(rd_req_ready_i),
-      .rd_req_o      (rd_req_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_ready_o    (cmd_ready_o),
+      .cmd_i          (cmd_i),
+      .stop_i         (killed | failed_q),
+      .drop_valid_o   (drop_valid),
+      .drop_slot_o    (drop_slot),
+      .release_valid_o(release_valid),
+      .job_valid_o    (next_valid),
+      .job_ready_i    (next_ready),
+      .job_o          (next_job),
+      .burst_valid_o  (burst_valid),
+      .burst_ready_i  (burst_ready),
+      .burst_o        (burst),
+      .burst_idle_i   (burst_idle),
+      .beat_pop_i     (beat_ready),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o)
   );
 
   // one job queued, so the next job's reads can start while the span assembler finishes
@@ -186,6 +203,17 @@ module rh_extract
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  // dead flag of the queued job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_dead_q <= 1'b0;
+    end else if (next_valid && next_ready) begin
+      job_dead_q <= killing[next_job.slot];
+    end else if (job_valid && killing[job.slot]) begin
+      job_dead_q <= 1'b1;
+    end
+  end
+
   // read data
   rh_extract_beat #(
       .Cfg(Cfg)
@@ -202,6 +230,8 @@ module rh_extract
       .fail_valid_o  (fail_valid),
       .fail_slot_o   (fail_slot),
       .fail_resp_o   (fail_resp),
+      .done_valid_o  (done_valid),
+      .done_slot_o   (done_slot),
       .beat_valid_o  (beat_valid),
       .beat_ready_i  (beat_ready),
       .beat_o        (beat),
@@ -219,16 +249,18 @@ module rh_extract
       .job_valid_i   (job_valid),
       .job_ready_o   (job_ready),
       .job_i         (job),
+      .job_dead_i    (job_dead_q),
       .beat_valid_i  (beat_valid),
       .beat_ready_o  (beat_ready),
       .beat_i        (beat),
       .beat_data_i   (beat_data),
-      .killed_i      (killed),
+      .killing_i     (killing),
       .space_i       (space),
       .group_valid_o (s1_valid),
       .group_slot_o  (s1_slot),
       .group_mask_o  (s1_mask),
       .group_last_o  (s1_last),
+      .group_dead_o  (s1_dead),
       .group_error_o (s1_error),
       .group_resp_o  (s1_resp),
       .group_index_o (s1_index),
@@ -255,6 +287,7 @@ module rh_extract
     push_entry.slot  = s1_slot;
     push_entry.mask  = s1_mask;
     push_entry.last  = s1_last;
+    push_entry.dead  = s1_dead;
     push_entry.error = s1_error;
     push_entry.resp  = s1_resp;
     push_entry.index = s1_index;
@@ -274,6 +307,7 @@ module rh_extract
           slot: push_entry.slot,
           mask: push_entry.mask,
           last: push_entry.last,
+          dead: push_entry.dead,
           error: push_entry.error,
           resp: push_entry.resp
       }
@@ -309,6 +343,7 @@ module rh_extract
     head.slot  = head_control.slot;
     head.mask  = head_control.mask;
     head.last  = head_control.last;
+    head.dead  = head_control.dead;
     head.error = head_control.error;
     head.resp  = head_control.resp;
     for (int unsigned j = 0; j < Lanes; j++) begin
@@ -317,11 +352,37 @@ module rh_extract
     end
   end
 
-  // tokens and records of killed slots leave without a handshake
-  assign drop_head = out_valid && (killed[head.slot] || head.mask == '0);
+  // tokens and entries of killed slots leave without a handshake
+  assign gone = killed[head.slot] || stale_q[head.slot] != '0;
+  assign drop_head = out_valid && (gone || head.mask == '0);
   assign key_valid_o = out_valid && !drop_head;
   assign out_ready = drop_head || key_ready_i;
   assign sent = key_valid_o && key_ready_i;
+  assign closing = out_valid && out_ready && head.last && !gone && !head.dead;
+
+  // entries per slot, and those left behind a quiet
+  always_comb begin
+    for (int unsigned s = 0; s < RhSlots; s++) begin
+      queued_d[s] = queued_q[s] +
+          OutCountW'(s1_valid && !s1_dead && s1_slot == RhSlotW'(s)) -
+          OutCountW'(out_valid && out_ready && !head.dead && head.slot == RhSlotW'(s));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      stale_q  <= '0;
+    end else begin
+      queued_q <= queued_d;
+      if (out_valid && out_ready && !head.dead && stale_q[head.slot] != '0) begin
+        stale_q[head.slot] <= stale_q[head.slot] - 1'b1;
+      end
+      if (quiet_valid_o) begin
+        stale_q[quiet_slot_o] <= queued_d[quiet_slot_o];
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned j = 0; j < Lanes; j++) begin
@@ -366,7 +427,7 @@ module rh_extract
     if (!rst_ni) begin
       red_valid_q <= '0;
     end else begin
-      red_valid_q[0] <= out_valid && out_ready && head.last;
+      red_valid_q[0] <= closing;
       for (int unsigned l = 1; l <= Levels; l++) begin
         red_valid_q[l] <= red_valid_q[l-1];
       end
@@ -374,7 +435,7 @@ module rh_extract
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_valid && out_ready && head.last) begin
+    if (closing) begin
       red_slot_q[0]  <= head.slot;
       red_error_q[0] <= head.error;
       red_resp_q[0]  <= head.resp;
@@ -470,14 +531,43 @@ module rh_extract
       .rst_ni       (rst_ni),
       .kill_valid_i (kill_valid_i),
       .kill_slot_i  (kill_slot_i),
-      .held_i       (present_q),
+      .held_i       (held),
       .killed_o     (killed),
       .killing_o    (killing),
       .quiet_valid_o(quiet_valid_o),
       .quiet_slot_o (quiet_slot_o)
   );
 
-  // slots held and failed
+  // A killed slot waits only for the request generator, its bursts in flight and a token in the
+  // report stages. Its queued job, beats and output entries are dead or stale instead.
+  always_comb begin
+    held = present_q;
+    for (int unsigned s = 0; s < RhSlots; s++) begin
+      if (bursts_q[s] != '0) begin
+        held[s] = 1'b1;
+      end
+    end
+    for (int unsigned l = 0; l <= Levels; l++) begin
+      if (red_valid_q[l]) begin
+        held[red_slot_q[l]] = 1'b1;
+      end
+    end
+  end
+
+  // read bursts in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bursts_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < RhSlots; s++) begin
+        bursts_q[s] <= bursts_q[s] +
+            BurstCountW'(burst_valid && burst_ready && !burst.marker && burst.slot == RhSlotW'(s)) -
+            BurstCountW'(done_valid && done_slot == RhSlotW'(s));
+      end
+    end
+  end
+
+  // commands in the request generator, and failed slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       present_q <= '0;
@@ -487,10 +577,12 @@ module rh_extract
         failed_q[fail_slot] <= 1'b1;
       end
       if (exit_valid) begin
-        present_q[exit_slot] <= 1'b0;
-        failed_q[exit_slot]  <= 1'b0;
+        failed_q[exit_slot] <= 1'b0;
       end
-      if (drop_valid) begin
+      if (quiet_valid_o) begin
+        failed_q[quiet_slot_o] <= 1'b0;
+      end
+      if (drop_valid || release_valid) begin
         present_q[drop_slot] <= 1'b0;
       end
       if (cmd_valid_i && cmd_ready_o) begin
@@ -515,15 +607,76 @@ module rh_extract
   assert property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o |-> key_mask_o[0])
   else $error("rh_extract: key beat without lane 0");
 
+  // jobs in the unit and slots killed since their last command, kept for the checks only
+  logic [RhSlots-1:0] inside_q;
+  logic [RhSlots-1:0] cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inside_q <= '0;
+      cut_q    <= '0;
+    end else begin
+      if (drop_valid) begin
+        inside_q[drop_slot] <= 1'b0;
+      end
+      if (exit_valid) begin
+        inside_q[exit_slot] <= 1'b0;
+      end
+      if (quiet_valid_o) begin
+        inside_q[quiet_slot_o] <= 1'b0;
+      end
+      if (cmd_valid_i && cmd_ready_o) begin
+        inside_q[cmd_i.slot] <= 1'b1;
+        cut_q[cmd_i.slot]    <= 1'b0;
+      end
+      if (kill_valid_i) begin
+        cut_q[kill_slot_i] <= 1'b1;
+      end
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_valid_i && cmd_ready_o |-> !present_q[cmd_i.slot])
+    cmd_valid_i && cmd_ready_o |-> !inside_q[cmd_i.slot])
   else $error("rh_extract: command for a slot already held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o |-> !cut_q[key_slot_o])
+  else $error("rh_extract: key beat of a slot after its kill");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rpt_valid_o |-> !cut_q[rpt_o.slot])
+  else $error("rh_extract: report of a slot after its kill");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> bursts_q[done_slot] != '0)
+  else $error("rh_extract: burst answered with none in flight");
+
+  for (genvar s = 0; s < RhSlots; s++) begin : gen_slot_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_valid && burst_ready && !burst.marker && burst.slot == RhSlotW'(s) |->
+          bursts_q[s] != BurstCountW'(BufferBeats) || done_valid && done_slot == RhSlotW'(s))
+    else $error("rh_extract: burst counter wraps");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stale_q[s] <= queued_q[s])
+    else $error("rh_extract: stale count above the entries of its slot");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid && out_ready && !head.dead && head.slot == RhSlotW'(s) |-> queued_q[s] != '0)
+    else $error("rh_extract: entry count underflows");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quiet_valid_o |=> !(s1_valid && !s1_dead && s1_slot == $past(
+      quiet_slot_o
+  )))
+  else $error("rh_extract: live group of a slot loaded in its quiet cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid && head.dead |-> head.mask == '0)
+  else $error("rh_extract: dead entry with records");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_ready_o |-> cmd_i.count != '0)
   else $error("rh_extract: command without records");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) exit_valid |-> present_q[exit_slot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) exit_valid |-> inside_q[exit_slot])
   else $error("rh_extract: job end for a slot not held");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,6 +20,9 @@ module rh_extract_beat
     output logic [RhSlotW-1:0] fail_slot_o,
     output logic [        1:0] fail_resp_o,
 
+    output logic               done_valid_o,
+    output logic [RhSlotW-1:0] done_slot_o,
+
     output logic                                     beat_valid_o,
     input  logic                                     beat_ready_i,
     output rh_extract_beat_t                         beat_o,
@@ -108,6 +111,9 @@ module rh_extract_beat
   assign fail_valid_o = rsp_valid_q && rsp_q.resp != AxiRespOkay;
   assign fail_slot_o  = head.slot;
   assign fail_resp_o  = rsp_q.resp;
+
+  assign done_valid_o = rsp_valid_q && last_beat;
+  assign done_slot_o  = head.slot;
 
   // read data buffer, room reserved by the request generator
   rh_fifo_ram #(

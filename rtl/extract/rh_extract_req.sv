@@ -15,6 +15,7 @@ module rh_extract_req
 
     output logic               drop_valid_o,
     output logic [RhSlotW-1:0] drop_slot_o,
+    output logic               release_valid_o,
 
     output logic            job_valid_o,
     input  logic            job_ready_i,
@@ -196,6 +197,9 @@ module rh_extract_req
   assign drop_valid_o = state_q inside {StSetup, StSum0, StSum1, StSum2, StSum3, StJob} &&
       stopped && !(job_valid_o && job_ready_i);
   assign drop_slot_o = cmd_q.slot;
+
+  // the command stops holding its slot once its last burst is issued or it turns to its marker
+  assign release_valid_o = state_q == StIssue && (stopped || issue && burst_end);
 
   // control
   always_ff @(posedge clk_i or negedge rst_ni) begin

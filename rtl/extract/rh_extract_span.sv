@@ -10,19 +10,21 @@ module rh_extract_span
     input  logic            job_valid_i,
     output logic            job_ready_o,
     input  rh_extract_job_t job_i,
+    input  logic            job_dead_i,
 
     input  logic                                     beat_valid_i,
     output logic                                     beat_ready_o,
     input  rh_extract_beat_t                         beat_i,
     input  logic             [rh_beat_bits(Cfg)-1:0] beat_data_i,
 
-    input logic [RhSlots-1:0] killed_i,
+    input logic [RhSlots-1:0] killing_i,
     input logic               space_i,
 
     output logic                                                           group_valid_o,
     output logic              [    RhSlotW-1:0]                            group_slot_o,
     output logic              [  Cfg.lanes-1:0]                            group_mask_o,
     output logic                                                           group_last_o,
+    output logic                                                           group_dead_o,
     output logic                                                           group_error_o,
     output logic              [            1:0]                            group_resp_o,
     output logic              [  Cfg.lanes-1:0][           31:0]           group_index_o,
@@ -51,6 +53,7 @@ module rh_extract_span
   logic              [        Lanes:0][ RhxPosW-1:0]      pos_q;
   logic              [        Lanes:0][ RhxPosW-1:0]      pos_d;
   logic                                                   failed_q;
+  logic                                                   dead_q;
   logic              [            1:0]                    fail_resp_q;
   logic              [            1:0][BeatBits-1:0]      buffer_q;
   logic                                                   wide_q;
@@ -85,7 +88,7 @@ module rh_extract_span
   logic              [  PairBytes-1:0][         7:0]      pair;
 
   // after a bus error or a kill the job sends no more keys and only drains its read data
-  assign discard = failed_q || killed_i[slot_q];
+  assign discard = failed_q || dead_q;
 
   // headers that end in the current beat
 
@@ -150,6 +153,7 @@ module rh_extract_span
       cur_valid_q <= 1'b0;
       cur_end_q   <= 1'b0;
       failed_q    <= 1'b0;
+      dead_q      <= 1'b0;
       fail_resp_q <= '0;
       remaining_q <= '0;
       index_q     <= '0;
@@ -159,6 +163,14 @@ module rh_extract_span
       step_q      <= '0;
     end else begin
       pos_q <= pos_d;
+
+      // A job is marked dead by its slot's kill, whether it is queued or active then, and stays
+      // dead after the quiet, so that it never emits for the slot's next job.
+      if (activate) begin
+        dead_q <= job_dead_i || killing_i[job_i.slot];
+      end else if (killing_i[slot_q]) begin
+        dead_q <= 1'b1;
+      end
 
       if (activate) begin
         active_q    <= 1'b1;
@@ -232,6 +244,7 @@ module rh_extract_span
       group_slot_o  <= slot_q;
       group_mask_o  <= emit ? lane_mask : '0;
       group_last_o  <= normal_end || token;
+      group_dead_o  <= dead_q;
       group_error_o <= failed_q;
       group_resp_o  <= fail_resp_q;
     end
@@ -409,6 +422,21 @@ module rh_extract_span
     assert property (@(posedge clk_i) disable iff (!rst_ni) emit && lane_mask[j] |-> lane_mask[j-1])
     else $error("rh_extract_span: lane mask not contiguous");
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    activate && killing_i[job_i.slot] |=> dead_q)
+  else $error("rh_extract_span: job activated in its slot's kill is not dead");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q && !activate && killing_i[slot_q] |=> dead_q)
+  else $error("rh_extract_span: active job of a killed slot is not dead");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> !dead_q)
+  else $error("rh_extract_span: dead job emits a group");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    group_valid_o && group_dead_o |-> group_mask_o == '0 && group_last_o)
+  else $error("rh_extract_span: dead entry other than an end token");
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -8,6 +8,8 @@ module tb_rh_extract;
   localparam rh_cfg_t Cfg = '{fan_in: 32, lanes: Lanes, max_key: MaxKey};
   localparam int unsigned BeatBytes = Lanes * 16;
   localparam int unsigned BeatBits = Lanes * 128;
+  localparam int unsigned BufferBeats = 8192 / BeatBytes;
+  localparam int unsigned Levels = $clog2(Lanes);
   localparam int unsigned WatchdogCycles = 50000;
   localparam logic [31:0] SeedExtractBase = 32'h7e57_0e47;
 
@@ -53,6 +55,11 @@ module tb_rh_extract;
     longint unsigned error_arrived_at;
     int unsigned received = 0;
     int unsigned beats_returned = 0;
+    int unsigned beats_arrived = 0;
+    int unsigned arrived_at_kill = 0;
+    int unsigned bound_slack = 0;
+    longint unsigned last_beat;
+    Job reuse = null;
     int unsigned reads_after_kill = 0;
     logic [31:0] received_sum = '0;
     bit beats_read[longint unsigned];
@@ -140,6 +147,14 @@ module tb_rh_extract;
   longint unsigned extra_kill_at = 0;
   int unsigned extra_kill_slot = 0;
   int unsigned merged_kills = 0;
+  int unsigned scenario_kills = 0;
+  longint unsigned last_beat_at[RhSlots];
+
+  typedef struct {
+    longint unsigned at;
+    int unsigned slot;
+  } quiet_s;
+  quiet_s quiet_log[$];
   byte unsigned overrides[longint unsigned];
   longint unsigned mem_seed = 64'h1234_5678_9abc_def0;
 
@@ -356,6 +371,23 @@ module tb_rh_extract;
     end
   endtask
 
+  function automatic int unsigned covering_beats(Job job);
+    int unsigned expected;
+    longint unsigned last_beat;
+    expected  = 0;
+    last_beat = 0;
+    for (longint unsigned i = 0; i < job.count; i++) begin
+      longint unsigned first;
+      longint unsigned last;
+      first = beat_of(job.base + i * job.stride + job.span_lo);
+      last  = beat_of(job.base + i * job.stride + job.span_hi - 1);
+      if (i > 0 && first <= last_beat) first = last_beat + 1;
+      if (last >= first) expected += int'(last - first + 1);
+      if (last > last_beat || i == 0) last_beat = last;
+    end
+    return expected;
+  endfunction
+
   // every covering beat was read
   task automatic check_all_beats(Job job);
     longint unsigned expected;
@@ -434,6 +466,8 @@ module tb_rh_extract;
         beat = beats_pending.pop_front();
         for (int unsigned b = 0; b < BeatBytes; b++) data[8*b+:8] = mem_byte(beat.address + b);
         // the unit takes the beat at the next edge
+        last_beat_at[beat.slot] = now + 1;
+        if (live[beat.slot] != null) live[beat.slot].beats_arrived++;
         if (beat.resp != AxiRespOkay && live[beat.slot] != null &&
             !live[beat.slot].error_arrived) begin
           live[beat.slot].error_arrived    = 1'b1;
@@ -517,6 +551,36 @@ module tb_rh_extract;
       key_ready_i <= $urandom_range(0, 99) < ready_percent;
     end
   end
+
+  // The quiet comes in the latest of k + 1, k + 2 for the request generator, the second cycle after
+  // the slot's last read beat and the cycle after a token popped by k leaves the report stages,
+  // plus one cycle for each other slot reported first.
+  task automatic check_quiet_bound(Job job, int unsigned slot);
+    longint unsigned ready_at;
+    int unsigned others;
+    ready_at = job.kill_at + Levels + 2;
+    if (last_beat_at[slot] + 2 > ready_at) ready_at = last_beat_at[slot] + 2;
+    others = 0;
+    foreach (quiet_log[q]) begin
+      if (quiet_log[q].slot != slot && quiet_log[q].at > job.kill_at && quiet_log[q].at < now) begin
+        others++;
+      end
+    end
+    if (now > ready_at + others + job.bound_slack) begin
+      fail($sformatf(
+           "job %0d quiet %0d cycles after its kill, bound %0d (last beat %0d after, %0d others first)",
+           job.id,
+           now - job.kill_at,
+           ready_at + others + job.bound_slack - job.kill_at,
+           longint'(last_beat_at[slot]) - longint'(job.kill_at),
+           others
+           ));
+    end
+    if (now < last_beat_at[slot] + 2) begin
+      fail($sformatf(
+           "job %0d quiet %0d cycles after its last read beat", job.id, now - last_beat_at[slot]));
+    end
+  endtask
 
   // reports and quiet pulses
   always @(posedge clk_i) begin
@@ -605,6 +669,8 @@ module tb_rh_extract;
       end
       slot_kill_pending[quiet_slot_o] = 1'b0;
       quiets_seen++;
+      quiet_log.push_back('{at: now, slot: quiet_slot_o});
+      if (quiet_log.size() > 16) void'(quiet_log.pop_front());
       foreach (beats_pending[b]) begin
         if (beats_pending[b].slot == quiet_slot_o) begin
           fail($sformatf("quiet for slot %0d with read data outstanding", quiet_slot_o));
@@ -613,6 +679,8 @@ module tb_rh_extract;
       end
       job = live[quiet_slot_o];
       if (job != null && !job.done) begin
+        if (job.kill_sent) check_quiet_bound(job, quiet_slot_o);
+        job.last_beat = last_beat_at[quiet_slot_o];
         job.quiet_seen = 1'b1;
         job.quiet_at = now;
         job.done = 1'b1;
@@ -624,7 +692,10 @@ module tb_rh_extract;
   // a kill that finds its slot still owing a quiet is answered by that quiet
   always @(posedge clk_i) begin
     if (rst_ni && kill_valid_i && extra_kill_at != 0 && now == extra_kill_at) begin
-      if (slot_kill_pending[kill_slot_i]) merged_kills++;
+      if (slot_kill_pending[kill_slot_i]) begin
+        merged_kills++;
+        if (live[kill_slot_i] != null) live[kill_slot_i].bound_slack++;
+      end
       slot_kill_pending[kill_slot_i] = 1'b1;
       extra_kill_at = 0;
     end
@@ -647,7 +718,10 @@ module tb_rh_extract;
 
       if (!(cmd_valid_i && !cmd_ready_o) && pending.size() > 0) begin
         for (int unsigned s = 0; s < RhSlots; s++) begin
-          if (!slot_busy[s] && !slot_kill_pending[s]) begin
+          // a job that reuses another job's slot waits for that slot
+          if (!slot_busy[s] && !slot_kill_pending[s] &&
+              (pending[0].reuse == null || pending[0].reuse.accepted && pending[0].reuse.slot == s)
+              ) begin
             Job job;
             rh_extract_cmd_t cmd;
             job = pending.pop_front();
@@ -695,7 +769,8 @@ module tb_rh_extract;
             kill_valid_i <= 1'b1;
             kill_slot_i  <= RhSlotW'(s);
             job.kill_sent = 1'b1;
-            job.kill_at   = now + 1;
+            job.kill_at = now + 1;
+            job.arrived_at_kill = job.beats_arrived;
             kills_sent++;
             slot_kill_pending[s] = 1'b1;
             if (job == extra_kill_job) begin
@@ -1069,6 +1144,226 @@ module tb_rh_extract;
     run_jobs("reset");
   endtask
 
+  // A long job ahead and a short job queued behind it, whose reads wait for room in the read data
+  // buffer. The short job is killed once all its reads have been answered, or once some have, with
+  // the job ahead still extracting, and a job in the killed slot follows at once.
+  task automatic phase_kill_queued(int unsigned ready, bit all_answered, string name);
+    Job ahead;
+    Job queued;
+    Job next;
+    int unsigned left;
+    int unsigned wanted;
+    int unsigned covering;
+    ahead = new_job(longint'($urandom_range(1, 4000)) << 24, 1, 16000);
+    add_field(ahead, 0, 0, 1'b0, TypeUnsigned, 1'b0);
+    finish_schema(ahead);
+    queued = new_job(random_base(), 64, 40);
+    add_field(queued, 8, 3, 1'b1, TypeSigned, 1'b0);
+    finish_schema(queued);
+    next = new_job(random_base(), 16, 40);
+    random_schema(next);
+    next.reuse = queued;
+    pending.push_back(ahead);
+    pending.push_back(queued);
+    pending.push_back(next);
+    covering = covering_beats(queued);
+    wanted   = all_answered ? covering : 1;
+    set_traffic(ready, 100, 0, 20, 70);
+    fork
+      run_jobs(name);
+      begin
+        while (!queued.accepted || queued.beats_arrived < wanted) @(posedge clk_i);
+        if (all_answered) repeat (20) @(posedge clk_i);
+        left = ahead.count - ahead.received;
+        queued.kill_after = int'(now - queued.accepted_at);
+        scenario_kills++;
+      end
+    join
+    if (!queued.quiet_seen || queued.received != 0 || left < 1000) begin
+      fail($sformatf(
+           "%s: kill of the queued job not reached (%0d records ahead left, %0d sent)",
+           name,
+           left,
+           queued.received
+           ));
+    end
+    if (all_answered) begin
+      if (queued.arrived_at_kill != covering) begin
+        fail($sformatf(
+             "%s: %0d of %0d beats answered at the kill", name, queued.arrived_at_kill, covering));
+      end
+      if (queued.quiet_at != queued.kill_at + 1) begin
+        fail($sformatf(
+             "%s: quiet %0d cycles after the kill, expected 1",
+             name,
+             queued.quiet_at - queued.kill_at
+             ));
+      end
+    end else if (queued.arrived_at_kill >= covering) begin
+      fail($sformatf("%s: every beat answered before the kill", name));
+    end
+    $display("%s: quiet %0d cycles after the kill, %0d records of the job ahead left", name,
+             queued.quiet_at - queued.kill_at, left);
+  endtask
+
+  // The queued job is activated in the cycle in which the job ahead emits its last group, which is
+  // taken two cycles later by a sink that is always ready, and it emits its first group in the next
+  // cycle. Kills of the queued job from three cycles before its activation to three after, each
+  // with all its reads answered, must give the quiet in the next cycle and no key after the kill.
+  function automatic Job activation_ahead(longint unsigned base);
+    Job job;
+    job = new_job(base, 4, 2048);
+    add_field(job, 0, 2, 1'b0, TypeUnsigned, 1'b0);
+    finish_schema(job);
+    return job;
+  endfunction
+
+  function automatic Job activation_queued(longint unsigned base);
+    Job job;
+    job = new_job(base, 16, 40);
+    add_field(job, 0, 3, 1'b1, TypeUnsigned, 1'b1);
+    finish_schema(job);
+    return job;
+  endfunction
+
+  task automatic phase_kill_at_activation();
+    Job probe_ahead;
+    Job probe_queued;
+    longint unsigned base_ahead;
+    longint unsigned base_queued;
+    int end_after;
+    int queued_after;
+    base_ahead  = longint'($urandom_range(1, 4000)) << 24;
+    base_queued = longint'($urandom_range(1, 4000)) << 24;
+    set_traffic(100, 100, 0, 30, 30);
+    probe_ahead  = activation_ahead(base_ahead);
+    probe_queued = activation_queued(base_queued);
+    pending.push_back(probe_ahead);
+    pending.push_back(probe_queued);
+    run_jobs("activation timing");
+    end_after = int'(probe_ahead.last_key_at - 2 - probe_queued.accepted_at);
+    queued_after = int'(probe_queued.accepted_at - probe_ahead.accepted_at);
+    for (int d = -3; d <= 3; d++) begin
+      Job ahead;
+      Job queued;
+      Job next;
+      ahead = activation_ahead(base_ahead);
+      queued = activation_queued(base_queued);
+      next = activation_queued(random_base());
+      next.reuse = queued;
+      queued.kill_after = end_after + d - 1;
+      pending.push_back(ahead);
+      pending.push_back(queued);
+      pending.push_back(next);
+      run_jobs("kill_at_activation");
+      scenario_kills++;
+      if (int'(queued.accepted_at - ahead.accepted_at) != queued_after ||
+          queued.kill_at != queued.accepted_at + longint'(end_after + d)) begin
+        fail($sformatf("kill_at_activation %0d: timing differs from the probe", d));
+      end
+      if (queued.arrived_at_kill != covering_beats(queued)) begin
+        fail($sformatf(
+             "kill_at_activation %0d: %0d beats answered at the kill", d, queued.arrived_at_kill));
+      end
+      if (!queued.quiet_seen || queued.quiet_at != queued.kill_at + 1) begin
+        fail($sformatf(
+             "kill_at_activation %0d: quiet %0d cycles after the kill, expected 1",
+             d,
+             queued.quiet_at - queued.kill_at
+             ));
+      end
+    end
+  endtask
+
+  // A short job whose last beat ends four groups. With the sink always ready, kills from four
+  // cycles before its last emit to two after leave its last groups in the group register and the
+  // output queue at the quiet, and the next job in the slot follows at once.
+  int unsigned stale_quiets = 0;
+  always @(posedge clk_i) begin
+    if (rst_ni && quiet_valid_o && dut.queued_d[quiet_slot_o] != '0) stale_quiets++;
+  end
+
+  function automatic Job last_groups_job(longint unsigned base);
+    Job job;
+    job = new_job(base, 4, 16 * Lanes);
+    add_field(job, 0, 2, 1'b1, TypeFloat, 1'b0);
+    finish_schema(job);
+    return job;
+  endfunction
+
+  task automatic phase_kill_last_groups();
+    Job probe;
+    longint unsigned base;
+    int emit_after;
+    base = longint'($urandom_range(1, 4000)) << 24;
+    set_traffic(100, 100, 0, 30, 30);
+    probe = last_groups_job(base);
+    pending.push_back(probe);
+    run_jobs("last group timing");
+    emit_after   = int'(probe.last_key_at - 2 - probe.accepted_at);
+    stale_quiets = 0;
+    for (int d = -4; d <= 2; d++) begin
+      Job job;
+      Job next;
+      job  = last_groups_job(base);
+      next = new_job(random_base(), 16, 24);
+      random_schema(next);
+      next.reuse = job;
+      job.kill_after = emit_after + d - 1;
+      pending.push_back(job);
+      pending.push_back(next);
+      run_jobs("kill_last_groups");
+      scenario_kills++;
+      if (job.kill_at != job.accepted_at + longint'(emit_after + d) || !job.quiet_seen) begin
+        fail($sformatf("kill_last_groups %0d: kill or quiet not reached", d));
+      end
+    end
+    if (stale_quiets == 0)
+      fail("kill_last_groups: no quiet with entries of its slot in the output queue");
+  endtask
+
+  // One-beat reads of a sparse job fill the burst queue, all held by the memory for 400 cycles,
+  // and the job is killed with every one of them in flight. The last one gets SLVERR.
+  task automatic phase_kill_full_bursts();
+    Job job;
+    Job next;
+    job = new_job(longint'($urandom_range(1, 4000)) << 24, 240, 1000);
+    add_field(job, 0, 2, 1'b1, TypeUnsigned, 1'b0);
+    finish_schema(job);
+    job.error_beat = BufferBeats - 1;
+    next = new_job(random_base(), 240, 17);
+    random_schema(next);
+    next.reuse = job;
+    pending.push_back(job);
+    pending.push_back(next);
+    set_traffic(100, 100, 0, 400, 400);
+    fork
+      run_jobs("kill_full_bursts");
+      begin
+        while (!job.accepted || job.beats_read.num() < BufferBeats) @(posedge clk_i);
+        repeat (10) @(posedge clk_i);
+        job.kill_after = int'(now - job.accepted_at);
+        scenario_kills++;
+      end
+    join
+    if (job.arrived_at_kill != 0 || job.beats_read.num() != BufferBeats ||
+        job.beats_arrived != BufferBeats || !job.error_arrived) begin
+      fail($sformatf(
+           "kill_full_bursts: %0d beats answered at the kill, %0d read, %0d answered",
+           job.arrived_at_kill,
+           job.beats_read.num(),
+           job.beats_arrived
+           ));
+    end
+    if (!job.quiet_seen || job.quiet_at != job.last_beat + 2 || job.reported) begin
+      fail($sformatf(
+           "kill_full_bursts: quiet %0d cycles after the last beat, reported %0b",
+           job.quiet_at - job.last_beat,
+           job.reported
+           ));
+    end
+  endtask
+
   // rates on a 4 KiB aligned header array: one 8-byte field when dense, and the midpoint and
   // offset words of a 240-byte trace header otherwise
   task automatic measure(int unsigned stride, int unsigned count, string name);
@@ -1128,12 +1423,19 @@ module tb_rh_extract;
     set_traffic(100, 100, 0, 30, 30);
     phase_kill_report();
     phase_kill_quiet();
+    phase_kill_at_activation();
+    phase_kill_last_groups();
+    phase_kill_full_bursts();
+    phase_kill_queued(100, 1'b1, "kill_queued");
+    phase_kill_queued(100 / Lanes, 1'b1, "kill_queued_slow");
+    phase_kill_queued(100 / Lanes, 1'b0, "kill_queued_reading");
 
     $display(
         "checked %0d records, %0d read beats, %0d OK reports, %0d bus errors, %0d kills, %0d quiet",
         records_checked, beats_checked, reports_ok, bus_errors_seen, kills_sent, quiets_seen);
     if (bus_errors_seen != 4) fail("expected 4 bus error reports");
-    if (kills_sent != 13 + report_kills + quiet_kills || quiets_seen != kills_sent - merged_kills)
+    if (kills_sent != 13 + report_kills + quiet_kills + scenario_kills ||
+        quiets_seen != kills_sent - merged_kills)
       fail("kills and quiet pulses disagree");
     if (errors != 0)
       $fatal(1, "tb_rh_extract Lanes %0d MaxKey %0d: %0d errors", Lanes, MaxKey, errors);
