@@ -170,7 +170,7 @@ Let k be the cycle in which the kill is on the port. A killed slot is held only 
 
 A counter per slot counts the bursts. It rises when a burst is issued and falls when the tagger registers the last beat of a data burst of the slot. The read data buffer bounds the bursts in flight by its beats, and at ``lanes`` 2 it can hold 256 one-beat bursts, so the counter has log2(beats + 1) bits, rounded up (9 at ``lanes`` 2, 8 at ``lanes`` 4 and 7 at ``lanes`` 8).
 
-The request generator issues no burst of the slot from k + 1. A setup or a job not yet handed on is dropped at k + 1, and a job that is issuing moves to its marker, so the generator stops holding the slot by k + 2. A request already presented stays up until it is taken and is counted until its burst is answered. An end token that left the output queue by k passes the log2(``lanes``) + 1 report stages with its report suppressed. An entry of the slot that leaves the queue head from k + 1 never enters them.
+The request generator issues no burst of the slot from k + 1. A setup or a job not yet handed on is dropped at k + 1, and a job that is issuing moves to its marker, so the generator stops holding the slot by k + 2. A request already presented stays up until it is taken and is counted until its burst is answered. An end token of the slot that is in the log2(``lanes``) + 1 report stages at k or later holds the slot until it leaves them, and its report is suppressed. An entry of the slot that leaves the queue head from k + 1 never enters them.
 
 Beats, a queued job, groups and tokens of the slot that sit behind another job's work do not hold the slot. The read data buffer can hold 8 KiB of the previous job's headers ahead of the killed job's beats, which at an ``hdr_stride`` of 1 is 8,192 records, and ``rh_rungen`` takes about one record per cycle. The quiet therefore comes in the latest of these cycles:
 
