@@ -271,11 +271,23 @@ Top-level cases
      - A gather job of 100 traces of 1,021 bytes beside a job of 2,500 records (5,000 at the default build) in runs of 64. When gather first reads the index-list beat of positions 60 and 61, the memory changes those two words to 100 and 102, so gather asks for traces that lie past its trace window and outside every window. The request must be refused inside the block, so the port monitor sees nothing outside the job's windows, and the job must end with WINDOW_FAULT and detail 0x14 (gather). Its index list must be the model's with the two changed words, and its runs in scratch must match the model. The other job must still be in flight at that completion and must be exact.
    * - ``abort_tied_queued_behind_tied_pass``
      - A one-pass job of 2,048 records in 32 runs of 64 (8 runs of 256 at the small build) with 40-byte keys (24-byte) that are equal in every word but the last, whose values lie in a separate range for each run. The order therefore passes through the leaves one after another, and every tied request compares every key word. Behind it comes a job of 512 records in 32 runs of 16 (256 in 8 runs of 32) with 24-byte keys (16-byte) that share one prefix. Once the first job has written its first index-list burst and the second has made four scratch reads, the second job is aborted. The first job must then be in flight with at most 6 index-list bursts written. The abort must complete within 4,096 cycles, the first job must be exact, and no request of the aborted job may follow its completion entry.
+   * - ``abort_queued_behind_front``
+     - The memory answers reads and writes after 2 to 70 cycles, reorders across IDs and does not stall. A job of 12,000 records with a 6-byte key in 24-byte headers, a job of 1,250 records with a 20-byte key and a job of 300 records are published together on the normal ring. Once HEAD has passed all three, and 600 cycles after the first job's first header read, the second job is aborted. At the ABORT the first job must be in flight with no scratch read made, and the second job must have made no header read, so it still waits for header extraction. The abort must complete within 4,096 cycles, and the first and third jobs must be exact.
+   * - ``abort_third_queued_behind_front``
+     - As ``abort_queued_behind_front`` with a first job of 8,000 records in 16-byte headers. The third job is aborted 400 cycles after the first job's first header read, while neither the second nor the third job has made a header read. The first and second jobs must be exact.
+   * - ``abort_queued_slot_reuse``
+     - The memory of ``abort_queued_behind_front``. A job of 10,000 records in 20-byte headers, a job of 1,250 records and a job of 300 records are published together, and the second job is aborted 300 cycles after the first job's first header read, before it has made a header read. At its completion the first and third jobs must still be in flight, and the first job must have made at most 150 of its 196 header bursts, so that the next job arrives while the first one still extracts. A fourth job of 1,500 records is then published and must take slot 1, the slot of the aborted job, which the SLOT step checks at its first header read, as it checks slot 0 for the first job and slot 2 for the third. The abort must complete within 4,096 cycles, and the other three jobs must be exact.
+   * - ``abort_queued_behind_front_end``
+     - The memory of ``abort_queued_behind_front``. Three rounds of two jobs. In each round a job of 2,000 records (1,800 in the third round) runs ahead, and the job behind it is aborted 0, 40 and 250 cycles after the first job has made the number of 1 KiB header bursts that covers its header window (32, 32 and 43). At the ABORT the first job must have made no scratch read, and at its completion it must have made no more header bursts than that number, so the ABORT comes after the first job's last header request and before its merge pass. The aborted job of the second round gathers. Each abort must complete within 4,096 cycles, and the first jobs must be exact.
+   * - ``abort_queued_behind_front_end_short_records``
+     - As the first round of ``abort_queued_behind_front_end``, with a first job of 12,000 records whose 1-byte headers each hold a 1-byte key, the smallest stride and key that the interface allows. A job of 300 records is queued behind the aborted one. The ABORT follows the first job's 12th header burst of 1 KiB, which covers its window of 12,000 bytes, so the header data that the first job has requested and not yet turned into keys can hold several thousand records. At the end the first job must have made no more than 12 header bursts. The abort must complete within 4,096 cycles, and the first and third jobs must be exact.
+   * - ``abort_merge_queued_behind_final_pass``
+     - The memory of ``abort_queued_behind_front``. A one-pass job of 8,192 random 8-byte keys in 32 runs of 256 (8 runs of 1,024 at the small build), so that no leaf is free before the end of its pass, and a job of 256 records in 8 runs of 32 behind it. From the first job's first scratch read on, the memory withholds read data in 65 % of the cycles. The second job is aborted 400 cycles after it has written its runs (8 scratch write bursts), and at the ABORT it must have made no scratch read, while the first job must be in flight with at most 8 index-list bursts written. The abort must complete within 4,096 cycles, and the first job must be exact.
 
 Long cases
 ~~~~~~~~~~
 
-The list ``regress`` holds cases that take more than about 30 s of one core at the default build, which the CI budget cannot take. ``make test-top-regress`` runs it outside CI on the build of ``make tb-build-default``, and ``make regress`` includes it. A case can name its lists per build, and ``tied_groups_same_positions`` and the five cases of aborts with held read data run in ``top`` at the small build and in ``regress`` at the default.
+The list ``regress`` holds cases that take more than about 30 s of one core at the default build, which the CI budget cannot take. ``make test-top-regress`` runs it outside CI on the build of ``make tb-build-default``, and ``make regress`` includes it. A case can name its lists per build, and ``tied_groups_same_positions``, ``abort_queued_behind_long_front`` and the five cases of aborts with held read data run in ``top`` at the small build and in ``regress`` at the default.
 
 .. list-table::
    :header-rows: 1
@@ -284,6 +296,8 @@ The list ``regress`` holds cases that take more than about 30 s of one core at t
      - Checks
    * - ``abort_queued_behind_long_pass``
      - As ``abort_queued_behind_pass``, with the memory settings of the test list, a first job of 65,536 records in 32 runs of 2,048 and a second job of 1,024 records in 32 runs of 32. The abort must come before the first job has written 64 of its 256 index-list bursts.
+   * - ``abort_queued_behind_long_front``
+     - As ``abort_queued_behind_front``, with a first job of 15,885 records whose key is the longest of the build (40 bytes, 24 at the small build) in 48-byte headers, a gather job of 1,250 traces of 300 bytes as the aborted job, a third job of 400 records in runs of 16, and the ABORT 1,500 cycles after the first job's first header read.
    * - ``three_pass_short_runs``
      - One job of 16,385 records in runs of 16 (run_log2 = 4), so that its 1,025 runs take three merge passes at FAN_IN 32. The completion, the index list and both scratch regions must match the model, and the model's order must match lexsort.
    * - ``tied_groups_same_positions``
