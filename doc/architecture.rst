@@ -1230,7 +1230,7 @@ Budgets
      - the next job's runs are buffered behind the current job's end markers and the tree does not flush
    * - use case 4
      - abort acknowledged within 4,096 cycles
-     - ``rh_fetch`` quiet four cycles after the kill once its last read request is taken, the job completed two cycles after the last AR of the slot is sent, at most 16 write bursts and, mid-gather or mid-extraction, up to 32 read bursts of that unit drain
+     - ``rh_fetch`` quiet four cycles after the kill once its last read request is taken, the job completed two cycles after the last AR of the slot is sent, at most 16 write bursts drain, and so do, mid-gather, up to 32 read bursts of ``rh_gather`` and, mid-extraction, the read bursts of ``rh_extract`` in flight (at most 8 KiB)
 
 Storage
 -------
