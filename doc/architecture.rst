@@ -213,9 +213,59 @@ A half is claimed by the first record of a run that leaves the cascade, provided
 
 Once the next run's half is full it becomes the leaves' target, and each leaf moves to its block there in the cycle in which it queues the end marker of its previous run. The next run's first records thus enter the tree while the last leaves still finish the previous run. A half is free again once every leaf has queued its end marker for it. The root keeps its own copy of the run's settings and is at most one run behind the newest target, so a new target is taken only after every leaf has moved to the current one and the root has started on the run before it.
 
-Records of a killed job are dropped where they stand: at the half fill, in the drain, whose leaves stop reading one cycle later through a kill register per leaf and then queue their end markers and whose root discards the run, and in the run writer. A leaf that moves to the next half loads its kill register from that half's slot, so the kill of the run it leaves never ends its block of the next job's run unread. The half fill frees a half that the run was filling or that holds it full and waiting. A half that the leaves are reading is freed only by the leaves, and the leaves never start on a half whose slot is being killed in that cycle. Inside the cascade the records flow on as a dead run. The kill marks every table entry of that slot dead, and the half fill drops the dead run's records and releases its entry with the last one, independently of the halves. A group still being assembled is dropped. If the front has already sent a group of the run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group. Nothing of the slot is held once its table entries are dead, so quiet follows once the half fill, the drain and the run writer hold nothing of the slot. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
+Kills in ``rh_rungen``
+~~~~~~~~~~~~~~~~~~~~~~
 
-The kill port is registered, and the unit acts on a kill one cycle after it arrives, so no input port reaches the halves or the sort network through logic. From that cycle the key beats of the slot that wait in the input registers are dropped, and beats and commands of the slot still queued hold its quiet. Three outputs look at the port itself to keep the kill's own cycle clean: the run writer presents no new write request and no report for the slot, the quiet of the slot is held back, and a key beat of the slot is taken and dropped. A write request that was already presented stays up until it is taken, and its burst is written and answered before the quiet. Only bursts not yet presented are dropped. A beat of a killed slot is always taken at once, so the key stream can stop.
+Let k be the cycle in which ``kill_valid_i`` names a slot. The kill port is registered, and the unit acts on the kill from k + 1, so no input port reaches the halves or the sort network through logic. Three outputs look at the port itself to keep cycle k clean: the run writer presents no new write request and no report for the slot, the quiet of the slot is held back, and a key beat of the slot is taken and dropped. From k + 1 until the quiet a key beat of the slot is also taken at once and dropped, so the key stream can stop. ``rh_extract`` presents no key beat of a slot after the cycle of its kill, so every beat of the slot that arrives later belongs to a job that starts after the completion.
+
+The killed job's state is dropped where it stands. State that waits behind another job's work is marked dead and no longer holds the slot, so the quiet never waits for an older job's run or key stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State of the slot at the kill
+     - How it is dropped
+     - Holds the quiet
+   * - key beats and commands in the input queues
+     - counted dead at the end of k + 1, and dropped when they reach the queue head
+     - until k + 2
+   * - group being assembled
+     - dropped in k + 1, and a run already started is closed with a pad group
+     - no
+   * - groups in the sort network, the group registers and the cascade
+     - dropped at the half fill, because their run tags are dead
+     - no
+   * - half being filled, or full and waiting
+     - freed at the end of k + 1
+     - until k + 2
+   * - half being drained
+     - marked dead at the end of k + 1, and freed once its leaves have queued their end markers
+     - until k + 2
+   * - run at the drain root, current or next
+     - marked dead at the end of k + 1, and its records and end marker discarded at the root
+     - until k + 2
+   * - record in the drain's output register
+     - dropped by the run writer in k + 1
+     - until k + 2
+   * - open run in the run writer
+     - closed in k + 1, and its partial burst queued as not presented
+     - as its burst
+   * - bursts not yet presented
+     - dropped at the head of the burst queue, and their data drained without W beats
+     - until their data is drained
+   * - bursts presented in cycle k or earlier
+     - written, and the request stays up until it is taken
+     - until their responses arrive
+
+The key input queue and the command queue each keep two counts per slot, one of live and one of dead entries. In every cycle in which the slot is being killed, all of its queued entries count as dead, including one that enters in that cycle. Dead entries of a slot are therefore always older than its live entries, and the head entry is dead exactly when the dead count of its slot is not zero. A dead head leaves the queue at once without being used, also after the quiet, so neither a command nor a key beat of the killed job is ever taken for the next job of the slot. Only live entries hold the slot.
+
+The tag table marks every entry of the slot dead, and the mark stays until the tag is taken again. A tag is released only when its run's last record reaches the half fill, so no record of a dead run is left in flight when its tag is reused. Inside the sort network and the cascade the records flow on as a dead run, and the half fill drops them and releases the entry with the last one, independently of the halves. If the front has already sent a group of the killed run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group.
+
+A half that the leaves are reading is freed only by the leaves, as in normal operation. Its leaves stop reading one cycle after the kill through a kill register per leaf and queue their end markers when their queues have room. A leaf that moves to the next half loads its kill register from that half, so the kill of the run it leaves never ends its block of the next job's run unread, and the leaves never start on a half whose slot is being killed in that cycle. A leaf queue can hold the older job's records and end marker ahead of the killed run's records, and a merge node passes an end marker only once both of its sides show one, so the end markers of the killed run can wait until the older job's run has drained through the root. The half is therefore marked dead at the end of k + 1 and stays dead until it is loaded again. A dead half keeps its leaves stopped, is freed when their end markers are queued, and holds nothing. The root keeps a dead flag for its current run and for its next run in the same way, and discards the records of a dead run. The next job's run waits for a free half as it does behind any run.
+
+The run writer keeps its bursts in request order, and its burst buffer holds 2 KiB. Bursts of the killed job can wait there behind the older job's last bursts, and they are not marked dead, because a burst of the killed job presented before the kill follows those bursts on the W channel in any case. Every burst ahead has a beat in the buffer, and every run except a job's last holds at least 256 bytes, so at most 2 KiB of the older job's data in at most 11 bursts are ahead. The write multiplexer grants in round robin and holds at most eight granted bursts, so each of those bursts waits for at most one burst of up to 1 KiB of each other client, and the first also for the eight granted ones. That is at most 1,376 W transfers at ``lanes`` 2 and 688 at ``lanes`` 4 before the killed job's data is drained. The responses to the older job's bursts, which the multiplexer awaits before it grants a burst of another slot, and to the killed job's own presented bursts follow within the memory's latency.
+
+The quiet comes in the first cycle from k + 2 in which the slot has no live command or key beat queued, no half that is being filled, full or draining and not dead, no live run at the root, no record in the drain's output register and nothing in the run writer (an open run, queued bursts, bursts in flight or a report). Each other slot reported quiet first delays it by one cycle, three at most. A killed job with nothing in the run writer is therefore quiet by k + 5, however far behind another job's command, key beats or run it waits. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
 
 The run writer counts the bursts of each slot that are in flight. It reports a job as OK once the job's last burst has been taken and every response of the slot has arrived. An error response (SLVERR or DECERR) marks the slot failed at the next clock edge, and the BUS_ERROR report, carrying the first error response in its detail, leaves one cycle later, whatever is still queued or in flight for the slot. Reports leave one per cycle, lowest slot first, so a report of a lower slot that is ready at the same time delays it by a cycle. From the cycle after the error response the writer presents no new request of a failed slot and drops its bursts that are not yet presented, as for a killed slot. A failed slot sends no further report, and later error responses do not change its report. The mark is cleared in every cycle in which the slot is killed, from the cycle after the kill until the quiet, and no report of the slot leaves from the kill's cycle on. An error response of a killed slot therefore sends no report and leaves no mark for the next job in the slot. The kill that follows a report drains the slot as for an abort.
 
