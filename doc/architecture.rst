@@ -239,11 +239,11 @@ The killed job's state is dropped where it stands. State that waits behind anoth
      - freed at the end of k + 1
      - until k + 2
    * - half being drained
-     - marked dead at the end of k + 1, and freed once its leaves have queued their end markers
-     - until k + 2
+     - dead from k + 1, and freed once its leaves have queued their end markers
+     - no
    * - run at the drain root, current or next
-     - marked dead at the end of k + 1, and its records and end marker discarded at the root
-     - until k + 2
+     - dead from k + 1, and its records and end marker discarded at the root
+     - no
    * - record in the drain's output register
      - dropped by the run writer in k + 1
      - until k + 2
@@ -257,15 +257,43 @@ The killed job's state is dropped where it stands. State that waits behind anoth
      - written, and the request stays up until it is taken
      - until their responses arrive
 
-The key input queue and the command queue each keep two counts per slot, one of live and one of dead entries. In every cycle in which the slot is being killed, all of its queued entries count as dead, including one that enters in that cycle. Dead entries of a slot are therefore always older than its live entries, and the head entry is dead exactly when the dead count of its slot is not zero. A dead head leaves the queue at once without being used, also after the quiet, so neither a command nor a key beat of the killed job is ever taken for the next job of the slot. Only live entries hold the slot.
+The key input queue and the command queue each keep two counts per slot, one of live and one of dead entries. In every cycle in which the slot is being killed, all of its queued entries count as dead, including one that enters in that cycle. Dead entries of a slot are therefore always older than its live entries. The head entry is dead when its slot is being killed or when the dead count of its slot is not zero. The first of these covers k + 1, before the counts have moved. A dead head leaves the queue at once without being used, also after the quiet, so neither a command nor a key beat of the killed job is ever taken for the next job of the slot. Only live entries hold the slot.
 
 The tag table marks every entry of the slot dead, and the mark stays until the tag is taken again. A tag is released only when its run's last record reaches the half fill, so no record of a dead run is left in flight when its tag is reused. Inside the sort network and the cascade the records flow on as a dead run, and the half fill drops them and releases the entry with the last one, independently of the halves. If the front has already sent a group of the killed run and not its last, it closes the run with one group holding a single pad record marked as the end of the run, so every stage sees the run end. No closing group follows a run whose last group has been sent. The closing group is sent when a credit is free, ahead of the next job's first group.
 
-A half that the leaves are reading is freed only by the leaves, as in normal operation. Its leaves stop reading one cycle after the kill through a kill register per leaf and queue their end markers when their queues have room. A leaf that moves to the next half loads its kill register from that half, so the kill of the run it leaves never ends its block of the next job's run unread, and the leaves never start on a half whose slot is being killed in that cycle. A leaf queue can hold the older job's records and end marker ahead of the killed run's records, and a merge node passes an end marker only once both of its sides show one, so the end markers of the killed run can wait until the older job's run has drained through the root. The half is therefore marked dead at the end of k + 1 and stays dead until it is loaded again. A dead half keeps its leaves stopped, is freed when their end markers are queued, and holds nothing. The root keeps a dead flag for its current run and for its next run in the same way, and discards the records of a dead run. The next job's run waits for a free half as it does behind any run.
+A half that the leaves are reading is freed only by the leaves, as in normal operation. Its leaves stop reading one cycle after the kill through a kill register per leaf and queue their end markers when their queues have room. A leaf that moves to the next half loads its kill register from that half, so the kill of the run it leaves never ends its block of the next job's run unread, and the leaves never start on a half whose slot is being killed in that cycle. A leaf queue can hold the older job's records and end marker ahead of the killed run's records, and a merge node passes an end marker only once both of its sides show one, so the end markers of the killed run can wait until the older job's run has drained through the root. A draining half is therefore dead while its slot is being killed or while its dead flag is set, and the flag registers that value in every cycle, so the half stays dead after the quiet. The flag acts only while the half is being drained and is cleared when the half is freed. A dead half keeps its leaves stopped, is freed when their end markers are queued, and holds nothing. A half that the next job claims in the cycle after it is freed is filled as a live half. The root keeps a dead flag for its current run and one for its next run in the same way, each set while the run's slot is being killed and cleared when a run is taken. When the root moves from its current run to its next run, the current flag takes the next run's value, a kill in that cycle included, so a run that moves to the root in k + 1 is dead from k + 1 on. The root discards the records and the end marker of a dead run, and a dead run holds nothing. The next job's run waits for a free half as it does behind any run.
 
-The run writer keeps its bursts in request order, and its burst buffer holds 2 KiB. Bursts of the killed job can wait there behind the older job's last bursts, and they are not marked dead, because a burst of the killed job presented before the kill follows those bursts on the W channel in any case. Every burst ahead has a beat in the buffer, and every run except a job's last holds at least 256 bytes, so at most 2 KiB of the older job's data in at most 11 bursts are ahead. The write multiplexer grants in round robin and holds at most eight granted bursts, so each of those bursts waits for at most one burst of up to 1 KiB of each other client, and the first also for the eight granted ones. That is at most 1,376 W transfers at ``lanes`` 2 and 688 at ``lanes`` 4 before the killed job's data is drained. The responses to the older job's bursts, which the multiplexer awaits before it grants a burst of another slot, and to the killed job's own presented bursts follow within the memory's latency.
+The run writer keeps its bursts in request order in a burst buffer of 2 KiB, and it does not mark them dead. After the quiet the slot is no longer dropped, so a burst of the killed job left at the head of the burst queue would be presented as a write of a completed job. Marking would therefore need live and dead counts in the burst queue and the token queue and a dead share of the pending count. It is not done, because the wait of the killed job's bursts behind the older jobs' last bursts is bounded. The bound assumes AWREADY and WREADY high and every write response within 70 cycles of its last W beat, and it rests on three limits:
 
-The quiet comes in the first cycle from k + 2 in which the slot has no live command or key beat queued, no half that is being filled, full or draining and not dead, no live run at the root, no record in the drain's output register and nothing in the run writer (an open run, queued bursts, bursts in flight or a report). Each other slot reported quiet first delays it by one cycle, three at most. A killed job with nothing in the run writer is therefore quiet by k + 5, however far behind another job's command, key beats or run it waits. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
+- Every burst ahead of the killed job's data has a beat in the buffer, and every run except a job's last holds at least 256 bytes, so at most 2 KiB of older jobs' data in at most 11 bursts are ahead.
+- The grant queue and the write order queue of the write multiplexer hold eight bursts each. At most 16 granted bursts are ahead on the W channel at the kill, and a burst granted to the run writer has at most 15 bursts of other clients ahead of it. Between two grants of the run writer each other client is granted at most once, for up to 1 KiB (one beat for ``rh_host``).
+- The run writer's tag is its slot, so the multiplexer grants a burst of a new slot only once every burst of the previous slot is answered. This round trip, from the last W beat of one slot to the first W beat of the next, takes at most 80 cycles: one cycle to the port, 70 for the response, one each for the response register and the open count, three for grants of other clients and four from the grant through the window guard and the order queue.
+
+The bursts of one job are contiguous, and at most three other slots are in flight. With b the beats of 1 KiB, the wait of a killed job that has no presented burst holds at most two changes of slot, so the W channel carries at most the 16 bursts queued at the kill, 15 after each change, 2b + 1 beats of other clients for each of the 11 bursts and the 2 KiB of the buffer. That is 70b + 11 transfers and two round trips. A burst of the killed job presented in cycle k or earlier is written and answered. Everything ahead of it has then been taken by the multiplexer, into its two-entry client buffer or granted, so its wait holds at most three changes of slot, the last into the killed slot, and its own response. That is 16b, 15b after each change and the 2 KiB, 63b transfers and four round trips.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lanes``
+     - Beats of 1 KiB
+     - Wait from k without a presented burst
+     - Wait from k with a presented burst
+   * - 2
+     - 32
+     - 2,251 + 160 = 2,411 cycles
+     - 2,016 + 320 = 2,336 cycles
+   * - 4
+     - 16
+     - 1,131 + 160 = 1,291 cycles
+     - 1,008 + 320 = 1,328 cycles
+   * - 8
+     - 8
+     - 571 + 160 = 731 cycles
+     - 504 + 320 = 824 cycles
+
+The figures are worked from the RTL of the write multiplexer and are not measured at the top level. They are worst cases that need the other three clients to keep both queues full at every grant of the run writer. Even at ``lanes`` 2 they leave more than 1,600 of the 4,096 cycles of the abort rule for the kill, the completion and its write.
+
+The quiet comes in the first cycle from k + 2 in which the slot has no live command or key beat queued, no half that is being filled, full or draining and not dead, no live run at the root, no record in the drain's output register and nothing in the run writer (an open run, queued bursts, bursts in flight or a report). Each other slot reported quiet first delays it by one cycle, three at most. A killed job with nothing in the run writer is therefore quiet by k + 5, however far behind another job's command, key beats or run it waits. With bursts in the run writer it is quiet within five cycles of the end of the wait above. ``rh_quiet_track`` keeps the killed slots and picks the quiet.
 
 The run writer counts the bursts of each slot that are in flight. It reports a job as OK once the job's last burst has been taken and every response of the slot has arrived. An error response (SLVERR or DECERR) marks the slot failed at the next clock edge, and the BUS_ERROR report, carrying the first error response in its detail, leaves one cycle later, whatever is still queued or in flight for the slot. Reports leave one per cycle, lowest slot first, so a report of a lower slot that is ready at the same time delays it by a cycle. From the cycle after the error response the writer presents no new request of a failed slot and drops its bursts that are not yet presented, as for a killed slot. A failed slot sends no further report, and later error responses do not change its report. The mark is cleared in every cycle in which the slot is killed, from the cycle after the kill until the quiet, and no report of the slot leaves from the kill's cycle on. An error response of a killed slot therefore sends no report and leaves no mark for the next job in the slot. The kill that follows a report drains the slot as for an abort.
 
