@@ -22,4 +22,5 @@ rtl/rungen/rh_rungen_pair.sv
 rtl/rungen/rh_rungen_stage.sv
 rtl/rungen/rh_rungen_merge.sv
 rtl/rungen/rh_rungen_writer.sv
+rtl/rungen/rh_rungen_slot_count.sv
 rtl/rungen/rh_rungen.sv

@@ -141,7 +141,9 @@ module rh_rungen
   logic                     beat_push;
   logic                     beat_pop;
   beat_t                    beat;
-  logic  [RhSlots-1:0][1:0] beat_count_q;
+  logic  [        1:0]      beat_count;
+  logic  [RhSlots-1:0][1:0] beat_live;
+  logic  [RhSlots-1:0][1:0] beat_dead;
 
   // a beat of a killed slot is taken at once and dropped, so the key stream can stop
   assign key_drop      = killed[key_slot_i] || kill_now[key_slot_i];
@@ -166,23 +168,23 @@ module rh_rungen
       .out_valid_o(beat_valid),
       .out_ready_i(beat_ready),
       .out_data_o (beat),
-      // verilator lint_off PINCONNECTEMPTY
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
+      .count_o    (beat_count)
   );
 
-  // queued beats per slot, which hold the slot's quiet
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_count_q <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < RhSlots; slot++) begin
-        beat_count_q[slot] <= beat_count_q[slot] +
-            2'(beat_push && key_slot_i == slot[RhSlotW-1:0]) -
-            2'(beat_pop && beat.slot == slot[RhSlotW-1:0]);
-      end
-    end
-  end
+  // live beats hold the slot's quiet, and dead ones leave at the head
+  rh_rungen_slot_count #(
+      .Depth(2)
+  ) u_beat_count (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (beat_push),
+      .push_slot_i(key_slot_i),
+      .pop_i      (beat_pop),
+      .pop_slot_i (beat.slot),
+      .killed_i   (killed),
+      .live_o     (beat_live),
+      .dead_o     (beat_dead)
+  );
 
   // commands
   logic                              cmd_push;
@@ -192,7 +194,9 @@ module rh_rungen
   // verilator lint_off UNUSEDSIGNAL
   rh_rungen_cmd_t                    job;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [RhSlots-1:0][1:0] cmd_count_q;
+  logic           [        1:0]      cmd_count;
+  logic           [RhSlots-1:0][1:0] cmd_live;
+  logic           [RhSlots-1:0][1:0] cmd_dead;
 
   assign cmd_push = cmd_valid_i && cmd_ready_o;
 
@@ -208,9 +212,21 @@ module rh_rungen
       .out_valid_o(job_valid),
       .out_ready_i(job_pop),
       .out_data_o (job),
-      // verilator lint_off PINCONNECTEMPTY
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
+      .count_o    (cmd_count)
+  );
+
+  rh_rungen_slot_count #(
+      .Depth(CmdDepth)
+  ) u_cmd_count (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (cmd_push),
+      .push_slot_i(cmd_i.slot),
+      .pop_i      (job_pop),
+      .pop_slot_i (job.slot),
+      .killed_i   (killed),
+      .live_o     (cmd_live),
+      .dead_o     (cmd_dead)
   );
 
   // run tags
@@ -315,10 +331,10 @@ module rh_rungen
   assign run_open = !job_fresh_q && in_run_q != '0;
 
   // a group that opens a run needs a free tag
-  assign job_killed = job_valid && killed[job.slot];
+  assign job_killed = job_valid && (killed[job.slot] || cmd_dead[job.slot] != '0);
   assign credit_ok = 32'(credits_used_q) < GroupSlots && sort_ready;
   assign emit_ok = credit_ok && !close_pending_q && (!run_first || tag_any_free);
-  assign beat_drop = killed[beat.slot];
+  assign beat_drop = killed[beat.slot] || beat_dead[beat.slot] != '0;
   assign total = fill_count_q + FillW'(lane_count);
   assign beat_closes = 32'(total) >= Records || beat.last;
 
@@ -638,21 +654,9 @@ module rh_rungen
   );
 
   // records inside the cascade belong to tags, which a kill marks dead, so they hold no slot
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_count_q <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < RhSlots; slot++) begin
-        cmd_count_q[slot] <= cmd_count_q[slot] +
-            2'(cmd_push && cmd_i.slot == slot[RhSlotW-1:0]) -
-            2'(job_pop && job.slot == slot[RhSlotW-1:0]);
-      end
-    end
-  end
-
   always_comb begin
     for (int unsigned slot = 0; slot < RhSlots; slot++) begin
-      holds[slot] = cmd_count_q[slot] != '0 || beat_count_q[slot] != '0 || merge_holds[slot] ||
+      holds[slot] = cmd_live[slot] != '0 || beat_live[slot] != '0 || merge_holds[slot] ||
           writer_holds[slot];
     end
   end
@@ -685,6 +689,41 @@ module rh_rungen
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     emit && !run_first |-> tag_valid_q[run_tag_q])
   else $error("rh_rungen: group of a run whose tag was released");
+
+  // dead commands and beats
+  logic [2:0] cmd_counted;
+  logic [2:0] beat_counted;
+
+  always_comb begin
+    cmd_counted  = '0;
+    beat_counted = '0;
+    for (int unsigned slot = 0; slot < RhSlots; slot++) begin
+      cmd_counted  = cmd_counted + 3'(cmd_live[slot]) + 3'(cmd_dead[slot]);
+      beat_counted = beat_counted + 3'(beat_live[slot]) + 3'(beat_dead[slot]);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_counted == 3'(cmd_count))
+  else $error("rh_rungen: command counts differ from the command queue");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_counted == 3'(beat_count))
+  else $error("rh_rungen: beat counts differ from the key input queue");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid |-> cmd_live[job.slot] != '0 || cmd_dead[job.slot] != '0)
+  else $error("rh_rungen: command at the head with nothing counted for its slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    emit || job_end |-> cmd_dead[job.slot] == '0 && !killed[job.slot])
+  else $error("rh_rungen: dead command taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_take |-> beat_dead[beat.slot] == '0 && !killed[beat.slot])
+  else $error("rh_rungen: dead key beat taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid && cmd_dead[job.slot] != '0 |-> job_pop)
+  else $error("rh_rungen: dead command held at the head");
   // verilator lint_on SYNCASYNCNET
 `endif
 

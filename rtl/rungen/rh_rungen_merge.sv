@@ -75,6 +75,8 @@ module rh_rungen_merge
   logic        [Halves-1:0]                          half_read;
   rec_t        [Halves-1:0]                          half_read_rec;
   logic        [Halves-1:0]                          half_killed;
+  logic        [Halves-1:0]                          half_dead_q;
+  logic        [Halves-1:0]                          half_free;
 
   // fill
   logic                                              fill_active_q;
@@ -146,6 +148,10 @@ module rh_rungen_merge
   logic                                              root_active_q;
   run_t                                              root_run_q;
   logic                                              root_next_q;
+  logic                                              root_dead_q;
+  logic                                              next_dead_q;
+  logic                                              root_dead;
+  logic                                              next_dead;
   logic                                              root_take;
   logic        [    PosW:0]                          out_pos_q;
   logic                                              root_valid;
@@ -166,7 +172,8 @@ module rh_rungen_merge
   // the fill and every leaf keep their next granule in a register, so the macro addresses need
   // no multiply by the record size
   for (genvar half = 0; half < Halves; half++) begin : gen_half
-    assign half_killed[half] = killed_i[half_run_q[half].slot];
+    // a draining half stays dead after the quiet, so its leaves never resume reading
+    assign half_killed[half] = killed_i[half_run_q[half].slot] || half_dead_q[half];
     assign half_write[half]  = fill_go && fill_half == half[0];
     assign half_read[half]   = grant_valid_q && grant_half_q == half[0];
 
@@ -241,6 +248,13 @@ module rh_rungen_merge
         target_done = 1'b0;
       end
     end
+  end
+
+  always_comb begin
+    half_free = '0;
+    half_free[!target_half_q] = target_valid_q && half_state_q[!target_half_q] == HalfDrain &&
+        older_done;
+    half_free[target_half_q] = target_done && !load;
   end
 
   always_comb begin
@@ -356,8 +370,10 @@ module rh_rungen_merge
       .out_rec_o   (root_rec)
   );
 
-  // a killed run drains through the tree and is dropped here
-  assign root_killed = killed_i[root_run_q.slot];
+  // a killed run drains through the tree and is dropped here, also after the quiet
+  assign root_dead   = root_dead_q || killed_i[root_run_q.slot];
+  assign next_dead   = next_dead_q || killed_i[next_run_q.slot];
+  assign root_killed = root_dead;
   assign sink_ready  = !out_valid_q || out_ready_i;
   assign root_ready  = root_marker || root_killed || sink_ready;
   assign group_done  = root_valid && root_marker;
@@ -397,6 +413,9 @@ module rh_rungen_merge
       root_active_q      <= 1'b0;
       root_run_q         <= '0;
       root_next_q        <= 1'b0;
+      root_dead_q        <= 1'b0;
+      next_dead_q        <= 1'b0;
+      half_dead_q        <= '0;
       out_pos_q          <= '0;
     end else begin
       // fill
@@ -471,11 +490,16 @@ module rh_rungen_merge
         end
       end
 
-      // a half is free once every leaf has queued the end marker of its run
-      if (target_valid_q && half_state_q[!target_half_q] == HalfDrain && older_done) begin
+      // a half is free once every leaf has queued the end marker of its run, and its dead mark
+      // ends with it, so a half claimed at once is filled live
+      for (int unsigned half = 0; half < Halves; half++) begin
+        half_dead_q[half] <= half_state_q[half] == HalfDrain && half_killed[half] &&
+            !half_free[half];
+      end
+      if (half_free[!target_half_q]) begin
         half_state_q[!target_half_q] <= HalfFree;
       end
-      if (target_done && !load) begin
+      if (half_free[target_half_q]) begin
         target_valid_q              <= 1'b0;
         half_state_q[target_half_q] <= HalfFree;
       end
@@ -494,15 +518,21 @@ module rh_rungen_merge
       if (group_done) begin
         out_pos_q <= '0;
       end
+      root_dead_q <= root_active_q && root_dead;
+      next_dead_q <= root_next_q && next_dead;
       if (root_take) begin
         root_active_q <= 1'b1;
         root_run_q    <= half_run_q[load_half];
+        root_dead_q   <= 1'b0;
       end else if (load) begin
         root_next_q <= 1'b1;
+        next_dead_q <= 1'b0;
       end else if (group_done) begin
         root_active_q <= root_next_q;
         root_run_q    <= next_run_q;
         root_next_q   <= 1'b0;
+        root_dead_q   <= root_next_q && next_dead;
+        next_dead_q   <= 1'b0;
       end
     end
   end
@@ -535,15 +565,16 @@ module rh_rungen_merge
   assign out_first_o = out_first_q;
   assign out_last_o  = out_last_q;
 
-  // slots held
+  // slots held, where a dead draining half and a dead root run hold nothing
   always_comb begin
     holds_o = '0;
     for (int unsigned half = 0; half < Halves; half++) begin
-      if (half_state_q[half] != HalfFree) begin
+      if (half_state_q[half] != HalfFree &&
+          !(half_state_q[half] == HalfDrain && half_killed[half])) begin
         holds_o[half_run_q[half].slot] = 1'b1;
       end
     end
-    if (root_active_q) begin
+    if (root_active_q && !root_dead) begin
       holds_o[root_run_q.slot] = 1'b1;
     end
     if (out_valid_q) begin
@@ -603,6 +634,29 @@ module rh_rungen_merge
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_go && block_start && fill_active_q |-> 32'(half_blocks_q[fill_half]) < Ways)
   else $error("rh_rungen_merge: more than eight blocks in a run");
+
+  // dead halves and runs
+  for (genvar half = 0; half < Halves; half++) begin : gen_dead_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      half_dead_q[half] |-> half_state_q[half] == HalfDrain)
+    else $error("rh_rungen_merge: dead mark on a half that is not draining");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) half_write[half] |-> !half_dead_q[half])
+    else $error("rh_rungen_merge: fill into a dead half");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_issue |-> !half_dead_q[read_grant_half])
+  else $error("rh_rungen_merge: read of a dead half");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) root_dead_q |-> root_active_q)
+  else $error("rh_rungen_merge: dead mark on a root without a run");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_dead_q |-> root_next_q)
+  else $error("rh_rungen_merge: dead mark on a next run that is not held");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit |-> !root_dead_q)
+  else $error("rh_rungen_merge: record of a dead run sent to the run writer");
   // verilator lint_on SYNCASYNCNET
 `endif
 

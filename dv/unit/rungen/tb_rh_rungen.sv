@@ -52,6 +52,11 @@ module tb_rh_rungen;
     longint unsigned due;
   } error_kill_t;
 
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned slot;
+  } quiet_event_t;
+
   logic                            clk = 1'b0;
   logic                            rst_n = 1'b0;
   longint unsigned                 cycle = 0;
@@ -90,6 +95,10 @@ module tb_rh_rungen;
   logic                            probe_kill_valid;
   logic                            error_kill_valid;
   logic            [  RhSlotW-1:0] error_kill_slot;
+  logic                            edge_kill_valid;
+  logic                            behind_kill_valid;
+  logic            [  RhSlotW-1:0] behind_kill_slot;
+  logic            [  RhSlotW-1:0] edge_kill_slot;
   logic            [  RhSlotW-1:0] probe_kill_slot;
   logic            [  RhSlotW-1:0] quiet_slot;
 
@@ -127,9 +136,11 @@ module tb_rh_rungen;
 
   always #5 clk = !clk;
 
-  assign kill_valid = stream_kill_valid || timed_kill_valid || probe_kill_valid || error_kill_valid;
-  assign kill_slot = error_kill_valid ? error_kill_slot : probe_kill_valid ? probe_kill_slot :
-      (timed_kill_valid ? timed_kill_slot : stream_kill_slot);
+  assign kill_valid = stream_kill_valid || timed_kill_valid || probe_kill_valid ||
+      error_kill_valid || edge_kill_valid || behind_kill_valid;
+  assign kill_slot = behind_kill_valid ? behind_kill_slot : edge_kill_valid ? edge_kill_slot :
+      error_kill_valid ? error_kill_slot :
+      probe_kill_valid ? probe_kill_slot : (timed_kill_valid ? timed_kill_slot : stream_kill_slot);
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -154,6 +165,7 @@ module tb_rh_rungen;
   bit slot_failed[RhSlots];
   longint unsigned first_error_cycle[int];
   error_kill_t error_kills[$];
+  quiet_event_t quiet_log[$];
   bit job_quiet[int];
   bit job_killed[int];
   int unsigned slot_busy[RhSlots];
@@ -212,6 +224,9 @@ module tb_rh_rungen;
   int unsigned req_ready_percent = 70;
   int unsigned data_ready_percent = 70;
   int unsigned rsp_latency_max = 40;
+  int unsigned rsp_latency_min = 0;
+  // the write multiplexer's client buffer of two requests and its hold at a change of slot
+  bit          mux_model = 1'b0;
 
   // commands, in job order, each once its slot is free
   int unsigned cmd_next = 0;
@@ -223,6 +238,10 @@ module tb_rh_rungen;
     forever begin
       @(posedge clk);
       if (cmd_valid && cmd_ready) begin
+        cmd_valid <= 1'b0;
+        cmd_next++;
+      end else if (cmd_valid && job_killed[cmd_next]) begin
+        // rh_jobseq withdraws the command of a slot that it kills
         cmd_valid <= 1'b0;
         cmd_next++;
       end else if (!cmd_valid && cmd_next < jobs.size() &&
@@ -356,7 +375,7 @@ module tb_rh_rungen;
   always @(posedge clk) begin
     if (rst_n && kill_valid) begin
       if (32'(stream_kill_valid) + 32'(timed_kill_valid) + 32'(probe_kill_valid) +
-          32'(error_kill_valid) > 1) begin
+          32'(error_kill_valid) + 32'(edge_kill_valid) + 32'(behind_kill_valid) > 1) begin
         fail("two kills in one cycle");
       end
       for (int index = 0; index < jobs.size(); index++) begin
@@ -491,6 +510,9 @@ module tb_rh_rungen;
   logic [7:0] memory[longint unsigned];
   int unsigned written[longint unsigned];
   burst_t accepted[$];
+  burst_t mux_buffer[$];
+  int unsigned mux_open = 0;
+  int unsigned mux_open_slot = 0;
   response_t responses[$];
   int unsigned beat_in_burst = 0;
   int unsigned bursts_of_job[int];
@@ -547,7 +569,16 @@ module tb_rh_rungen;
           fail($sformatf("request %h outside the job's runs", wr_req.addr));
         end
         if (burst.beats > max_burst_seen) max_burst_seen = burst.beats;
-        accepted.push_back(burst);
+        if (mux_model) mux_buffer.push_back(burst);
+        else accepted.push_back(burst);
+      end
+
+      // grant in request order, a new slot only once the open one is answered
+      if (mux_model && mux_buffer.size() > 0 &&
+          (mux_open == 0 || mux_buffer[0].slot == mux_open_slot)) begin
+        mux_open_slot = mux_buffer[0].slot;
+        mux_open++;
+        accepted.push_back(mux_buffer.pop_front());
       end
 
       // data
@@ -575,8 +606,9 @@ module tb_rh_rungen;
           beat_in_burst++;
           if (beat_in_burst == burst.beats) begin
             response_t response;
-            response.due  = cycle + $urandom_range(rsp_latency_max);
-            response.tag  = RhTagW'(burst.slot);
+            response.due = cycle + (rsp_latency_min == 0 ? $urandom_range(rsp_latency_max) :
+                                    $urandom_range(rsp_latency_max, rsp_latency_min));
+            response.tag = RhTagW'(burst.slot);
             response.resp = burst.resp;
             responses.push_back(response);
             void'(accepted.pop_front());
@@ -592,11 +624,14 @@ module tb_rh_rungen;
         wr_rsp.tag   <= responses[0].tag;
         wr_rsp.resp  <= responses[0].resp;
         responses_of_slot[responses[0].tag[RhSlotW-1:0]]++;
+        if (mux_model) mux_open--;
         void'(responses.pop_front());
       end
 
       wr_req_ready  <= $urandom_range(99) < req_ready_percent;
       wr_data_ready <= $urandom_range(99) < data_ready_percent;
+      if (mux_model && mux_buffer.size() >= 2) wr_req_ready <= 1'b0;
+      if (mux_model && accepted.size() == 0) wr_data_ready <= 1'b0;
     end
   end
 
@@ -731,8 +766,9 @@ module tb_rh_rungen;
           if (requests_of_slot[quiet_slot] != responses_of_slot[quiet_slot]) begin
             fail($sformatf("quiet for slot %0d before the responses of its bursts", quiet_slot));
           end
-          job_quiet[index]        = 1'b1;
-          quiet_cycle[index]      = cycle;
+          job_quiet[index]   = 1'b1;
+          quiet_cycle[index] = cycle;
+          quiet_log.push_back('{cycle: cycle, slot: quiet_slot});
           slot_busy[quiet_slot]   = 0;
           slot_failed[quiet_slot] = 1'b0;
           if (job_error_reported[index]) check_job(index, .partial(1'b1));
@@ -823,6 +859,178 @@ module tb_rh_rungen;
       end
     end
   end
+
+  // kills of a job that waits behind an older job's command, key beats, run or write bursts,
+  // each armed with the killed job and the older job
+  int behind_job = -1;
+  int behind_older = -1;
+  int behind_mode = 0;
+  bit behind_done = 1'b0;
+  int unsigned behind_stall = 0;
+  int behind_open_slot = -1;
+  int unsigned stall_cycles = 0;
+
+  localparam int BehindCommand = 0;
+  localparam int BehindPort = 1;
+  localparam int BehindBeat = 2;
+  localparam int BehindHalf = 3;
+  localparam int BehindWriter = 4;
+  localparam int BehindPresented = 5;
+
+  function automatic bit older_at_command_head();
+    return u_dut.u_cmd.count_q == 2'd2 && u_dut.job.slot == RhSlotW'(jobs[behind_older].slot);
+  endfunction
+
+  // the older job's last beat waits for a credit at the head of the key input queue with the
+  // killed job's first beat behind it, and the credit is at least five cycles away
+  function automatic bit older_last_beat_waits();
+    int unsigned head;
+    head = u_dut.u_beat.u_fifo.read_ptr_q;
+    return u_dut.u_beat.u_fifo.count_q == 2'd2 &&
+        u_dut.u_beat.u_fifo.gen_gated.storage_q[head].last &&
+        u_dut.u_beat.u_fifo.gen_gated.storage_q[head].slot == RhSlotW'(jobs[behind_older].slot) &&
+        u_dut.u_beat.u_fifo.gen_gated.storage_q[1-head].slot == RhSlotW'(jobs[behind_job].slot) &&
+        u_dut.credits_used_q == 2'd2 && u_dut.u_cut.count_q != '0 &&
+        32'(u_dut.u_cut.group.info.count) >= 32'(u_dut.u_cut.index_q) + 6;
+  endfunction
+
+  // the killed job's run is the leaves' target while some leaves still read the older job's run
+  function automatic bit leaves_on_both_halves();
+    bit on_target;
+    bit on_older;
+    on_target = 1'b0;
+    on_older  = 1'b0;
+    if (!u_dut.u_merge.target_valid_q ||
+        u_dut.u_merge.half_run_q[u_dut.u_merge.target_half_q].slot !=
+            RhSlotW'(jobs[behind_job].slot) ||
+        u_dut.u_merge.half_run_q[!u_dut.u_merge.target_half_q].slot !=
+            RhSlotW'(jobs[behind_older].slot)) begin
+      return 1'b0;
+    end
+    for (int unsigned way = 0; way < 8; way++) begin
+      if (!u_dut.u_merge.marker_sent_q[way]) begin
+        if (u_dut.u_merge.leaf_gen_q[way] == u_dut.u_merge.target_gen_q) on_target = 1'b1;
+        else on_older = 1'b1;
+      end
+    end
+    return on_target && on_older;
+  endfunction
+
+  // the multiplexer model still waits for the responses of the given slot
+  function automatic bit open_slot_ok();
+    return behind_open_slot < 0 || (mux_open != 0 && mux_open_slot == behind_open_slot);
+  endfunction
+
+  function automatic bit behind_ready();
+    int unsigned slot;
+    slot = jobs[behind_job].slot;
+    case (behind_mode)
+      BehindCommand: return cmd_next > behind_job && older_at_command_head();
+      BehindPort: return cmd_valid && cmd_next == behind_job && older_at_command_head();
+      BehindBeat: return older_last_beat_waits();
+      BehindHalf: return leaves_on_both_halves();
+      BehindWriter:
+      return open_slot_ok() && u_dut.u_writer.pending_q[slot] != '0 && wr_req_valid &&
+          !wr_req_ready && wr_req.slot != RhSlotW'(slot);
+      BehindPresented: return open_slot_ok() && wr_req_valid && wr_req.slot == RhSlotW'(slot);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  initial begin
+    behind_kill_valid = 1'b0;
+    behind_kill_slot  = '0;
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      behind_kill_valid <= 1'b0;
+      if (stall_cycles > 0) begin
+        stall_cycles--;
+        if (stall_cycles == 0) begin
+          req_ready_percent  = 100;
+          data_ready_percent = 100;
+        end
+      end
+      if (behind_job >= 0 && !job_killed[behind_job] &&
+          (behind_mode == BehindPort || slot_job[jobs[behind_job].slot] == behind_job) &&
+          behind_ready()) begin
+        behind_kill_valid <= 1'b1;
+        behind_kill_slot  <= RhSlotW'(jobs[behind_job].slot);
+        job_killed[behind_job] = 1'b1;
+        behind_done = 1'b1;
+        behind_job = -1;
+        if (behind_stall > 0) begin
+          stall_cycles       = behind_stall;
+          req_ready_percent  = 0;
+          data_ready_percent = 0;
+        end
+      end
+    end
+  end
+
+  // kills timed against the drain root from the falling edge: in the cycle in which the older
+  // run's end marker enters the root output, so the killed run moves to the root in the next
+  // cycle, or in the cycle of that move
+  int edge_job = -1;
+  int edge_older = -1;
+  bit edge_at_move = 1'b0;
+  bit edge_done = 1'b0;
+
+  initial begin
+    edge_kill_valid = 1'b0;
+    edge_kill_slot  = '0;
+    forever begin
+      @(negedge clk);
+      edge_kill_valid = 1'b0;
+      if (edge_job >= 0 && rst_n && !job_killed[edge_job] &&
+          slot_job[jobs[edge_job].slot] == edge_job && u_dut.u_merge.root_active_q &&
+          u_dut.u_merge.root_next_q &&
+          u_dut.u_merge.root_run_q.slot == RhSlotW'(jobs[edge_older].slot) &&
+          u_dut.u_merge.next_run_q.slot == RhSlotW'(jobs[edge_job].slot) &&
+          (edge_at_move ? u_dut.u_merge.group_done :
+                          u_dut.u_merge.u_root.fire && u_dut.u_merge.u_root.both_markers)) begin
+        edge_kill_valid = 1'b1;
+        edge_kill_slot = RhSlotW'(jobs[edge_job].slot);
+        job_killed[edge_job] = 1'b1;
+        edge_done = 1'b1;
+        edge_job = -1;
+      end
+    end
+  end
+
+  function automatic int unsigned quiets_between(int unsigned slot, longint unsigned from,
+                                                 longint unsigned to);
+    int unsigned count;
+    count = 0;
+    foreach (quiet_log[i]) begin
+      if (quiet_log[i].slot != slot && quiet_log[i].cycle > from && quiet_log[i].cycle < to) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // quiet within the bound, one cycle later for each other slot reported quiet first
+  function automatic void check_kill_quiet(string name, int index, longint unsigned bound);
+    longint unsigned delay;
+    int unsigned     others;
+    if (!kill_cycle.exists(index) || !job_quiet[index]) begin
+      fail($sformatf("%s: job %0d not killed or not quiet", name, index));
+      return;
+    end
+    delay  = quiet_cycle[index] - kill_cycle[index];
+    others = quiets_between(jobs[index].slot, kill_cycle[index], quiet_cycle[index]);
+    $display("CASE %s: job %0d quiet %0d cycles after the kill, bound %0d, %0d other slots first",
+             name, index, delay, bound, others);
+    if (delay > bound + others) begin
+      fail($sformatf("%s: quiet %0d cycles after the kill, bound %0d", name, delay, bound + others
+           ));
+    end
+  endfunction
+
+  function automatic void check_reported(string name, int index);
+    if (!job_reported[index]) fail($sformatf("%s: job %0d not reported", name, index));
+  endfunction
 
   task automatic wait_all_done();
     bit done;
@@ -1228,6 +1436,150 @@ module tb_rh_rungen;
           report_cycle[probe_job] - first_error_cycle[probe_job],
           report_cycle[probe_job+1] - first_error_cycle[probe_job+1]);
     end
+
+    // rungen_kill_queued_command: a job whose command waits in the command queue behind a long
+    // job's command is killed, and the next job of its slot follows
+    key_gap_percent    = 0;
+    req_ready_percent  = 100;
+    data_ready_percent = 100;
+    rsp_latency_max    = 4;
+    probe_job          = next_job;
+    add_job(2 * 4096, 0, 12, .partial_beats(1'b0), .duplicates(256), .slot(0));
+    add_job(2000, 1, 11, .partial_beats(1'b0), .slot(1));
+    add_job(300, 2, 4, .slot(1));
+    behind_older = probe_job;
+    behind_job   = probe_job + 1;
+    behind_mode  = BehindCommand;
+    behind_done  = 1'b0;
+    wait_all_done();
+    if (!behind_done) fail("rungen_kill_queued_command: the case was never met");
+    check_kill_quiet("rungen_kill_queued_command", probe_job + 1, 2);
+    check_reported("rungen_kill_queued_command", probe_job);
+    check_reported("rungen_kill_queued_command", probe_job + 2);
+
+    // rungen_kill_waiting_command: as above, and the next job of the slot is killed while its
+    // command waits at the port behind the older job's command and the dead one; the job after
+    // it in the slot must be exact
+    probe_job = next_job;
+    add_job(2 * 4096, 0, 12, .partial_beats(1'b0), .duplicates(256), .slot(0));
+    add_job(2000, 1, 11, .partial_beats(1'b0), .slot(1));
+    add_job(500, 0, 6, .slot(1));
+    add_job(300, 2, 4, .slot(1));
+    behind_older = probe_job;
+    behind_job   = probe_job + 1;
+    behind_mode  = BehindCommand;
+    behind_done  = 1'b0;
+    wait (behind_done);
+    behind_job  = probe_job + 2;
+    behind_mode = BehindPort;
+    behind_done = 1'b0;
+    wait_all_done();
+    if (!behind_done) fail("rungen_kill_waiting_command: the case was never met");
+    check_kill_quiet("rungen_kill_waiting_command", probe_job + 1, 2);
+    check_kill_quiet("rungen_kill_waiting_command", probe_job + 2, 2);
+    if (bursts_of_job.exists(probe_job + 2)) begin
+      fail("rungen_kill_waiting_command: the killed job at the port wrote");
+    end
+    check_reported("rungen_kill_waiting_command", probe_job);
+    check_reported("rungen_kill_waiting_command", probe_job + 3);
+
+    // rungen_kill_queued_beats: the killed job's first key beat waits in the key input queue
+    // behind the older job's last beat, which waits for a credit at least five cycles away; the
+    // older job's length moves the phase of its last beat until the case is met
+    behind_done = 1'b0;
+    for (int attempt = 0; attempt < 16 && !behind_done; attempt++) begin
+      int unsigned first;
+      first = next_job;
+      add_job(600 + Lanes * attempt, 0, 6, .partial_beats(1'b0), .slot(0));
+      add_job(300, 0, 6, .partial_beats(1'b0), .slot(1));
+      add_job(200, 1, 5, .slot(1));
+      behind_older = first;
+      behind_job   = first + 1;
+      behind_mode  = BehindBeat;
+      wait_all_done();
+      behind_job = -1;
+      if (behind_done) begin
+        check_kill_quiet("rungen_kill_queued_beats", first + 1, 2);
+        check_reported("rungen_kill_queued_beats", first);
+        check_reported("rungen_kill_queued_beats", first + 2);
+      end
+    end
+    if (!behind_done) fail("rungen_kill_queued_beats: the case was never met");
+
+    // rungen_kill_dead_half: the killed job's run is the drain's target and some leaves read it
+    // while the others still read the older job's last run; writes then stall for 3,000 cycles,
+    // and the next job of the slot takes the freed half. Equal keys put the older run's blocks in
+    // index order, so the first leaves move early and the last ones hold most of the run.
+    probe_job = next_job;
+    add_job(2 * 4096, 0, 12, .partial_beats(1'b0), .duplicates(1), .slot(0));
+    add_job(600, 1, 11, .partial_beats(1'b0), .slot(1));
+    add_job(3000, 1, 11, .partial_beats(1'b0), .slot(1));
+    behind_older = probe_job;
+    behind_job   = probe_job + 1;
+    behind_mode  = BehindHalf;
+    behind_stall = 3000;
+    behind_done  = 1'b0;
+    wait_all_done();
+    behind_stall = 0;
+    if (!behind_done) fail("rungen_kill_dead_half: the case was never met");
+    check_kill_quiet("rungen_kill_dead_half", probe_job + 1, 2);
+    check_reported("rungen_kill_dead_half", probe_job);
+    check_reported("rungen_kill_dead_half", probe_job + 2);
+
+    // rungen_kill_root_next and rungen_kill_root_move: the killed job's run is the root's next run,
+    // and the kill comes in the cycle before the older run's end marker leaves the root, so the
+    // run moves to the root in the cycle after the kill, or in the cycle of that move
+    for (int at_move = 0; at_move < 2; at_move++) begin
+      string name;
+      name = at_move != 0 ? "rungen_kill_root_move" : "rungen_kill_root_next";
+      probe_job = next_job;
+      add_job(2 * 4096, 0, 12, .partial_beats(1'b0), .duplicates(256), .slot(0));
+      add_job(600, 1, 11, .partial_beats(1'b0), .slot(1));
+      add_job(500, 2, 10, .slot(1));
+      edge_older   = probe_job;
+      edge_job     = probe_job + 1;
+      edge_at_move = at_move != 0;
+      edge_done    = 1'b0;
+      wait_all_done();
+      if (!edge_done) fail($sformatf("%s: the case was never met", name));
+      check_kill_quiet(name, probe_job + 1, 2);
+      check_reported(name, probe_job);
+      check_reported(name, probe_job + 2);
+    end
+
+    // rungen_kill_writer_queued and rungen_kill_writer_presented: jobs of three other slots ahead
+    // of the killed job in the run writer, against a model of the write multiplexer's client
+    // buffer and slot hold. The killed job has no presented burst behind the third job's four
+    // bursts, or one presented burst behind three one-burst jobs, and the kill comes while the
+    // first job's burst waits for its response. Responses take 150 cycles, so that the runs reach
+    // the run writer within that wait.
+    mux_model       = 1'b1;
+    rsp_latency_min = 150;
+    rsp_latency_max = 150;
+    for (int presented = 0; presented < 2; presented++) begin
+      string           name;
+      longint unsigned bound;
+      name = presented != 0 ? "rungen_kill_writer_presented" : "rungen_kill_writer_queued";
+      probe_job = next_job;
+      add_job(16, 0, 4, .partial_beats(1'b0), .slot(1));
+      add_job(16, 0, 4, .partial_beats(1'b0), .slot(2));
+      add_job(presented != 0 ? 16 : 64, 0, 4, .partial_beats(1'b0), .slot(3));
+      add_job(presented != 0 ? 16 : 64, 0, 4, .partial_beats(1'b0), .slot(0));
+      behind_older = probe_job + 2;
+      behind_job = probe_job + 3;
+      behind_mode = presented != 0 ? BehindPresented : BehindWriter;
+      behind_open_slot = 1;
+      behind_done = 1'b0;
+      wait_all_done();
+      if (!behind_done) fail($sformatf("%s: the case was never met", name));
+      // the model's round trip is its response latency and four cycles, and no other client
+      bound = 2 + 2 * MaxBurstBeats + (presented != 0 ? 4 : 2) * (rsp_latency_max + 4);
+      check_kill_quiet(name, probe_job + 3, bound);
+      for (int index = probe_job; index < probe_job + 3; index++) check_reported(name, index);
+    end
+    mux_model        = 1'b0;
+    rsp_latency_min  = 0;
+    behind_open_slot = -1;
 
     repeat (50) @(posedge clk);
     if (errors != 0) begin
