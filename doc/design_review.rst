@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks (Rhine-MSE architecture, Quiet of the merge tree) added U1 to U6, and a review of the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports) added W1 and W2, and a review of the report of a bus error when its response arrives (Rhine-MSE architecture, Errors and abort, Kills in ``rh_fetch``, Group queue and kills and the run writer) added E1 to E8, and a review of the flops placed on the paths that ran from an input port of a unit to one of its outputs (Rhine-MSE architecture, Memory traffic, Kills in ``rh_gather``, Group queue and kills, Quiet of the merge tree, Merge cascade, Merge phase and Write granule reads) added V1 to V14, and a review of the ``rh_extract`` abort that no longer waits for the previous job's extraction (Rhine-MSE architecture, Extraction, Kills) added RX1 to RX4. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
+The plan was reviewed before design work by reviewers who had not written it and who worked concrete cases through it. A second review of the plan later added the cases S1 to S6, a review of the redesigned run generation added G1 to G6, a review of the point at which a job enters a slot and of the completion ring stop added H1 to H8, a review of the registered kill and key ports, the two-cycle sort levels and the register account of run generation added J1 to J5, a review of the planned rework of the tie path, the stream-buffer ports and the merge node (Rhine-MSE architecture, Word banks and read ports, Tie path and Merge node input store) added K1 to K9, a review of the area rework of run generation added L1 to L3, and a review of the registered word grant path of ``rh_fetch`` (Rhine-MSE architecture, Word banks and read ports) added P1 to P5, a review of the leaf output design of ``rh_fetch`` added N1 to N5, a review of the abort of ``rh_fetch`` that does not wait for its read bursts added Q1 to Q5, and a review of the order of the merge tree's quiet against the next group's blocks (Rhine-MSE architecture, Quiet of the merge tree) added U1 to U6, and a review of the text that settles the refusal of an engine read on a bank pair held by a write read (Rhine-MSE architecture, Word banks and read ports) added W1 and W2, and a review of the report of a bus error when its response arrives (Rhine-MSE architecture, Errors and abort, Kills in ``rh_fetch``, Group queue and kills and the run writer) added E1 to E8, and a review of the flops placed on the paths that ran from an input port of a unit to one of its outputs (Rhine-MSE architecture, Memory traffic, Kills in ``rh_gather``, Group queue and kills, Quiet of the merge tree, Merge cascade, Merge phase and Write granule reads) added V1 to V14, a review of the ``rh_extract`` abort that no longer waits for the previous job's extraction (Rhine-MSE architecture, Extraction, Kills) added RX1 to RX4, and a review of the run generation abort that no longer waits for the previous job's work (Rhine-MSE architecture, Run generation, Kills in ``rh_rungen``) added RG1 to RG5. Each row gives the failing case, its severity, the fix or the reason for none, and the test or run that covers it. The covering tests are listed in the verification manual (Rhine-MSE verification). Where a covering test does not pass yet, the known-issues list in the README says so.
 
 .. list-table::
    :header-rows: 1
@@ -649,3 +649,40 @@ The rows RX1 to RX4 were worked on the design text of the ``rh_extract`` abort t
      - low
      - The text names three holders (the request generator, the bursts in flight and a token in the report stages) and gives the quiet once, as the latest of four cycles, plus one for each other slot reported first.
      - the quiet of every kill of ``make test-extract`` against that bound, and the quiet at exactly k + 1 in ``kill_at_activation`` and ``kill_queued``
+
+The rows RG1 to RG5 were worked on the design text of the run generation abort (Rhine-MSE architecture, Run generation, Halves and the drain and Kills in ``rh_rungen``) before its RTL was written, against that text, the RTL of ``rh_rungen`` before the change, ``rh_quiet_track``, the write multiplexer with its grant stage and the command withdrawal of ``rh_jobseq``. Nothing was simulated for the review, and every case was worked by hand. No fault was found in the order of the live and dead counts of the command and key queues, in the key stream of ``rh_extract``, which presents no beat of a slot after the cycle of its kill, in the tag table, in the release of filling and full halves, in a reuse of the slot while the dead run is still in the drain, or in the quiet at k + 2 for a killed job with nothing in the run writer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RG1
+     - Three short jobs of other slots are queued ahead of the killed job's data in the run writer. The write multiplexer grants a new slot of ``rh_rungen`` only once every response of the open slot has arrived, so the killed job's data drains after two write round trips in series, and after four when one of its bursts was presented before the kill. The text allowed one.
+     - medium
+     - The writer's wait is given as its W transfers plus one write round trip for each change of slot among the bursts ahead of the killed job's data (three at most) and one for its own presented burst. The multiplexer is unchanged.
+     - ``rungen_kill_writer_queued`` and ``rungen_kill_writer_presented`` (``make test-rungen``), with a model of the multiplexer's client buffer and its hold at a change of slot
+   * - RG2
+     - With WREADY held low the grant queue and the write order queue of the multiplexer hold 15 granted bursts ahead of the killed job's first burst, not eight, and the host writes one beat per turn, not 1 KiB.
+     - low
+     - The text counts 15 granted bursts and one host beat per turn and gives the figure for ``lanes`` 2, 4 and 8.
+     - the same cases
+   * - RG3
+     - The killed job has no burst presented and its data waits behind an older job's granted burst. The text said the writer's bursts are left unmarked because a presented burst follows the older bursts on W in any case, which does not hold here.
+     - low
+     - The text gives the real reason: dead marks in the burst and token queues would need the count pair there as well, and the wait is bounded by RG1 and RG2.
+     - ``rungen_kill_writer_queued``
+   * - RG4
+     - The older run's end marker leaves the root at k + 1, so the killed run moves from next to current at that edge. A current flag copied from the registered next flag is clear at k + 2, and the quiet slips to k + 3.
+     - low
+     - A root run and a draining half are dead when their flag is set or their slot is being killed, and the current flag takes the next run's combined value at the handover.
+     - ``rungen_kill_root_move`` and ``rungen_kill_root_next`` (``make test-rungen``)
+   * - RG5
+     - A half whose dead run has drained is freed and claimed by the next job's first record in the next cycle. A dead mark kept until the half is loaded again would free the filling half, and the next job's run would be written short and out of place.
+     - low
+     - The mark is cleared when the half is freed and is set only in Drain.
+     - ``rungen_kill_dead_half`` (``make test-rungen``), the next job in the slot checked exact

@@ -466,7 +466,7 @@ The hardest units have testbenches of their own, each with a model written in th
      - every field type, size, byte order and direction, float specials, strides 1 to 65,536, only covering beats read, bus errors with the report 3 to 3 + slots cycles after the error beat, kills including a sweep around the report cycle, the quiet of every kill against its bound (Rhine-MSE architecture, Extraction, Kills) and never before the second cycle after the slot's last read beat; a short job queued behind a job of 16,000 one-byte keys and killed once all its reads are answered, with the sink ready in every cycle and at about one record per cycle, and the quiet required in the next cycle (``kill_queued``, ``kill_queued_slow``), or once some are answered (``kill_queued_reading``), with the job ahead and the next job in the killed slot exact; kills of a queued job with its reads answered from three cycles before its activation to three after, with the quiet required in the next cycle and no key of the job after the kill (``kill_at_activation``); kills from four cycles before a short job's last emit to two after, with the next job in the slot at once and at least one quiet finding entries of the slot in the output queue (``kill_last_groups``); a kill with as many one-beat bursts in flight as the read data buffer has beats, held 400 cycles by the memory and the last answered with SLVERR, with the quiet required two cycles after the last beat, no report and the next job in the slot exact (``kill_full_bursts``); reset in traffic, nine builds
    * - ``test-rungen``
      - ``rh_rungen``
-     - all record sizes, counts around every run boundary, duplicates, backpressure, bus errors reported 2 to 5 cycles after the response and followed by a kill as ``rh_jobseq`` sends it, no new request of a failed slot and its written records checked, DECERR on four bursts with slow responses and the kill 200 cycles after the report, with the next job of another slot exact (``rungen_error_early_report``), SLVERR on a job's last burst (``rungen_error_last_burst``), kills while the SLVERR burst is in flight and zero to two cycles after its response, with no report and the next job of the slot exact (``rungen_error_near_kill``), kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), a kill while leaves still read the job's run and another job's run is already their target, whose first write burst gets SLVERR and whose bus error must be reported and its kill drained (``rungen_kill_leaf_move``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs, and in the eight runs of each record size no cycle in which the cut holds no sorted group while a key beat waits (``rungen_cut_gapless``)
+     - all record sizes, counts around every run boundary, duplicates, backpressure, bus errors reported 2 to 5 cycles after the response and followed by a kill as ``rh_jobseq`` sends it, no new request of a failed slot and its written records checked, DECERR on four bursts with slow responses and the kill 200 cycles after the report, with the next job of another slot exact (``rungen_error_early_report``), SLVERR on a job's last burst (``rungen_error_last_burst``), kills while the SLVERR burst is in flight and zero to two cycles after its response, with no report and the next job of the slot exact (``rungen_error_near_kill``), kills including a sweep up to the report cycle, no report or new request in a kill cycle, kills in the quiet cycle and one cycle either side, kills at every beat of a group and around the start of a drain with another job behind, a kill while both key input registers hold beats of the run and the second is its last, with the next job of the slot behind (``rungen_kill_queued_last_beats``), a kill in the cycle after a refused write request that is then held off for eight cycles, with the quiet checked to follow every response (``rungen_kill_refused_request``), a kill while leaves still read the job's run and another job's run is already their target, whose first write burst gets SLVERR and whose bus error must be reported and its kill drained (``rungen_kill_leaf_move``), 16-record runs across a change of record size, a short last run with slow input, steady-state and end-to-end rates of eight runs of each record size and of 16- and 32-record runs, and in the eight runs of each record size no cycle in which the cut holds no sorted group while a key beat waits (``rungen_cut_gapless``), and kills of a job queued behind a longer job, each with its quiet checked against its bound and the older and later jobs checked exact: its command queued behind the older job's command (``rungen_kill_queued_command``), its command waiting at the port with the next job of the slot killed as well (``rungen_kill_waiting_command``), its key beats queued behind the older job's last beat (``rungen_kill_queued_beats``), its run draining behind the older run with the half refilled at once (``rungen_kill_dead_half``), its run next at the root when the older run's end marker leaves in the cycle after the kill (``rungen_kill_root_next``, ``rungen_kill_root_move``), and its data behind other slots' bursts in the run writer, with and without a burst presented before the kill, against a model of the write multiplexer's client buffer and slot hold (``rungen_kill_writer_queued``, ``rungen_kill_writer_presented``)
    * - ``test-fetch``
      - ``rh_fetch``
      - leaf streams against a model with reordered reads, prefetch across groups, one run holding the smallest 48-byte records at 32/4 and 64/8, and in the same two cases a record queue filled to its bound (described below), a read error in the head group and one in the group behind it while the head still has beats to come, each reported at most two cycles after its beat and never followed by an OK report (``fetch_f8_l4_bus_error``), SLVERR on every late beat of a killed group with no report, kill, scheduler choices against a model; engine word and write granule reads against a port model of the request buffers, bank map and grant order, with every grant, credit, tag and latency and every word and granule of a live record checked, bank conflicts on one leaf, a kill with reads of the killed run buffered and at least one of them presented or in flight; a kill whose bursts the memory holds for 20,000 cycles, quiet within four cycles of the kill and before the group ahead reports, with the killed slot reused in the same leaves behind the held bursts and its records checked (``fetch_f8_l4_kill_held``, ``fetch_f16_l2_kill_held``); reads written while the ports are idle so that two ports of one class share a word, two classes meet on one bank at two rows, a class is granted past a refused lower one, and a refused read is granted when presented again in the next cycle, each counted and required (``grant_cases``); write reads at full rate with no refusal at LANES 2 and 4 (``granule_map``); all 32 engine ports on the banks of the write reads at other rows, every write read granted when presented and every engine read answered once the write reads stop (``port_priority``); the register files on their models with the read data lost in every cycle without a read, at LANES 2 and 4 (``macro_read``)
