@@ -76,7 +76,7 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 | Small netlist, one case | passes | passes | `gate-top` | e79327c |
 | `rh_host` with the multiplexers, `rh_jobseq`, `rh_check`, `rh_gather` | slack at least 0 | +595.6, +426.8, +654.3 and +184.3 ps | `syn-unit-synth-<unit>` | 9c433c1, 752d9bf |
 | `rh_extract` | 150,000 cells | 182,340 cells (missed), 14,019 flops, +294.8 ps | `syn-unit-synth-rh_extract` | f7d01c1 |
-| `rh_rungen` | 500,000 cells, 115,000 flops | 538,134 cells, 121,883 flops (both missed), +583.6 ps | `syn-unit-synth-rh_rungen` | 967550a |
+| `rh_rungen` | 500,000 cells, 115,000 flops | 542,804 cells, 123,702 flops (both missed), +1,003.3 ps | `syn-unit-synth-rh_rungen` | bf1a822 |
 | `rh_fetch` | 350,000 cells | 470,518 cells (missed), 36,261 flops, +151.7 ps | `syn-unit-synth-rh_fetch` | 61ecb15 |
 | `rh_mtree_node` | 50,000 cells | 46,354 cells, 12,528 flops, +371.2 ps | `syn-unit-synth-rh_mtree_node` | 61ecb15 |
 | `rh_tiebreak` | 200,000 cells | 151,045 cells, 23,274 flops, +83.2 ps | `syn-unit-synth-rh_tiebreak` | 5327042 |
@@ -88,7 +88,7 @@ Figures are from the default build unless stated. Synthesis is at 400 MHz, slow 
 
 - Routed with every check met (`syn-unit-<run>`, flow of f84b67b, RTL of a89ebfd): `rh_check`, `rh_host` alone, the read multiplexer alone and the write multiplexer alone (its wrapper of a89ebfd, without the slot hold of `rh_top`), at the default.
 - `rh_write`, the merge node, `rh_gather` and `rh_jobseq` reached global routing. The first two lost detailed routing to the out-of-memory killer while five layouts shared the machine.
-- `rh_tiebreak`, `rh_extract`, `rh_fetch`, `rh_mtree` and `rh_rungen` pass input ports to output ports with no flop (worst -472.9 ps in `rh_tiebreak`, `pnr-synth-<unit>` at 8/2/24), so they cannot pass a layout yet.
+- `rh_tiebreak`, `rh_extract`, `rh_fetch`, `rh_mtree` and `rh_rungen` pass input ports to output ports with no flop (worst -602.8 ps in `rh_rungen`, `pnr-synth-<unit>` at 8/2/24), so they cannot pass a layout yet.
 
 ## Known issues
 
@@ -102,7 +102,8 @@ Failing tests are listed in `dv/tests/known_issues.txt` and `dv/unit/known_issue
 - `rh_rungen` misses both targets, because its flops hold records that cannot shrink without losing rate.
 - `make pnr` does not pass, for the units listed under Layout.
 - `make pnr` does not lay out the whole block at FAN_IN 8, LANES 2, as the requirements ask, because detailed routing of its one million cells would need about 260 to 300 GB by the 10.2 to 12.7 GB measured for 35,000 to 50,000 cells, and this machine has 24 GB.
-- `rh_tiebreak` passes `tie_req_valid_i` to `tie_req_ready_o` and `word_credit_i` to `word_req_o` with no flop (-472.9 ps at 8/2/24, -791.7 ps at the default). Registering its request grant cost tied rate (0.974 to 0.927 in `test-mtree-rate-tied`) and was not taken. `rh_extract`, `rh_fetch`, `rh_mtree` and `rh_rungen` pass their kill inputs to their quiet outputs with no flop (-241.3 ps at f7d01c1, -313.6 and -204.4 ps at a89ebfd, and RUNGENQ), and `rh_rungen` also to `wr_req_valid_o`, `rpt_valid_o` and `key_ready_o` (-390.6 ps). A cut of the tree's kill must keep `rh_tiebreak` refusing a request of the killed slot in the kill's cycle, because it marks only contexts already busy at the kill.
+- `rh_tiebreak` passes `tie_req_valid_i` to `tie_req_ready_o` and `word_credit_i` to `word_req_o` with no flop (-472.9 ps at 8/2/24, -791.7 ps at the default). Registering its request grant cost tied rate (0.974 to 0.927 in `test-mtree-rate-tied`) and was not taken. `rh_extract`, `rh_fetch`, `rh_mtree` and `rh_rungen` pass their kill inputs to their quiet outputs with no flop (-241.3 ps at f7d01c1, -313.6 and -204.4 ps at a89ebfd, and -287.7 ps at bf1a822), and `rh_rungen` also to `wr_req_valid_o`, `rpt_valid_o` and `key_ready_o` (-602.8 ps at bf1a822). A cut of the tree's kill must keep `rh_tiebreak` refusing a request of the killed slot in the kill's cycle, because it marks only contexts already busy at the kill.
+- A killed context of `rh_tiebreak` holds its slot until its word reads are answered, and those reads wait in the word ports of `rh_fetch` behind the reads of other jobs on the same leaf, whose grant order is fixed. No bound inside 4,096 cycles follows from the grant rules for a tied job that keeps re-reading that leaf. Found by reading, with no test.
 - While the memory holds a write response of one pass, `rh_write` reports no later group, because it reports OK groups in order from the head of its group table. The next pass of a later job, and the completion of a later job whose final pass is written, wait for that response. `bus_error_pair_writer_two_jobs` holds job 0's response until job 1 presents an index-list burst, which at the small build needs job 1's first pass to be reported, so the case cannot finish there. It passes at the default build, where job 1 has one pass.
 - `make synth` was not run on this RTL here. Its `sta-default` needs about 18 GB, and the default is otherwise timed with unit models good to about 65 ps.
 - Detailed routing needs 10 to 13 GB for 30,000 to 50,000 cells, so `rh_mtree`, `rh_extract`, `rh_fetch` and `rh_rungen` at 8/2/24 (92,000 to 408,000 cells) are past what a 24 GB machine can route.
